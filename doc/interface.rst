@@ -1,0 +1,516 @@
+Kintore-PCU interface specification
+===================================
+
+Kintore-PCU is a single synchronous block on one clock, ``clk``, with one
+synchronous active-low reset, ``rst_n``. Everything that is seen at its ports
+and registers is specified here, fully enough to verify the block from this
+document alone. The microarchitecture that meets it is described in the design
+notes.
+
+The block has two shipped builds, set by three parameters.
+
+========  ===========  ============  =============  ===============  ================
+Build     NUM_CORES    NUM_PLANES    NUM_SENSORS    cores per plane  sensors per zone
+========  ===========  ============  =============  ===============  ================
+large     128          8             64             16               8
+small     16           2             8              8                4
+========  ===========  ============  =============  ===============  ================
+
+Core ``c`` belongs to plane ``c / (NUM_CORES / NUM_PLANES)``. Thermal zone
+``z`` is plane ``z`` and holds sensors ``z * SPZ`` to ``z * SPZ + SPZ - 1``,
+where SPZ is the number of sensors per zone.
+
+Conventions
+-----------
+
+* A vector port that carries one field per core, plane or sensor holds item
+  ``i`` at bits ``[i*W +: W]``.
+* Temperatures are unsigned 10-bit codes in quarter degrees Celsius (code 400
+  is 100 C).
+* Ratios are 8-bit frequency ratio codes. Ratio 255 (``RATIO_MAX``) is the
+  value of a cap that is not in force. Duties are 6-bit values from 0 to 32, in
+  units of 1/32. Values of 33 to 63 act as 32.
+* A latency of N cycles means that the output shows its new value after the
+  N-th rising edge of ``clk``, counting as edge 1 the first rising edge after
+  the input changes (for an asynchronous input) or the edge at which the
+  input's driving register changes (for a synchronous input).
+
+Ports
+-----
+
+All outputs are driven from registers unless the table says otherwise.
+
+======================  =====  ===================  ==============  ===========================================
+Port                    Dir    Width                Timing          Reset value and meaning
+======================  =====  ===================  ==============  ===========================================
+clk                     in     1                    clock           controller clock, 425 MHz
+rst_n                   in     1                    clk             synchronous reset, active low
+s_apb_psel              in     1                    clk             APB4 select
+s_apb_penable           in     1                    clk             APB4 enable
+s_apb_pwrite            in     1                    clk             APB4 write
+s_apb_paddr             in     16                   clk             byte address, bits [1:0] ignored
+s_apb_pwdata            in     32                   clk             write data
+s_apb_pstrb             in     4                    clk             byte strobes
+s_apb_pprot             in     3                    clk             accepted and ignored
+s_apb_prdata            out    32                   clk             0 while no read completes
+s_apb_pready            out    1                    clk             0 while ``rst_n`` is low
+s_apb_pslverr           out    1                    clk             0
+irq                     out    1                    clk             0, level interrupt
+prochot_n_i             in     1                    asynchronous    PROCHOT_N line as seen by the pad receiver
+prochot_n_oe            out    1                    clk             0, 1 pulls PROCHOT_N low
+thermtrip_n             out    1                    clk             1, 0 once a thermal trip has latched
+m_vr_vid                out    NUM_PLANES*8         clk             boot VID (0x40) per plane
+m_vr_req                out    NUM_PLANES           clk             0
+m_vr_ack                in     NUM_PLANES           asynchronous    regulator settled
+vrhot_n_i               in     NUM_PLANES           asynchronous    regulator hot, active low
+sensor_code             in     NUM_SENSORS*10       asynchronous    bundled with ``sensor_toggle``
+sensor_toggle           in     NUM_SENSORS          asynchronous    new code on every change
+droop_margin            in     NUM_CORES*6          clk             droop detector margin, lower is deeper
+activity                in     NUM_CORES*16         clk             four 4-bit event increments per core
+m_clk_ratio             out    NUM_CORES*8          clk             boot ratio (8) per core
+m_clk_ack               in     NUM_CORES            clk             generator runs at the presented ratio
+core_clk_en             out    NUM_CORES            clk             1
+core_skip               out    NUM_CORES            clk             0
+======================  =====  ===================  ==============  ===========================================
+
+Core ``c``'s activity field is ``activity[16*c +: 16]``, holding class ``k``
+(0 to 3) at bits ``[4*k +: 4]``.
+
+Interface contracts
+-------------------
+
+The testbench models of the parts outside the block must honour these
+contracts, and the block meets its bounds only under them.
+
+Sensor channel
+   The sensor changes ``sensor_code`` first, then changes
+   ``sensor_toggle``, and holds the code for at least 6 ``clk`` cycles after
+   the toggle. Toggles closer than 8 cycles apart are outside the contract.
+   The PCU synchronizes the toggle and captures the code on the synchronized
+   edge.
+
+Droop detector
+   ``droop_margin`` is produced on ``clk`` by the detector and needs no
+   synchronizer.
+
+Clock generator
+   ``m_clk_ratio`` is a level and may change in any cycle. ``m_clk_ack`` is a
+   level, high while the generator runs at the presented ratio. The generator
+   drops it no later than the cycle after the ratio changes. The PCU ignores
+   ``m_clk_ack`` for two cycles after each change of ``m_clk_ratio`` and for
+   two cycles after reset, so an acknowledge of an older ratio is never taken
+   for the newer one. ``core_clk_en`` low stops the core's clock.
+   ``core_skip`` high asks the generator to swallow clock pulses.
+
+Regulator
+   Four-phase handshake per plane. The PCU holds ``m_vr_vid`` and raises
+   ``m_vr_req``. The regulator raises ``m_vr_ack`` once its output has settled
+   at the VID. The PCU then drops ``m_vr_req``, and the regulator drops
+   ``m_vr_ack``. ``m_vr_vid`` is stable while ``m_vr_req`` is high. The PCU
+   starts a request only from idle and only after it has seen the
+   synchronized acknowledge low. The acknowledge synchronizer resets to 1, so
+   after reset only a low level sampled from the pin permits the first
+   request. The regulator is not reset with the PCU and may hold any VID, and
+   a high acknowledge, when ``rst_n`` rises. Each phase has the timeout
+   ``DVFS_TIMEOUT``.
+
+PROCHOT_N
+   PROCHOT_N is an open-drain line with a pull-up, shared with other
+   sockets. ``prochot_n_oe`` high pulls it low. The pad receiver gives the
+   line's level on ``prochot_n_i``, including this chip's own drive.
+
+Registers
+---------
+
+The register unit is an APB4 slave with a 16-bit byte address and 32-bit data.
+Register accesses complete with zero wait states (``pready`` high in the
+first access cycle). Accesses to the residency and event-log windows may insert
+wait states.
+
+Access types
+~~~~~~~~~~~~
+
+====  =========================================================================
+Type  Meaning
+====  =========================================================================
+RO    read-only; a write answers ``pslverr`` and changes nothing
+RW    read and write; reads return the last value written
+RWS   shadowed read and write; reads return the shadow, and the active copy
+      that the logic uses is loaded at commit
+W1C   sticky status; hardware sets a bit, writing 1 clears it
+W1S   writing 1 sets a bit, writing 0 has no effect
+====  =========================================================================
+
+``pstrb`` is honoured on every writable register: a byte whose strobe is low
+keeps its value, and for W1C and W1S registers its bits are written as 0.
+Bits not defined in a register read as 0 and ignore writes. Every defined field
+holds exactly the bits written, and the notes below give how the logic treats
+values outside a field's range.
+
+``pslverr`` is raised, and the access changes nothing, for an address that
+maps to no register (including per-core, per-sensor and per-plane registers
+beyond the build's count), a write to an RO register or window, and a write to
+a register of a locked group. A read never changes state, except that reading
+``USEC_LO`` latches ``USEC_HI`` and reading a residency low word latches its
+high word.
+
+Commit
+~~~~~~
+
+Every RWS register has a shadow copy, written by APB, and an active copy, used
+by the logic. Writing 1 to ``COMMIT.PENDING`` requests a commit. At the first
+``interval`` boundary after the request, every active copy is loaded from its
+shadow in the same cycle, ``PENDING`` clears and ``STATUS.COMMIT_DONE`` is set.
+Nothing else changes an active copy. Reset loads shadow and active copies
+with the reset values below.
+
+The ``interval`` boundary is the cycle in which the interval counter reaches
+its limit, and a commit loads the active copies at the end of that cycle.
+
+Lock groups
+~~~~~~~~~~~
+
+``LOCK`` holds one bit per group. A bit is set by writing 1 and clears only on
+reset. Once a group's bit is set, a write to any RWS register of that group
+answers ``pslverr`` and changes nothing. Status, interrupt enable, commit and
+lock registers belong to no group.
+
+=====  ============  ==========================================================
+Bit    Group         Registers
+=====  ============  ==========================================================
+0      timebase      TIMEBASE
+1      pin           PIN_CTRL, PROCHOT_FILTER, VRHOT_FILTER, PROCHOT_SETTLE
+2      sensor        THERM_CTRL, THERM_T0, THERM_T1, THERM_TRIP, SENSOR_RANGE,
+                     SENSOR_STALE, SENSOR_TRIM
+3      droop         DROOP_CTRL, DROOP_CAP, DROOP_EN
+4      resolver      CAP_PROCHOT, CAP_VRHOT, CAP_THERMAL, RESOLVE_CTRL,
+                     DUTY_CTRL, SW_CAP
+5      power         PWR_WEIGHT, PWR_CTRL, LEAK_GRID, PL_SUSTAINED, PL_BURST,
+                     TEMP_TARGET, GAIN_*, LOOP_MARGIN, LEAK_TABLE, CORE_ALLOC
+6      DVFS          VF_POINT, DVFS_HOLD, DVFS_TIMEOUT
+7      telemetry     TELEM_CTRL
+=====  ============  ==========================================================
+
+Register map
+~~~~~~~~~~~~
+
+Addresses are byte offsets. ``n`` is a core, ``s`` a sensor, ``z`` a zone or
+plane, ``i`` a table index.
+
+==================  ================  ======  ====  =====================================
+Offset              Name              Type    Lock  Fields (reset value)
+==================  ================  ======  ====  =====================================
+0x0000              ID                RO      .     [31:0] 0x4B50_0001
+0x0004              BUILD             RO      .     [15:0] NUM_CORES, [23:16] NUM_PLANES,
+                                                    [31:24] NUM_SENSORS
+0x0008              COMMIT            W1S     .     [0] PENDING (0)
+0x000C              LOCK              W1S     .     [7:0] group lock bits (0)
+0x0010              STATUS            W1C     .     [15:0] status bits, below (0)
+0x0014              IRQ_EN            RW      .     [15:0] interrupt enables (0)
+0x0018              TIMEBASE          RWS     0     [9:0] TICK_CYCLES (425),
+                                                    [25:16] INTERVAL_TICKS (1)
+0x0020              USEC_LO           RO      .     [31:0] microsecond count, low
+0x0024              USEC_HI           RO      .     [31:0] high word latched by USEC_LO read
+0x0028              HW_STATE          RO      .     [0] THERMTRIP, [1] THERM_HOT,
+                                                    [2] PROCHOT_EXT, [3] PROCHOT_DRIVE,
+                                                    [4] PROCHOT_BLANK, [15:8] ZONE_WARM,
+                                                    [23:16] VRHOT
+0x0100              PIN_CTRL          RWS     1     [0] PROCHOT_IN_EN (1),
+                                                    [1] PROCHOT_OUT_EN (0),
+                                                    [2] PROCHOT_FORCE (0),
+                                                    [15:8] VRHOT_EN per plane (all 1)
+0x0104              PROCHOT_FILTER    RWS     1     [15:0] ASSERT_WIDTH (4),
+                                                    [31:16] DEASSERT_WIDTH (4)
+0x0108              VRHOT_FILTER      RWS     1     [15:0] ASSERT_WIDTH (4),
+                                                    [31:16] DEASSERT_WIDTH (4)
+0x010C              PROCHOT_SETTLE    RWS     1     [15:0] SETTLE cycles (64)
+0x0200              THERM_CTRL        RWS     2     [0] TRIP_EN (1), [1] LOSS_TRIP_EN (0)
+0x0204              THERM_T0          RWS     2     [9:0] T0 (380), [25:16] H0 (8)
+0x0208              THERM_T1          RWS     2     [9:0] T1 (400), [25:16] H1 (8)
+0x020C              THERM_TRIP        RWS     2     [9:0] TRIP (460)
+0x0210              SENSOR_RANGE      RWS     2     [9:0] LOW (0), [25:16] HIGH (1023)
+0x0214              SENSOR_STALE      RWS     2     [15:0] STALE_TICKS (1000)
+0x0220, 0x0224      STALE_STS0..1     W1C     .     sensor s at word s/32, bit s%32 (0)
+0x0228, 0x022C      LOW_STS0..1       W1C     .     as STALE_STS (0)
+0x0230, 0x0234      HIGH_STS0..1      W1C     .     as STALE_STS (0)
+0x0300 + 4s         SENSOR_TRIM[s]    RWS     2     [7:0] TRIM, signed (0)
+0x0400 + 4s         SENSOR_VALUE[s]   RO      .     [9:0] trimmed code, [16] VALID,
+                                                    [17] STALE, [18] LOW, [19] HIGH
+0x0500 + 4z         ZONE_MAX[z]       RO      .     [9:0] zone maximum, [16] VALID
+0x0520              CHIP_MAX          RO      .     [9:0] chip maximum, [16] VALID
+0x0600              DROOP_CTRL        RWS     3     [5:0] LIGHT (0), [13:8] HEAVY (0),
+                                                    [31:16] QUIET cycles (16)
+0x0604              DROOP_CAP         RWS     3     [7:0] DROOP_RATIO (8)
+0x0610 + 4w         DROOP_EN[w]       RWS     3     core 32w+b at bit b (all 1),
+                                                    w up to NUM_CORES/32 - 1
+0x0700              CAP_PROCHOT       RWS     4     [7:0] RATIO (8), [13:8] DUTY (16)
+0x0704              CAP_VRHOT         RWS     4     [7:0] RATIO (8), [13:8] DUTY (16)
+0x0708              CAP_THERMAL       RWS     4     [7:0] RATIO (8), [13:8] DUTY (32)
+0x070C              RESOLVE_CTRL      RWS     4     [15:0] DWELL cycles (425),
+                                                    [23:16] HYST ratio steps (1)
+0x0710              DUTY_CTRL         RWS     4     [5:0] SLOT_CYCLES (1)
+0x0800 + 4i         VF_POINT[i]       RWS     6     [7:0] VID (0x40), [15:8] RATIO (8),
+                                                    i from 0 to 15
+0x0840              DVFS_HOLD         RWS     6     [15:0] lowering hold in ticks (10)
+0x0844              DVFS_TIMEOUT      RWS     6     [15:0] handshake timeout in ticks (100)
+0x0880 + 4z         PLANE_STATE[z]    RO      .     [7:0] ACK_VID, [15:8] SAFE_VID,
+                                                    [23:16] CEILING, [27:24] STATE,
+                                                    [28] FAULT
+0x0900              PWR_WEIGHT        RWS     5     class k weight at [8k+7:8k] (1 each)
+0x0904              PWR_CTRL          RWS     5     [3:0] SHORT_SHIFT (3),
+                                                    [11:8] LONG_SHIFT (8),
+                                                    [18:16] LOOP_EN (0), [24] ALLOC_EN (0)
+0x0908              LEAK_GRID         RWS     5     [9:0] TEMP_BASE (0), [13:10] TEMP_SHIFT
+                                                    (7), [23:16] VID_BASE (0),
+                                                    [27:24] VID_SHIFT (5)
+0x0910              PL_SUSTAINED      RWS     5     [23:0] sustained limit (0xFFFFFF)
+0x0914              PL_BURST          RWS     5     [23:0] burst limit (0xFFFFFF)
+0x0918              TEMP_TARGET       RWS     5     [9:0] zone target (380)
+0x0920              GAIN_SUSTAINED    RWS     5     [15:0] KP (0), [31:16] KI (0)
+0x0924              GAIN_BURST        RWS     5     [15:0] KP (0), [31:16] KI (0)
+0x0928              GAIN_TEMP         RWS     5     [15:0] KP (0), [31:16] KI (0)
+0x092C              LOOP_MARGIN       RWS     5     [15:0] tracking margin (0)
+0x0930              PWR_SHORT         RO      .     [23:0] short-window average
+0x0934              PWR_LONG          RO      .     [23:0] long-window average
+0x0938              CHIP_BUDGET       RO      .     [31:0] chip budget
+0x0A00 + 4i         LEAK_TABLE[i]     RWS     5     [15:0] leakage (0), i from 0 to 63
+0x0B00              TELEM_CTRL        RWS     7     [0] RESIDENCY_EN (1), [1] LOG_EN (1)
+0x0B04              LOG_STATUS        RO      .     event-log pointers
+0x0B08              LOG_DROPPED       RO      .     [15:0] dropped-event count
+0x1000 + 4n         SW_CAP[n]         RWS     4     [7:0] RATIO (255), [13:8] DUTY (32)
+0x1200 + 4n         CORE_ALLOC[n]     RWS     5     [7:0] MIN (0), [15:8] MAX (255),
+                                                    [23:16] WEIGHT (1), [25:24] CLASS (0)
+0x4000 - 0x7FFF     RESIDENCY         RO      .     window, core n slot k at
+                                                    0x4000 + 128n + 8k (low), +4 (high)
+0x8000 - 0x83FF     EVENT_LOG         RO      .     window, entry e at 0x8000 + 16e
+==================  ================  ======  ====  =====================================
+
+The reset value of ``PIN_CTRL.VRHOT_EN`` has a 1 for every plane of the build
+and 0 above it. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX`` and
+``PLANE_STATE`` show live hardware state and have no reset value of their own.
+
+Status bits
+~~~~~~~~~~~
+
+``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. It is
+registered, so it follows a change of either register one cycle later.
+
+===  =================  ==========================================================
+Bit  Name               Set when
+===  =================  ==========================================================
+0    COMMIT_DONE        a commit loaded the active registers
+1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts
+2    VRHOT              the filtered VRHOT_N state of any plane asserts
+3    ZONE_WARM          any zone crosses threshold 0
+4    THERM_HOT          the chip crosses threshold 1
+5    THERMTRIP          the thermal trip latches
+6    SENSOR_STALE       any sensor becomes stale
+7    SENSOR_LOW         any sensor reads below range
+8    SENSOR_HIGH        any sensor reads above range
+9    DROOP_HEAVY        any core enters a heavy droop
+10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
+11   ALLOC_OVERRUN      the chip budget changed during an allocator run
+12   VR_TIMEOUT         a regulator handshake phase timed out
+13   VF_REJECT          a committed V-F table was not monotone and was refused
+14   EVENT_DROP         an event was dropped from the event log
+15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N
+===  =================  ==========================================================
+
+The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
+on the cycle a sensor enters that condition, together with the summary bit.
+
+Field rules
+~~~~~~~~~~~
+
+* ``TICK_CYCLES``: a tick strobe every ``TICK_CYCLES`` cycles; 0 and 1 give a
+  tick every cycle. ``INTERVAL_TICKS``: an interval strobe every
+  ``INTERVAL_TICKS`` ticks, 0 acting as 1. The specified range is 1 to 1,000.
+* Filter widths: 0 acts as 1. ``SETTLE`` of 0 gives no blanking window.
+* ``DWELL`` of 0 acts as 1. ``SLOT_CYCLES`` of 0 acts as 1, and above 32 acts
+  as 32.
+* ``STALE_TICKS`` of 0 disables the stale check.
+* Every count that meets a programmed limit compares with greater-or-equal and
+  saturates. A commit that lowers a limit applies to the count in progress, so
+  the event fires in the next cycle.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+======================================================  ==============================================
+Case                                                    Outcome
+======================================================  ==============================================
+APB write to an RWS register in the commit cycle        the write lands in the shadow; this commit
+                                                        loads the value the shadow held before it,
+                                                        and the next commit loads the new value
+COMMIT write in the commit cycle                        ``PENDING`` stays set, and the next
+                                                        boundary commits again
+W1C write and a hardware set of one bit in one cycle    the bit stays set
+LOCK write                                              takes effect for the next transfer; the
+                                                        LOCK write itself is never refused
+Write to a locked group                                 ``pslverr``, nothing changes
+USEC_LO read in a cycle in which the counter carries    low and latched high words are one value
+Residency low-word read while the counter changes       low and latched high words are one value,
+                                                        exact at the read cycle, never lower than
+                                                        an earlier read
+Two sources capping one core                            the lowest cap wins; equal caps are both
+                                                        recorded as causes
+======================================================  ==============================================
+
+Reset
+-----
+
+``rst_n`` is synchronous and resets the whole block, because the block has a
+single clock domain. While ``rst_n`` is low, ``s_apb_pready`` is low and no APB
+transfer is accepted. A transfer in its access phase when ``rst_n`` falls is
+dropped and has no effect. The first cycle after ``rst_n`` rises can start a
+transfer, and it completes as usual.
+
+Reset gives: every register at its reset value, ``COMMIT.PENDING`` and
+``LOCK`` clear, ``STATUS`` clear, the timebase and microsecond counter at 0,
+``m_clk_ratio`` at the boot ratio 8, ``core_clk_en`` high, ``core_skip`` low,
+``prochot_n_oe`` low, ``thermtrip_n`` high, ``m_vr_req`` low with
+``m_vr_vid`` at the boot VID 0x40, every sensor invalid until its first
+sample, the deglitch filters released, and the release-blanking window
+started (see below). The boot ratio is safe at the regulator's lowest VID.
+
+Throttle behaviour
+------------------
+
+Sources and caps
+~~~~~~~~~~~~~~~~
+
+Each active source gives a ratio cap and some a duty cap. A core's target
+ratio is the minimum of every active ratio cap, and its target duty the minimum
+of every active duty cap (32 when none is active).
+
+==========  =============================================  =====================  ==================  ======
+Source      Active when                                    Ratio cap              Duty cap            Scope
+==========  =============================================  =====================  ==================  ======
+droop       core's margin below HEAVY                      DROOP_RATIO            none                core
+PROCHOT     filtered external PROCHOT_N state asserted     CAP_PROCHOT.RATIO      CAP_PROCHOT.DUTY    chip
+VRHOT       plane's filtered VRHOT_N state asserted and    CAP_VRHOT.RATIO        CAP_VRHOT.DUTY      plane
+            VRHOT_EN set
+thermal     zone warm (threshold 0) or chip hot            CAP_THERMAL.RATIO      CAP_THERMAL.DUTY    zone or
+            (threshold 1)                                                                             chip
+power       allocator output below 255                     allocated ratio        none                core
+software    always                                         SW_CAP[n].RATIO        SW_CAP[n].DUTY      core
+THERMTRIP   thermal trip latched                           VF_POINT[0].RATIO      0                   chip
+ceiling     always                                         plane ceiling          none                plane
+==========  =============================================  =====================  ==================  ======
+
+Raise rule
+~~~~~~~~~~
+
+Each core keeps a desired ratio D and a desired duty DD. The applied ratio on
+``m_clk_ratio`` is A = min(D, ceiling), and the duty modulator is driven by DD.
+Let T be the target ratio, computed without the ceiling, and H the hysteresis
+``RESOLVE_CTRL.HYST``.
+
+* When T is below D, D takes T in that cycle and any dwell in progress is
+  dropped.
+* When T is at least D + H and above D, the cycle counts towards the dwell.
+  When T has counted for ``DWELL`` consecutive cycles, D takes the lowest T
+  seen during those cycles.
+* Any other cycle (T equal to D, or above D by less than H) restarts the
+  dwell.
+
+A target that moves while it stays above D + H therefore does not restart the
+dwell, so a power cap that changes every tick cannot hold a core below it.
+The duty follows the same rule with its own dwell count and no hysteresis. A
+follows the ceiling at once in both directions, and a raise of the ceiling
+never lifts A above D.
+
+The clock generator's acknowledge is ignored for two cycles after each change
+of ``m_clk_ratio``. A core is settled when ``m_clk_ack`` is high outside that
+window.
+
+Duty-cycle modulator
+~~~~~~~~~~~~~~~~~~~~
+
+A frame is 32 slots of ``SLOT_CYCLES`` (k) cycles, 32k cycles in all. With duty
+d, slot s is enabled when the 5-bit reversal of s is below d, so exactly d
+slots of every frame are enabled, spread through the frame. Core ``c``'s slot
+counter starts at slot ``c mod 32`` after reset. ``core_clk_en`` is high in
+every cycle of an enabled slot. A change of duty applies from the next cycle.
+A change of ``SLOT_CYCLES`` applies to the slot in progress, with the
+greater-or-equal rule.
+
+Cause vector
+~~~~~~~~~~~~
+
+Each core has an 8-bit cause vector for telemetry, bit positions as in the
+shared header: droop 0, PROCHOT 1, VRHOT 2, thermal 3, power 4, software 5,
+THERMTRIP 6, ceiling 7. A source's bit is set when it is active and its ratio
+cap equals T with T below 255, or its duty cap equals the target duty with that
+duty below 32. The droop bit is also set while the core's skip request is
+high. The ceiling bit is set when the ceiling is below D. A core with no bit
+set is unthrottled.
+
+PROCHOT_N
+~~~~~~~~~
+
+``PIN_CTRL.PROCHOT_IN_EN`` and ``PROCHOT_OUT_EN`` select the mode: input-only
+(1, 0), output-only (0, 1), bidirectional (1, 1), or off (0, 0).
+
+* The drive request is ``therm_hot`` (chip above threshold 1) or
+  ``PROCHOT_FORCE``, and ``prochot_n_oe`` is the request when
+  ``PROCHOT_OUT_EN`` is set. The input never causes a drive.
+* The external state is filtered with ``ASSERT_WIDTH`` and ``DEASSERT_WIDTH``.
+  The filtered state flips after the synchronized line has differed from it for
+  the width's number of consecutive cycles. A pulse one cycle shorter than the
+  width is never seen, and one cycle longer always is.
+* While ``prochot_n_oe`` is high, and through a release-blanking window of
+  ``SETTLE`` cycles that starts at every fall of ``prochot_n_oe`` and at reset,
+  the external state is held asserted in the input modes, so the PROCHOT caps
+  apply to this chip too. At the end of the window the filter state is loaded
+  as asserted, and a release then takes ``DEASSERT_WIDTH``.
+* In output-only and off modes the external state is never asserted.
+
+VRHOT_N has the same filter per plane, with ``VRHOT_FILTER``, and no drive.
+
+Temperature sensors
+~~~~~~~~~~~~~~~~~~~
+
+* The trimmed code is the captured code plus the signed trim, saturated to
+  0 and 1023.
+* A sensor is invalid before its first sample after reset, when no sample has
+  arrived for ``STALE_TICKS`` ticks (stale), or when the trimmed code is below
+  ``LOW`` (low). A trimmed code above ``HIGH`` is clamped to 1023 (full scale),
+  stays valid and sets its high flag.
+* Zone z is warm when any valid sensor of the zone is at or above T0, and stays
+  warm until every valid sensor of the zone is below T0 - H0 (saturating at 0).
+  The chip is hot by the same rule with T1 and H1 over all sensors.
+* THERMTRIP latches when ``TRIP_EN`` is set and two valid sensors are at or
+  above ``TRIP``, or when ``LOSS_TRIP_EN`` is set and every sensor of one zone
+  is invalid. It clears only on reset. While it is set, every core's enable is
+  held low and its ratio at ``VF_POINT[0].RATIO``.
+* Zone maxima and the chip maximum are taken over valid sensors. A zone with
+  no valid sensor reports VALID = 0.
+
+Latency bounds
+~~~~~~~~~~~~~~
+
+Every path has a fixed latency. Bounds are given from a port, in the
+convention above. W is the programmed filter width of the change (assert or
+deassert), at least 1.
+
+=============================================  ==========================  =========  ======
+Path                                           Output                      Design     Bound
+=============================================  ==========================  =========  ======
+``prochot_n_i`` change                         every core's m_clk_ratio    W + 5      W + 8
+``prochot_n_i`` change                         every core's core_clk_en    W + 6      W + 8
+``vrhot_n_i[z]`` change                        plane z cores' ratio        W + 5      W + 8
+``vrhot_n_i[z]`` change                        plane z cores' enable       W + 6      W + 8
+``sensor_toggle`` with a code crossing T1      prochot_n_oe                6          8
+``sensor_toggle`` with a code crossing TRIP    thermtrip_n                 6          8
+``sensor_toggle`` with a code crossing T0/T1   affected cores' ratio       8          10
+``sensor_toggle`` with a tripping code         every core's enable low     9          10
+``droop_margin`` crossing                      that core's core_skip       3          3
+``droop_margin`` below HEAVY                   that core's ratio           5          5
+commit cycle with a lower SW or source cap     that core's ratio           4          4
+commit cycle with a lower duty cap             that core's enable          5          5
+=============================================  ==========================  =========  ======
+
+A lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
+register changes. Raises follow the raise rule and so take at least the dwell.
+The droop rows apply once the droop unit is in the build.

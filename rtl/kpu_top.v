@@ -1,0 +1,453 @@
+// Kintore-PCU power, thermal and droop management controller.
+module kpu_top #(
+    parameter integer NUM_CORES   = 128,
+    parameter integer NUM_PLANES  = 8,
+    parameter integer NUM_SENSORS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 register bus
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [15:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
+    output wire        irq,
+
+    // PROCHOT_N and THERMTRIP_N pads
+    input  wire prochot_n_i,
+    output wire prochot_n_oe,
+    output wire thermtrip_n,
+
+    // regulators, one per plane
+    output wire [NUM_PLANES*8-1:0] m_vr_vid,
+    output wire [  NUM_PLANES-1:0] m_vr_req,
+    input  wire [  NUM_PLANES-1:0] m_vr_ack,
+    input  wire [  NUM_PLANES-1:0] vrhot_n_i,
+
+    // temperature sensor channels
+    input wire [NUM_SENSORS*10-1:0] sensor_code,
+    input wire [   NUM_SENSORS-1:0] sensor_toggle,
+
+    // droop detectors and activity counters, per core
+    input wire [ NUM_CORES*6-1:0] droop_margin,
+    input wire [NUM_CORES*16-1:0] activity,
+
+    // clock generators, per core
+    output wire [NUM_CORES*8-1:0] m_clk_ratio,
+    input  wire [  NUM_CORES-1:0] m_clk_ack,
+    output wire [  NUM_CORES-1:0] core_clk_en,
+    output wire [  NUM_CORES-1:0] core_skip
+);
+
+`include "kpu_defs.vh"
+
+  genvar core;
+
+  // TIMEBASE AND ACTIVE CONFIGURATION
+  wire tick;
+  wire interval;
+  wire commit;
+  wire [USEC_W-1:0] usec;
+
+  wire cfg_prochot_in_en;
+  wire cfg_prochot_out_en;
+  wire cfg_prochot_force;
+  wire [NUM_PLANES-1:0] cfg_vrhot_en;
+  wire [WIDTH_W-1:0] cfg_prochot_assert_width;
+  wire [WIDTH_W-1:0] cfg_prochot_deassert_width;
+  wire [WIDTH_W-1:0] cfg_vrhot_assert_width;
+  wire [WIDTH_W-1:0] cfg_vrhot_deassert_width;
+  wire [WIDTH_W-1:0] cfg_prochot_settle;
+
+  wire cfg_trip_en;
+  wire cfg_loss_trip_en;
+  wire [TEMP_W-1:0] cfg_t0;
+  wire [TEMP_W-1:0] cfg_h0;
+  wire [TEMP_W-1:0] cfg_t1;
+  wire [TEMP_W-1:0] cfg_h1;
+  wire [TEMP_W-1:0] cfg_trip;
+  wire [TEMP_W-1:0] cfg_range_low;
+  wire [TEMP_W-1:0] cfg_range_high;
+  wire [STALE_W-1:0] cfg_stale_ticks;
+  wire [NUM_SENSORS*TRIM_W-1:0] cfg_trim;
+
+  wire [MARGIN_W-1:0] cfg_droop_light;
+  wire [MARGIN_W-1:0] cfg_droop_heavy;
+  wire [WIDTH_W-1:0] cfg_droop_quiet;
+  wire [RATIO_W-1:0] cfg_droop_ratio;
+  wire [NUM_CORES-1:0] cfg_droop_en;
+
+  wire [RATIO_W-1:0] cfg_prochot_ratio;
+  wire [DUTY_W-1:0] cfg_prochot_duty;
+  wire [RATIO_W-1:0] cfg_vrhot_ratio;
+  wire [DUTY_W-1:0] cfg_vrhot_duty;
+  wire [RATIO_W-1:0] cfg_thermal_ratio;
+  wire [DUTY_W-1:0] cfg_thermal_duty;
+  wire [WIDTH_W-1:0] cfg_dwell;
+  wire [RATIO_W-1:0] cfg_hyst;
+  wire [SLOT_W-1:0] cfg_slot_cycles;
+  wire [NUM_CORES*RATIO_W-1:0] cfg_sw_ratio;
+  wire [NUM_CORES*DUTY_W-1:0] cfg_sw_duty;
+
+  wire [VF_POINTS*VID_W-1:0] cfg_vf_vid;
+  wire [VF_POINTS*RATIO_W-1:0] cfg_vf_ratio;
+  wire [WIDTH_W-1:0] cfg_dvfs_hold;
+  wire [WIDTH_W-1:0] cfg_dvfs_timeout;
+
+  wire [ACT_CLASSES*WEIGHT_W-1:0] cfg_pwr_weight;
+  wire [3:0] cfg_short_shift;
+  wire [3:0] cfg_long_shift;
+  wire [2:0] cfg_loop_en;
+  wire cfg_alloc_en;
+  wire [TEMP_W-1:0] cfg_leak_temp_base;
+  wire [3:0] cfg_leak_temp_shift;
+  wire [VID_W-1:0] cfg_leak_vid_base;
+  wire [3:0] cfg_leak_vid_shift;
+  wire [POWER_W-1:0] cfg_pl_sustained;
+  wire [POWER_W-1:0] cfg_pl_burst;
+  wire [TEMP_W-1:0] cfg_temp_target;
+  wire [3*GAIN_W-1:0] cfg_kp;
+  wire [3*GAIN_W-1:0] cfg_ki;
+  wire [GAIN_W-1:0] cfg_loop_margin;
+  wire [LEAK_POINTS*LEAK_W-1:0] cfg_leak_table;
+  wire [NUM_CORES*RATIO_W-1:0] cfg_core_min;
+  wire [NUM_CORES*RATIO_W-1:0] cfg_core_max;
+  wire [NUM_CORES*WEIGHT_W-1:0] cfg_core_weight;
+  wire [NUM_CORES*CLASS_W-1:0] cfg_core_class;
+
+  wire cfg_residency_en;
+  wire cfg_log_en;
+
+  // UNIT OUTPUTS
+  wire prochot_ext;
+  wire prochot_drive;
+  wire prochot_blank;
+  wire [NUM_PLANES-1:0] vrhot;
+  wire evt_prochot_assert;
+  wire evt_prochot_release;
+  wire evt_drive_on;
+  wire evt_drive_off;
+  wire [NUM_PLANES-1:0] evt_vrhot_assert;
+  wire [NUM_PLANES-1:0] evt_vrhot_release;
+
+  wire [NUM_PLANES-1:0] zone_warm;
+  wire therm_hot;
+  wire thermtrip;
+  wire [NUM_PLANES*TEMP_W-1:0] zone_max;
+  wire [NUM_PLANES-1:0] zone_max_valid;
+  wire [TEMP_W-1:0] chip_max;
+  wire chip_max_valid;
+  wire [NUM_SENSORS*TEMP_W-1:0] sensor_value;
+  wire [NUM_SENSORS-1:0] sensor_valid;
+  wire [NUM_SENSORS-1:0] sensor_stale;
+  wire [NUM_SENSORS-1:0] sensor_low;
+  wire [NUM_SENSORS-1:0] sensor_high;
+  wire [NUM_PLANES-1:0] evt_zone_warm;
+  wire [NUM_PLANES-1:0] evt_zone_cool;
+  wire evt_hot_on;
+  wire evt_hot_off;
+  wire evt_thermtrip;
+  wire [NUM_SENSORS-1:0] evt_sensor_stale;
+  wire [NUM_SENSORS-1:0] evt_sensor_low;
+  wire [NUM_SENSORS-1:0] evt_sensor_high;
+
+  wire [NUM_CORES*DUTY_W-1:0] core_duty;
+  wire [NUM_CORES*CAUSE_W-1:0] core_cause;
+  wire [NUM_PLANES*RATIO_W-1:0] plane_need_ratio;
+  wire [NUM_CORES-1:0] core_settled;
+
+  // UNITS NOT BUILT YET
+  // Held at their neutral values: no droop, no power cap, no voltage
+  // ceiling, regulator parked at the boot request, telemetry windows refused.
+  wire [NUM_CORES-1:0] droop_skip = {NUM_CORES{1'b0}};
+  wire [NUM_CORES-1:0] droop_heavy = {NUM_CORES{1'b0}};
+  wire [NUM_CORES*RATIO_W-1:0] power_ratio = {NUM_CORES{RATIO_MAX}};
+  wire [NUM_PLANES*RATIO_W-1:0] plane_ceiling = {NUM_PLANES{RATIO_MAX}};
+  wire [NUM_PLANES*32-1:0] plane_state = {NUM_PLANES{32'h0}};
+  wire [POWER_W-1:0] pwr_short = {POWER_W{1'b0}};
+  wire [POWER_W-1:0] pwr_long = {POWER_W{1'b0}};
+  wire [31:0] chip_budget = 32'h0;
+  wire [31:0] log_status = 32'h0;
+  wire [15:0] log_dropped = 16'h0;
+  wire win_req;
+  wire [15:0] win_addr;
+  wire [31:0] win_rdata = 32'h0;
+  wire win_ready = win_req;
+  wire win_err = 1'b1;
+
+  assign m_vr_vid = {NUM_PLANES{BOOT_VID}};
+  assign m_vr_req = {NUM_PLANES{1'b0}};
+
+  // STATUS SET PULSES
+  wire [STATUS_W-1:0] sts_set;
+
+  assign sts_set[STS_COMMIT_DONE]   = 1'b0;
+  assign sts_set[STS_PROCHOT_EXT]   = evt_prochot_assert;
+  assign sts_set[STS_VRHOT]         = |evt_vrhot_assert;
+  assign sts_set[STS_ZONE_WARM]     = |evt_zone_warm;
+  assign sts_set[STS_THERM_HOT]     = evt_hot_on;
+  assign sts_set[STS_THERMTRIP]     = evt_thermtrip;
+  assign sts_set[STS_SENSOR_STALE]  = |evt_sensor_stale;
+  assign sts_set[STS_SENSOR_LOW]    = |evt_sensor_low;
+  assign sts_set[STS_SENSOR_HIGH]   = |evt_sensor_high;
+  assign sts_set[STS_DROOP_HEAVY]   = 1'b0;
+  assign sts_set[STS_POWER_FLOOR]   = 1'b0;
+  assign sts_set[STS_ALLOC_OVERRUN] = 1'b0;
+  assign sts_set[STS_VR_TIMEOUT]    = 1'b0;
+  assign sts_set[STS_VF_REJECT]     = 1'b0;
+  assign sts_set[STS_EVENT_DROP]    = 1'b0;
+  assign sts_set[STS_PROCHOT_DRIVE] = evt_drive_on;
+
+  // REGISTER UNIT
+  kpu_reg #(
+      .NUM_CORES  (NUM_CORES),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_SENSORS(NUM_SENSORS)
+  ) u_reg (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .s_apb_psel                (s_apb_psel),
+      .s_apb_penable             (s_apb_penable),
+      .s_apb_pwrite              (s_apb_pwrite),
+      .s_apb_paddr               (s_apb_paddr),
+      .s_apb_pwdata              (s_apb_pwdata),
+      .s_apb_pstrb               (s_apb_pstrb),
+      .s_apb_pprot               (s_apb_pprot),
+      .s_apb_prdata              (s_apb_prdata),
+      .s_apb_pready              (s_apb_pready),
+      .s_apb_pslverr             (s_apb_pslverr),
+      .irq                       (irq),
+      .tick                      (tick),
+      .interval                  (interval),
+      .commit                    (commit),
+      .usec                      (usec),
+      .cfg_prochot_in_en         (cfg_prochot_in_en),
+      .cfg_prochot_out_en        (cfg_prochot_out_en),
+      .cfg_prochot_force         (cfg_prochot_force),
+      .cfg_vrhot_en              (cfg_vrhot_en),
+      .cfg_prochot_assert_width  (cfg_prochot_assert_width),
+      .cfg_prochot_deassert_width(cfg_prochot_deassert_width),
+      .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
+      .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
+      .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_trip_en               (cfg_trip_en),
+      .cfg_loss_trip_en          (cfg_loss_trip_en),
+      .cfg_t0                    (cfg_t0),
+      .cfg_h0                    (cfg_h0),
+      .cfg_t1                    (cfg_t1),
+      .cfg_h1                    (cfg_h1),
+      .cfg_trip                  (cfg_trip),
+      .cfg_range_low             (cfg_range_low),
+      .cfg_range_high            (cfg_range_high),
+      .cfg_stale_ticks           (cfg_stale_ticks),
+      .cfg_trim                  (cfg_trim),
+      .cfg_droop_light           (cfg_droop_light),
+      .cfg_droop_heavy           (cfg_droop_heavy),
+      .cfg_droop_quiet           (cfg_droop_quiet),
+      .cfg_droop_ratio           (cfg_droop_ratio),
+      .cfg_droop_en              (cfg_droop_en),
+      .cfg_prochot_ratio         (cfg_prochot_ratio),
+      .cfg_prochot_duty          (cfg_prochot_duty),
+      .cfg_vrhot_ratio           (cfg_vrhot_ratio),
+      .cfg_vrhot_duty            (cfg_vrhot_duty),
+      .cfg_thermal_ratio         (cfg_thermal_ratio),
+      .cfg_thermal_duty          (cfg_thermal_duty),
+      .cfg_dwell                 (cfg_dwell),
+      .cfg_hyst                  (cfg_hyst),
+      .cfg_slot_cycles           (cfg_slot_cycles),
+      .cfg_sw_ratio              (cfg_sw_ratio),
+      .cfg_sw_duty               (cfg_sw_duty),
+      .cfg_vf_vid                (cfg_vf_vid),
+      .cfg_vf_ratio              (cfg_vf_ratio),
+      .cfg_dvfs_hold             (cfg_dvfs_hold),
+      .cfg_dvfs_timeout          (cfg_dvfs_timeout),
+      .cfg_pwr_weight            (cfg_pwr_weight),
+      .cfg_short_shift           (cfg_short_shift),
+      .cfg_long_shift            (cfg_long_shift),
+      .cfg_loop_en               (cfg_loop_en),
+      .cfg_alloc_en              (cfg_alloc_en),
+      .cfg_leak_temp_base        (cfg_leak_temp_base),
+      .cfg_leak_temp_shift       (cfg_leak_temp_shift),
+      .cfg_leak_vid_base         (cfg_leak_vid_base),
+      .cfg_leak_vid_shift        (cfg_leak_vid_shift),
+      .cfg_pl_sustained          (cfg_pl_sustained),
+      .cfg_pl_burst              (cfg_pl_burst),
+      .cfg_temp_target           (cfg_temp_target),
+      .cfg_kp                    (cfg_kp),
+      .cfg_ki                    (cfg_ki),
+      .cfg_loop_margin           (cfg_loop_margin),
+      .cfg_leak_table            (cfg_leak_table),
+      .cfg_core_min              (cfg_core_min),
+      .cfg_core_max              (cfg_core_max),
+      .cfg_core_weight           (cfg_core_weight),
+      .cfg_core_class            (cfg_core_class),
+      .cfg_residency_en          (cfg_residency_en),
+      .cfg_log_en                (cfg_log_en),
+      .sts_set                   (sts_set),
+      .sensor_stale_set          (evt_sensor_stale),
+      .sensor_low_set            (evt_sensor_low),
+      .sensor_high_set           (evt_sensor_high),
+      .hw_thermtrip              (thermtrip),
+      .hw_therm_hot              (therm_hot),
+      .hw_prochot_ext            (prochot_ext),
+      .hw_prochot_drive          (prochot_drive),
+      .hw_prochot_blank          (prochot_blank),
+      .hw_zone_warm              (zone_warm),
+      .hw_vrhot                  (vrhot),
+      .sensor_value              (sensor_value),
+      .sensor_valid              (sensor_valid),
+      .sensor_stale              (sensor_stale),
+      .sensor_low                (sensor_low),
+      .sensor_high               (sensor_high),
+      .zone_max                  (zone_max),
+      .zone_max_valid            (zone_max_valid),
+      .chip_max                  (chip_max),
+      .chip_max_valid            (chip_max_valid),
+      .plane_state               (plane_state),
+      .pwr_short                 (pwr_short),
+      .pwr_long                  (pwr_long),
+      .chip_budget               (chip_budget),
+      .log_status                (log_status),
+      .log_dropped               (log_dropped),
+      .win_req                   (win_req),
+      .win_addr                  (win_addr),
+      .win_rdata                 (win_rdata),
+      .win_ready                 (win_ready),
+      .win_err                   (win_err)
+  );
+
+  // PIN UNIT
+  kpu_pin #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_pin (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .prochot_n_i               (prochot_n_i),
+      .vrhot_n_i                 (vrhot_n_i),
+      .therm_hot                 (therm_hot),
+      .cfg_prochot_in_en         (cfg_prochot_in_en),
+      .cfg_prochot_out_en        (cfg_prochot_out_en),
+      .cfg_prochot_force         (cfg_prochot_force),
+      .cfg_vrhot_en              (cfg_vrhot_en),
+      .cfg_prochot_assert_width  (cfg_prochot_assert_width),
+      .cfg_prochot_deassert_width(cfg_prochot_deassert_width),
+      .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
+      .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
+      .cfg_prochot_settle        (cfg_prochot_settle),
+      .prochot_n_oe              (prochot_n_oe),
+      .prochot_ext               (prochot_ext),
+      .prochot_drive             (prochot_drive),
+      .prochot_blank             (prochot_blank),
+      .vrhot                     (vrhot),
+      .evt_prochot_assert        (evt_prochot_assert),
+      .evt_prochot_release       (evt_prochot_release),
+      .evt_drive_on              (evt_drive_on),
+      .evt_drive_off             (evt_drive_off),
+      .evt_vrhot_assert          (evt_vrhot_assert),
+      .evt_vrhot_release         (evt_vrhot_release)
+  );
+
+  // SENSOR UNIT
+  kpu_sensor #(
+      .NUM_SENSORS(NUM_SENSORS),
+      .NUM_PLANES (NUM_PLANES)
+  ) u_sensor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tick            (tick),
+      .sensor_code     (sensor_code),
+      .sensor_toggle   (sensor_toggle),
+      .cfg_trip_en     (cfg_trip_en),
+      .cfg_loss_trip_en(cfg_loss_trip_en),
+      .cfg_t0          (cfg_t0),
+      .cfg_h0          (cfg_h0),
+      .cfg_t1          (cfg_t1),
+      .cfg_h1          (cfg_h1),
+      .cfg_trip        (cfg_trip),
+      .cfg_range_low   (cfg_range_low),
+      .cfg_range_high  (cfg_range_high),
+      .cfg_stale_ticks (cfg_stale_ticks),
+      .cfg_trim        (cfg_trim),
+      .zone_warm       (zone_warm),
+      .therm_hot       (therm_hot),
+      .thermtrip       (thermtrip),
+      .thermtrip_n     (thermtrip_n),
+      .zone_max        (zone_max),
+      .zone_max_valid  (zone_max_valid),
+      .chip_max        (chip_max),
+      .chip_max_valid  (chip_max_valid),
+      .sensor_value    (sensor_value),
+      .sensor_valid    (sensor_valid),
+      .sensor_stale    (sensor_stale),
+      .sensor_low      (sensor_low),
+      .sensor_high     (sensor_high),
+      .evt_zone_warm   (evt_zone_warm),
+      .evt_zone_cool   (evt_zone_cool),
+      .evt_hot_on      (evt_hot_on),
+      .evt_hot_off     (evt_hot_off),
+      .evt_thermtrip   (evt_thermtrip),
+      .evt_sensor_stale(evt_sensor_stale),
+      .evt_sensor_low  (evt_sensor_low),
+      .evt_sensor_high (evt_sensor_high)
+  );
+
+  // THROTTLE RESOLVER
+  kpu_resolve #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_resolve (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prochot_ext      (prochot_ext),
+      .vrhot            (vrhot),
+      .zone_warm        (zone_warm),
+      .therm_hot        (therm_hot),
+      .thermtrip        (thermtrip),
+      .droop_skip       (droop_skip),
+      .droop_heavy      (droop_heavy),
+      .power_ratio      (power_ratio),
+      .plane_ceiling    (plane_ceiling),
+      .m_clk_ack        (m_clk_ack),
+      .cfg_prochot_ratio(cfg_prochot_ratio),
+      .cfg_prochot_duty (cfg_prochot_duty),
+      .cfg_vrhot_ratio  (cfg_vrhot_ratio),
+      .cfg_vrhot_duty   (cfg_vrhot_duty),
+      .cfg_thermal_ratio(cfg_thermal_ratio),
+      .cfg_thermal_duty (cfg_thermal_duty),
+      .cfg_droop_ratio  (cfg_droop_ratio),
+      .cfg_trip_ratio   (cfg_vf_ratio[RATIO_W-1:0]),
+      .cfg_sw_ratio     (cfg_sw_ratio),
+      .cfg_sw_duty      (cfg_sw_duty),
+      .cfg_dwell        (cfg_dwell),
+      .cfg_hyst         (cfg_hyst),
+      .m_clk_ratio      (m_clk_ratio),
+      .core_duty        (core_duty),
+      .core_skip        (core_skip),
+      .core_cause       (core_cause),
+      .plane_need_ratio (plane_need_ratio),
+      .core_settled     (core_settled)
+  );
+
+  // DUTY-CYCLE MODULATORS
+  generate
+    for (core = 0; core < NUM_CORES; core = core + 1) begin : g_duty
+      kpu_duty #(
+          .START_SLOT(core % 32)
+      ) u_duty (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .duty           (core_duty[core*DUTY_W+:DUTY_W]),
+          .cfg_slot_cycles(cfg_slot_cycles),
+          .core_clk_en    (core_clk_en[core])
+      );
+    end
+  endgenerate
+
+endmodule
