@@ -241,8 +241,8 @@ Offset              Name              Type    Lock  Fields (reset value)
 0x0600              DROOP_CTRL        RWS     3     [5:0] LIGHT (0), [13:8] HEAVY (0),
                                                     [31:16] QUIET cycles (16)
 0x0604              DROOP_CAP         RWS     3     [7:0] DROOP_RATIO (8)
-0x0610 + 4w         DROOP_EN[w]       RWS     3     core 32w+b at bit b (all 1),
-                                                    w up to NUM_CORES/32 - 1
+0x0610 + 4w         DROOP_EN[w]       RWS     3     core 32w+b at bit b (1 for each
+                                                    core), w below ceil(NUM_CORES/32)
 0x0700              CAP_PROCHOT       RWS     4     [7:0] RATIO (8), [13:8] DUTY (16)
 0x0704              CAP_VRHOT         RWS     4     [7:0] RATIO (8), [13:8] DUTY (16)
 0x0708              CAP_THERMAL       RWS     4     [7:0] RATIO (8), [13:8] DUTY (32)
@@ -325,6 +325,13 @@ Field rules
 * ``TICK_CYCLES``: a tick strobe every ``TICK_CYCLES`` cycles; 0 and 1 give a
   tick every cycle. ``INTERVAL_TICKS``: an interval strobe every
   ``INTERVAL_TICKS`` ticks, 0 acting as 1. The specified range is 1 to 1,000.
+* Timebase phase: the cycle counter is 0 in the first cycle with ``rst_n``
+  high. Tick is high in the cycle in which the counter is at or above
+  ``TICK_CYCLES - 1``, and the counter returns to 0 in the next cycle, so the
+  first tick comes in cycle ``TICK_CYCLES - 1``. The tick counter counts ticks
+  in the same way, and ``interval`` is high with the tick at which it is at or
+  above ``INTERVAL_TICKS - 1``. The microsecond counter adds one at every
+  tick.
 * Filter widths: 0 acts as 1. ``SETTLE`` of 0 gives no blanking window.
 * ``DWELL`` of 0 acts as 1. ``SLOT_CYCLES`` of 0 acts as 1, and above 32 acts
   as 32.

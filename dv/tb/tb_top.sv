@@ -1,0 +1,215 @@
+// Top-level testbench of the PCU.
+`timescale 1ns / 1ps
+
+module tb_top;
+  import kpu_tb_pkg::*;
+
+  // BUILD
+`ifdef KPU_SMALL
+  localparam integer NUM_CORES = 16;
+  localparam integer NUM_PLANES = 2;
+  localparam integer NUM_SENSORS = 8;
+`else
+  localparam integer NUM_CORES = 128;
+  localparam integer NUM_PLANES = 8;
+  localparam integer NUM_SENSORS = 64;
+`endif
+  localparam real CLK_HALF_NS = 1.176;  // 425 MHz
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #(CLK_HALF_NS) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIGNALS
+  kpu_apb_if apb (.clk(clk));
+
+  wire                      irq;
+  wire                      prochot_n_i;
+  wire                      prochot_n_oe;
+  wire                      thermtrip_n;
+  wire [NUM_PLANES*8-1:0]   m_vr_vid;
+  wire [NUM_PLANES-1:0]     m_vr_req;
+  wire [NUM_PLANES-1:0]     m_vr_ack;
+  wire [NUM_PLANES-1:0]     vrhot_n_i;
+  wire [NUM_SENSORS*10-1:0] sensor_code;
+  wire [NUM_SENSORS-1:0]    sensor_toggle;
+  wire [NUM_CORES*6-1:0]    droop_margin;
+  wire [NUM_CORES*16-1:0]   activity;
+  wire [NUM_CORES*8-1:0]    m_clk_ratio;
+  wire [NUM_CORES-1:0]      m_clk_ack;
+  wire [NUM_CORES-1:0]      core_clk_en;
+  wire [NUM_CORES-1:0]      core_skip;
+
+  // DUT
+  kpu_top #(
+      .NUM_CORES  (NUM_CORES),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_SENSORS(NUM_SENSORS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_psel   (apb.psel),
+      .s_apb_penable(apb.penable),
+      .s_apb_pwrite (apb.pwrite),
+      .s_apb_paddr  (apb.paddr),
+      .s_apb_pwdata (apb.pwdata),
+      .s_apb_pstrb  (apb.pstrb),
+      .s_apb_pprot  (apb.pprot),
+      .s_apb_prdata (apb.prdata),
+      .s_apb_pready (apb.pready),
+      .s_apb_pslverr(apb.pslverr),
+      .irq          (irq),
+      .prochot_n_i  (prochot_n_i),
+      .prochot_n_oe (prochot_n_oe),
+      .thermtrip_n  (thermtrip_n),
+      .m_vr_vid     (m_vr_vid),
+      .m_vr_req     (m_vr_req),
+      .m_vr_ack     (m_vr_ack),
+      .vrhot_n_i    (vrhot_n_i),
+      .sensor_code  (sensor_code),
+      .sensor_toggle(sensor_toggle),
+      .droop_margin (droop_margin),
+      .activity     (activity),
+      .m_clk_ratio  (m_clk_ratio),
+      .m_clk_ack    (m_clk_ack),
+      .core_clk_en  (core_clk_en),
+      .core_skip    (core_skip)
+  );
+
+  // PLANT MODELS
+  kpu_prochot_model u_prochot (
+      .clk   (clk),
+      .dut_oe(prochot_n_oe),
+      .line_n(prochot_n_i)
+  );
+
+  kpu_sensor_model #(
+      .NUM_SENSORS(NUM_SENSORS),
+      .NUM_PLANES (NUM_PLANES)
+  ) u_sensors (
+      .clk          (clk),
+      .sensor_code  (sensor_code),
+      .sensor_toggle(sensor_toggle)
+  );
+
+  kpu_vr_model #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_vr (
+      .clk      (clk),
+      .m_vr_vid (m_vr_vid),
+      .m_vr_req (m_vr_req),
+      .m_vr_ack (m_vr_ack),
+      .vrhot_n_i(vrhot_n_i)
+  );
+
+  kpu_clkgen_model #(
+      .NUM_CORES(NUM_CORES)
+  ) u_clkgen (
+      .clk        (clk),
+      .m_clk_ratio(m_clk_ratio),
+      .m_clk_ack  (m_clk_ack),
+      .core_clk_en(core_clk_en),
+      .core_skip  (core_skip)
+  );
+
+  kpu_droop_model #(
+      .NUM_CORES(NUM_CORES)
+  ) u_droop (
+      .clk         (clk),
+      .droop_margin(droop_margin)
+  );
+
+  kpu_workload_model #(
+      .NUM_CORES(NUM_CORES)
+  ) u_workload (
+      .clk     (clk),
+      .activity(activity)
+  );
+
+  // COMMON TASKS
+  apb_driver apb_drv;
+  kpu_regmodel regs;
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reg_write(input bit [15:0] addr, input bit [31:0] data);
+    bit err;
+    apb_drv.write(addr, data, 4'hF, err);
+    tb_check(!err, $sformatf("write 0x%04h answered pslverr", addr));
+  endtask
+
+  task automatic reg_read(input bit [15:0] addr, output bit [31:0] data);
+    bit err;
+    apb_drv.read(addr, data, err);
+    tb_check(!err, $sformatf("read 0x%04h answered pslverr", addr));
+  endtask
+
+  // Request a commit and return in the cycle after PENDING reads clear.
+  task automatic reg_commit();
+    bit [31:0] data;
+    reg_write(REG_COMMIT, 32'h1);
+    do reg_read(REG_COMMIT, data); while (data[0]);
+  endtask
+
+  task automatic do_reset(input int low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // SCOREBOARD
+`include "kpu_sb_hook.svh"
+
+  // TESTS
+`include "test_reg.svh"
+`include "test_pin_sensor.svh"
+`include "test_resolve.svh"
+
+  // WATCHDOG
+  longint unsigned max_cycles = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      tb_fail($sformatf("cycle watchdog expired after %0d cycles", cycle));
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // MAIN
+  initial begin
+    string name;
+    bit found;
+
+    if (!$value$plusargs("TEST=%s", name)) begin
+      tb_fail("no +TEST=name given");
+      $display("TEST FAILED");
+      $finish;
+    end
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+
+    apb_drv = new(apb);
+    regs = new(NUM_CORES, NUM_PLANES, NUM_SENSORS);
+    apb.reset_master();
+    do_reset(8);
+    @(posedge clk);
+
+    found = 1'b0;
+    dispatch_reg(name, found);
+    if (!found) dispatch_pin_sensor(name, found);
+    if (!found) dispatch_resolve(name, found);
+    if (!found) tb_fail($sformatf("unknown test %s", name));
+
+    wait_cycles(4);
+    tb_summary(name);
+    $finish;
+  end
+
+endmodule

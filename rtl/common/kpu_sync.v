@@ -1,0 +1,31 @@
+// Two-flop synchronizer for asynchronous inputs.
+module kpu_sync #(
+    parameter integer WIDTH = 1,
+    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [WIDTH-1:0] d,
+    output wire [WIDTH-1:0] q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kpu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  reg [WIDTH-1:0] meta_reg;  // may go metastable
+  reg [WIDTH-1:0] sync_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_reg <= RESET_VALUE;
+      sync_reg <= RESET_VALUE;
+    end else begin
+      meta_reg <= d;
+      sync_reg <= meta_reg;
+    end
+  end
+
+  assign q = sync_reg;
+
+endmodule

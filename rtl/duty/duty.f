@@ -1,0 +1,1 @@
+kpu_duty.v

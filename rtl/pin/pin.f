@@ -1,0 +1,2 @@
+kpu_filter.v
+kpu_pin.v

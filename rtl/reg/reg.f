@@ -1,0 +1,5 @@
+kpu_timebase.v
+kpu_reg_status.v
+kpu_reg_file.v
+kpu_reg_apb.v
+kpu_reg.v

@@ -1,0 +1,2 @@
+kpu_resolve_slice.v
+kpu_resolve.v
