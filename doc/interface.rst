@@ -521,3 +521,41 @@ commit cycle with a lower duty cap             that core's enable          5    
 A lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
 register changes. Raises follow the raise rule and so take at least the dwell.
 The droop rows apply once the droop unit is in the build.
+
+Voltage sequencing
+~~~~~~~~~~~~~~~~~~
+
+These rules bind the DVFS sequencer, which is not yet in the build. Until it
+is, ``m_vr_req`` stays low, ``m_vr_vid`` holds the boot VID and the ceiling is
+255.
+
+* No core of a plane is ever given a ratio above the ratio of the highest
+  V-F point whose VID is at or below the plane's safe VID. The safe VID is the
+  lowest of the last acknowledged VID, a VID in flight, and after a timeout
+  the lower of the two VIDs of the failed handshake.
+* When raising, the VID moves before the ratio. When lowering, every core of
+  the plane is settled at a ratio that the new VID supports before
+  ``m_vr_req`` rises.
+* After reset, the first request is the boot VID, and it is made only once
+  the synchronized acknowledge has been seen low and every core of the plane
+  is settled at the boot ratio. No ceiling rises before that handshake
+  completes.
+* A timed-out phase drops ``m_vr_req``, sets ``STATUS.VR_TIMEOUT`` and puts
+  the plane in a fault state. The acknowledged VID becomes the lower of the
+  previous one and the requested one, and only a later completed handshake
+  raises it. After ``VR_TIMEOUT`` is cleared, a new request waits for the
+  synchronized acknowledge low.
+
+Power budget
+~~~~~~~~~~~~
+
+These rules bind the power estimator, loops and allocator, which are not yet
+in the build. Until they are, the power cap of every core is 255.
+
+* The allocator's per-core ratios add up to the chip budget whenever the
+  cores' maxima allow it: the units left after the water-filling level are
+  given one each to cores of the class being filled that still have headroom,
+  lowest core number first.
+* An allocation runs on every tick whose chip budget changed and after every
+  commit, so new ``CORE_ALLOC`` values apply within one allocator run (384
+  cycles) of the commit.

@@ -1,0 +1,233 @@
+Kintore-PCU design notes
+========================
+
+The PCU is one synchronous controller on ``clk`` (425 MHz, 2353 ps in ASAP7 at
+the slow corner) with one synchronous active-low reset. Work with a cycle
+budget (pins, sensors, droop, the resolver and the duty modulators) is done in
+parallel slices every cycle. Work with a microsecond budget (power estimate,
+control loops, budget allocation) is time-multiplexed on shared datapaths with a
+stated cycle bound.
+
+Block diagram
+-------------
+
+::
+
+   prochot_n_i, vrhot_n_i --> kpu_pin ----------------------+
+                                 ^ therm_hot                 | prochot_ext, vrhot
+   sensor_code/toggle -----> kpu_sensor --- zone_warm, hot --+--> kpu_resolve --> m_clk_ratio
+                                 |                           |    (per core)  --> core_duty --> kpu_duty --> core_clk_en
+                                 +-- thermtrip_n             |                --> core_skip
+   droop_margin -----------> kpu_droop ---- skip, heavy -----+
+   activity ---------------> kpu_power --> kpu_loop --> kpu_alloc -- power_ratio
+                                                                     ^ ceiling
+   m_vr_vid/req/ack <------> kpu_dvfs <--- plane need ---------------+
+   APB ---------------------> kpu_reg (shadow/active, status, timebase) --> every unit
+                              kpu_telem (residency, event log) <-- causes, events
+
+Units
+-----
+
+==============  ===============  ==========================================================  ========
+Unit            Module           Job                                                         State
+==============  ===============  ==========================================================  ========
+pin             kpu_pin          PROCHOT_N and VRHOT_N synchronizers, deglitch filters,       built
+                                 open-drain drive, release blanking, modes
+sensor          kpu_sensor       capture, trim, range and stale checks, zone and chip         built
+                                 maxima, two thresholds with hysteresis, THERMTRIP_N
+resolver        kpu_resolve      per-core merge of every cap, dwell and hysteresis,           built
+                                 voltage ceiling clamp, clock generator handshake
+duty            kpu_duty         one per core, enabled slots in bit-reversed order            built
+register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,      built
+                                 sticky status, interrupt, timebase
+droop           kpu_droop        per-core light and heavy thresholds, quiet-time release      planned
+power           kpu_power        weighted activity, leakage table, short and long averages    planned
+loops           kpu_loop         three PI loops on one multiplier, tracking anti-windup       planned
+allocator       kpu_alloc        water-filling over priority classes                          planned
+DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake         planned
+telemetry       kpu_telem        residency counters and event log                             planned
+==============  ===============  ==========================================================  ========
+
+The wrapper ``kpu_sync`` holds every two-flop synchronizer and resets to a
+chosen level. The PCU gates no clock of its own. The planned telemetry
+counters use a RAM wrapper (flops at or below 4,096 bits, a PDK macro above).
+
+Units that are planned are absent from ``kpu_top``. Their outputs are tied to
+neutral values there (no droop, power ratio 255, ceiling 255, regulator request
+low at the boot VID, telemetry windows answering ``pslverr``), and the known
+issues list names each one.
+
+Shared definitions
+------------------
+
+``rtl/include/kpu_defs.vh`` holds every width, register offset, field position,
+reset value, cause bit and event code. Each module includes it inside its body.
+The C header for software (``sw/kpu_regs.h``) and the testbench's register
+model are written from the interface specification, and a test compares them
+with each other and with the RTL through APB.
+
+Pipelines
+---------
+
+Pin path
+~~~~~~~~
+
+==========  ====================================================================
+Edge        Register
+==========  ====================================================================
+1, 2        ``kpu_sync`` flops of PROCHOT_N and VRHOT_N (reset released)
+2 + W       filter state after W consecutive differing samples
+==========  ====================================================================
+
+The external state sent to the resolver is an OR of registers: the filter
+state, the drive register and the blanking state. The drive register
+(``prochot_n_oe``) registers the sensor unit's hot state, so drive never
+depends on the input.
+
+Sensor path
+~~~~~~~~~~~
+
+==========  ====================================================================
+Edge        Register
+==========  ====================================================================
+1, 2        toggle synchronizer
+3           edge detect and code capture
+4           trim, range clamp, validity, compare flags against T0, T0 - H0,
+            T1, T1 - H1 and TRIP
+5           zone warm, chip hot, trip latch; zone maxima start
+6           ``thermtrip_n`` and ``prochot_n_oe`` output registers
+==========  ====================================================================
+
+The zone maximum is kept off the drive path. A zone is hot when any valid
+sensor of it is at or above T, which is exactly when its maximum is.
+
+Resolver and duty path
+~~~~~~~~~~~~~~~~~~~~~~
+
+==========  ====================================================================
+Stage       Register
+==========  ====================================================================
+0           input and broadcast registers of every source and cap
+1           target ratio T, target duty TD, no-droop target T'
+2           desired ratio D, desired duty DD, no-droop desired ratio D',
+            ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``
+3           ``core_clk_en`` in ``kpu_duty``
+==========  ====================================================================
+
+The skip path has one register in the resolver, so the droop budget of three
+cycles is the droop unit's port register, its state register and this one.
+
+Cycle budgets
+-------------
+
+=========================================  ========================================  =========  =========
+Requirement                                Path                                      Design     Limit
+=========================================  ========================================  =========  =========
+PROCHOT_N to every core's ratio and        2 sync, W filter, stage 0, 1, 2, duty     2 + W + 4  2 + W + 6
+enable
+threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
+threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
+droop code to ``core_skip``                port, compare and state, skip register    3          3
+burst loop and allocator per tick          loop at most 24, allocator at most 384    408        425
+=========================================  ========================================  =========  =========
+
+The measured values are printed by ``make test`` (lines starting with
+``MEASURE``) and collected in the README.
+
+Timing rules
+------------
+
+* At most one 32-bit add or one 16x16 multiply per stage.
+* Min and max trees of more than eight 10-bit inputs are split across stages
+  (the per-plane maximum of 16 desired ratios takes two).
+* The 64-bit microsecond counter increments with a registered carry between
+  its halves. Reading the low half latches a high half that matches it.
+* No divide operator on signals. Interpolation uses power-of-two grid spacing,
+  averages use shifts, and the allocator searches by successive
+  approximation.
+* Every counter that meets a programmed limit compares with greater-or-equal
+  and saturates, so a commit that lowers a limit fires in the next cycle.
+
+Rules added by the design review
+--------------------------------
+
+Each rule below answers a failing case in the design review record.
+
+* Drive of PROCHOT_N comes only from the hot state and the force bit. While
+  the chip drives, and through the release-blanking window that follows every
+  fall of the drive, the external state is held asserted and the filter state
+  is loaded as asserted.
+* Sensors above range clamp to full scale and stay valid. Only stale, low and
+  never-sampled sensors are invalid.
+* The raise rule works on the desired ratio. A target that stays above the
+  desired ratio by at least the hysteresis does not restart the dwell when it
+  moves, and the desired ratio then takes the lowest target seen.
+* The clock generator acknowledge is ignored for two cycles after every ratio
+  change and after reset.
+
+Planned units
+-------------
+
+The rules below bind the planned units and are stated here so that their RTL
+and tests start from them.
+
+DVFS sequencer
+~~~~~~~~~~~~~~
+
+* The V-F table holds 16 points of (VID, maximum ratio), ascending. A plane's
+  need is the VID of the lowest point whose ratio covers the plane's highest
+  no-droop desired ratio.
+* The ceiling is the ratio of the highest point whose VID is at or below the
+  plane's safe VID, recomputed every cycle from the active table. The safe VID
+  is the lowest of the acknowledged VID, any VID in flight and, after a
+  timeout, the lower of the two VIDs of the failed handshake.
+* Raising: request, wait for the acknowledge, then the ceiling rises.
+* Lowering: the lower need must persist for ``DVFS_HOLD`` ticks. The target VID
+  then becomes part of the safe VID, which lowers the ceiling. The sequencer
+  waits at least two cycles for the clamp, then until every core of the plane
+  is settled at a ratio the new VID supports, and only then raises the
+  request. A need that rises before the request goes out abandons the
+  lowering.
+* Timeout: ``m_vr_req`` drops, the plane enters a fault state with
+  ``STATUS.VR_TIMEOUT``, and the acknowledged VID is replaced by the lower of
+  the old acknowledged VID and the requested VID. Only a later completed
+  handshake raises it again.
+* After reset the voltage is unknown. The ceiling is the boot ratio, and the
+  ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled from the
+  pin after reset permits the first request. Before the boot request, the
+  sequencer waits until every core of the plane is settled at the boot ratio,
+  because the regulator may still hold a high VID while the cores run fast.
+  One handshake to the boot VID completes before any ceiling may rise.
+* A table commit that is not monotone is refused, the old table stays active,
+  and ``STATUS.VF_REJECT`` is set.
+
+Power estimator, loops and allocator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The burst loop runs every tick on the short average predicted one loop
+  latency ahead. The sustained and temperature loops run at each interval.
+* Anti-windup by tracking: a loop that is not the selected minimum, or whose
+  budget the cores cannot use, holds its integrator at the applied budget less
+  its proportional term plus ``LOOP_MARGIN``.
+* The allocator gives every core its floor, walks the priority classes from
+  highest to lowest, and water-fills the first class that does not fit with a
+  level found by successive approximation. The units left over after rounding
+  are given one each to cores of that class with headroom, in core order, so
+  the allocated ratios add up to the budget. Without this, 128 equal cores
+  would move in steps of 128 and could hold power more than 2% under the
+  limit.
+* An allocator run starts on each tick whose chip budget changed and also
+  after every commit, so new per-core limits, weights or priorities apply
+  within one run of the commit. A run that a commit interrupts is discarded
+  and started again.
+
+Telemetry
+~~~~~~~~~
+
+* A 48-bit residency counter per core and cause, plus unthrottled, in RAM,
+  with small per-core pre-counters folded by a read-modify-write sweep. A read
+  returns RAM plus pre-counter plus any fold of the same counter in flight, so
+  a counter never goes backwards.
+* A 64-entry event log stamped from the microsecond counter. Each source sets
+  a pending bit logged one per cycle. A source that fires again while pending
+  counts a dropped event.
