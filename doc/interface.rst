@@ -492,7 +492,16 @@ Temperature sensors
   is invalid. It clears only on reset. While it is set, every core's enable is
   held low and its ratio at ``VF_POINT[0].RATIO``.
 * Zone maxima and the chip maximum are taken over valid sensors. A zone with
-  no valid sensor reports VALID = 0.
+  no valid sensor reports a maximum of 0 with VALID = 0.
+* The stale count runs from reset, so a sensor that never reports becomes
+  stale, with its status bit, after ``STALE_TICKS`` ticks. The low and high
+  flags stay clear until a sensor's first sample. Before that sample,
+  ``SENSOR_VALUE`` shows the trim applied to code 0.
+* When ``LOW`` is programmed above ``HIGH``, a code that is both low and high
+  is low (invalid).
+* The two-sensor trip counts valid sensors across the whole chip. Setting
+  ``LOSS_TRIP_EN`` while a zone has no valid sensor trips the chip at once, so
+  software sets it only after every zone has reported.
 
 Latency bounds
 ~~~~~~~~~~~~~~
