@@ -1,0 +1,70 @@
+TOOLS := poppy gatesyn laypnr eqcheck
+
+# VERSIONS
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# SIMULATION
+# The test runner takes these through the environment. Placeholders in
+# braces are filled in per test. The random two-state start of kpu_top
+# bypasses the simulator's compile cache, so every test compiles afresh.
+SIM_CMD = poppy sim --top tb_top -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
+  {defines} +TEST={test} --seed {seed} \
+  --two-state=random:{seed} --two-state-module kpu_top {plusargs}
+SIM_SMALL_DEFINE = +define+KPU_SMALL
+SIM_ERROR_RE = ^(ERROR|FATAL):|\[ProcAssertFail\]|^\S+:\d+: error:|^poppy: error:
+SIM_BUILD_ERROR_RE = ^\S+:\d+: error:|^poppy: error:
+
+export KPU_SIM_CMD := $(SIM_CMD)
+export KPU_SIM_SMALL_DEFINE := $(SIM_SMALL_DEFINE)
+export KPU_SIM_ERROR_RE := $(SIM_ERROR_RE)
+export KPU_SIM_BUILD_ERROR_RE := $(SIM_BUILD_ERROR_RE)
+
+# ELABORATION CHECK
+# Refuses latches, combinational loops, undriven and multiply driven nets.
+# The arguments are the parameter settings (NAME=VALUE) and the file list.
+ELAB = gatesyn lint
+ELAB_FLAGS = --top kpu_top --rules chip --no-latches
+ELAB_CMD = $(ELAB) $(ELAB_FLAGS) $(addprefix -G ,$(1)) -F $(2)
+
+# SYNTHESIS
+# ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C). The cells that
+# the platform keeps out of the flow are kept out here as well.
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_THREADS ?= $(JOBS)
+SYN = gatesyn
+SYN_SCRIPT = tools/synth.tcl
+# arguments: parameters, file list, constraints, output folder
+SYN_CMD = $(SYN) $(SYN_SCRIPT) -top kpu_top -list $(2) -sdc $(3) -out $(4) \
+  -threads $(SYN_THREADS) $(foreach p,$(1),-param $(p)) \
+  $(foreach l,$(SYN_LIBS),-lib $(l)) $(foreach d,$(SYN_DONT_USE),-dont_use '$(d)')
+
+.PHONY: syn-libs-check
+syn-libs-check:
+	@for lib in $(SYN_LIBS); do \
+	  [ -f "$$lib" ] || { echo "error: library $$lib not found (is FLOW_HOME set?)" >&2; exit 1; }; \
+	done
+
+# TOOL CHECK
+.PHONY: tools-check
+tools-check:
+	@missing=""; \
+	for tool in $(TOOLS) $(OPEN_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "error: not on PATH:$$missing" >&2; exit 1; \
+	fi
+
+.PHONY: tools-versions
+tools-versions:
+	@$(TOOL_VERSIONS)
+
+# cell count, area and slack lines of the synthesis log $(1)
+SYN_SUMMARY = grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(1)
