@@ -1,0 +1,69 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+RTL ?= rtl
+BUILD ?= build
+JOBS ?= $(shell nproc)
+LIST ?=
+TEST ?=
+
+OPEN_TOOLS := verilator slang python3 shuf
+include tools/flow.mk
+
+# SHIPPED BUILDS
+BUILDS := large small
+PARAMS_large := NUM_CORES=128 NUM_PLANES=8 NUM_SENSORS=64
+PARAMS_small := NUM_CORES=16 NUM_PLANES=2 NUM_SENSORS=8
+
+# LINT
+VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
+  $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/kpu.f
+SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
+  $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/kpu.f
+
+.PHONY: ci lint test elab synth mutants clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+ci: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: tools-check
+	@mkdir -p $(BUILD)/lint
+	@echo "lint $*: Verilator"
+	@$(call VERILATOR_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-verilator.log 2>&1 \
+	  || { cat $(BUILD)/lint/$*-verilator.log; exit 1; }
+	@echo "lint $*: slang"
+	@$(call SLANG_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-slang.log 2>&1 \
+	  || { cat $(BUILD)/lint/$*-slang.log; exit 1; }
+
+# SIMULATION
+test: tools-check
+	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/tests \
+	  $(if $(LIST),--list $(LIST)) $(if $(TEST),--test $(TEST))
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: tools-check
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*"
+	@$(call ELAB_CMD,$(PARAMS_$*),$(RTL)/kpu.f) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD)/elab/$*.log; exit 1; }
+
+# SYNTHESIS
+# Full-size large build at the slow corner, outside ci
+synth: tools-check syn-libs-check
+	@mkdir -p $(BUILD)/synth
+	$(call SYN_CMD,$(PARAMS_large),$(RTL)/kpu.f,syn/kpu.sdc,$(BUILD)/synth) \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
+	@$(call SYN_SUMMARY,$(BUILD)/synth/synth.log)
+	@echo "worst setup slack: $$(cat $(BUILD)/synth/worst_slack.txt)"
+
+# MUTATION TESTS
+mutants: tools-check
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

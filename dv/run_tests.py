@@ -1,0 +1,265 @@
+#!/usr/bin/env python3
+"""Run the testbench over the test lists and report the results.
+
+The simulator command comes from the KPU_SIM_ environment variables, which
+the Makefile sets, so run this through `make test`.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILDS = ("small", "large")
+PASS_MARK = "TEST PASSED"
+FAIL_MARK = "TEST FAILED"
+KNOWN_ENTRY = re.compile(r"^\*\s+``([^`]+)``\s+\((small|large)\)\s*:")
+
+
+class ListError(Exception):
+    pass
+
+
+# TEST LISTS
+
+def read_lists(tests_dir):
+    entries = []
+    list_files = sorted(tests_dir.glob("*.list"))
+    if not list_files:
+        raise ListError(f"no test lists in {tests_dir}")
+    for path in list_files:
+        for number, raw in enumerate(path.read_text().splitlines(), 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            where = f"{path.name}:{number}"
+            if len(words) < 3:
+                raise ListError(f"{where}: expected '<test> <small|large> <seed>'")
+            name, build, seed = words[:3]
+            if build not in BUILDS:
+                raise ListError(f"{where}: build must be small or large, not {build}")
+            if not seed.isdigit():
+                raise ListError(f"{where}: seed must be a number, not {seed}")
+            plusargs = words[3:]
+            for arg in plusargs:
+                if not arg.startswith("+"):
+                    raise ListError(f"{where}: {arg} is not a plusarg")
+            entries.append({
+                "list": path.stem,
+                "name": name,
+                "build": build,
+                "seed": int(seed),
+                "plusargs": plusargs,
+            })
+    return entries
+
+
+def read_known_issues(path):
+    """Return {(test, build): reason} from the "Failing tests" section."""
+    known = {}
+    if not path.exists():
+        return known
+    lines = path.read_text().splitlines()
+    in_section = False
+    for index, line in enumerate(lines):
+        underline = lines[index + 1] if index + 1 < len(lines) else ""
+        if underline and set(underline) <= set("=-~^") and len(underline) >= len(line) > 0:
+            in_section = line.strip() == "Failing tests"
+            continue
+        if in_section:
+            match = KNOWN_ENTRY.match(line.strip())
+            if match:
+                reason = line.split(":", 1)[1].strip()
+                known[(match.group(1), match.group(2))] = reason
+    return known
+
+
+# SIMULATOR SETTINGS
+
+def simulator_settings():
+    names = ("KPU_SIM_CMD", "KPU_SIM_SMALL_DEFINE", "KPU_SIM_ERROR_RE",
+             "KPU_SIM_BUILD_ERROR_RE")
+    missing = [name for name in names if not os.environ.get(name)]
+    if missing:
+        sys.exit("error: simulator settings missing from the environment ("
+                 + ", ".join(missing) + "); run through `make test`")
+    return {
+        "cmd": os.environ["KPU_SIM_CMD"],
+        "small": shlex.split(os.environ["KPU_SIM_SMALL_DEFINE"]),
+        "error_re": re.compile(os.environ["KPU_SIM_ERROR_RE"], re.MULTILINE),
+        "build_error_re": re.compile(os.environ["KPU_SIM_BUILD_ERROR_RE"],
+                                     re.MULTILINE),
+    }
+
+
+def command_line(settings, entry, rtl_dir, dv_dir):
+    checkers = sorted(str(path) for path in (dv_dir / "checkers").glob("*.sv"))
+    lists = {
+        "{checkers}": checkers,
+        "{plusargs}": entry["plusargs"],
+        "{defines}": settings["small"] if entry["build"] == "small" else [],
+    }
+    values = {
+        "{rtl}": str(rtl_dir),
+        "{dv}": str(dv_dir),
+        "{test}": entry["name"],
+        "{seed}": str(entry["seed"]),
+    }
+    words = []
+    for word in shlex.split(settings["cmd"]):
+        if word in lists:
+            words.extend(lists[word])
+            continue
+        for key, value in values.items():
+            word = word.replace(key, value)
+        words.append(word)
+    return words
+
+
+# ONE TEST
+
+def judge(returncode, log_text, settings):
+    """Return (status, reason); status is pass, fail or build."""
+    if settings["build_error_re"].search(log_text) and PASS_MARK not in log_text \
+            and FAIL_MARK not in log_text:
+        return "build", "did not compile"
+    reasons = []
+    if returncode != 0:
+        reasons.append(f"exit code {returncode}")
+    if FAIL_MARK in log_text:
+        reasons.append(FAIL_MARK)
+    error = settings["error_re"].search(log_text)
+    if error:
+        line = log_text[error.start():].splitlines()[0]
+        reasons.append(f"error line: {line.strip()}")
+    if PASS_MARK not in log_text:
+        reasons.append(f"no {PASS_MARK}")
+    if reasons:
+        return "fail", "; ".join(reasons)
+    return "pass", ""
+
+
+def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
+    words = command_line(settings, entry, rtl_dir, dv_dir)
+    log_path = log_dir / f"{entry['id']}.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(words) + "\n")
+        log.flush()
+        process = subprocess.Popen(words, stdout=log, stderr=subprocess.STDOUT,
+                                   cwd=ROOT, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            returncode = process.wait()
+            timed_out = True
+    elapsed = time.monotonic() - start
+    text = log_path.read_text(errors="replace")
+    if timed_out:
+        status, reason = "timeout", f"wall-clock limit of {timeout} s"
+    else:
+        status, reason = judge(returncode, text, settings)
+    return dict(entry, status=status, reason=reason, seconds=round(elapsed, 1),
+                log=str(log_path))
+
+
+# MAIN
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--list", help="run only this list (name without .list)")
+    parser.add_argument("--test", help="run only this test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int,
+                        default=int(os.environ.get("TEST_TIMEOUT", "900")),
+                        help="wall-clock limit per test in seconds")
+    parser.add_argument("--rtl", default="rtl", help="RTL folder holding kpu.f")
+    parser.add_argument("--dv", default="dv", help="testbench folder")
+    parser.add_argument("--out", default="build/tests", help="log folder")
+    parser.add_argument("--json", help="also write the results to this file")
+    parser.add_argument("--known", default="doc/known_issues.rst")
+    args = parser.parse_args()
+
+    settings = simulator_settings()
+    rtl_dir = (ROOT / args.rtl).resolve()
+    dv_dir = (ROOT / args.dv).resolve()
+    log_dir = (ROOT / args.out).resolve()
+    log_dir.mkdir(parents=True, exist_ok=True)
+    if not (rtl_dir / "kpu.f").is_file():
+        sys.exit(f"error: no kpu.f in {rtl_dir}")
+
+    try:
+        entries = read_lists(dv_dir / "tests")
+    except ListError as error:
+        sys.exit(f"error: {error}")
+    known = read_known_issues(ROOT / args.known)
+
+    every_key = {(entry["name"], entry["build"]) for entry in entries}
+    stale_known = sorted(key for key in known if key not in every_key)
+
+    selected = entries
+    if args.list:
+        selected = [entry for entry in selected if entry["list"] == args.list]
+    if args.test:
+        selected = [entry for entry in selected if entry["name"] == args.test]
+    if not selected:
+        sys.exit("error: no test matches the selection")
+
+    # Unique log names, also for a test that appears more than once.
+    seen = {}
+    for entry in selected:
+        base = f"{entry['name']}.{entry['build']}.{entry['seed']}"
+        seen[base] = seen.get(base, 0) + 1
+        entry["id"] = base if seen[base] == 1 else f"{base}.{seen[base]}"
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, entry, settings, rtl_dir, dv_dir,
+                               log_dir, args.timeout) for entry in selected]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            label = "PASS" if result["status"] == "pass" else "FAIL"
+            print(f"{label} {result['name']} {result['build']} "
+                  f"seed={result['seed']} ({result['seconds']} s)", flush=True)
+
+    results.sort(key=lambda result: result["id"])
+    passed = [result for result in results if result["status"] == "pass"]
+    failed = [result for result in results if result["status"] != "pass"]
+    print(f"{len(passed)} passed, {len(failed)} failed")
+
+    new_failures = 0
+    for result in failed:
+        key = (result["name"], result["build"])
+        tag = "known" if key in known else "FAILED"
+        if key not in known:
+            new_failures += 1
+        print(f"  {tag} {result['name']} {result['build']} seed={result['seed']}: "
+              f"{result['status']}, {result['reason']} ({result['log']})")
+    for result in passed:
+        key = (result["name"], result["build"])
+        if key in known:
+            print(f"  note: {result['name']} ({result['build']}) passes but is "
+                  f"listed as a known issue")
+    for name, build in stale_known:
+        print(f"  error: known issue {name} ({build}) is in no test list")
+
+    if args.json:
+        Path(args.json).write_text(json.dumps(results, indent=2) + "\n")
+
+    return 1 if new_failures or stale_known else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
