@@ -285,8 +285,10 @@ Offset              Name              Type    Lock  Fields (reset value)
 0x8000 - 0x83FF     EVENT_LOG         RO      .     window, entry e at 0x8000 + 16e
 ==================  ================  ======  ====  =====================================
 
-The reset value of ``PIN_CTRL.VRHOT_EN`` has a 1 for every plane of the build
-and 0 above it. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX`` and
+The reset value of ``PIN_CTRL.VRHOT_EN`` has a 1 for every plane of the
+build. Its bits above the build's plane count, and the ``DROOP_EN`` bits of
+cores beyond the build's count, are not defined: they read 0 and ignore
+writes. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX`` and
 ``PLANE_STATE`` show live hardware state and have no reset value of their own.
 
 Status bits
@@ -472,6 +474,14 @@ PROCHOT_N
   apply to this chip too. At the end of the window the filter state is loaded
   as asserted, and a release then takes ``DEASSERT_WIDTH``.
 * In output-only and off modes the external state is never asserted.
+* Because reset starts the blanking window, the external state comes out of
+  reset asserted in the input modes. The PROCHOT caps therefore apply for
+  ``SETTLE`` plus ``DEASSERT_WIDTH`` cycles after reset, with no status bit,
+  and end with a release once the line is seen high.
+* A drive that starts again inside a window cancels it, and a new window
+  starts at the next fall. With ``SETTLE`` of 0 the filter is still loaded as
+  asserted at the fall, so a release takes the deassert width.
+* The filter keeps tracking the line while the input is disabled.
 
 VRHOT_N has the same filter per plane, with ``VRHOT_FILTER``, and no drive.
 
