@@ -1,2 +1,4 @@
+kpu_resolve_raise.v
+kpu_resolve_max.v
 kpu_resolve_slice.v
 kpu_resolve.v

@@ -1,0 +1,230 @@
+// Assertions on one core's slice of the throttle resolver.
+module kpu_resolve_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        stage2_en,
+    input logic [ 7:0] ceiling,
+    input logic        thermtrip,
+    input logic [ 7:0] trip_ratio,
+    input logic [15:0] dwell_last,
+    input logic [ 7:0] hyst,
+    input logic        droop_skip,
+    input logic [ 7:0] target_ratio,
+    input logic [ 7:0] nodroop_target,
+    input logic [ 5:0] target_duty,
+    input logic [ 7:0] desired_ratio,
+    input logic [ 7:0] nodroop_ratio,
+    input logic [ 5:0] desired_duty,
+    input logic [ 7:0] m_clk_ratio,
+    input logic        m_clk_ack,
+    input logic [ 5:0] core_duty,
+    input logic        core_skip,
+    input logic [ 7:0] core_cause,
+    input logic        core_settled
+);
+
+  localparam int CauseDroop = 0;
+  localparam int CauseCeiling = 7;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  // A history register of depth n is only trusted once run reaches n, so no
+  // check looks at a value from before the reset edge.
+  logic [2:0] run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) run <= '0;
+    else if (run != '1) run <= run + 1'b1;
+  end
+
+  // HISTORY
+  logic [7:0] ceiling_prev1, ceiling_prev2;
+  logic [7:0] ratio_prev1, ratio_prev2, ratio_prev3;
+  logic [7:0] desired_ratio_prev, target_ratio_prev, nodroop_target_prev;
+  logic [5:0] desired_duty_prev, target_duty_prev;
+  logic [7:0] trip_ratio_prev1, trip_ratio_prev2;
+  logic thermtrip_prev1, thermtrip_prev2;
+  logic stage2_en_prev, droop_skip_prev, ack_prev;
+
+  always_ff @(posedge clk) begin
+    ceiling_prev1       <= ceiling;
+    ceiling_prev2       <= ceiling_prev1;
+    ratio_prev1         <= m_clk_ratio;
+    ratio_prev2         <= ratio_prev1;
+    ratio_prev3         <= ratio_prev2;
+    desired_ratio_prev  <= desired_ratio;
+    target_ratio_prev   <= target_ratio;
+    nodroop_target_prev <= nodroop_target;
+    desired_duty_prev   <= desired_duty;
+    target_duty_prev    <= target_duty;
+    trip_ratio_prev1    <= trip_ratio;
+    trip_ratio_prev2    <= trip_ratio_prev1;
+    thermtrip_prev1     <= thermtrip;
+    thermtrip_prev2     <= thermtrip_prev1;
+    stage2_en_prev      <= stage2_en;
+    droop_skip_prev     <= droop_skip;
+    ack_prev            <= m_clk_ack;
+  end
+
+  // QUALIFYING STREAKS
+  // Each streak counts the qualifying cycles up to and including this one
+  // while the desired value stays put, and keeps the lowest target seen.
+  logic [ 7:0] ratio_rise;
+  logic        ratio_qualify;
+  logic        duty_qualify;
+  logic [16:0] dwell;
+  logic [16:0] ratio_streak, ratio_streak_prev;
+  logic [16:0] duty_streak, duty_streak_prev;
+  logic [7:0] ratio_lowest, ratio_lowest_prev;
+  logic [5:0] duty_lowest, duty_lowest_prev;
+
+  assign ratio_rise = target_ratio - desired_ratio;
+  assign ratio_qualify = stage2_en && (target_ratio > desired_ratio) && (ratio_rise >= hyst);
+  assign duty_qualify = stage2_en && (target_duty > desired_duty);
+  assign dwell = {1'b0, dwell_last} + 17'd1;
+
+  always_comb begin
+    ratio_streak = '0;
+    ratio_lowest = target_ratio;
+    if (ratio_qualify) begin
+      if (run != '0 && desired_ratio == desired_ratio_prev && ratio_streak_prev != '0) begin
+        ratio_streak = ratio_streak_prev + 1'b1;
+        if (ratio_lowest_prev < target_ratio) ratio_lowest = ratio_lowest_prev;
+      end else begin
+        ratio_streak = 17'd1;
+      end
+    end
+
+    duty_streak = '0;
+    duty_lowest = target_duty;
+    if (duty_qualify) begin
+      if (run != '0 && desired_duty == desired_duty_prev && duty_streak_prev != '0) begin
+        duty_streak = duty_streak_prev + 1'b1;
+        if (duty_lowest_prev < target_duty) duty_lowest = duty_lowest_prev;
+      end else begin
+        duty_streak = 17'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ratio_streak_prev <= ratio_streak;
+    ratio_lowest_prev <= ratio_lowest;
+    duty_streak_prev  <= duty_streak;
+    duty_lowest_prev  <= duty_lowest;
+  end
+
+  // APPLIED RATIO
+  logic [7:0] applied;
+
+  assign applied = (desired_ratio < ceiling_prev1) ? desired_ratio : ceiling_prev1;
+
+  a_under_ceiling :
+  assert property (run >= 1 |-> m_clk_ratio <= ceiling_prev1)
+  else $error("m_clk_ratio %0d above the ceiling %0d", m_clk_ratio, ceiling_prev1);
+
+  a_applied_is_min :
+  assert property (run >= 1 |-> m_clk_ratio == applied)
+  else $error("m_clk_ratio %0d, D %0d, ceiling %0d", m_clk_ratio, desired_ratio, ceiling_prev1);
+
+  a_rise_has_reason :
+  assert property (run >= 2 && m_clk_ratio > ratio_prev1
+      |-> desired_ratio > desired_ratio_prev || ceiling_prev1 > ceiling_prev2)
+  else $error("m_clk_ratio rose with neither D nor the ceiling rising");
+
+  // DESIRED VALUES NEVER ABOVE THEIR TARGETS
+  a_ratio_at_most_target :
+  assert property (run >= 1 && stage2_en_prev |-> desired_ratio <= target_ratio_prev)
+  else $error("D %0d above the target %0d", desired_ratio, target_ratio_prev);
+
+  a_nodroop_at_most_target :
+  assert property (run >= 1 && stage2_en_prev |-> nodroop_ratio <= nodroop_target_prev)
+  else $error("no-droop D %0d above its target %0d", nodroop_ratio, nodroop_target_prev);
+
+  a_duty_at_most_target :
+  assert property (run >= 1 && stage2_en_prev |-> desired_duty <= target_duty_prev)
+  else $error("DD %0d above the target duty %0d", desired_duty, target_duty_prev);
+
+  a_duty_in_range :
+  assert property (core_duty <= 6'd32)
+  else $error("core_duty %0d out of range", core_duty);
+
+  // RAISE RULE
+  a_ratio_raise_after_dwell :
+  assert property (ratio_streak < dwell && run >= 1 |=> desired_ratio <= desired_ratio_prev)
+  else $error("D rose to %0d before a full dwell", desired_ratio);
+
+  a_ratio_raise_on_time :
+  assert property (ratio_streak >= dwell |=> desired_ratio == ratio_lowest_prev)
+  else $error("D %0d after a full dwell, lowest target %0d", desired_ratio, ratio_lowest_prev);
+
+  a_duty_raise_after_dwell :
+  assert property (duty_streak < dwell && run >= 1 |=> desired_duty <= desired_duty_prev)
+  else $error("DD rose to %0d before a full dwell", desired_duty);
+
+  a_duty_raise_on_time :
+  assert property (duty_streak >= dwell |=> desired_duty == duty_lowest_prev)
+  else $error("DD %0d after a full dwell, lowest target %0d", desired_duty, duty_lowest_prev);
+
+  // THERMTRIP
+  a_trip_stops_clock :
+  assert property (run >= 2 && thermtrip_prev2 && stage2_en_prev
+      |-> core_duty == 6'd0 && m_clk_ratio <= trip_ratio_prev2)
+  else $error("thermtrip left duty %0d and ratio %0d", core_duty, m_clk_ratio);
+
+  // SKIP AND CAUSES
+  a_skip_follows :
+  assert property (run >= 1 |-> core_skip == droop_skip_prev)
+  else $error("core_skip does not follow droop_skip");
+
+  a_skip_cause :
+  assert property (core_skip |-> core_cause[CauseDroop])
+  else $error("skip without the droop cause");
+
+  a_ceiling_cause :
+  assert property (core_cause[CauseCeiling] == (m_clk_ratio < desired_ratio))
+  else $error("ceiling cause disagrees with the applied ratio");
+
+  // CLOCK GENERATOR ACKNOWLEDGE
+  logic ratio_held;
+
+  assign ratio_held = m_clk_ratio == ratio_prev1 && ratio_prev1 == ratio_prev2 &&
+      ratio_prev2 == ratio_prev3;
+
+  a_settled_after_window :
+  assert property (core_settled |-> run >= 3 && ratio_held && ack_prev)
+  else $error("core_settled inside the ignore window or without an acknowledge");
+
+  a_settled_when_acked :
+  assert property (run >= 3 && ratio_held && ack_prev |-> core_settled)
+  else $error("core_settled low after an acknowledge outside the window");
+
+endmodule
+
+bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .stage2_en     (stage2_en),
+    .ceiling       (ceiling),
+    .thermtrip     (thermtrip),
+    .trip_ratio    (trip_ratio),
+    .dwell_last    (dwell_last),
+    .hyst          (hyst),
+    .droop_skip    (droop_skip),
+    .target_ratio  (target_ratio_reg),
+    .nodroop_target(nodroop_target_reg),
+    .target_duty   (target_duty_reg),
+    .desired_ratio (desired_ratio_reg),
+    .nodroop_ratio (nodroop_ratio_reg),
+    .desired_duty  (desired_duty_reg),
+    .m_clk_ratio   (m_clk_ratio),
+    .m_clk_ack     (m_clk_ack),
+    .core_duty     (core_duty),
+    .core_skip     (core_skip),
+    .core_cause    (core_cause),
+    .core_settled  (core_settled)
+);
