@@ -453,7 +453,15 @@ THERMTRIP 6, ceiling 7. A source's bit is set when it is active and its ratio
 cap equals T with T below 255, or its duty cap equals the target duty with that
 duty below 32. The droop bit is also set while the core's skip request is
 high. The ceiling bit is set when the ceiling is below D. A core with no bit
-set is unthrottled.
+set is unthrottled, which includes a core whose D still waits out a dwell below
+every cap. The cause vector is registered with ``m_clk_ratio``.
+
+The per-plane need sent to the DVFS sequencer is the highest no-droop desired
+ratio D' of the plane's cores, one cycle after D' in the small build and two in
+the large build. A new ``DWELL`` or ``HYST`` applies from the cycle after the
+commit. After reset, D, D' and DD hold for two cycles while the first targets
+pass stages 0 and 1. A core is settled at the earliest three cycles after its
+ratio changes.
 
 PROCHOT_N
 ~~~~~~~~~
@@ -500,7 +508,7 @@ Temperature sensors
 * THERMTRIP latches when ``TRIP_EN`` is set and two valid sensors are at or
   above ``TRIP``, or when ``LOSS_TRIP_EN`` is set and every sensor of one zone
   is invalid. It clears only on reset. While it is set, every core's enable is
-  held low and its ratio at ``VF_POINT[0].RATIO``.
+  held low and its ratio is capped at ``VF_POINT[0].RATIO``.
 * Zone maxima and the chip maximum are taken over valid sensors. A zone with
   no valid sensor reports a maximum of 0 with VALID = 0.
 * The stale count runs from reset, so a sensor that never reports becomes
