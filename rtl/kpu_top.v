@@ -1,4 +1,10 @@
 // Kintore-PCU power, thermal and droop management controller.
+
+// Inputs and configuration wires that only the planned units read (droop,
+// power, loops, allocator, DVFS, telemetry) stay unread until they land.
+`pragma diagnostic ignore="-Wunused-port"
+`pragma diagnostic ignore="-Wunused-but-set-net"
+
 module kpu_top #(
     parameter integer NUM_CORES   = 128,
     parameter integer NUM_PLANES  = 8,

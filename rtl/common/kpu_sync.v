@@ -9,9 +9,7 @@ module kpu_sync #(
     output wire [WIDTH-1:0] q
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg [WIDTH-1:0] meta_reg;  // may go metastable
   reg [WIDTH-1:0] sync_reg;

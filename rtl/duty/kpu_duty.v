@@ -9,9 +9,7 @@ module kpu_duty #(
     output wire       core_clk_en
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOT_INDEX_W = 5;  // 32 slots in a frame
   localparam [SLOT_INDEX_W-1:0] FIRST_SLOT = START_SLOT[SLOT_INDEX_W-1:0];

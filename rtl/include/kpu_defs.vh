@@ -1,7 +1,9 @@
 // Shared widths, register map, field positions, cause and event codes.
 //
 // Included inside the body of every kpu_ module, so that each module sees the
-// same names as local parameters.
+// same names as local parameters. Each module uses only part of the header.
+
+/* verilator lint_off UNUSEDPARAM */
 
 // WIDTHS
 localparam integer RATIO_W = 8;
@@ -222,3 +224,5 @@ localparam [SLOT_W-1:0] RST_SLOT_CYCLES = 6'd1;
 localparam [WIDTH_W-1:0] RST_DVFS_HOLD = 16'd10;
 localparam [WIDTH_W-1:0] RST_DVFS_TIMEOUT = 16'd100;
 localparam [WEIGHT_W-1:0] RST_CORE_WEIGHT = 8'd1;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -14,9 +14,7 @@ module kpu_filter #(
     output reg  state_next
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg                state_reg;
   reg  [COUNT_W-1:0] count_reg;  // differing samples before this one

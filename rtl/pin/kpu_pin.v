@@ -37,9 +37,7 @@ module kpu_pin #(
     output wire [NUM_PLANES-1:0] evt_vrhot_release
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [WIDTH_W-1:0] WINDOW_START = 1;  // count in the first window cycle
 
@@ -107,7 +105,10 @@ module kpu_pin #(
   wire prochot_line = ~prochot_n_sync;
   wire prochot_hold = prochot_n_oe_reg | blank_reg;
   /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-net"
   wire prochot_state;  // read by the checker
+  `pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
   wire prochot_state_next;
 
@@ -127,7 +128,10 @@ module kpu_pin #(
   // VRHOT_N FILTERS
   wire [NUM_PLANES-1:0] vrhot_line = ~vrhot_n_sync;
   /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-net"
   wire [NUM_PLANES-1:0] vrhot_state;  // read by the checker
+  `pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PLANES-1:0] vrhot_state_next;
 

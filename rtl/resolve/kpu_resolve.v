@@ -43,9 +43,7 @@ module kpu_resolve #(
     output wire [   NUM_CORES-1:0] core_settled
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
   localparam integer NEED_GROUPS = (CORES_PER_PLANE + 7) / 8;  // first-stage trees per plane

@@ -6,9 +6,7 @@ module kpu_resolve_max #(
     output wire [         7:0] maximum
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LEAVES = 8;
 

@@ -15,9 +15,7 @@ module kpu_resolve_raise #(
     output reg [VALUE_W-1:0] desired_next
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg  [COUNT_W-1:0] count_reg;  // qualifying cycles before this one
   reg  [COUNT_W-1:0] count_next;

@@ -39,9 +39,7 @@ module kpu_resolve_slice (
     output wire       core_settled
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IGNORE_W = 2;
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;

@@ -42,9 +42,7 @@ module kpu_sensor #(
     evt_sensor_high
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SENSORS_PER_ZONE = NUM_SENSORS / NUM_PLANES;
   localparam integer PRIME_W = 2;

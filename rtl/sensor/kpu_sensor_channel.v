@@ -30,9 +30,7 @@ module kpu_sensor_channel (
     evt_high
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [TEMP_W-1:0] TEMP_FULL_SCALE = {TEMP_W{1'b1}};
   localparam [STALE_W-1:0] STALE_COUNT_MAX = {STALE_W{1'b1}};

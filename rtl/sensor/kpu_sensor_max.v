@@ -8,9 +8,7 @@ module kpu_sensor_max #(
     max_valid
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // LEAF COUNT
   function integer leaf_count;

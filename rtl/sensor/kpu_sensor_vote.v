@@ -6,9 +6,7 @@ module kpu_sensor_vote #(
     two_votes
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // LEAF COUNT
   // At least two leaves, so that the root always has children.
