@@ -417,7 +417,8 @@ Let T be the target ratio, computed without the ceiling, and H the hysteresis
 
 * When T is below D, D takes T in that cycle and any dwell in progress is
   dropped.
-* When T is at least D + H and above D, the cycle counts towards the dwell.
+* When T is above D, and either at least D + H or 255 (no cap), the cycle
+  counts towards the dwell.
   When T has counted for ``DWELL`` consecutive cycles, D takes the lowest T
   seen during those cycles.
 * Any other cycle (T equal to D, or above D by less than H) restarts the
@@ -475,7 +476,8 @@ PROCHOT_N
 * The external state is filtered with ``ASSERT_WIDTH`` and ``DEASSERT_WIDTH``.
   The filtered state flips after the synchronized line has differed from it for
   the width's number of consecutive cycles. A pulse one cycle shorter than the
-  width is never seen, and one cycle longer always is.
+  width is never seen, one of exactly the width is seen when it spans that
+  many samples, and one cycle longer always is.
 * While ``prochot_n_oe`` is high, and through a release-blanking window of
   ``SETTLE`` cycles that starts at every fall of ``prochot_n_oe`` and at reset,
   the external state is held asserted in the input modes, so the PROCHOT caps
@@ -496,6 +498,8 @@ VRHOT_N has the same filter per plane, with ``VRHOT_FILTER``, and no drive.
 Temperature sensors
 ~~~~~~~~~~~~~~~~~~~
 
+* A toggle level already present when reset ends is not a sample. The first
+  sample is the first toggle change after reset.
 * The trimmed code is the captured code plus the signed trim, saturated to
   0 and 1023.
 * A sensor is invalid before its first sample after reset, when no sample has
@@ -567,6 +571,10 @@ is, ``m_vr_req`` stays low, ``m_vr_vid`` holds the boot VID and the ceiling is
   the synchronized acknowledge has been seen low and every core of the plane
   is settled at the boot ratio. No ceiling rises before that handshake
   completes.
+* The V-F table is monotone when both VID and ratio are non-decreasing from
+  point 0 to point 15. A commit that would make it otherwise keeps the
+  previous active table (including the THERMTRIP ratio of point 0) and sets
+  ``STATUS.VF_REJECT``.
 * A timed-out phase drops ``m_vr_req``, sets ``STATUS.VR_TIMEOUT`` and puts
   the plane in a fault state. The acknowledged VID becomes the lower of the
   previous one and the requested one, and only a later completed handshake

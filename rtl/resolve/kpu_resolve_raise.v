@@ -26,7 +26,10 @@ module kpu_resolve_raise #(
   wire               lower = target < desired;
   wire               above = target > desired;
   wire [VALUE_W-1:0] rise = target - desired;
-  wire               qualify = above && (rise >= hyst);
+  // A target with no cap at all always qualifies, so a core near the top
+  // of the range is not held below it by the hysteresis.
+  wire               uncapped = &target;
+  wire               qualify = above && ((rise >= hyst) || uncapped);
   wire               first = count_reg == {COUNT_W{1'b0}};
   wire [VALUE_W-1:0] lowest_seen = (first || (target < lowest_reg)) ? target : lowest_reg;
 
