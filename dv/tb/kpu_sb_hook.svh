@@ -1,0 +1,50 @@
+  // SCOREBOARD HOOK
+  // The model tracks every test from the first reset; comparisons are on only
+  // in tests that call sb_start, and +SCOREBOARD=off keeps them off.
+  kpu_scoreboard sb = new(NUM_CORES, NUM_PLANES, NUM_SENSORS);
+
+  always @(posedge clk) begin
+    kpu_port_sample s;
+    s.rst_n = rst_n;
+    s.psel = apb.psel;
+    s.penable = apb.penable;
+    s.pwrite = apb.pwrite;
+    s.paddr = apb.paddr;
+    s.pwdata = apb.pwdata;
+    s.pstrb = apb.pstrb;
+    s.pready = apb.pready;
+    s.pslverr = apb.pslverr;
+    s.irq = irq;
+    s.prochot_n_i = prochot_n_i;
+    s.prochot_n_oe = prochot_n_oe;
+    s.thermtrip_n = thermtrip_n;
+    s.vrhot_n_i = '1;
+    s.vrhot_n_i[NUM_PLANES-1:0] = vrhot_n_i;
+    s.sensor_code = '0;
+    s.sensor_code[NUM_SENSORS*10-1:0] = sensor_code;
+    s.sensor_toggle = '0;
+    s.sensor_toggle[NUM_SENSORS-1:0] = sensor_toggle;
+    s.m_clk_ratio = '0;
+    s.m_clk_ratio[NUM_CORES*8-1:0] = m_clk_ratio;
+    s.core_clk_en = '0;
+    s.core_clk_en[NUM_CORES-1:0] = core_clk_en;
+    s.core_skip = '0;
+    s.core_skip[NUM_CORES-1:0] = core_skip;
+    sb.sample(s, cycle);
+  end
+
+  task automatic sb_start();
+    string mode;
+    if ($value$plusargs("SCOREBOARD=%s", mode) && mode == "off") begin
+      tb_info("scoreboard comparisons switched off by plusarg");
+      return;
+    end
+    sb.start();
+  endtask
+
+  // Lets the model run past the last stimulus before its counts are read.
+  task automatic sb_finish(input string test);
+    repeat (4) @(posedge clk);
+    sb.report(test);
+    sb.stop();
+  endtask
