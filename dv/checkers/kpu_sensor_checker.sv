@@ -104,8 +104,10 @@ module kpu_sensor_checker #(
     end
   end
 
-  wire back_one = armed && (run_cycles >= 2'd1);
-  wire back_two = armed && (run_cycles >= 2'd2);
+  // One cycle later than the history needs, because the simulator evaluates
+  // disable iff on the updated count in the cycle the count moves.
+  wire back_one = armed && (run_cycles >= 2'd2);
+  wire back_two = armed && (run_cycles >= 2'd3);
 
   // THRESHOLDS OF THE TRIM STAGE
   // Per-sensor compares are registered with the readings, so a threshold
