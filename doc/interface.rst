@@ -290,6 +290,10 @@ build. Its bits above the build's plane count, and the ``DROOP_EN`` bits of
 cores beyond the build's count, are not defined: they read 0 and ignore
 writes. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX`` and
 ``PLANE_STATE`` show live hardware state and have no reset value of their own.
+``HW_STATE.PROCHOT_EXT`` is the external PROCHOT state as the resolver sees it
+(held asserted while driving and blanking), and ``PROCHOT_DRIVE`` is
+``prochot_n_oe``. ``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
+code, and that of a sensor above ``HIGH`` reads 1023.
 
 Status bits
 ~~~~~~~~~~~
@@ -549,8 +553,10 @@ commit cycle with a lower SW or source cap     that core's ratio           4    
 commit cycle with a lower duty cap             that core's enable          5          5
 =============================================  ==========================  =========  ======
 
-A lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
-register changes. Raises follow the raise rule and so take at least the dwell.
+The bounds are for a cap taking effect. A release raises the target, so it
+follows the raise rule and takes the dwell on top of the path latency. A
+lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
+register changes.
 The droop rows apply once the droop unit is in the build.
 
 Voltage sequencing
