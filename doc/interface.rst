@@ -578,9 +578,10 @@ is, ``m_vr_req`` stays low, ``m_vr_vid`` holds the boot VID and the ceiling is
   is settled at the boot ratio. No ceiling rises before that handshake
   completes.
 * The V-F table is monotone when both VID and ratio are non-decreasing from
-  point 0 to point 15. A commit that would make it otherwise keeps the
-  previous active table (including the THERMTRIP ratio of point 0) and sets
-  ``STATUS.VF_REJECT``.
+  point 0 to point 15. When a commit loads a table that is not, the sequencer
+  keeps using the last table it accepted (including the THERMTRIP ratio of
+  point 0) and sets ``STATUS.VF_REJECT``. The ``VF_POINT`` registers still
+  read back what was written.
 * A timed-out phase drops ``m_vr_req``, sets ``STATUS.VR_TIMEOUT`` and puts
   the plane in a fault state. The acknowledged VID becomes the lower of the
   previous one and the requested one, and only a later completed handshake

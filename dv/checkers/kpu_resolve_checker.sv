@@ -83,7 +83,8 @@ module kpu_resolve_checker (
   logic [5:0] duty_lowest, duty_lowest_prev;
 
   assign ratio_rise = target_ratio - desired_ratio;
-  assign ratio_qualify = stage2_en && (target_ratio > desired_ratio) && (ratio_rise >= hyst);
+  assign ratio_qualify = stage2_en && (target_ratio > desired_ratio) &&
+      ((ratio_rise >= hyst) || (&target_ratio));
   assign duty_qualify = stage2_en && (target_duty > desired_duty);
   assign dwell = {1'b0, dwell_last} + 17'd1;
 

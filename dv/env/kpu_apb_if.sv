@@ -13,6 +13,12 @@ interface kpu_apb_if (
   logic        pready;
   logic        pslverr;
 
+  // Counts rising edges like tb_top's cycle, so that a value read right after
+  // an edge names that edge.
+  longint unsigned cycles = 0;
+
+  always @(posedge clk) cycles <= cycles + 1;
+
   task automatic reset_master();
     psel    = 1'b0;
     penable = 1'b0;

@@ -10,3 +10,4 @@
 ../plant/kpu_droop_model.sv
 ../plant/kpu_workload_model.sv
 tb_top.sv
+../tests/kpu_regs_check.c

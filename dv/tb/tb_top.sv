@@ -162,6 +162,7 @@ module tb_top;
     rst_n = 1'b0;
     repeat (low_cycles) @(negedge clk);
     rst_n = 1'b1;
+    if (regs != null) regs.apply_reset(longint'(cycle));
   endtask
 
   // SCOREBOARD
