@@ -559,45 +559,218 @@ lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
 register changes.
 The droop rows apply once the droop unit is in the build.
 
+Droop response
+~~~~~~~~~~~~~~
+
+Each core has its own droop state. The margin code is registered at the port
+(edge 1) and compared with ``DROOP_CTRL.LIGHT`` and ``DROOP_CTRL.HEAVY`` in the
+next stage (edge 2).
+
+* The skip request asserts at edge 2 when the code is below LIGHT or below
+  HEAVY, and ``core_skip`` follows at edge 3. The heavy state asserts at edge 2
+  when the code is below HEAVY, and caps the core's ratio at ``DROOP_RATIO``
+  from edge 5.
+* Both release together once the code has been at or above both thresholds for
+  ``QUIET`` consecutive samples (0 acts as 1). A heavy state that falls back to
+  a light droop stays heavy until that release.
+* A core whose ``DROOP_EN`` bit is clear has neither state, from the cycle after
+  the commit that clears it.
+* The rise of a core's heavy state sets ``STATUS.DROOP_HEAVY`` and logs an
+  event with the core's index.
+
 Voltage sequencing
 ~~~~~~~~~~~~~~~~~~
 
-These rules bind the DVFS sequencer, which is not yet in the build. Until it
-is, ``m_vr_req`` stays low, ``m_vr_vid`` holds the boot VID and the ceiling is
-255.
+Each plane has its own sequencer. It uses the V-F table it last accepted. The
+table is accepted at a commit when both VID and ratio are non-decreasing from
+point 0 to point 15. A commit that loads a table that is not monotone leaves the
+accepted table as it was (including the THERMTRIP ratio of point 0) and sets
+``STATUS.VF_REJECT``. The ``VF_POINT`` registers still read back what was
+written. After reset the accepted table is the reset table.
 
-* No core of a plane is ever given a ratio above the ratio of the highest
-  V-F point whose VID is at or below the plane's safe VID. The safe VID is the
-  lowest of the last acknowledged VID, a VID in flight, and after a timeout
-  the lower of the two VIDs of the failed handshake.
-* When raising, the VID moves before the ratio. When lowering, every core of
-  the plane is settled at a ratio that the new VID supports before
-  ``m_vr_req`` rises.
-* After reset, the first request is the boot VID, and it is made only once
-  the synchronized acknowledge has been seen low and every core of the plane
-  is settled at the boot ratio. No ceiling rises before that handshake
-  completes.
-* The V-F table is monotone when both VID and ratio are non-decreasing from
-  point 0 to point 15. When a commit loads a table that is not, the sequencer
-  keeps using the last table it accepted (including the THERMTRIP ratio of
-  point 0) and sets ``STATUS.VF_REJECT``. The ``VF_POINT`` registers still
-  read back what was written.
-* A timed-out phase drops ``m_vr_req``, sets ``STATUS.VR_TIMEOUT`` and puts
-  the plane in a fault state. The acknowledged VID becomes the lower of the
-  previous one and the requested one, and only a later completed handshake
-  raises it. After ``VR_TIMEOUT`` is cleared, a new request waits for the
-  synchronized acknowledge low.
+The plane's need is the VID of the lowest accepted point whose ratio is at or
+above the plane's highest no-droop desired ratio, or the VID of point 15 when
+no point covers it. The plane's ceiling is the ratio of the highest accepted
+point whose VID is at or below the plane's safe VID, or the boot ratio when no
+point is. The safe VID is the lowest of the acknowledged VID and any lower VID
+the sequencer has committed to.
 
-Power budget
-~~~~~~~~~~~~
+* No core of a plane is ever given a ratio above its plane's ceiling, two
+  cycles after the ceiling register falls at the latest.
+* Raise: when the need is above the acknowledged VID, the sequencer presents
+  the need on ``m_vr_vid`` and raises ``m_vr_req``. When the synchronized
+  acknowledge rises, the acknowledged VID becomes the requested one (so the
+  ceiling rises), ``m_vr_req`` drops, and the sequencer waits for the
+  acknowledge to fall before its next request.
+* Lower: when the need has been below the acknowledged VID at every tick for
+  ``DVFS_HOLD`` ticks, the need of that moment becomes the target and the safe
+  VID, so the ceiling falls. The sequencer waits at least two cycles, then until
+  every core of the plane is settled at a ratio at or below the new ceiling,
+  and only then raises ``m_vr_req`` with the target. A need that rises above
+  the target before the request goes out abandons the lowering, and the safe
+  VID returns to the acknowledged VID. The acknowledge completes the lowering
+  as for a raise.
+* Timeout: each wait for the acknowledge to rise or to fall has a limit of
+  ``DVFS_TIMEOUT`` ticks (0 acts as 1). On a timeout ``m_vr_req`` drops, the
+  acknowledged VID becomes the lower of itself and the requested VID, the plane
+  enters its fault state and ``STATUS.VR_TIMEOUT`` is set. The plane leaves the
+  fault state when software clears ``STATUS.VR_TIMEOUT``. It then waits for the
+  acknowledge to be low, with the same limit, before any request.
+* After reset the plane's voltage is unknown and its ceiling is the boot ratio.
+  The ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled from
+  the pin permits the first request. The sequencer waits for the acknowledge to
+  be low and for every core of the plane to be settled at a ratio at or below
+  the boot ratio, then requests the boot VID (0x40). The ceiling stays at the
+  boot ratio until that handshake completes. A boot handshake that times out
+  leaves the acknowledged VID at 0 and is retried after the fault is cleared.
+* ``m_vr_vid`` holds the last requested VID, and it never changes while
+  ``m_vr_req`` is high.
+* ``PLANE_STATE[z]`` shows the acknowledged VID, the safe VID, the ceiling, the
+  state (0 boot wait, 1 boot request, 2 idle, 3 raise, 4 lowering clamp,
+  5 lowering request, 6 release wait, 7 fault) and the fault flag.
+* A completed raise or lowering logs an event with the plane's index. A timeout
+  logs one as well.
 
-These rules bind the power estimator, loops and allocator, which are not yet
-in the build. Until they are, the power cap of every core is 255.
+Power estimate
+~~~~~~~~~~~~~~
 
-* The allocator's per-core ratios add up to the chip budget whenever the
-  cores' maxima allow it: the units left after the water-filling level are
-  given one each to cores of the class being filled that still have headroom,
-  lowest core number first.
-* An allocation runs on every tick whose chip budget changed and after every
-  commit, so new ``CORE_ALLOC`` values apply within one allocator run (384
-  cycles) of the commit.
+Power is estimated once per tick. A tick window holds the cycles after one
+tick up to and including the cycle of the next tick, and the activity present
+at the port in each of those cycles belongs to it, so no increment is lost or
+counted twice.
+
+* Dynamic power of window n: D = sum over its cycles and every core of
+  ``w0*a0 + w1*a1 + w2*a2 + w3*a3``, with ``wk`` from ``PWR_WEIGHT`` and ``ak``
+  the core's activity class k. The dynamic term is ``D >> 8``.
+* Leakage of plane z is interpolated from ``LEAK_TABLE`` on an 8 by 8 grid.
+  Entry ``8*v + t`` is grid row v (VID) and column t (temperature). With
+  ``x = max(0, T - TEMP_BASE)``, the column is ``min(7, x >> TEMP_SHIFT)`` and
+  the fraction ``x mod 2^TEMP_SHIFT``, or 0 in column 7. The row and its
+  fraction come the same way from the plane's acknowledged VID with
+  ``VID_BASE`` and ``VID_SHIFT``. The next column and row are clamped at 7.
+  With a, b at (v, t), (v, t+1) and c, d at (v+1, t), (v+1, t+1):
+  ``r0 = a + (((b - a) * ft) >>> TEMP_SHIFT)``,
+  ``r1 = c + (((d - c) * ft) >>> TEMP_SHIFT)`` and
+  ``leak = r0 + (((r1 - r0) * fv) >>> VID_SHIFT)``, in signed arithmetic with
+  shifts that round towards minus infinity. T is the zone maximum of zone z, or
+  1023 when the zone has no valid sensor.
+* Leakage is computed from the temperature and VID sampled at the tick that
+  opens window n, and is 0 for the first window after reset.
+* Chip power of window n: ``P = min(2^24 - 1, (D >> 8) + sum of leak over
+  planes)``.
+* The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
+  and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
+  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated within
+  16 cycles of the tick that closes window n.
+
+Control loops
+~~~~~~~~~~~~~
+
+The three PI loops work in budget units, the sum of per-core ratios. The
+floor budget F is the sum over cores of ``max(MIN, R0)``, where R0 is the ratio
+of accepted V-F point 0, and the ceiling budget C is the sum over cores of
+``max(MAX, max(MIN, R0))``.
+
+* The burst loop runs at every tick, the sustained and temperature loops at
+  every tick that is also an interval boundary. All run on the averages of the
+  window that the tick closes, and finish within 24 cycles of the tick.
+* Errors, each saturated to a signed 16-bit value:
+  sustained ``PL_SUSTAINED - PWR_LONG``, burst ``PL_BURST - Sp`` and
+  temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is valid). Sp is
+  the short average predicted one tick ahead, ``max(0, 2*PWR_SHORT -
+  previous PWR_SHORT)``.
+* A loop with gains KP and KI (unsigned, 8 fraction bits) and integrator I
+  (signed, 8 fraction bits) computes ``p = KP * e`` and the output
+  ``u = clamp((I + p) >>> 8, F, C)``, then ``I = clamp(I + KI * e, F << 8,
+  C << 8)``.
+* The chip budget B is the lowest output of the enabled loops (``LOOP_EN``
+  bit 0 sustained, 1 burst, 2 temperature), using each loop's latest output,
+  or C when no loop is enabled.
+* Tracking anti-windup: after B is formed, a loop that ran at this tick and
+  whose output is above B, or any that ran while the applied sum A (the sum of
+  every core's ``m_clk_ratio`` at the tick) plus ``LOOP_MARGIN`` is below B,
+  sets ``I = clamp(((X + LOOP_MARGIN) << 8) - p, F << 8, C << 8)``, where X is
+  B when only the first holds, A when only the second holds, and the lower of
+  the two when both do.
+* A disabled loop holds ``I = C << 8`` and its output at C.
+* When the selected loop's unclamped output is below F, the budget stays at F,
+  ``STATUS.POWER_FLOOR`` is set and an event is logged.
+* ``CHIP_BUDGET`` shows B.
+
+Budget allocation
+~~~~~~~~~~~~~~~~~
+
+While ``ALLOC_EN`` is clear every core's power cap is 255. When it is set,
+the allocator turns the chip budget B into a ratio per core.
+
+* Per core: ``floor = max(MIN, R0)``, ``cap = max(MAX, floor)`` and
+  ``head = cap - floor``. The remainder R is B less the sum of floors. With R at
+  or below 0 every core gets its floor.
+* Classes are served from 3 down to 0. A class whose total headroom fits in R
+  gives every core its cap, and R loses that headroom. The first class that
+  does not fit is water-filled: L is the largest value from 0 to 4095 for which
+  the sum over the class of ``share = min(head, (L * WEIGHT) >> 4)`` fits in R,
+  found by successive approximation from the top bit. The units that R still
+  holds are given one each to the cores of the class whose share is below their
+  head, lowest core number first. Each core of the class gets
+  ``floor + share + extra``, and every lower class gets its floor.
+* A run starts at a tick whose budget differs from that of the last run, and
+  after every commit. Every core's power cap changes in the same cycle, at the
+  end of the run, within 384 cycles of its start.
+* A commit during a run discards the run, and a new run starts with the new
+  configuration. A budget that changes during a run is taken by the next run,
+  which starts when the current one ends, and ``STATUS.ALLOC_OVERRUN`` is set.
+
+Telemetry
+~~~~~~~~~
+
+Residency counters count cycles. Core n has nine 48-bit counters: slot k from
+0 to 7 counts the cycles in which cause bit k of the core is set, and slot 8
+the cycles in which none is. They count while ``RESIDENCY_EN`` is set and
+clear only on reset.
+
+* A read of slot k's low word (``0x4000 + 128n + 8k``) returns bits 31 to 0
+  and latches bits 47 to 32 for the next read of any high word (offset +4).
+  The value is exact for one cycle of the access and never lower than a value
+  returned by an earlier read of the same counter. Slots 9 to 15 read 0.
+* Events are logged in a 64-entry ring. Entry e is read at ``0x8000 + 16e``:
+  +0 the low and +4 the high word of the microsecond count when the entry was
+  written, +8 the event code in bits 7 to 0 and the index in bits 23 to 16, and
+  +12 reads 0. An entry never written reads 0.
+* Each event source (one per event code and index) has a pending bit. Pending
+  events are written one per cycle, lowest event code first and then lowest
+  index. A source that fires while its bit is pending increments
+  ``LOG_DROPPED`` (saturating at 65,535) and sets ``STATUS.EVENT_DROP``.
+  While ``LOG_EN`` is clear no event is logged.
+* ``LOG_STATUS`` holds the next entry to be written in bits 5 to 0 and, in
+  bit 8, whether the ring has wrapped.
+* Window reads insert wait states and complete within 8 cycles.
+
+The event codes are:
+
+======  ====================  =======================================
+Code    Event                 Index
+======  ====================  =======================================
+0x01    PROCHOT assert        0
+0x02    PROCHOT release       0
+0x03    PROCHOT drive on      0
+0x04    PROCHOT drive off     0
+0x05    VRHOT assert          plane
+0x06    VRHOT release         plane
+0x10    zone warm             zone
+0x11    zone cool             zone
+0x12    chip hot on           0
+0x13    chip hot off          0
+0x14    THERMTRIP             0
+0x15    sensor stale          sensor
+0x16    sensor low            sensor
+0x17    sensor high           sensor
+0x20    heavy droop           core
+0x30    power floor           0
+0x31    allocator overrun     0
+0x40    regulator timeout     plane
+0x41    V-F table refused     0
+0x42    DVFS raise done       plane
+0x43    DVFS lowering done    plane
+0x50    commit                0
+======  ====================  =======================================
