@@ -172,6 +172,9 @@ module tb_top;
 `include "test_reg.svh"
 `include "test_pin_sensor.svh"
 `include "test_resolve.svh"
+`include "test_dvfs.svh"
+`include "test_power.svh"
+`include "test_telem.svh"
 
   // WATCHDOG
   longint unsigned max_cycles = 2_000_000;
@@ -206,6 +209,9 @@ module tb_top;
     dispatch_reg(name, found);
     if (!found) dispatch_pin_sensor(name, found);
     if (!found) dispatch_resolve(name, found);
+    if (!found) dispatch_dvfs(name, found);
+    if (!found) dispatch_power(name, found);
+    if (!found) dispatch_telem(name, found);
     if (!found) tb_fail($sformatf("unknown test %s", name));
 
     wait_cycles(4);
