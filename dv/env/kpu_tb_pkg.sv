@@ -4,5 +4,6 @@ package kpu_tb_pkg;
 `include "kpu_regmodel.svh"
 `include "kpu_apb_driver.svh"
 `include "kpu_refmodel.svh"
+`include "kpu_power_model.svh"
 `include "kpu_scoreboard.svh"
 endpackage
