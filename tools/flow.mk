@@ -7,7 +7,7 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 # The test runner takes these through the environment. Placeholders in
 # braces are filled in per test. The random two-state start of kpu_top
 # bypasses the simulator's compile cache, so every test compiles afresh.
-SIM_CMD = poppy sim --top tb_top -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
+SIM_CMD = poppy sim --top tb_top -F {rtl}/macros/macros_sim.f -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
   {defines} +TEST={test} --seed {seed} \
   --two-state=random:{seed} --two-state-module kpu_top {plusargs}
 SIM_SMALL_DEFINE = +define+KPU_SMALL
@@ -24,7 +24,10 @@ export KPU_SIM_BUILD_ERROR_RE := $(SIM_BUILD_ERROR_RE)
 # The arguments are the parameter settings (NAME=VALUE) and the file list.
 ELAB = gatesyn lint
 ELAB_FLAGS = --top kpu_top --rules chip --no-latches
-ELAB_CMD = $(ELAB) $(ELAB_FLAGS) $(addprefix -G ,$(1)) -F $(2)
+# The behavioural models of the RAM macros are trusted and not judged.
+ELAB_MACRO_MODELS = $(wildcard $(RTL)/macros/*.v)
+ELAB_CMD = $(ELAB) $(ELAB_FLAGS) $(addprefix --ours ,$(ELAB_MACRO_MODELS)) \
+  $(addprefix -G ,$(1)) -F $(2)
 
 # SYNTHESIS
 # ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C). The cells that
@@ -35,7 +38,9 @@ SYN_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib \
+  $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS ?= $(JOBS)
 SYN = gatesyn
