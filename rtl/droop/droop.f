@@ -1,0 +1,1 @@
+kpu_droop.v
