@@ -1,0 +1,3 @@
+kpu_dvfs_table.v
+kpu_dvfs_plane.v
+kpu_dvfs.v
