@@ -1,1 +1,2 @@
 kpu_sync.v
+kpu_ram_1r1w.v

@@ -1,0 +1,2 @@
+fakeregfile_64x64.v
+fakeregfile_128x64.v
