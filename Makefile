@@ -18,9 +18,9 @@ PARAMS_small := NUM_CORES=16 NUM_PLANES=2 NUM_SENSORS=8
 
 # LINT
 VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
-  $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/kpu.f
+  $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
-  $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/kpu.f
+  $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
 .PHONY: ci lint test elab synth mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

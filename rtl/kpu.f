@@ -3,6 +3,10 @@
 -F reg/reg.f
 -F pin/pin.f
 -F sensor/sensor.f
+-F droop/droop.f
 -F resolve/resolve.f
 -F duty/duty.f
+-F dvfs/dvfs.f
+-F power/power.f
+-F telem/telem.f
 kpu_top.v

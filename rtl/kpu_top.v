@@ -169,27 +169,36 @@ module kpu_top #(
   wire [NUM_PLANES*RATIO_W-1:0] plane_need_ratio;
   wire [NUM_CORES-1:0] core_settled;
 
-  // UNITS NOT BUILT YET
-  // Held at their neutral values: no droop, no power cap, no voltage
-  // ceiling, regulator parked at the boot request, telemetry windows refused.
-  wire [NUM_CORES-1:0] droop_skip = {NUM_CORES{1'b0}};
-  wire [NUM_CORES-1:0] droop_heavy = {NUM_CORES{1'b0}};
-  wire [NUM_CORES*RATIO_W-1:0] power_ratio = {NUM_CORES{RATIO_MAX}};
-  wire [NUM_PLANES*RATIO_W-1:0] plane_ceiling = {NUM_PLANES{RATIO_MAX}};
-  wire [NUM_PLANES*32-1:0] plane_state = {NUM_PLANES{32'h0}};
-  wire [POWER_W-1:0] pwr_short = {POWER_W{1'b0}};
-  wire [POWER_W-1:0] pwr_long = {POWER_W{1'b0}};
-  wire [31:0] chip_budget = 32'h0;
-  wire [31:0] log_status = 32'h0;
-  wire [15:0] log_dropped = 16'h0;
+  wire [NUM_CORES-1:0] droop_skip;
+  wire [NUM_CORES-1:0] droop_heavy;
+  wire [NUM_CORES-1:0] evt_droop_heavy;
+  wire [NUM_PLANES*RATIO_W-1:0] plane_ceiling;
+  wire [NUM_PLANES*VID_W-1:0] plane_vid;
+  wire [NUM_PLANES*32-1:0] plane_state;
+  wire [RATIO_W-1:0] floor_ratio;
+  wire evt_vf_reject;
+  wire [NUM_PLANES-1:0] evt_vr_timeout;
+  wire [NUM_PLANES-1:0] evt_dvfs_raised;
+  wire [NUM_PLANES-1:0] evt_dvfs_lowered;
+  wire [STATUS_W-1:0] sts_value;
+  wire [POWER_W-1:0] pwr_short;
+  wire [POWER_W-1:0] pwr_long;
+  wire pwr_valid;
+  wire [31:0] log_status;
+  wire [15:0] log_dropped;
+  wire evt_drop;
   wire win_req;
   wire [15:0] win_addr;
-  wire [31:0] win_rdata = 32'h0;
-  wire win_ready = win_req;
-  wire win_err = 1'b1;
+  wire [31:0] win_rdata;
+  wire win_ready;
+  wire win_err;
 
-  assign m_vr_vid = {NUM_PLANES{BOOT_VID}};
-  assign m_vr_req = {NUM_PLANES{1'b0}};
+  // UNITS NOT BUILT YET
+  // Held at their neutral values: no power cap and no chip budget.
+  wire [NUM_CORES*RATIO_W-1:0] power_ratio = {NUM_CORES{RATIO_MAX}};
+  wire [31:0] chip_budget = 32'h0;
+  wire evt_power_floor = 1'b0;
+  wire evt_alloc_overrun = 1'b0;
 
   // STATUS SET PULSES
   wire [STATUS_W-1:0] sts_set;
@@ -203,12 +212,12 @@ module kpu_top #(
   assign sts_set[STS_SENSOR_STALE]  = |evt_sensor_stale;
   assign sts_set[STS_SENSOR_LOW]    = |evt_sensor_low;
   assign sts_set[STS_SENSOR_HIGH]   = |evt_sensor_high;
-  assign sts_set[STS_DROOP_HEAVY]   = 1'b0;
-  assign sts_set[STS_POWER_FLOOR]   = 1'b0;
-  assign sts_set[STS_ALLOC_OVERRUN] = 1'b0;
-  assign sts_set[STS_VR_TIMEOUT]    = 1'b0;
-  assign sts_set[STS_VF_REJECT]     = 1'b0;
-  assign sts_set[STS_EVENT_DROP]    = 1'b0;
+  assign sts_set[STS_DROOP_HEAVY]   = |evt_droop_heavy;
+  assign sts_set[STS_POWER_FLOOR]   = evt_power_floor;
+  assign sts_set[STS_ALLOC_OVERRUN] = evt_alloc_overrun;
+  assign sts_set[STS_VR_TIMEOUT]    = |evt_vr_timeout;
+  assign sts_set[STS_VF_REJECT]     = evt_vf_reject;
+  assign sts_set[STS_EVENT_DROP]    = evt_drop;
   assign sts_set[STS_PROCHOT_DRIVE] = evt_drive_on;
 
   // REGISTER UNIT
@@ -230,6 +239,7 @@ module kpu_top #(
       .s_apb_pready              (s_apb_pready),
       .s_apb_pslverr             (s_apb_pslverr),
       .irq                       (irq),
+      .sts_value                 (sts_value),
       .tick                      (tick),
       .interval                  (interval),
       .commit                    (commit),
@@ -428,7 +438,7 @@ module kpu_top #(
       .cfg_thermal_ratio(cfg_thermal_ratio),
       .cfg_thermal_duty (cfg_thermal_duty),
       .cfg_droop_ratio  (cfg_droop_ratio),
-      .cfg_trip_ratio   (cfg_vf_ratio[RATIO_W-1:0]),
+      .cfg_trip_ratio   (floor_ratio),
       .cfg_sw_ratio     (cfg_sw_ratio),
       .cfg_sw_duty      (cfg_sw_duty),
       .cfg_dwell        (cfg_dwell),
@@ -455,5 +465,120 @@ module kpu_top #(
       );
     end
   endgenerate
+
+  // DROOP UNIT
+  kpu_droop #(
+      .NUM_CORES(NUM_CORES)
+  ) u_droop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .droop_margin   (droop_margin),
+      .cfg_droop_light(cfg_droop_light),
+      .cfg_droop_heavy(cfg_droop_heavy),
+      .cfg_droop_quiet(cfg_droop_quiet),
+      .cfg_droop_en   (cfg_droop_en),
+      .droop_skip     (droop_skip),
+      .droop_heavy    (droop_heavy),
+      .evt_droop_heavy(evt_droop_heavy)
+  );
+
+  // DVFS SEQUENCER
+  kpu_dvfs #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_dvfs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tick            (tick),
+      .commit          (commit),
+      .cfg_vf_vid      (cfg_vf_vid),
+      .cfg_vf_ratio    (cfg_vf_ratio),
+      .cfg_dvfs_hold   (cfg_dvfs_hold),
+      .cfg_dvfs_timeout(cfg_dvfs_timeout),
+      .sts_vr_timeout  (sts_value[STS_VR_TIMEOUT]),
+      .plane_need_ratio(plane_need_ratio),
+      .core_settled    (core_settled),
+      .m_clk_ratio     (m_clk_ratio),
+      .m_vr_ack        (m_vr_ack),
+      .m_vr_vid        (m_vr_vid),
+      .m_vr_req        (m_vr_req),
+      .plane_ceiling   (plane_ceiling),
+      .plane_vid       (plane_vid),
+      .plane_state     (plane_state),
+      .floor_ratio     (floor_ratio),
+      .evt_vf_reject   (evt_vf_reject),
+      .evt_vr_timeout  (evt_vr_timeout),
+      .evt_dvfs_raised (evt_dvfs_raised),
+      .evt_dvfs_lowered(evt_dvfs_lowered)
+  );
+
+  // POWER ESTIMATOR
+  kpu_power #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_power (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tick               (tick),
+      .activity           (activity),
+      .cfg_pwr_weight     (cfg_pwr_weight),
+      .cfg_short_shift    (cfg_short_shift),
+      .cfg_long_shift     (cfg_long_shift),
+      .cfg_leak_temp_base (cfg_leak_temp_base),
+      .cfg_leak_temp_shift(cfg_leak_temp_shift),
+      .cfg_leak_vid_base  (cfg_leak_vid_base),
+      .cfg_leak_vid_shift (cfg_leak_vid_shift),
+      .cfg_leak_table     (cfg_leak_table),
+      .zone_max           (zone_max),
+      .zone_max_valid     (zone_max_valid),
+      .plane_vid          (plane_vid),
+      .pwr_short          (pwr_short),
+      .pwr_long           (pwr_long),
+      .pwr_valid          (pwr_valid)
+  );
+
+  // TELEMETRY
+  kpu_telem #(
+      .NUM_CORES  (NUM_CORES),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_SENSORS(NUM_SENSORS)
+  ) u_telem (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .commit             (commit),
+      .usec               (usec),
+      .core_cause         (core_cause),
+      .cfg_residency_en   (cfg_residency_en),
+      .cfg_log_en         (cfg_log_en),
+      .evt_prochot_assert (evt_prochot_assert),
+      .evt_prochot_release(evt_prochot_release),
+      .evt_drive_on       (evt_drive_on),
+      .evt_drive_off      (evt_drive_off),
+      .evt_vrhot_assert   (evt_vrhot_assert),
+      .evt_vrhot_release  (evt_vrhot_release),
+      .evt_zone_warm      (evt_zone_warm),
+      .evt_zone_cool      (evt_zone_cool),
+      .evt_hot_on         (evt_hot_on),
+      .evt_hot_off        (evt_hot_off),
+      .evt_thermtrip      (evt_thermtrip),
+      .evt_sensor_stale   (evt_sensor_stale),
+      .evt_sensor_low     (evt_sensor_low),
+      .evt_sensor_high    (evt_sensor_high),
+      .evt_droop_heavy    (evt_droop_heavy),
+      .evt_power_floor    (evt_power_floor),
+      .evt_alloc_overrun  (evt_alloc_overrun),
+      .evt_vr_timeout     (evt_vr_timeout),
+      .evt_vf_reject      (evt_vf_reject),
+      .evt_dvfs_raised    (evt_dvfs_raised),
+      .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .win_req            (win_req),
+      .win_addr           (win_addr),
+      .win_rdata          (win_rdata),
+      .win_ready          (win_ready),
+      .win_err            (win_err),
+      .log_status         (log_status),
+      .log_dropped        (log_dropped),
+      .evt_drop           (evt_drop)
+  );
 
 endmodule

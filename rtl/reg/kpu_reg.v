@@ -26,6 +26,7 @@ module kpu_reg #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
     output wire        irq,
+    output wire [15:0] sts_value,
 
     // timebase
     output wire        tick,
@@ -162,6 +163,8 @@ module kpu_reg #(
   wire pending;
   wire [LOCK_GROUPS-1:0] lock;
   wire [STATUS_W-1:0] status;
+
+  assign sts_value = status;
   wire [STATUS_W-1:0] irq_en;
   wire [63:0] stale_sts;
   wire [63:0] low_sts;
