@@ -7,9 +7,7 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``reg_windows`` (small): the telemetry unit is not built, so reads of the
-  residency and event-log windows answer ``pslverr``.
-* ``reg_windows`` (large): the same as for the small build.
+None.
 
 Missing features
 ----------------

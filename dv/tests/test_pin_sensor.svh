@@ -1219,6 +1219,40 @@
   endtask
 
   // DISPATCH
+  // NEVER-SAMPLED SENSORS AFTER RESET
+  // The stale count of a sensor starts at reset, so with the reset limit of
+  // 1000 ticks no sensor may be stale shortly after reset, and every sensor
+  // is once the count has run out with a shorter tick.
+  task automatic sensor_stale_boot();
+    bit [31:0] data;
+
+    wait_cycles(200);
+    for (int w = 0; w <= (NUM_SENSORS - 1) / 32; w++) begin
+      reg_read(reg_stale_sts(w), data);
+      tb_check(data == 32'h0, $sformatf("STALE_STS%0d 0x%08h shortly after reset", w, data));
+    end
+    reg_read(REG_STATUS, data);
+    tb_check(!data[6], "STATUS.SENSOR_STALE set shortly after reset");
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      reg_read(reg_sensor_value(s), data);
+      tb_check(!data[16] && !data[17], $sformatf(
+               "sensor %0d never sampled reads valid %0b stale %0b", s, data[16], data[17]));
+    end
+
+    // 1000 ticks of 4 cycles
+    reg_write(REG_TIMEBASE, (32'd1 << 16) | 32'd4);
+    reg_commit();
+    wait_cycles(4 * 1000 + 64);
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      reg_read(reg_sensor_value(s), data);
+      tb_check(!data[16] && data[17], $sformatf(
+               "sensor %0d never sampled after 1000 ticks reads valid %0b stale %0b", s, data[16],
+               data[17]));
+    end
+    reg_read(REG_STATUS, data);
+    tb_check(data[6], "STATUS.SENSOR_STALE clear after every sensor went stale");
+  endtask
+
   task automatic dispatch_pin_sensor(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1230,6 +1264,7 @@
       "sensor_drive_latency": sensor_drive_latency();
       "sensor_range": sensor_range();
       "sensor_stale_zone": sensor_stale_zone();
+      "sensor_stale_boot": sensor_stale_boot();
       "sensor_trip_two": sensor_trip_two();
       "sensor_hysteresis": sensor_hysteresis();
       "sensor_rc_random": sensor_rc_random();

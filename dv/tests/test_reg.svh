@@ -228,6 +228,9 @@ task automatic test_reg_access();
   checked_write(REG_EVENT_LOG_LAST & 16'hFFFC, $urandom());
 
   // W1C
+  // This commit loads the values written above, so the DVFS sequencer and
+  // the other units may raise their own status bits from here on.
+  regs.status_quiet = 1'b0;
   checked_write(REG_COMMIT, 32'h1);
   wait_cycles(1000);
   checked_read(REG_STATUS, data);
