@@ -573,8 +573,8 @@ next stage (edge 2).
 * Both release together once the code has been at or above both thresholds for
   ``QUIET`` consecutive samples (0 acts as 1). A heavy state that falls back to
   a light droop stays heavy until that release.
-* A core whose ``DROOP_EN`` bit is clear has neither state, from the cycle after
-  the commit that clears it.
+* A core whose ``DROOP_EN`` bit is clear has neither state, from the edge
+  after the commit loads the active copy.
 * The rise of a core's heavy state sets ``STATUS.DROOP_HEAVY`` and logs an
   event with the core's index.
 
@@ -616,6 +616,15 @@ the sequencer has committed to.
   enters its fault state and ``STATUS.VR_TIMEOUT`` is set. The plane leaves the
   fault state when software clears ``STATUS.VR_TIMEOUT``. It then waits for the
   acknowledge to be low, with the same limit, before any request.
+* Every wait for the acknowledge has its limit except the first wait for it to
+  be low after reset. An acknowledge seen in the cycle in which a limit runs
+  out wins over the timeout. While the cores of a lowering plane do not
+  settle, the lowering waits without limit.
+* The hold counts ticks. A tick at which the need is not below the
+  acknowledged VID restarts it, and ``DVFS_HOLD`` of 0 acts as 1.
+* ``m_vr_vid`` takes the requested VID one cycle before ``m_vr_req`` rises.
+* The fault state of every faulted plane ends once software has cleared
+  ``STATUS.VR_TIMEOUT``, which is one bit for all planes.
 * After reset the plane's voltage is unknown and its ceiling is the boot ratio.
   The ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled from
   the pin permits the first request. The sequencer waits for the acknowledge to
@@ -623,6 +632,8 @@ the sequencer has committed to.
   the boot ratio, then requests the boot VID (0x40). The ceiling stays at the
   boot ratio until that handshake completes. A boot handshake that times out
   leaves the acknowledged VID at 0 and is retried after the fault is cleared.
+  The acknowledged VID reads 0 until the boot handshake completes, and the
+  boot handshake logs no raise event.
 * ``m_vr_vid`` holds the last requested VID, and it never changes while
   ``m_vr_req`` is high.
 * ``PLANE_STATE[z]`` shows the acknowledged VID, the safe VID, the ceiling, the
@@ -657,11 +668,18 @@ counted twice.
 * Leakage is computed from the temperature and VID sampled at the tick that
   opens window n, and is 0 for the first window after reset.
 * Chip power of window n: ``P = min(2^24 - 1, (D >> 8) + sum of leak over
-  planes)``.
+  planes)``. Each cycle's activity is weighted with the ``PWR_WEIGHT`` active
+  in that cycle. The leakage pass uses ``LEAK_GRID`` and ``LEAK_TABLE`` as
+  active at the tick that opens the window, and the averages use the shifts
+  active in the cycle of the tick that closes it, so a commit at a tick applies
+  to the next window. The first window starts in the first cycle after reset.
+* The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
+  outside the specified range of the power path.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
-  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated within
-  16 cycles of the tick that closes window n.
+  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated 10
+  cycles after the tick that closes window n (latency 10 in the convention
+  above, within the bound of 16).
 
 Control loops
 ~~~~~~~~~~~~~
@@ -689,12 +707,19 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 * Tracking anti-windup: after B is formed, a loop that ran at this tick and
   whose output is above B, or any that ran while the applied sum A (the sum of
   every core's ``m_clk_ratio`` at the tick) plus ``LOOP_MARGIN`` is below B,
-  sets ``I = clamp(((X + LOOP_MARGIN) << 8) - p, F << 8, C << 8)``, where X is
-  B when only the first holds, A when only the second holds, and the lower of
-  the two when both do.
+  sets ``I = clamp(((X + LOOP_MARGIN) << 8) - p + KI * e, F << 8, C << 8)``
+  in place of the plain integration, where X is B when only the first holds, A
+  when only the second holds, and the lower of the two when both do. Tracking
+  moves the integrator to the operating point and still integrates this run's
+  error, so a tracking loop whose error asks for less takes over within a few
+  runs. Without the ``KI * e`` term its output would stay at X plus the margin
+  for as long as its error is steady.
 * A disabled loop holds ``I = C << 8`` and its output at C.
-* When the selected loop's unclamped output is below F, the budget stays at F,
-  ``STATUS.POWER_FLOOR`` is set and an event is logged.
+* When an enabled loop whose output equals B has an unclamped output below F,
+  the budget stays at F, ``STATUS.POWER_FLOOR`` is set and an event is logged,
+  at every run in which this holds.
+* The loops that run after a tick use the configuration active after that
+  tick, including a commit at the tick.
 * ``CHIP_BUDGET`` shows B.
 
 Budget allocation
@@ -718,7 +743,9 @@ the allocator turns the chip budget B into a ratio per core.
   after every commit. Every core's power cap changes in the same cycle, at the
   end of the run, within 384 cycles of its start.
 * A commit during a run discards the run, and a new run starts with the new
-  configuration. A budget that changes during a run is taken by the next run,
+  configuration and the budget of the latest loop run.
+* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
+  commit, and no run starts while it is clear. A budget that changes during a run is taken by the next run,
   which starts when the current one ends, and ``STATUS.ALLOC_OVERRUN`` is set.
 
 Telemetry
@@ -745,6 +772,14 @@ clear only on reset.
 * ``LOG_STATUS`` holds the next entry to be written in bits 5 to 0 and, in
   bit 8, whether the ring has wrapped.
 * Window reads insert wait states and complete within 8 cycles.
+* One high-word latch serves every high-word read. A high-word read before any
+  low-word read returns 0, and slots 9 to 15 leave the latch unchanged.
+* ``LOG_EN`` gates the capture of events. Events already pending are still
+  written after it clears. A source that fires in the cycle its pending event
+  is written counts as dropped. Each source dropped in a cycle adds one to
+  ``LOG_DROPPED``.
+* The stamp is the microsecond count in the cycle the entry is written, at
+  most three cycles after the event when no other event is pending.
 
 The event codes are:
 
