@@ -23,27 +23,30 @@ Draws
 * ``shuf -n 2 CONTROL_LINES`` and ``shuf -n 2 OTHER_LINES`` for unit resolve, then ``shuf -n 1 OPERATORS`` per line (4 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit duty, then ``shuf -n 1 OPERATORS`` per line (2 rows)
 
+Row M014 was drawn for the resolver and removed because its change does not
+build (it assigns to a constant).
+
 Rows
 ----
 
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ==================  =========  ======
 ID    Unit     Location                             Old text                                                                                            New text                                                                                            Test                Result     Waiver
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ==================  =========  ======
-M001  reg      rtl/reg/kpu_reg_apb.v:181            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values    survived
+M001  reg      rtl/reg/kpu_reg_apb.v:181            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values    survived   Equivalent: the replication is cut to the slice width, and the equivalence passes of Yosys prove the unit unchanged at the small build.
 M002  reg      rtl/reg/kpu_reg_apb.v:580            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access          killed
-M003  reg      rtl/reg/kpu_reg_file.v:167           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values    survived
-M004  reg      rtl/reg/kpu_reg_file.v:203           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_reset_values    survived
+M003  reg      rtl/reg/kpu_reg_file.v:167           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values    survived   Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and the equivalence passes of Yosys prove the unit unchanged at the small build.
+M004  reg      rtl/reg/kpu_reg_file.v:203           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access          survived
 M005  pin      rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_filter_pulses   killed
 M006  pin      rtl/pin/kpu_pin.v:81                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          pin_blanking        killed
 M007  pin      rtl/pin/kpu_filter.v:40              ``if (reached) begin``                                                                              ``if (!(reached)) begin``                                                                           pin_filter_pulses   killed
 M008  sensor   rtl/sensor/kpu_sensor_max.v:46       ``for (node = 1; node < LEAVES; node = node + 1) begin : g_node``                                   ``for (node = 2; node < LEAVES; node = node + 1) begin : g_node``                                   sensor_rc_random    killed
 M009  sensor   rtl/sensor/kpu_sensor_channel.v:178  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis   killed
 M010  sensor   rtl/sensor/kpu_sensor.v:249          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range        killed
-M011  sensor   rtl/sensor/kpu_sensor_channel.v:106  ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_range        survived
+M011  sensor   rtl/sensor/kpu_sensor_channel.v:106  ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot   survived
 M012  resolve  rtl/resolve/kpu_resolve_raise.v:50   ``if (dwell_done) begin``                                                                           ``if (!(dwell_done)) begin``                                                                        res_dwell           killed
 M013  resolve  rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > right) ? left : right;``                                                      ``max_ratio = right;``                                                                              res_overlap_random  survived
-M014  resolve  rtl/resolve/kpu_resolve_slice.v:127  ``assign source_cause_next[CAUSE_THERMAL] =``                                                       ``assign 1'b0 =``                                                                                   res_overlap_random  not built
 M015  resolve  rtl/resolve/kpu_resolve.v:121        ``thermal_reg       <= zone_warm[plane] || therm_hot;``                                             ``thermal_reg       <= 1'b0 || therm_hot;``                                                         sensor_hysteresis   killed
 M016  duty     rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       duty_frame          killed
 M017  duty     rtl/duty/kpu_duty.v:42               ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            duty_frame          killed
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ==================  =========  ======
+
