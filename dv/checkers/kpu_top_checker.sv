@@ -2,7 +2,7 @@ module kpu_top_checker #(
     parameter integer NUM_CORES   = 128,
     parameter integer NUM_PLANES  = 8,
     parameter integer NUM_SENSORS = 64,
-    parameter bit     DROOP_UNIT  = 1'b0  // set once the droop unit is in the build
+    parameter bit     DROOP_UNIT  = 1'b1  // clear for a build without the droop unit
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -107,11 +107,51 @@ module kpu_top_checker #(
   else $error("prdata not 0 while no read completes");
 
   // REGULATOR HANDSHAKE
+  // The synchronizer takes two edges, so a request may start only once the
+  // pin was seen low three samples earlier, after reset and after the last
+  // request.
+  localparam int ACK_TO_DROP = 6;
+
+  logic [NUM_PLANES-1:0] ack_low_seen = '0;
+  logic [NUM_PLANES-1:0] ack_low_q1 = '0;
+  logic [NUM_PLANES-1:0] ack_low_q2 = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_low_seen <= '0;
+      ack_low_q1 <= '0;
+      ack_low_q2 <= '0;
+    end else begin
+      ack_low_seen <= (ack_low_seen | (~m_vr_ack & ~m_vr_req)) & ~m_vr_req;
+      ack_low_q1 <= ack_low_seen & ~m_vr_req;
+      ack_low_q2 <= ack_low_q1 & ~m_vr_req;
+    end
+  end
+
   for (genvar z = 0; z < NUM_PLANES; z++) begin : g_plane
+    int ack_high_count = 0;
+
+    always_ff @(posedge clk)
+      ack_high_count <= (rst_n && m_vr_req[z] && m_vr_ack[z]) ? ack_high_count + 1 : 0;
+
     a_vid_stable :
     assert property (@(posedge clk)
         live && run > 0 && m_vr_req[z] && $past(m_vr_req[z]) |-> $stable(m_vr_vid[z*8+:8]))
     else $error("plane %0d VID changed while its request was high", z);
+
+    // The VID leads the request by one cycle.
+    a_vid_held :
+    assert property (@(posedge clk)
+        live && run > 1 && !$stable(m_vr_vid[z*8+:8]) && !m_vr_req[z] |=> $rose(m_vr_req[z]))
+    else $error("plane %0d VID changed without a request starting", z);
+
+    a_request_after_ack_low :
+    assert property (@(posedge clk) live && run > 1 && $rose(m_vr_req[z]) |-> ack_low_q2[z])
+    else $error("plane %0d request started before the acknowledge was seen low", z);
+
+    a_request_drops :
+    assert property (@(posedge clk) live && ack_high_count > ACK_TO_DROP |-> !m_vr_req[z])
+    else $error("plane %0d request still high %0d cycles into the acknowledge", z, ACK_TO_DROP);
   end
 
   // KNOWN OUTPUTS

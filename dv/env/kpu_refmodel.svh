@@ -23,7 +23,27 @@ typedef struct {
   logic [KPU_MAX_CORES*8-1:0]   m_clk_ratio;
   logic [KPU_MAX_CORES-1:0]     core_clk_en;
   logic [KPU_MAX_CORES-1:0]     core_skip;
+  logic [KPU_MAX_CORES-1:0]     m_clk_ack;
+  logic [KPU_MAX_CORES*6-1:0]   droop_margin;
+  logic [KPU_MAX_PLANES*8-1:0]  m_vr_vid;
+  logic [KPU_MAX_PLANES-1:0]    m_vr_req;
+  logic [KPU_MAX_PLANES-1:0]    m_vr_ack;
+  int                           rail_vid[KPU_MAX_PLANES];  // regulator output, from the plant
+  logic [KPU_MAX_CORES*8-1:0]   power_ratio;  // allocator output, for the timing of a switch only
 } kpu_port_sample;
+
+localparam int BOOT_RATIO = 8;
+localparam int BOOT_VID = 'h40;
+
+// Sequencer states as PLANE_STATE shows them
+localparam int DV_BOOT_WAIT = 0;
+localparam int DV_BOOT_REQ = 1;
+localparam int DV_IDLE = 2;
+localparam int DV_RAISE = 3;
+localparam int DV_CLAMP = 4;
+localparam int DV_LOWER_REQ = 5;
+localparam int DV_RELEASE = 6;
+localparam int DV_FAULT = 7;
 
 class kpu_refmodel;
 
@@ -35,6 +55,12 @@ class kpu_refmodel;
 
   bit synced;       // a reset has been seen, so every state below is known
   bit config_lost;  // a commit may have happened unseen
+  bit checking;     // the scoreboard compares, so the model's own checks report
+  bit droop_unit;   // units in the build; a missing one acts as its neutral tie-off
+  bit dvfs_unit;
+  longint unsigned now;  // cycle of the sample being stepped
+  longint unsigned step_no;
+  int unsigned dvfs_errors;
 
   // REGISTER COPIES
   bit [31:0] shadow[bit [15:0]];
@@ -61,6 +87,12 @@ class kpu_refmodel;
   int dwell, hyst, slot_cycles;
   int trip_ratio;
   int sw_ratio[], sw_duty[];
+  int light, heavy, quiet, droop_ratio;
+  bit droop_en[];
+  int vf_vid[16], vf_ratio[16];  // accepted table
+  int old_vid[16], old_ratio[16];  // table before the last accepted commit
+  longint unsigned table_step;
+  int hold_ticks, timeout_ticks;
 
   // TIMEBASE
   int tick_count;
@@ -100,6 +132,61 @@ class kpu_refmodel;
   bit en_out[];
   int slot;                 // slot of core 0
   int slot_count;
+  int tn_ratio[], dn_ratio[];  // no-droop target and desired
+  int rn_count[], rn_low[];
+  int t_cause[], t_cause_d[];  // source bits registered with T
+  int cause_out[];
+  int ratio_alt[];          // ratio with the plane's next ceiling, while its window is open
+  int power_cap[];
+
+  // POWER CAP EXPECTATION
+  bit pcap_pending;
+  int pcap_next[];
+  longint pcap_earliest, pcap_latest;
+  bit pcap_reported;
+
+  // DROOP
+  int margin_reg[];
+  bit skip_state[], heavy_state[];
+  int quiet_count[];
+  bit skip_out[];
+
+  // STATUS BITS KEPT BY THE MODEL
+  bit sts_vr_timeout, sts_vf_reject;
+
+  // DVFS SEQUENCER, PER PLANE
+  int pl_state[];
+  int ack_vid[], safe_vid[], target_vid[], req_vid[];
+  bit boot_done[];
+  bit ack_s1[], ack_s2[];
+  bit ack_seen[];         // synchronized acknowledge high during this request
+  int ack_steps[];        // steps since it was seen high with the request still up
+  int hold_count[];
+  int wait_ticks[];
+  int clamp_steps[];
+  int due_steps[];
+  longint unsigned abandon_step[];
+  bit req_q[];
+  int vid_q[];
+  bit req_reported[];
+  int need_hist[KPU_MAX_PLANES][8];  // need VID, newest first
+  int raised[], lowered[], timeouts[], boots[];
+  int settled_vid[];
+  // Ceiling as the ratio path sees it, with a window in which either value is taken
+  int ceil_cur[], ceil_next[];
+  bit ceil_pending[];
+  longint unsigned ceil_from[], ceil_to[];
+  int ceil_locks;
+  // A need that moves near a tick leaves the design's hold decision open, so
+  // a second ceiling is also taken for a while.
+  int unc_ceil[];
+  longint unsigned unc_until[];
+  int ratio_alt2[];
+
+  // CLOCK GENERATOR PORTS, PREVIOUS SAMPLE
+  int ratio_prev[];
+  bit cack_prev[];
+  longint unsigned ratio_change[];
 
   function new(int num_cores, int num_planes, int num_sensors);
     this.num_cores = num_cores;
@@ -135,6 +222,59 @@ class kpu_refmodel;
     ratio_out = new[num_cores];
     duty_out = new[num_cores];
     en_out = new[num_cores];
+    tn_ratio = new[num_cores];
+    dn_ratio = new[num_cores];
+    rn_count = new[num_cores];
+    rn_low = new[num_cores];
+    t_cause = new[num_cores];
+    t_cause_d = new[num_cores];
+    cause_out = new[num_cores];
+    ratio_alt = new[num_cores];
+    power_cap = new[num_cores];
+    pcap_next = new[num_cores];
+    droop_en = new[num_cores];
+    margin_reg = new[num_cores];
+    skip_state = new[num_cores];
+    heavy_state = new[num_cores];
+    quiet_count = new[num_cores];
+    skip_out = new[num_cores];
+    ratio_prev = new[num_cores];
+    cack_prev = new[num_cores];
+    ratio_change = new[num_cores];
+    pl_state = new[num_planes];
+    ack_vid = new[num_planes];
+    safe_vid = new[num_planes];
+    target_vid = new[num_planes];
+    req_vid = new[num_planes];
+    boot_done = new[num_planes];
+    ack_s1 = new[num_planes];
+    ack_s2 = new[num_planes];
+    ack_seen = new[num_planes];
+    ack_steps = new[num_planes];
+    hold_count = new[num_planes];
+    wait_ticks = new[num_planes];
+    clamp_steps = new[num_planes];
+    due_steps = new[num_planes];
+    abandon_step = new[num_planes];
+    req_q = new[num_planes];
+    vid_q = new[num_planes];
+    req_reported = new[num_planes];
+    raised = new[num_planes];
+    lowered = new[num_planes];
+    timeouts = new[num_planes];
+    boots = new[num_planes];
+    settled_vid = new[num_planes];
+    ceil_cur = new[num_planes];
+    ceil_next = new[num_planes];
+    ceil_pending = new[num_planes];
+    ceil_from = new[num_planes];
+    ceil_to = new[num_planes];
+    unc_ceil = new[num_planes];
+    unc_until = new[num_planes];
+    ratio_alt2 = new[num_cores];
+    droop_unit = 1'b1;
+    dvfs_unit = 1'b1;
+    for (int z = 0; z < num_planes; z++) settled_vid[z] = 255;
     build_map();
     synced = 1'b0;
   endfunction
@@ -169,6 +309,15 @@ class kpu_refmodel;
     add_reg(REG_RESOLVE_CTRL, 32'h00FF_FFFF, {8'd0, 8'd1, 16'd425});
     add_reg(REG_DUTY_CTRL, 32'h0000_003F, 32'd1);
     for (int i = 0; i < 16; i++) add_reg(reg_vf_point(i), 32'h0000_FFFF, {16'd0, 8'd8, 8'h40});
+    add_reg(REG_DVFS_HOLD, 32'h0000_FFFF, 32'd10);
+    add_reg(REG_DVFS_TIMEOUT, 32'h0000_FFFF, 32'd100);
+    add_reg(REG_DROOP_CTRL, 32'hFFFF_3F3F, {16'd16, 16'd0});
+    add_reg(REG_DROOP_CAP, 32'h0000_00FF, 32'd8);
+    for (int w = 0; w * 32 < num_cores; w++) begin
+      bit [31:0] cores;
+      cores = (num_cores - 32 * w >= 32) ? 32'hFFFF_FFFF : 32'((64'd1 << (num_cores - 32 * w)) - 1);
+      add_reg(reg_droop_en(w), cores, cores);
+    end
     for (int n = 0; n < num_cores; n++) add_reg(reg_sw_cap(n), 32'h0000_3FFF, {18'd0, 6'd32, 8'd255});
   endfunction
 
@@ -244,7 +393,30 @@ class kpu_refmodel;
     hyst = r[23:16];
     slot_cycles = active[REG_DUTY_CTRL][5:0];
     slot_cycles = (slot_cycles < 1) ? 1 : (slot_cycles > 32) ? 32 : slot_cycles;
-    if (at_reset || vf_monotone()) trip_ratio = active[reg_vf_point(0)][15:8];
+    if (at_reset || vf_monotone()) begin
+      old_vid = vf_vid;
+      old_ratio = vf_ratio;
+      for (int i = 0; i < 16; i++) begin
+        vf_vid[i] = active[reg_vf_point(i)][7:0];
+        vf_ratio[i] = active[reg_vf_point(i)][15:8];
+      end
+      if (at_reset) begin
+        old_vid = vf_vid;
+        old_ratio = vf_ratio;
+      end
+      table_step = step_no;
+    end else begin
+      sts_vf_reject = 1'b1;
+    end
+    trip_ratio = vf_ratio[0];
+    hold_ticks = at_least_one(active[REG_DVFS_HOLD][15:0]);
+    timeout_ticks = at_least_one(active[REG_DVFS_TIMEOUT][15:0]);
+    r = active[REG_DROOP_CTRL];
+    light = r[5:0];
+    heavy = r[13:8];
+    quiet = at_least_one(r[31:16]);
+    droop_ratio = active[REG_DROOP_CAP][7:0];
+    for (int c = 0; c < num_cores; c++) droop_en[c] = active[reg_droop_en(c / 32)][c % 32];
     for (int n = 0; n < num_cores; n++) begin
       sw_ratio[n] = active[reg_sw_cap(n)][7:0];
       sw_duty[n] = duty_clamp(active[reg_sw_cap(n)][13:8]);
@@ -303,6 +475,60 @@ class kpu_refmodel;
     end
     slot = 0;
     slot_count = 0;
+
+    for (int c = 0; c < num_cores; c++) begin
+      tn_ratio[c] = 255;
+      dn_ratio[c] = 8;
+      rn_count[c] = 0;
+      rn_low[c] = 255;
+      t_cause[c] = 0;
+      t_cause_d[c] = 0;
+      cause_out[c] = 0;
+      ratio_alt[c] = 8;
+      power_cap[c] = 255;
+      margin_reg[c] = 63;
+      skip_state[c] = 1'b0;
+      heavy_state[c] = 1'b0;
+      quiet_count[c] = 0;
+      skip_out[c] = 1'b0;
+      ratio_prev[c] = 8;
+      cack_prev[c] = 1'b0;
+      ratio_change[c] = step_no;
+    end
+    pcap_pending = 1'b0;
+    pcap_reported = 1'b0;
+    sts_vr_timeout = 1'b0;
+    sts_vf_reject = 1'b0;
+
+    for (int z = 0; z < num_planes; z++) begin
+      pl_state[z] = DV_BOOT_WAIT;
+      ack_vid[z] = 0;
+      safe_vid[z] = 0;
+      target_vid[z] = 0;
+      req_vid[z] = BOOT_VID;
+      boot_done[z] = 1'b0;
+      ack_s1[z] = 1'b1;
+      ack_s2[z] = 1'b1;
+      ack_seen[z] = 1'b0;
+      ack_steps[z] = 0;
+      hold_count[z] = 0;
+      wait_ticks[z] = 0;
+      clamp_steps[z] = 0;
+      due_steps[z] = 0;
+      abandon_step[z] = 0;
+      req_q[z] = 1'b0;
+      vid_q[z] = BOOT_VID;
+      req_reported[z] = 1'b0;
+      for (int k = 0; k < 8; k++) need_hist[z][k] = BOOT_VID;
+      ceil_cur[z] = dvfs_unit ? BOOT_RATIO : 255;
+      ceil_next[z] = ceil_cur[z];
+      ceil_pending[z] = 1'b0;
+      low_seen[z] = 1'b0;
+      low_first[z] = 0;
+      unc_until[z] = 0;
+      vid_moved[z] = 0;
+      idle_step[z] = 0;
+    end
     synced = 1'b1;
     config_lost = 1'b0;
   endfunction
@@ -336,11 +562,28 @@ class kpu_refmodel;
     bit [31:0] mask;
     int hot_count;
 
+    step_no++;
     if (s.rst_n !== 1'b1) begin
       reset_state();
       return;
     end
     if (!synced) return;
+
+    // STATUS CLEARS BY SOFTWARE
+    // Applied ahead of this cycle's hardware sets, so a set in the same cycle wins.
+    if (apb_write_done(s) && {s.paddr[15:2], 2'b00} == REG_STATUS && s.pstrb[1]) begin
+      if (s.pwdata[12]) sts_vr_timeout = 1'b0;
+      if (s.pwdata[13]) sts_vf_reject = 1'b0;
+    end
+
+    power_cap_step(s);
+    if (dvfs_unit) rail_check(s);
+    for (int z = 0; z < num_planes; z++) begin
+      if (ceil_pending[z] && step_no > ceil_to[z]) begin
+        ceil_cur[z] = ceil_next[z];
+        ceil_pending[z] = 1'b0;
+      end
+    end
 
     // TIMEBASE
     tick = (tick_count + 1 >= tick_cycles);
@@ -353,21 +596,37 @@ class kpu_refmodel;
       thermal[z] = zone_warm[z] || hot;
     end
 
+    // DVFS SEQUENCER
+    // Runs ahead of the resolver, so a ceiling window that opens now already
+    // covers this cycle's ratio.
+    if (dvfs_unit) dvfs_step(s, tick);
+
     // RESOLVER
     for (int c = 0; c < num_cores; c++) begin
       int z;
       int tr;
       int td;
+      int cause;
+      bit heavy_on;
       z = c / cores_per_plane;
 
-      ratio_out[c] = d_ratio[c];
+      ratio_out[c] = min2(d_ratio[c], ceil_cur[z]);
+      ratio_alt[c] = (ceil_pending[z] && step_no >= ceil_from[z]) ?
+          min2(d_ratio[c], ceil_next[z]) : ratio_out[c];
+      ratio_alt2[c] = (step_no <= unc_until[z]) ? min2(d_ratio[c], unc_ceil[z]) : ratio_out[c];
+      cause_out[c] = t_cause_d[c];
+      if (ceil_cur[z] < d_ratio[c]) cause_out[c] |= 8'h80;
+      if (skip_state[c]) cause_out[c] |= 8'h01;
+      t_cause_d[c] = t_cause[c];
       en_out[c] = bit_reverse(5'((c + next_slot()) % 32)) < duty_out[c];
       duty_out[c] = d_duty[c];
 
       raise_rule(t_ratio[c], hyst, d_ratio[c], r_count[c], r_low[c]);
+      raise_rule(tn_ratio[c], hyst, dn_ratio[c], rn_count[c], rn_low[c]);
       raise_rule(t_duty[c], 0, d_duty[c], u_count[c], u_low[c]);
 
-      tr = sw_ratio[c];
+      // targets without and with the droop cap
+      tr = min2(sw_ratio[c], power_cap[c]);
       td = sw_duty[c];
       if (ext) begin
         tr = min2(tr, cap_prochot_ratio);
@@ -385,8 +644,57 @@ class kpu_refmodel;
         tr = min2(tr, trip_ratio);
         td = 0;
       end
+      tn_ratio[c] = tr;
+      heavy_on = droop_unit && heavy_state[c];
+      if (heavy_on) tr = min2(tr, droop_ratio);
       t_ratio[c] = tr;
       t_duty[c] = td;
+
+      // cause bits of the sources that set T or the target duty
+      cause = 0;
+      if (heavy_on && droop_ratio == tr && tr < 255) cause |= 8'h01;
+      if (ext && caps_target(cap_prochot_ratio, cap_prochot_duty, tr, td)) cause |= 8'h02;
+      if (vr_active[z] && caps_target(cap_vrhot_ratio, cap_vrhot_duty, tr, td)) cause |= 8'h04;
+      if (thermal[z] && caps_target(cap_thermal_ratio, cap_thermal_duty, tr, td)) cause |= 8'h08;
+      if (power_cap[c] < 255 && power_cap[c] == tr) cause |= 8'h10;
+      if (caps_target(sw_ratio[c], sw_duty[c], tr, td)) cause |= 8'h20;
+      if (trip && caps_target(trip_ratio, 0, tr, td)) cause |= 8'h40;
+      t_cause[c] = cause;
+    end
+
+    // DROOP
+    for (int c = 0; c < num_cores; c++) begin
+      bit below_light, below_heavy;
+      skip_out[c] = skip_state[c];
+      below_light = margin_reg[c] < light;
+      below_heavy = margin_reg[c] < heavy;
+      if (!droop_unit || !droop_en[c]) begin
+        skip_state[c] = 1'b0;
+        heavy_state[c] = 1'b0;
+        quiet_count[c] = 0;
+      end else if (below_light || below_heavy) begin
+        skip_state[c] = 1'b1;
+        if (below_heavy) heavy_state[c] = 1'b1;
+        quiet_count[c] = 0;
+      end else if (skip_state[c] || heavy_state[c]) begin
+        if (quiet_count[c] + 1 >= quiet) begin
+          skip_state[c] = 1'b0;
+          heavy_state[c] = 1'b0;
+          quiet_count[c] = 0;
+        end else begin
+          quiet_count[c]++;
+        end
+      end else begin
+        quiet_count[c] = 0;
+      end
+      margin_reg[c] = int'(s.droop_margin[c*6+:6]);
+    end
+
+    // CLOCK GENERATOR PORTS FOR THE NEXT CYCLE
+    for (int c = 0; c < num_cores; c++) begin
+      if (int'(s.m_clk_ratio[c*8+:8]) != ratio_prev[c]) ratio_change[c] = step_no;
+      ratio_prev[c] = int'(s.m_clk_ratio[c*8+:8]);
+      cack_prev[c] = s.m_clk_ack[c] === 1'b1;
     end
 
     // SLOT COUNTER
@@ -510,6 +818,8 @@ class kpu_refmodel;
       pending = 1'b0;
       status_commit = 1'b1;
       commits++;
+      if (table_step == step_no)
+        for (int z = 0; z < num_planes; z++) ceiling_event(z, step_no, step_no + 4);
     end
     if (apb_write_done(s)) begin
       if (addr == REG_COMMIT && data[0] && s.pstrb[0]) pending = 1'b1;
@@ -517,6 +827,419 @@ class kpu_refmodel;
         mask &= wmask[addr];
         shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
       end
+    end
+  endfunction
+
+  static function bit caps_target(int cap_ratio, int cap_duty, int tr, int td);
+    return (cap_ratio == tr && tr < 255) || (cap_duty == td && td < 32);
+  endfunction
+
+  function void model_error(string msg);
+    dvfs_errors++;
+    if (checking) tb_fail($sformatf("cycle %0d: %s", now, msg));
+  endfunction
+
+  // SHARED API
+  // The allocator's caps switch in one cycle inside [earliest, latest]. The
+  // cycle is taken from the allocator output, the values from caps[].
+  function void expect_power_caps(int caps[], longint earliest, longint latest);
+    if (pcap_pending) model_error("a power cap expectation replaces one still pending");
+    for (int c = 0; c < num_cores; c++) pcap_next[c] = caps[c];
+    pcap_earliest = earliest;
+    pcap_latest = latest;
+    pcap_pending = 1'b1;
+  endfunction
+
+  function int predicted_cause(int core);
+    return cause_out[core];
+  endfunction
+
+  function int plane_ceiling_of(int plane);
+    return ceil_value(plane);
+  endfunction
+
+  function int safe_vid_of(int plane);
+    return safe_vid[plane];
+  endfunction
+
+  function bit [31:0] plane_state_word(int plane);
+    return {3'd0, pl_state[plane] == DV_FAULT, 4'(pl_state[plane]), 8'(ceil_value(plane)),
+            8'(safe_vid[plane]), 8'(ack_vid[plane])};
+  endfunction
+
+  // POWER CAPS
+  function void power_cap_step(input kpu_port_sample s);
+    bit all_old, all_new;
+    for (int c = 0; c < num_cores; c++) if ($isunknown(s.power_ratio[c*8+:8])) return;
+    all_old = 1'b1;
+    all_new = pcap_pending;
+    for (int c = 0; c < num_cores; c++) begin
+      int seen;
+      seen = int'(s.power_ratio[c*8+:8]);
+      if (seen != power_cap[c]) all_old = 1'b0;
+      if (pcap_pending && seen != pcap_next[c]) all_new = 1'b0;
+    end
+    if (all_new) begin
+      if (!all_old && now < pcap_earliest)
+        model_error($sformatf("power caps switched before cycle %0d", pcap_earliest));
+      power_cap = pcap_next;
+      pcap_pending = 1'b0;
+    end else if (!all_old && !pcap_reported) begin
+      pcap_reported = 1'b1;
+      model_error(pcap_pending ? "power caps changed, but not all at once to the expected values" :
+                                 "power caps changed without an expected allocator run");
+    end
+    if (pcap_pending && now > pcap_latest) begin
+      model_error($sformatf("power caps did not switch by cycle %0d", pcap_latest));
+      power_cap = pcap_next;
+      pcap_pending = 1'b0;
+    end
+  endfunction
+
+  // V-F TABLE
+  static function int ceiling_in(int vids[16], int ratios[16], int vid);
+    for (int i = 15; i >= 0; i--) if (vids[i] <= vid) return ratios[i];
+    return BOOT_RATIO;
+  endfunction
+
+  function int need_of(int ratio);
+    for (int i = 0; i < 16; i++) if (vf_ratio[i] >= ratio) return vf_vid[i];
+    return vf_vid[15];
+  endfunction
+
+  function int ceil_value(int z);
+    if (!dvfs_unit) return 255;
+    if (!boot_done[z]) return BOOT_RATIO;
+    return ceiling_in(vf_vid, vf_ratio, safe_vid[z]);
+  endfunction
+
+  // The ceiling's new value reaches the ratio path somewhere in [from, to].
+  function void ceiling_event(int z, longint unsigned from, longint unsigned to);
+    if (!ceil_pending[z]) ceil_from[z] = from;
+    else if (to < ceil_to[z]) to = ceil_to[z];
+    ceil_to[z] = to;
+    ceil_next[z] = ceil_value(z);
+    ceil_pending[z] = 1'b1;
+  endfunction
+
+  function void lock_ceiling(int z);
+    ceil_cur[z] = ceil_next[z];
+    ceil_pending[z] = 1'b0;
+    ceil_locks++;
+  endfunction
+
+  // PORT SAFETY
+  // No core may run above what the accepted table allows at the rail's VID.
+  // While a request is up and not acknowledged the rail is slewing, so the
+  // VID it last settled at also bounds the ratio.
+  int rail_reports;
+
+  function void rail_check(input kpu_port_sample s);
+    for (int z = 0; z < num_planes; z++) begin
+      int vid;
+      int limit;
+      if (!(s.m_vr_req[z] === 1'b1 && s.m_vr_ack[z] !== 1'b1)) settled_vid[z] = s.rail_vid[z];
+      vid = min2(settled_vid[z], s.rail_vid[z]);
+      limit = ceiling_in(vf_vid, vf_ratio, vid);
+      // clamp latency after a table is accepted
+      if (step_no - table_step <= 6) limit = max2(limit, ceiling_in(old_vid, old_ratio, vid));
+      if (config_lost) continue;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
+        if (int'(s.m_clk_ratio[c*8+:8]) > limit) begin
+          rail_reports++;
+          if (rail_reports <= 10)
+            tb_fail($sformatf("cycle %0d: core %0d ratio %0d above %0d, the table's ratio at rail VID 0x%02h (plane %0d, settled 0x%02h)",
+                              now, c, s.m_clk_ratio[c*8+:8], limit, vid, z, settled_vid[z]));
+        end
+      end
+    end
+  endfunction
+
+  static function int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Every core of the plane was acknowledged at or below the limit in the
+  // last cycle, with its ratio unchanged long enough for that acknowledge to
+  // be of the present ratio.
+  function bit cores_settled(int z, int limit);
+    for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+      if (ratio_prev[c] > limit || !cack_prev[c] || ratio_change[c] + 2 > step_no - 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit recent_need(int z, int vid);
+    for (int k = 0; k < 8; k++) if (need_hist[z][k] == vid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // DVFS SEQUENCER
+  // The model follows the design's request edges and checks each against the
+  // rules: what may start a request, its VID, the acknowledge and timeout
+  // that may end it. Internal steps with no fixed cycle get windows.
+  localparam int NEED_LAG = 3;
+  localparam int ACK_TO_DROP = 4;
+  localparam int DUE_LIMIT = 24;
+
+  bit low_seen[KPU_MAX_PLANES];
+  longint unsigned vid_moved[KPU_MAX_PLANES];
+  longint unsigned low_first[KPU_MAX_PLANES];
+  longint unsigned idle_step[KPU_MAX_PLANES];
+
+  function void start_request(int z, int state, int vid);
+    pl_state[z] = state;
+    req_vid[z] = vid;
+    wait_ticks[z] = 0;
+    ack_seen[z] = 1'b0;
+    ack_steps[z] = 0;
+    due_steps[z] = 0;
+    req_reported[z] = 1'b0;
+  endfunction
+
+  function void enter_fault(int z);
+    ack_vid[z] = min2(ack_vid[z], req_vid[z]);
+    safe_vid[z] = ack_vid[z];
+    pl_state[z] = DV_FAULT;
+    sts_vr_timeout = 1'b1;
+    timeouts[z]++;
+    ceiling_event(z, step_no, step_no + 2);
+  endfunction
+
+  function void dvfs_step(input kpu_port_sample s, input bit tick);
+    for (int z = 0; z < num_planes; z++) begin
+      int plane_max;
+      int need_l;
+      int vid;
+      bit req, req_rise, req_fall;
+      string where;
+      where = $sformatf("plane %0d", z);
+
+      // need history from the no-droop desired ratios
+      plane_max = 0;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+        plane_max = max2(plane_max, dn_ratio[c]);
+      for (int k = 7; k > 0; k--) need_hist[z][k] = need_hist[z][k-1];
+      need_hist[z][0] = need_of(plane_max);
+      need_l = need_hist[z][NEED_LAG];
+
+      req = s.m_vr_req[z] === 1'b1;
+      vid = int'(s.m_vr_vid[z*8+:8]);
+      req_rise = req && !req_q[z];
+      req_fall = !req && req_q[z];
+      // the VID leads the request by one cycle
+      if (vid_moved[z] == step_no - 1 && !req_rise)
+        model_error($sformatf("%s m_vr_vid moved without a request following", where));
+      if (!req_rise && vid != vid_q[z]) begin
+        if (req) model_error($sformatf("%s m_vr_vid moved from 0x%02h to 0x%02h during a request", where,
+                                       vid_q[z], vid));
+        vid_moved[z] = step_no;
+      end
+
+      // REQUEST START
+      if (req_rise) begin
+        if (!low_seen[z] || low_first[z] + 2 > step_no)
+          model_error($sformatf("%s request started before the synchronized acknowledge was seen low", where));
+        case (pl_state[z])
+          DV_BOOT_WAIT: begin
+            if (vid != BOOT_VID) model_error($sformatf("%s boot request for VID 0x%02h", where, vid));
+            if (!cores_settled(z, BOOT_RATIO))
+              model_error($sformatf("%s boot request before every core settled at the boot ratio", where));
+            start_request(z, DV_BOOT_REQ, vid);
+          end
+          DV_IDLE: begin
+            if (vid > ack_vid[z]) begin
+              if (!recent_need(z, vid))
+                model_error($sformatf("%s raise to VID 0x%02h, need is 0x%02h", where, vid, need_l));
+              if (idle_step[z] + 2 > step_no)
+                model_error($sformatf("%s raise before the acknowledge fall was synchronized", where));
+              start_request(z, DV_RAISE, vid);
+            end else if (vid < ack_vid[z] && (hold_count[z] + 1 >= hold_ticks ||
+                         (abandon_step[z] + 8 >= step_no && vid == target_vid[z]))) begin
+              // lowering that the model's need placed one tick or a few cycles away
+              target_vid[z] = vid;
+              safe_vid[z] = vid;
+              ceiling_event(z, step_no, step_no);
+              if (!cores_settled(z, ceiling_in(vf_vid, vf_ratio, vid)))
+                model_error($sformatf("%s lowering request before the cores settled", where));
+              start_request(z, DV_LOWER_REQ, vid);
+            end else begin
+              model_error($sformatf("%s request for VID 0x%02h from idle with ack VID 0x%02h, need 0x%02h, hold %0d",
+                                    where, vid, ack_vid[z], need_l, hold_count[z]));
+              start_request(z, (vid > ack_vid[z]) ? DV_RAISE : DV_LOWER_REQ, vid);
+            end
+          end
+          DV_CLAMP: begin
+            // The clamp's start is only known to a few cycles, so its two-cycle
+            // wait is left to the rail check.
+            if (vid == target_vid[z]) begin
+              if (!cores_settled(z, ceil_value(z)))
+                model_error($sformatf("%s lowering request before every core settled at ratio %0d or below",
+                                      where, ceil_value(z)));
+              start_request(z, DV_LOWER_REQ, vid);
+            end else if (vid > ack_vid[z] && recent_need(z, vid)) begin
+              safe_vid[z] = ack_vid[z];
+              ceiling_event(z, step_no, step_no);
+              start_request(z, DV_RAISE, vid);
+            end else begin
+              model_error($sformatf("%s lowering request for VID 0x%02h, target 0x%02h", where, vid,
+                                    target_vid[z]));
+              start_request(z, DV_LOWER_REQ, vid);
+            end
+          end
+          default: begin
+            model_error($sformatf("%s request started in state %0d", where, pl_state[z]));
+            start_request(z, (vid > ack_vid[z]) ? DV_RAISE : DV_LOWER_REQ, vid);
+          end
+        endcase
+        low_seen[z] = 1'b0;
+      end
+
+      // REQUEST END
+      if (req_fall) begin
+        if (pl_state[z] inside {DV_BOOT_REQ, DV_RAISE, DV_LOWER_REQ}) begin
+          if (ack_seen[z]) begin
+            ack_vid[z] = req_vid[z];
+            safe_vid[z] = req_vid[z];
+            case (pl_state[z])
+              DV_BOOT_REQ: begin
+                boot_done[z] = 1'b1;
+                boots[z]++;
+              end
+              DV_RAISE: raised[z]++;
+              default: lowered[z]++;
+            endcase
+            pl_state[z] = DV_RELEASE;
+            wait_ticks[z] = 0;
+            ceiling_event(z, step_no, step_no + 2);
+          end else begin
+            if (wait_ticks[z] + 1 < timeout_ticks || wait_ticks[z] > timeout_ticks + 1)
+              model_error($sformatf("%s request dropped without an acknowledge after %0d ticks, timeout %0d",
+                                    where, wait_ticks[z], timeout_ticks));
+            enter_fault(z);
+          end
+        end else begin
+          model_error($sformatf("%s request dropped in state %0d", where, pl_state[z]));
+        end
+      end
+
+      // ACKNOWLEDGE SYNCHRONIZER
+      ack_s2[z] = ack_s1[z];
+      ack_s1[z] = s.m_vr_ack[z] === 1'b1;
+      if (!ack_s2[z] && !req && !low_seen[z]) begin
+        low_seen[z] = 1'b1;
+        low_first[z] = step_no;
+      end
+
+      // STATE
+      case (pl_state[z])
+        DV_BOOT_REQ, DV_RAISE, DV_LOWER_REQ: begin
+          if (req && ack_s2[z]) begin
+            ack_seen[z] = 1'b1;
+            ack_steps[z]++;
+            if (ack_steps[z] > ACK_TO_DROP && !req_reported[z]) begin
+              req_reported[z] = 1'b1;
+              model_error($sformatf("%s request still up %0d cycles after the synchronized acknowledge",
+                                    where, ack_steps[z]));
+            end
+          end
+          if (tick && !ack_seen[z]) begin
+            wait_ticks[z]++;
+            if (req && wait_ticks[z] > timeout_ticks + 1 && !req_reported[z]) begin
+              req_reported[z] = 1'b1;
+              model_error($sformatf("%s no timeout after %0d ticks", where, wait_ticks[z]));
+            end
+          end
+        end
+        DV_RELEASE: begin
+          if (!ack_s2[z]) begin
+            pl_state[z] = boot_done[z] ? DV_IDLE : DV_BOOT_WAIT;
+            idle_step[z] = step_no;
+            hold_count[z] = 0;
+            due_steps[z] = 0;
+            wait_ticks[z] = 0;
+          end else if (tick) begin
+            wait_ticks[z]++;
+            if (wait_ticks[z] >= timeout_ticks) enter_fault(z);
+          end
+        end
+        DV_FAULT: begin
+          if (!sts_vr_timeout) begin
+            pl_state[z] = DV_RELEASE;
+            wait_ticks[z] = 0;
+          end
+        end
+        DV_BOOT_WAIT: begin
+          // the first wait for a low acknowledge after reset has no limit
+          if (ack_s2[z]) begin
+            due_steps[z] = 0;
+          end else if (cores_settled(z, BOOT_RATIO)) begin
+            due_steps[z]++;
+            if (due_steps[z] == DUE_LIMIT)
+              model_error($sformatf("%s boot request not started %0d cycles after it was due", where,
+                                    DUE_LIMIT));
+          end
+        end
+        DV_IDLE: begin
+          if (need_l > ack_vid[z]) begin
+            due_steps[z]++;
+            if (due_steps[z] == DUE_LIMIT)
+              model_error($sformatf("%s raise to 0x%02h not started %0d cycles after it was due", where,
+                                    need_l, DUE_LIMIT));
+          end else begin
+            due_steps[z] = 0;
+          end
+          if (tick) begin
+            int lowest, highest;
+            lowest = 255;
+            highest = 0;
+            for (int k = 0; k < 8; k++) begin
+              lowest = min2(lowest, need_hist[z][k]);
+              highest = max2(highest, need_hist[z][k]);
+            end
+            if (need_l < ack_vid[z]) begin
+              hold_count[z]++;
+              if (hold_count[z] >= hold_ticks) begin
+                pl_state[z] = DV_CLAMP;
+                target_vid[z] = need_l;
+                safe_vid[z] = need_l;
+                clamp_steps[z] = 0;
+                due_steps[z] = 0;
+                ceiling_event(z, step_no, step_no + 6);
+                if (highest >= ack_vid[z]) begin
+                  unc_ceil[z] = ceiling_in(vf_vid, vf_ratio, ack_vid[z]);
+                  unc_until[z] = step_no + 16;
+                end
+              end
+            end else begin
+              if (lowest < ack_vid[z] && hold_count[z] + 1 >= hold_ticks) begin
+                unc_ceil[z] = ceiling_in(vf_vid, vf_ratio, lowest);
+                unc_until[z] = step_no + 16;
+              end
+              hold_count[z] = 0;
+            end
+          end
+        end
+        DV_CLAMP: begin
+          clamp_steps[z]++;
+          if (need_l > target_vid[z]) begin
+            pl_state[z] = DV_IDLE;
+            safe_vid[z] = ack_vid[z];
+            abandon_step[z] = step_no;
+            idle_step[z] = 0;
+            hold_count[z] = 0;
+            due_steps[z] = 0;
+            ceiling_event(z, step_no, step_no + 16);
+          end else if (cores_settled(z, ceil_value(z))) begin
+            due_steps[z]++;
+            if (due_steps[z] == DUE_LIMIT + tick_cycles)
+              model_error($sformatf("%s lowering request not started after the cores settled", where));
+          end
+        end
+        default: ;
+      endcase
+
+      req_q[z] = req;
+      vid_q[z] = vid;
     end
   endfunction
 

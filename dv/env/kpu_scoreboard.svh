@@ -45,6 +45,8 @@ class kpu_scoreboard;
     if (window.size() < 3) return;
 
     commit_now = find_commit(window[0], window[1], window[2]);
+    model.now = now - 2;
+    model.checking = enabled;
     model.step(window[0], commit_now);
     void'(window.pop_front());
     if (now - 1 >= trace_from && now - 1 <= trace_to) trace(window[0], now - 1);
@@ -81,12 +83,29 @@ class kpu_scoreboard;
       return;
     end
     for (int c = 0; c < model.num_cores; c++) begin
-      check_value("m_clk_ratio", c, at, model.ratio_out[c], s.m_clk_ratio[c*8+:8]);
+      check_ratio(c, at, s.m_clk_ratio[c*8+:8]);
       check_value("core_clk_en", c, at, model.en_out[c], s.core_clk_en[c]);
-      check_value("core_skip", c, at, 0, s.core_skip[c]);
+      check_value("core_skip", c, at, model.skip_out[c], s.core_skip[c]);
     end
     check_value("prochot_n_oe", -1, at, model.oe, s.prochot_n_oe);
     check_value("thermtrip_n", -1, at, model.thermtrip_n, s.thermtrip_n);
+  endfunction
+
+  // Inside a ceiling window either ceiling is taken, and a ratio that only
+  // the new one explains locks the plane to it.
+  function void check_ratio(int core, longint unsigned at, logic [7:0] seen);
+    int alt;
+    alt = model.ratio_alt[core];
+    if (!$isunknown(seen) && alt != model.ratio_out[core] && int'(seen) == alt) begin
+      model.lock_ceiling(core / model.cores_per_plane);
+      model.ratio_out[core] = alt;
+    end
+    if (!$isunknown(seen) && int'(seen) == model.ratio_alt2[core]) begin
+      compares++;
+      tb_checks++;
+      return;
+    end
+    check_value("m_clk_ratio", core, at, model.ratio_out[core], seen);
   endfunction
 
   function void check_value(string port, int core, longint unsigned at, int expected,
@@ -115,8 +134,10 @@ class kpu_scoreboard;
     if (compares == 0) tb_fail($sformatf("%s: the scoreboard compared nothing", test));
     if (mismatches > max_reports)
       tb_fail($sformatf("%s: %0d further scoreboard mismatches not listed", test, mismatches - max_reports));
-    tb_info($sformatf("scoreboard: %0d comparisons, %0d mismatches, %0d commits seen", compares,
-                      mismatches, model.commits));
+    tb_info($sformatf("scoreboard: %0d comparisons, %0d mismatches, %0d commits seen, %0d ceiling windows locked",
+                      compares, mismatches, model.commits, model.ceil_locks));
+    if (model.dvfs_errors != 0)
+      tb_info($sformatf("scoreboard: %0d sequencer rule violations", model.dvfs_errors));
   endfunction
 
 endclass

@@ -15,6 +15,7 @@ module kpu_clkgen_model #(
   logic [7:0] presented[NUM_CORES];
   int running[NUM_CORES];
   int since_change[NUM_CORES];
+  bit acked[NUM_CORES];
   longint unsigned enabled_count[NUM_CORES];
   longint unsigned skip_count[NUM_CORES];
 
@@ -24,6 +25,7 @@ module kpu_clkgen_model #(
       presented[c] = 'x;
       running[c] = 0;
       since_change[c] = 0;
+      acked[c] = 1'b0;
       enabled_count[c] = 0;
       skip_count[c] = 0;
     end
@@ -32,6 +34,7 @@ module kpu_clkgen_model #(
   // ACKNOWLEDGE
   // The acknowledge falls at the first edge that sees a new ratio and rises no
   // earlier than the second, so it is low for at least one cycle per change.
+  // A settle time shortened while a change is pending ends that change at once.
   always @(posedge clk) begin
     int settle;
     settle = (settle_cycles < 2) ? 2 : settle_cycles;
@@ -39,10 +42,12 @@ module kpu_clkgen_model #(
       if (m_clk_ratio[c*8+:8] !== presented[c]) begin
         presented[c] = m_clk_ratio[c*8+:8];
         since_change[c] = 1;
+        acked[c] = 1'b0;
         m_clk_ack[c] <= 1'b0;
-      end else if (since_change[c] < settle) begin
+      end else if (!acked[c]) begin
         since_change[c]++;
         if (since_change[c] >= settle) begin
+          acked[c] = 1'b1;
           m_clk_ack[c] <= 1'b1;
           running[c] = int'(presented[c]);
         end

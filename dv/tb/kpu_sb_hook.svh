@@ -3,6 +3,19 @@
   // in tests that call sb_start, and +SCOREBOARD=off keeps them off.
   kpu_scoreboard sb = new(NUM_CORES, NUM_PLANES, NUM_SENSORS);
 
+  // Units whose outputs the top still ties to neutral values are modelled as
+  // absent. +DROOP_UNIT=0|1 and +DVFS_UNIT=0|1 override the build's setting.
+  localparam bit DROOP_IN_BUILD = 1'b1;
+  localparam bit DVFS_IN_BUILD = 1'b1;
+
+  initial begin
+    int on;
+    sb.model.droop_unit = DROOP_IN_BUILD;
+    sb.model.dvfs_unit = DVFS_IN_BUILD;
+    if ($value$plusargs("DROOP_UNIT=%d", on)) sb.model.droop_unit = on != 0;
+    if ($value$plusargs("DVFS_UNIT=%d", on)) sb.model.dvfs_unit = on != 0;
+  end
+
   always @(posedge clk) begin
     kpu_port_sample s;
     s.rst_n = rst_n;
@@ -30,6 +43,21 @@
     s.core_clk_en[NUM_CORES-1:0] = core_clk_en;
     s.core_skip = '0;
     s.core_skip[NUM_CORES-1:0] = core_skip;
+    s.m_clk_ack = '0;
+    s.m_clk_ack[NUM_CORES-1:0] = m_clk_ack;
+    s.droop_margin = '1;
+    s.droop_margin[NUM_CORES*6-1:0] = droop_margin;
+    s.m_vr_vid = '0;
+    s.m_vr_vid[NUM_PLANES*8-1:0] = m_vr_vid;
+    s.m_vr_req = '0;
+    s.m_vr_req[NUM_PLANES-1:0] = m_vr_req;
+    s.m_vr_ack = '0;
+    s.m_vr_ack[NUM_PLANES-1:0] = m_vr_ack;
+    for (int z = 0; z < KPU_MAX_PLANES; z++) s.rail_vid[z] = (z < NUM_PLANES) ? u_vr.vid_of(z) : 0;
+    // The allocator output gives only the cycle of a cap switch; the values
+    // checked come from the model's expectation.
+    s.power_ratio = '1;
+    s.power_ratio[NUM_CORES*8-1:0] = dut.power_ratio;
     sb.sample(s, cycle);
   end
 

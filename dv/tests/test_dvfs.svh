@@ -1,5 +1,929 @@
-// Tests of the dvfs group.
+  // DROOP AND DVFS HELPERS
+  localparam int DV_CPP = NUM_CORES / NUM_PLANES;
+  localparam int DV_TICK = 32;
+  localparam int DV_HOLD = 4;
+  localparam int DV_TIMEOUT = 20;
+  localparam int DV_DWELL = 16;
 
-task automatic dispatch_dvfs(input string name, output bit found);
-  found = 1'b0;
-endtask
+  int dv_vid[16];
+  int dv_ratio[16];
+
+  // Commits are seen by the scoreboard through COMMIT_DONE, so the interrupt
+  // enable carries that bit alone and the bit is cleared after every commit.
+  task automatic dv_commit();
+    reg_commit();
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  function automatic int dv_core_ratio(input int c);
+    return int'(m_clk_ratio[c*8+:8]);
+  endfunction
+
+  // Point i at VID 0x40 + 6i and ratio 8 + 16i; point 15 covers every ratio.
+  task automatic dv_default_table();
+    for (int i = 0; i < 16; i++) begin
+      dv_vid[i] = 'h40 + 6 * i;
+      dv_ratio[i] = (i == 15) ? 255 : 8 + 16 * i;
+    end
+  endtask
+
+  task automatic dv_random_table();
+    int vid;
+    int ratio;
+    vid = 'h38 + $urandom_range(12);
+    ratio = 8 + $urandom_range(8);
+    for (int i = 0; i < 16; i++) begin
+      dv_vid[i] = vid;
+      dv_ratio[i] = ratio;
+      vid = (vid + $urandom_range(10) > 255) ? 255 : vid + $urandom_range(10);
+      ratio = (ratio + $urandom_range(24) > 255) ? 255 : ratio + $urandom_range(24);
+    end
+    if ($urandom_range(1)) dv_ratio[15] = 255;
+  endtask
+
+  task automatic dv_write_table();
+    for (int i = 0; i < 16; i++) reg_write(reg_vf_point(i), {16'd0, 8'(dv_ratio[i]), 8'(dv_vid[i])});
+  endtask
+
+  function automatic int dv_need_of(input int ratio);
+    for (int i = 0; i < 16; i++) if (dv_ratio[i] >= ratio) return dv_vid[i];
+    return dv_vid[15];
+  endfunction
+
+  function automatic int dv_ceiling_of(input int vid);
+    for (int i = 15; i >= 0; i--) if (dv_vid[i] <= vid) return dv_ratio[i];
+    return 8;
+  endfunction
+
+  task automatic dv_sw_caps(input int first, input int count, input int ratio);
+    for (int c = first; c < first + count; c++) reg_write(reg_sw_cap(c), {18'd0, 6'd32, 8'(ratio)});
+  endtask
+
+  task automatic dv_setup(input int tick_cycles = DV_TICK);
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(DV_DWELL)});
+    reg_write(REG_DVFS_HOLD, DV_HOLD);
+    reg_write(REG_DVFS_TIMEOUT, DV_TIMEOUT);
+    dv_default_table();
+    dv_write_table();
+    dv_commit();
+  endtask
+
+  task automatic dv_begin();
+    sb_start();
+    dv_setup();
+  endtask
+
+  task automatic dv_read_plane(input int z, output bit [31:0] word);
+    reg_read(reg_plane_state(z), word);
+  endtask
+
+  // Reads PLANE_STATE while nothing moves and compares it with the model once
+  // the model has passed the read.
+  task automatic dv_check_plane(input int z, input string why);
+    bit [31:0] seen;
+    bit [31:0] expected;
+    dv_read_plane(z, seen);
+    wait_cycles(4);
+    expected = sb.model.plane_state_word(z);
+    tb_check(seen == expected, $sformatf("%s: plane %0d PLANE_STATE 0x%08h, model 0x%08h", why, z, seen,
+                                         expected));
+  endtask
+
+  // Waits until every plane is idle with its request low.
+  task automatic dv_wait_idle(input int limit, input string why);
+    bit idle;
+    int waited;
+    waited = 0;
+    do begin
+      bit [31:0] word;
+      idle = (m_vr_req === '0);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        dv_read_plane(z, word);
+        if (word[27:24] != DV_IDLE) idle = 1'b0;
+      end
+      if (!idle) wait_cycles(16);
+      waited += 16 + 3 * NUM_PLANES;
+    end while (!idle && waited < limit);
+    tb_check(idle, $sformatf("%s: planes not idle after %0d cycles", why, limit));
+  endtask
+
+  task automatic dv_wait_state(input int z, input int state, input int limit, input string why);
+    bit [31:0] word;
+    int waited;
+    waited = 0;
+    do begin
+      dv_read_plane(z, word);
+      waited += 3;
+    end while (word[27:24] != state && waited < limit);
+    tb_check(word[27:24] == state, $sformatf("%s: plane %0d in state %0d, not %0d", why, z, word[27:24],
+                                             state));
+  endtask
+
+  function automatic bit dv_ratios_at_most(input int first, input int count, input int ratio);
+    for (int c = first; c < first + count; c++) if (dv_core_ratio(c) > ratio) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic dv_wait_ratio(input int first, input int count, input int ratio, input int limit,
+                               input string why);
+    int waited;
+    bit reached;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      reached = 1'b1;
+      for (int c = first; c < first + count; c++) if (dv_core_ratio(c) != ratio) reached = 1'b0;
+      waited++;
+    end while (!reached && waited < limit);
+    tb_check(reached, $sformatf("%s: cores %0d..%0d not at ratio %0d after %0d cycles", why, first,
+                                first + count - 1, ratio, limit));
+  endtask
+
+  // Brings every plane to the top point with every core at 255.
+  task automatic dv_raise_all();
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    dv_wait_ratio(0, NUM_CORES, 255, 4000, "raise to the top point");
+    dv_wait_idle(2000, "raise to the top point");
+  endtask
+
+  // Status bit as software reads it, cleared afterwards when asked.
+  task automatic dv_status(input int bit_index, input bit clear, output bit value);
+    bit [31:0] word;
+    reg_read(REG_STATUS, word);
+    value = word[bit_index];
+    if (clear && value) reg_write(REG_STATUS, 32'h1 << bit_index);
+  endtask
+
+  task automatic dv_wait_req(input int z, input bit level, input int limit, output int waited);
+    waited = 0;
+    while (m_vr_req[z] !== level && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Random register writes and commits that leave the droop configuration as
+  // it is, for the latency measurements.
+  task automatic dv_traffic(input int cycles, input int ctrl);
+    longint unsigned stop;
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      case ($urandom_range(3))
+        0: reg_write(reg_sw_cap($urandom_range(NUM_CORES - 1)), {18'd0, 6'd32, 8'(100 + $urandom_range(155))});
+        1: reg_write(REG_DROOP_CTRL, ctrl);
+        2: dv_commit();
+        default: reg_write(REG_IRQ_EN, 32'h1);
+      endcase
+    end
+  endtask
+
+  task automatic dv_droop_ctrl(input int light, input int heavy, input int quiet, output int ctrl);
+    ctrl = {16'(quiet), 2'b0, 6'(heavy), 2'b0, 6'(light)};
+    reg_write(REG_DROOP_CTRL, ctrl);
+  endtask
+
+  // DROOP_LATENCY
+  task automatic droop_latency();
+    int trials;
+    trials = 12;
+    dv_begin();
+    dv_raise_all();
+
+    for (int t = 0; t < trials; t++) begin
+      int light, heavy, quiet, ctrl, core, code, edges;
+      bit [31:0] en_word;
+      light = 1 + $urandom_range(62);
+      heavy = $urandom_range(light);
+      quiet = $urandom_range(40);
+      dv_droop_ctrl(light, heavy, quiet, ctrl);
+      core = $urandom_range(NUM_CORES - 1);
+      for (int w = 0; w * 32 < NUM_CORES; w++) begin
+        en_word = $urandom();
+        if (w == core / 32) en_word[core % 32] = 1'b1;
+        if (NUM_CORES - 32 * w < 32) en_word &= (32'h1 << (NUM_CORES - 32 * w)) - 1;
+        reg_write(reg_droop_en(w), en_word);
+      end
+      reg_write(REG_DROOP_CAP, 20 + $urandom_range(200));
+      dv_commit();
+      code = $urandom_range(light - 1);
+
+      fork
+        dv_traffic(120, ctrl);
+        begin
+          wait_cycles($urandom_range(30));
+          @(posedge clk);
+          u_droop.set_margin(core, code);
+          edges = 0;
+          do begin
+            @(posedge clk);
+            edges++;
+            @(negedge clk);
+          end while (core_skip[core] !== 1'b1 && edges <= 10);
+          tb_measure($sformatf("droop margin %0d below LIGHT %0d to core_skip", code, light), edges, 3);
+          tb_check(edges == 3, $sformatf("core %0d skip after %0d cycles, not exactly 3", core, edges));
+          wait_cycles($urandom_range(20));
+          @(posedge clk);
+          u_droop.set_margin(core, 63);
+        end
+      join
+      wait_cycles(quiet + 10);
+      tb_check(core_skip === '0, "a skip request still up after the quiet time");
+    end
+    u_droop.set_all(63);
+    sb_finish("droop_latency");
+  endtask
+
+  // DROOP_HEAVY
+  task automatic droop_heavy();
+    int ctrl, edges, core;
+    bit value;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(20, 10, 30, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+    dv_status(STS_DROOP_HEAVY, 1'b1, value);
+    tb_check(!value, "DROOP_HEAVY set before any heavy droop");
+
+    core = $urandom_range(NUM_CORES - 1);
+    @(posedge clk);
+    u_droop.set_margin(core, 5);
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+      @(negedge clk);
+    end while (dv_core_ratio(core) != 40 && edges <= 10);
+    tb_measure("droop margin below HEAVY to the core's ratio", edges, 5);
+    tb_check(edges == 5, $sformatf("heavy droop capped core %0d after %0d cycles, not 5", core, edges));
+
+    // light droop keeps the heavy state
+    @(posedge clk);
+    u_droop.set_margin(core, 15);
+    repeat (100) begin
+      @(negedge clk);
+      if (dv_core_ratio(core) != 40 || core_skip[core] !== 1'b1) begin
+        tb_fail("heavy state left while the margin was only below LIGHT");
+        break;
+      end
+    end
+    dv_status(STS_DROOP_HEAVY, 1'b1, value);
+    tb_check(value, "DROOP_HEAVY not set by a heavy droop");
+
+    // quiet release, then the dwell
+    @(posedge clk);
+    u_droop.set_margin(core, 20);
+    dv_wait_ratio(core, 1, 255, 30 + DV_DWELL + 20, "release after the quiet time");
+    dv_check_plane(core / DV_CPP, "heavy droop leaves the plane alone");
+
+    // several cores, random codes around the thresholds
+    repeat (300) begin
+      u_droop.set_margin($urandom_range(NUM_CORES - 1), $urandom_range(25));
+      wait_cycles($urandom_range(6));
+      u_droop.set_margin($urandom_range(NUM_CORES - 1), 63);
+    end
+    u_droop.set_all(63);
+    wait_cycles(100);
+    sb_finish("droop_heavy");
+  endtask
+
+  // DROOP_ENABLE
+  task automatic droop_enable();
+    int ctrl;
+    int core;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 8, ctrl);
+    reg_write(REG_DROOP_CAP, 50);
+    for (int w = 0; w * 32 < NUM_CORES; w++) reg_write(reg_droop_en(w), 32'h0);
+    dv_commit();
+
+    // no state while disabled
+    u_droop.set_all(2);
+    wait_cycles(200);
+    tb_check(core_skip === '0, "core_skip with DROOP_EN clear");
+    tb_check(dv_ratios_at_most(0, NUM_CORES, 255) && dv_core_ratio(0) == 255,
+             "droop cap with DROOP_EN clear");
+
+    // enabling under a deep margin, then clearing in the droop
+    for (int t = 0; t < 6; t++) begin
+      core = $urandom_range(NUM_CORES - 1);
+      reg_write(reg_droop_en(core / 32), 32'h1 << (core % 32));
+      dv_commit();
+      wait_cycles(20);
+      tb_check(core_skip[core] === 1'b1, $sformatf("core %0d no skip after DROOP_EN was set", core));
+      reg_write(reg_droop_en(core / 32), 32'h0);
+      dv_commit();
+      wait_cycles(10);
+      tb_check(core_skip === '0, $sformatf("core %0d skip after DROOP_EN was cleared", core));
+      dv_wait_ratio(core, 1, 255, DV_DWELL + 20, "droop cap released by DROOP_EN");
+    end
+    u_droop.set_all(63);
+    for (int w = 0; w * 32 < NUM_CORES; w++) reg_write(reg_droop_en(w), 32'hFFFF_FFFF);
+    dv_commit();
+    wait_cycles(50);
+    sb_finish("droop_enable");
+  endtask
+
+  // DVFS_BOOT
+  // The regulator holds its acknowledge and rests below the boot VID, so the
+  // boot waits; point 0 sits at VID 0 to show that only the boot rule keeps
+  // the ceiling at the boot ratio.
+  task automatic dvfs_boot();
+    int waited;
+    longint unsigned req_fall;
+    longint unsigned ratio_rise;
+    bit [31:0] word;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      u_vr.set_ack_stuck(z, 1);
+      u_vr.set_vid(z, 'h30);
+    end
+    do_reset(4);
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(DV_TICK)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(DV_DWELL)});
+    reg_write(REG_DVFS_TIMEOUT, 1000);
+    dv_default_table();
+    dv_vid[0] = 0;
+    dv_ratio[0] = 20;
+    dv_ratio[1] = 32;
+    dv_write_table();
+    dv_commit();
+
+    repeat (200) begin
+      @(negedge clk);
+      if (m_vr_req !== '0 || !dv_ratios_at_most(0, NUM_CORES, 8)) begin
+        tb_fail("boot request or a ratio above the boot ratio while the acknowledge is high");
+        break;
+      end
+    end
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      dv_read_plane(z, word);
+      tb_check(word[27:24] == DV_BOOT_WAIT && word[23:16] == 8,
+               $sformatf("plane %0d PLANE_STATE 0x%08h during the boot wait", z, word));
+    end
+
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 0);
+    dv_wait_req(0, 1'b1, 200, waited);
+    tb_check(waited < 200, "no boot request after the acknowledge fell");
+    tb_check(m_vr_vid[7:0] == 'h40, $sformatf("boot request for VID 0x%02h", m_vr_vid[7:0]));
+    dv_read_plane(0, word);
+    tb_check(word[27:24] == DV_BOOT_REQ, $sformatf("PLANE_STATE 0x%08h during the boot request", word));
+    while (m_vr_req[0] === 1'b1) begin
+      @(negedge clk);
+      if (!dv_ratios_at_most(0, DV_CPP, 8)) tb_fail("plane 0 above the boot ratio during the boot handshake");
+    end
+    req_fall = cycle;
+    while (dv_ratios_at_most(0, DV_CPP, 8) && cycle < req_fall + 100) @(negedge clk);
+    ratio_rise = cycle;
+    tb_check(ratio_rise > req_fall, "ratio rose before the boot handshake completed");
+    $display("MEASURE boot request fall to ratio above the boot ratio = %0d cycles (window 1 to 3)",
+             ratio_rise - req_fall);
+    tb_check(ratio_rise - req_fall >= 1 && ratio_rise - req_fall <= 3,
+             $sformatf("ceiling rose %0d cycles after the boot request fell", ratio_rise - req_fall));
+    dv_wait_idle(4000, "after the boot");
+    for (int z = 0; z < NUM_PLANES; z++) dv_check_plane(z, "after the boot");
+    sb_finish("dvfs_boot");
+  endtask
+
+  // DVFS_RAISE_LOWER
+  task automatic dvfs_raise_lower();
+    int waited, low_vid, mid_vid;
+    longint unsigned need_drop, req_rise, ack_rise, first_fast;
+    bit [31:0] word;
+    bit stray;
+    dv_begin();
+    dv_raise_all();
+
+    // lower: frequency first, after the hold
+    low_vid = dv_need_of(40);
+    dv_sw_caps(0, NUM_CORES, 40);
+    fork
+      dv_commit();
+      begin
+        @(posedge irq);
+        need_drop = cycle;
+      end
+    join
+    dv_wait_req(0, 1'b1, DV_TICK * (DV_HOLD + 3), waited);
+    req_rise = cycle;
+    tb_check(m_vr_req[0] === 1'b1, "no lowering request after the hold");
+    tb_check(m_vr_vid[7:0] == low_vid, $sformatf("lowering to 0x%02h, need 0x%02h", m_vr_vid[7:0], low_vid));
+    tb_check(dv_ratios_at_most(0, DV_CPP, dv_ceiling_of(low_vid)), "lowering request with a core above the new ceiling");
+    tb_check(u_vr.vid_of(0) == dv_vid[15], "rail moved before the lowering request");
+    $display("MEASURE lowering hold = %0d cycles (%0d ticks of %0d cycles)", req_rise - need_drop, DV_HOLD,
+             DV_TICK);
+    tb_check(req_rise - need_drop >= (DV_HOLD - 1) * DV_TICK && req_rise - need_drop <= (DV_HOLD + 1) * DV_TICK + 16,
+             $sformatf("lowering request %0d cycles after the need fell", req_rise - need_drop));
+    dv_wait_idle(4000, "lowering");
+    tb_check(u_vr.vid_of(0) == low_vid, "rail not at the lowered VID");
+    for (int z = 0; z < NUM_PLANES; z++) dv_check_plane(z, "after the lowering");
+
+    // raise: voltage first
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    dv_wait_req(0, 1'b1, 200, waited);
+    tb_check(m_vr_vid[7:0] == dv_vid[15], $sformatf("raise to 0x%02h", m_vr_vid[7:0]));
+    first_fast = 0;
+    ack_rise = 0;
+    while (m_vr_req[0] === 1'b1 || first_fast == 0) begin
+      @(negedge clk);
+      if (m_vr_ack[0] === 1'b1 && ack_rise == 0) ack_rise = cycle;
+      if (!dv_ratios_at_most(0, DV_CPP, 40) && first_fast == 0) first_fast = cycle;
+      if (cycle > req_rise + 5000) break;
+    end
+    tb_check(ack_rise != 0 && first_fast > ack_rise,
+             $sformatf("plane 0 ratio above 40 at cycle %0d, acknowledge at %0d", first_fast, ack_rise));
+    dv_wait_idle(4000, "raise");
+
+    // abandon: a slow core holds the clamp, then the need comes back up
+    mid_vid = dv_need_of(120);
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    u_clkgen.set_settle(3000);
+    dv_sw_caps(1, 1, 24);
+    dv_commit();
+    stray = 1'b0;
+    fork
+      begin
+        dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), "lowering held by a slow core");
+        dv_read_plane(0, word);
+        tb_check(word[15:8] == low_vid && word[7:0] == dv_vid[15],
+                 $sformatf("PLANE_STATE 0x%08h in the clamp", word));
+        dv_sw_caps(0, 1, 120);
+        dv_commit();
+        wait_cycles(DV_DWELL + 20);
+        dv_read_plane(0, word);
+        tb_check(word[15:8] == dv_vid[15] && word[27:24] == DV_IDLE,
+                 $sformatf("PLANE_STATE 0x%08h after the need came back", word));
+      end
+      begin
+        longint unsigned stop;
+        stop = cycle + DV_TICK * (DV_HOLD + 8) + 200;
+        while (cycle < stop) begin
+          @(negedge clk);
+          if (m_vr_req[0] === 1'b1) stray = 1'b1;
+        end
+      end
+    join
+    tb_check(!stray, "plane 0 request during the abandoned lowering");
+    u_clkgen.set_settle(3);
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(4000, "lowering after the abandon");
+    dv_check_plane(0, "lowering to the middle point");
+    tb_check(u_vr.vid_of(0) == mid_vid, $sformatf("rail at 0x%02h, not 0x%02h", u_vr.vid_of(0), mid_vid));
+    sb_finish("dvfs_raise_lower");
+  endtask
+
+  // DVFS_TIMEOUT
+  task automatic dvfs_timeout();
+    int waited, low_vid;
+    longint unsigned rise;
+    bit value;
+    bit [31:0] word;
+    dv_begin();
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(3000, "start");
+    low_vid = dv_need_of(40);
+
+    // raise with no acknowledge times out
+    u_vr.set_ack_stuck(0, 2);
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    dv_wait_req(0, 1'b1, 200, waited);
+    rise = cycle;
+    dv_wait_req(0, 1'b0, DV_TICK * (DV_TIMEOUT + 4), waited);
+    tb_check(m_vr_req[0] === 1'b0, "raise request did not time out");
+    $display("MEASURE raise timeout = %0d cycles (%0d ticks of %0d cycles)", cycle - rise, DV_TIMEOUT, DV_TICK);
+    tb_check(cycle - rise >= (DV_TIMEOUT - 1) * DV_TICK && cycle - rise <= (DV_TIMEOUT + 1) * DV_TICK + 8,
+             $sformatf("timeout after %0d cycles", cycle - rise));
+    wait_cycles(8);
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(value, "VR_TIMEOUT not set by a timeout");
+    dv_read_plane(0, word);
+    tb_check(word[28] && word[27:24] == DV_FAULT && word[7:0] == low_vid,
+             $sformatf("PLANE_STATE 0x%08h after the raise timeout", word));
+
+    // a late acknowledge stays high: no request may take it
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    wait_cycles(DV_TICK * (DV_TIMEOUT + 3));
+    tb_check(m_vr_req[0] === 1'b0, "request started with the acknowledge stuck high");
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(value, "no timeout while waiting for a stuck acknowledge to fall");
+    tb_check(dv_ratios_at_most(0, DV_CPP, dv_ceiling_of(low_vid)), "ceiling rose on a stale acknowledge");
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_idle(4000, "raise after the fault cleared");
+    dv_check_plane(0, "raise after the fault cleared");
+    tb_check(u_vr.vid_of(0) == dv_vid[15], "rail not raised after the fault cleared");
+
+    // lowering that times out with the rail already at the lower VID
+    u_vr.set_ack_stuck(0, 2);
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    dv_wait_req(0, 1'b1, DV_TICK * (DV_HOLD + 3), waited);
+    dv_wait_req(0, 1'b0, DV_TICK * (DV_TIMEOUT + 4), waited);
+    tb_check(u_vr.vid_of(0) == low_vid, $sformatf("rail at 0x%02h after the timed-out lowering", u_vr.vid_of(0)));
+    wait_cycles(8);
+    dv_read_plane(0, word);
+    tb_check(word[7:0] == low_vid && word[15:8] == low_vid && word[28],
+             $sformatf("PLANE_STATE 0x%08h after the timed-out lowering", word));
+    u_vr.set_ack_stuck(0, 0);
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    wait_cycles(100);
+    tb_check(dv_ratios_at_most(0, DV_CPP, dv_ceiling_of(low_vid)), "ceiling above the rail after the fault");
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_idle(4000, "raise after the lowering fault");
+    dv_wait_ratio(0, DV_CPP, 255, 500, "raise after the lowering fault");
+
+    // acknowledge that never falls after a completed handshake
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    dv_wait_req(0, 1'b1, DV_TICK * (DV_HOLD + 3), waited);
+    wait (m_vr_ack[0] === 1'b1);
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(DV_TICK * (DV_TIMEOUT + 3));
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(value, "no timeout on an acknowledge that never fell");
+    dv_check_plane(0, "release timeout");
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    wait_cycles(DV_DWELL + 40);
+    dv_wait_idle(4000, "end");
+    dv_check_plane(0, "end");
+    sb_finish("dvfs_timeout");
+  endtask
+
+  // DVFS_RESET_LOAD
+  task automatic dvfs_reset_load();
+    int waited;
+    longint unsigned released;
+    dv_begin();
+    dv_raise_all();
+
+    // regulator high, slow clock generators
+    u_clkgen.set_settle(60);
+    do_reset(2);
+    released = cycle;
+    dv_wait_req(0, 1'b1, 400, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == 'h40, "no boot request after a reset under load");
+    tb_check(cycle - released >= 60, $sformatf("boot request %0d cycles after reset, before the cores settled",
+                                               cycle - released));
+    dv_wait_req(0, 1'b0, 1000, waited);
+    tb_check(u_vr.vid_of(0) == 'h40, "rail not at the boot VID after the boot handshake");
+    u_clkgen.set_settle(3);
+    dv_setup();
+    dv_wait_idle(4000, "boot from a high rail");
+
+    // regulator parked below the boot VID
+    dv_raise_all();
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_vid(z, 'h30);
+    @(negedge clk);
+    rst_n = 1'b1;
+    regs.apply_reset(longint'(cycle));
+    dv_setup();
+    dv_wait_idle(4000, "boot from a low rail");
+    dv_raise_all();
+
+    // short reset with the acknowledge still high
+    u_vr.set_ack_drop(40);
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    dv_wait_req(0, 1'b1, DV_TICK * (DV_HOLD + 3), waited);
+    wait (m_vr_ack[0] === 1'b1);
+    do_reset(1);
+    released = cycle;
+    dv_wait_req(0, 1'b1, 400, waited);
+    tb_check(m_vr_ack[0] === 1'b0 && cycle - released >= 40,
+             $sformatf("boot request %0d cycles after a short reset with the acknowledge high", cycle - released));
+    u_vr.set_ack_drop(2);
+    dv_setup();
+    dv_wait_idle(4000, "after the short reset");
+    sb_finish("dvfs_reset_load");
+  endtask
+
+  // DVFS_DWELL_LOWERING
+  // Core 0's raise after its dwell lands at offsets around the tick at which
+  // the hold of a lowering expires.
+  task automatic dvfs_dwell_lowering();
+    int abandoned, completed;
+    abandoned = 0;
+    completed = 0;
+    dv_begin();
+    dv_raise_all();
+    for (int offset = -8; offset <= 8; offset++) begin
+      int dwell;
+      int waited;
+      int lowered_before;
+      dwell = (DV_HOLD - 1) * DV_TICK + offset;
+      reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(dwell)});
+      dv_sw_caps(0, NUM_CORES, 40);
+      dv_commit();
+      lowered_before = sb.model.lowered[0];
+      dv_sw_caps(0, 1, 255);
+      dv_commit();
+      wait_cycles(DV_TICK * (DV_HOLD + 2) + 200);
+      dv_wait_idle(4000, $sformatf("dwell offset %0d", offset));
+      if (sb.model.lowered[0] != lowered_before) completed++;
+      else abandoned++;
+      dv_sw_caps(0, NUM_CORES, 255);
+      dv_commit();
+      dv_wait_ratio(0, NUM_CORES, 255, 4000, "back to the top point");
+      dv_wait_idle(2000, "back to the top point");
+    end
+    $display("MEASURE dwell against lowering: %0d lowerings completed, %0d abandoned", completed, abandoned);
+    sb_finish("dvfs_dwell_lowering");
+  endtask
+
+  // DVFS_DROOP_LEADING
+  task automatic dvfs_droop_leading();
+    int ctrl, waited;
+    bit stray;
+    bit [31:0] state_before, state_after;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 16, ctrl);
+    reg_write(REG_DROOP_CAP, 24);
+    dv_sw_caps(1, DV_CPP - 1, 40);
+    dv_commit();
+    wait_cycles(20);
+    dv_read_plane(0, state_before);
+
+    // heavy droop on the leading core for many hold times
+    @(posedge clk);
+    u_droop.set_margin(0, 3);
+    stray = 1'b0;
+    repeat (DV_TICK * DV_HOLD * 4) begin
+      @(negedge clk);
+      if (m_vr_req[0] === 1'b1) stray = 1'b1;
+    end
+    tb_check(dv_core_ratio(0) == 24, "leading core not at the droop ratio");
+    tb_check(!stray, "heavy droop on the leading core started a plane request");
+    dv_read_plane(0, state_after);
+    tb_check(state_after[7:0] == state_before[7:0], $sformatf("plane 0 VID moved from 0x%02h to 0x%02h", state_before[7:0],
+                                                  state_after[7:0]));
+    u_droop.set_margin(0, 63);
+    dv_wait_ratio(0, 1, 255, 200, "leading core after the droop");
+
+    // droop during a frequency step
+    for (int t = 0; t < 6; t++) begin
+      int core;
+      int delay;
+      core = $urandom_range(DV_CPP - 1);
+      dv_sw_caps(0, DV_CPP, 40);
+      dv_commit();
+      dv_wait_idle(2000, "lowering before the step");
+      wait_cycles(DV_TICK * (DV_HOLD + 2));
+      dv_wait_idle(4000, "lowering before the step");
+      dv_sw_caps(0, DV_CPP, 255);
+      dv_commit();
+      dv_wait_req(0, 1'b1, 300, waited);
+      delay = $urandom_range(3);
+      if (t % 2 == 0) begin
+        while (dv_core_ratio(core) <= 40) @(posedge clk);
+        repeat (delay) @(posedge clk);
+      end else begin
+        repeat (delay * 20) @(posedge clk);
+      end
+      u_droop.set_margin(core, $urandom_range(19));
+      wait_cycles(40 + $urandom_range(100));
+      @(posedge clk);
+      u_droop.set_margin(core, 63);
+      dv_wait_idle(4000, "raise with a droop");
+      dv_wait_ratio(0, DV_CPP, 255, 400, "after the droop in the step");
+    end
+    sb_finish("dvfs_droop_leading");
+  endtask
+
+  // DVFS_CAP_BETWEEN
+  task automatic dvfs_cap_between();
+    dv_begin();
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(3000, "start");
+    for (int t = 0; t < 6; t++) begin
+      int waited;
+      int cap;
+      bit above;
+      cap = 60 + $urandom_range(120);
+      u_vr.set_slew(1 + t % 3);
+      dv_sw_caps(0, NUM_CORES, 255);
+      dv_commit();
+      dv_wait_req(0, 1'b1, 300, waited);
+      wait_cycles($urandom_range(DV_TICK));
+      dv_sw_caps(0, DV_CPP, cap);
+      dv_commit();
+      wait_cycles(4);
+      above = 1'b0;
+      repeat (400) begin
+        @(negedge clk);
+        if (!dv_ratios_at_most(0, DV_CPP, cap)) above = 1'b1;
+      end
+      tb_check(!above, $sformatf("a plane 0 core above the cap %0d around the raise", cap));
+      dv_wait_idle(4000, "after the raise");
+      dv_sw_caps(0, NUM_CORES, 40);
+      dv_commit();
+      wait_cycles(DV_TICK * (DV_HOLD + 2));
+      dv_wait_idle(4000, "lowering");
+    end
+    u_vr.set_slew(2);
+    sb_finish("dvfs_cap_between");
+  endtask
+
+  // DVFS_TABLE_IN_FLIGHT
+  task automatic dvfs_table_in_flight();
+    dv_begin();
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(3000, "start");
+    for (int t = 0; t < 8; t++) begin
+      int waited;
+      if (t % 2 == 0) begin
+        dv_sw_caps(0, NUM_CORES, 255);
+        dv_commit();
+      end else begin
+        dv_sw_caps(0, NUM_CORES, 40 + $urandom_range(40));
+        dv_commit();
+      end
+      dv_wait_req(0, 1'b1, DV_TICK * (DV_HOLD + 3), waited);
+      wait_cycles($urandom_range(20));
+      dv_random_table();
+      dv_write_table();
+      dv_commit();
+      wait_cycles(DV_TICK * (DV_HOLD + 2));
+      dv_wait_idle(4000, $sformatf("table commit in flight, trial %0d", t));
+    end
+    sb_finish("dvfs_table_in_flight");
+  endtask
+
+  // DVFS_TABLE_REJECT
+  task automatic dvfs_table_reject();
+    int kept_vid[16];
+    int kept_ratio[16];
+    bit value;
+    dv_begin();
+    dv_default_table();
+    dv_ratio[0] = 12;
+    dv_write_table();
+    dv_commit();
+    dv_raise_all();
+    kept_vid = dv_vid;
+    kept_ratio = dv_ratio;
+
+    for (int t = 0; t < 4; t++) begin
+      int i;
+      i = 1 + $urandom_range(14);
+      dv_random_table();
+      dv_ratio[0] = 30;
+      if (t % 2 == 0) dv_vid[i] = dv_vid[i-1] - 1;
+      else dv_ratio[i] = dv_ratio[i-1] - 1;
+      dv_write_table();
+      dv_commit();
+      dv_status(STS_VF_REJECT, 1'b1, value);
+      tb_check(value, $sformatf("non-monotone table at point %0d not refused", i));
+      for (int k = 0; k < 16; k++) begin
+        bit [31:0] word;
+        reg_read(reg_vf_point(k), word);
+        tb_check(word == {16'd0, 8'(dv_ratio[k]), 8'(dv_vid[k])}, $sformatf("VF_POINT[%0d] reads 0x%08h", k, word));
+      end
+      dv_sw_caps(0, NUM_CORES, 20 + $urandom_range(200));
+      dv_commit();
+      wait_cycles(DV_TICK * (DV_HOLD + 2));
+      dv_wait_idle(4000, "after the refused table");
+      for (int z = 0; z < NUM_PLANES; z++) dv_check_plane(z, "after the refused table");
+    end
+
+    // a monotone table is accepted again; every commit of a refused shadow
+    // table sets the bit again, so it is cleared just before this commit
+    dv_random_table();
+    dv_write_table();
+    reg_write(REG_STATUS, 32'h1 << STS_VF_REJECT);
+    dv_commit();
+    dv_status(STS_VF_REJECT, 1'b1, value);
+    tb_check(!value, "monotone table refused");
+    if (value)
+      for (int k = 0; k < 16; k++) tb_info($sformatf("point %0d VID 0x%02h ratio %0d", k, dv_vid[k], dv_ratio[k]));
+    dv_vid = kept_vid;
+    dv_ratio = kept_ratio;
+    dv_write_table();
+    dv_commit();
+
+    // refused table keeps the trip ratio of the accepted one
+    dv_ratio[0] = 30;
+    dv_ratio[1] = 29;
+    dv_write_table();
+    reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'd255});
+    dv_commit();
+    u_sensors.send(0, 470);
+    u_sensors.send(1, 470);
+    wait_cycles(40);
+    tb_check(thermtrip_n === 1'b0, "thermal trip did not latch");
+    tb_check(dv_core_ratio(0) == 12 && core_clk_en === '0,
+             $sformatf("trip ratio %0d, accepted point 0 holds 12", dv_core_ratio(0)));
+    sb_finish("dvfs_table_reject");
+  endtask
+
+  // DVFS_RANDOM
+  task automatic dvfs_random();
+    int ctrl;
+    longint unsigned stop;
+    dv_begin();
+    dv_droop_ctrl(20, 10, 12, ctrl);
+    reg_write(REG_DROOP_CAP, 16 + $urandom_range(60));
+    reg_write(REG_CAP_PROCHOT, {18'd0, 6'd24, 8'(20 + $urandom_range(60))});
+    reg_write(REG_CAP_VRHOT, {18'd0, 6'd28, 8'(20 + $urandom_range(60))});
+    reg_write(REG_PIN_CTRL, {16'd0, 8'((1 << NUM_PLANES) - 1), 8'd1});
+    reg_write(REG_DVFS_TIMEOUT, 40);
+    dv_commit();
+
+    stop = cycle + 60000;
+    fork
+      // plant activity
+      begin
+        while (cycle < stop) begin
+          @(posedge clk);
+          case ($urandom_range(40))
+            0: u_droop.set_margin($urandom_range(NUM_CORES - 1), $urandom_range(25));
+            1, 2: u_droop.set_margin($urandom_range(NUM_CORES - 1), 63);
+            3: u_prochot.other_drive($urandom_range(3) == 0);
+            4: u_vr.set_vrhot($urandom_range(NUM_PLANES - 1), $urandom_range(4) == 0);
+            5: u_clkgen.set_settle(2 + $urandom_range(8));
+            6: u_vr.set_slew(1 + $urandom_range(3));
+            default: ;
+          endcase
+        end
+      end
+      // software
+      begin
+        while (cycle < stop) begin
+          case ($urandom_range(9))
+            0: begin
+              dv_random_table();
+              dv_write_table();
+            end
+            1, 2, 3: begin
+              int first;
+              first = $urandom_range(NUM_CORES - 1);
+              dv_sw_caps(first, 1 + $urandom_range(NUM_CORES - 1 - first), 8 + $urandom_range(247));
+            end
+            4: reg_write(REG_RESOLVE_CTRL, {8'd0, 8'($urandom_range(4)), 16'(4 + $urandom_range(60))});
+            5: reg_write(REG_DVFS_HOLD, 1 + $urandom_range(5));
+            6: reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+            default: wait_cycles($urandom_range(200));
+          endcase
+          dv_commit();
+        end
+      end
+    join
+    u_droop.set_all(63);
+    u_prochot.other_drive(1'b0);
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_vrhot(z, 1'b0);
+    wait_cycles(2000);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_idle(6000, "end of the random run");
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      $display("MEASURE plane %0d handshakes: %0d raises, %0d lowerings, %0d timeouts", z,
+               sb.model.raised[z], sb.model.lowered[z], sb.model.timeouts[z]);
+      tb_check(sb.model.raised[z] + sb.model.lowered[z] > 0, $sformatf("plane %0d never moved", z));
+    end
+    sb_finish("dvfs_random");
+  endtask
+
+  task automatic dispatch_dvfs(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "droop_latency": droop_latency();
+      "droop_heavy": droop_heavy();
+      "droop_enable": droop_enable();
+      "dvfs_boot": dvfs_boot();
+      "dvfs_raise_lower": dvfs_raise_lower();
+      "dvfs_timeout": dvfs_timeout();
+      "dvfs_reset_load": dvfs_reset_load();
+      "dvfs_dwell_lowering": dvfs_dwell_lowering();
+      "dvfs_droop_leading": dvfs_droop_leading();
+      "dvfs_cap_between": dvfs_cap_between();
+      "dvfs_table_in_flight": dvfs_table_in_flight();
+      "dvfs_table_reject": dvfs_table_reject();
+      "dvfs_random": dvfs_random();
+      default: found = 1'b0;
+    endcase
+  endtask
