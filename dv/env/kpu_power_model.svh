@@ -1,1 +1,774 @@
 // Transaction-level model of the power estimator, loops and allocator.
+
+// One cycle of the inputs that the power path reads, just before a rising edge.
+typedef struct {
+  logic                         rst_n;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic                         pready;
+  logic                         pslverr;
+  logic [15:0]                  paddr;
+  logic [31:0]                  pwdata;
+  logic [3:0]                   pstrb;
+  logic [KPU_MAX_CORES*16-1:0]  activity;
+  logic [KPU_MAX_CORES*8-1:0]   m_clk_ratio;
+  logic [KPU_MAX_PLANES*8-1:0]  m_vr_vid;
+  logic [KPU_MAX_PLANES-1:0]    m_vr_req;
+  logic [KPU_MAX_PLANES-1:0]    m_vr_ack;
+  int                           zone_max[KPU_MAX_PLANES];  // -1 without a valid sensor
+  int                           chip_max;                  // -1 without a valid sensor
+} kpu_power_sample;
+
+// What the model predicts for one tick.
+typedef struct {
+  longint unsigned cycle;
+  bit              interval;
+  longint          power;
+  int              short_avg;
+  int              long_avg;
+  int              budget;
+  bit              floor_hit;
+  bit              uncertain;  // an input moved next to the tick, see note_change
+} kpu_power_tick;
+
+// An allocation that the power caps must switch to inside a cycle window.
+typedef struct {
+  int              caps[];
+  longint unsigned earliest;
+  longint unsigned latest;
+  int              budget;
+} kpu_cap_expect;
+
+class kpu_power_model;
+
+  localparam int LOOP_SUSTAINED = 0;
+  localparam int LOOP_BURST = 1;
+  localparam int LOOP_TEMP = 2;
+  localparam int ALLOC_BOUND = 384;
+  localparam int BUDGET_BOUND = 24;
+  localparam int GUARD = 6;  // cycles around a tick in which an input change is ambiguous
+  localparam longint POWER_MAX = (64'd1 << 24) - 1;
+
+  int num_cores;
+  int num_planes;
+  int cores_per_plane;
+
+  // A tick's computation uses the configuration that a commit in the same
+  // cycle loads, because the unit computes in the cycles after the tick.
+  bit cfg_after_tick = 1'b1;
+
+  bit synced;
+
+  // REGISTER COPIES
+  bit [31:0] shadow[bit [15:0]];
+  bit [31:0] active[bit [15:0]];
+  bit [31:0] wmask[bit [15:0]];
+  bit        pending;
+  int unsigned commits;
+
+  // DECODED ACTIVE FIELDS
+  int tick_cycles, interval_ticks;
+  int weight[4];
+  int short_shift, long_shift;
+  bit [2:0] loop_en;
+  bit alloc_en;
+  int temp_base, temp_shift, vid_base, vid_shift;
+  int leak_table[64];
+  longint pl_sustained, pl_burst;
+  int temp_target;
+  longint kp[3], ki[3];
+  int loop_margin;
+  int core_min[], core_max[], core_weight[], core_class[];
+  int r0;  // ratio of accepted V-F point 0
+
+  // TIMEBASE
+  int tick_count, tick_index;
+
+  // ESTIMATOR
+  longint dyn_acc;        // activity sum of the open window
+  longint leak_fixed;     // leakage of the open window
+  real    leak_real;
+  longint short_acc, long_acc;  // 8 fraction bits
+  int     pwr_short, pwr_long, prev_short;
+
+  // LOOPS
+  longint integ[3];
+  int     out[3];
+  longint raw[3];   // unclamped output of the latest run
+  int     budget;
+  bit     floor_flag;
+
+  // ALLOCATOR
+  int     caps[];
+  int     last_run_budget;
+  bit     last_run_valid;
+  bit     overrun_seen;
+
+  // DOUBLE-PRECISION COPY
+  real    short_real, long_real, prev_short_real;
+  real    integ_real[3];
+  real    out_real[3];
+  real    budget_real;
+  real    worst_budget_diff, worst_long_diff;  // relative, in percent
+  bit     compare_real;   // accumulate the worst differences
+
+  // PORT TRACKING
+  bit     ack_sync1[KPU_MAX_PLANES], ack_sync2[KPU_MAX_PLANES], ack_prev[KPU_MAX_PLANES];
+  int     ack_vid[KPU_MAX_PLANES];
+  int     last_temp_view[KPU_MAX_PLANES];
+  int     last_chip_view;
+  int     last_vid_view[KPU_MAX_PLANES];
+  longint last_sum;
+  longint unsigned input_change_cycle;  // last cycle a sampled input moved
+  longint unsigned last_tick_cycle;
+  longint unsigned last_seen_cycle;
+  int unsigned uncertain_ticks;
+  longint unsigned last_commit_cycle;
+  int     applied_sum;  // sum of m_clk_ratio at the latest tick
+
+  // RESULTS
+  kpu_power_tick ticks[$];
+  kpu_cap_expect cap_events[$];
+  int unsigned   max_ticks_kept = 4096;
+
+  function new(int num_cores, int num_planes);
+    this.num_cores = num_cores;
+    this.num_planes = num_planes;
+    cores_per_plane = num_cores / num_planes;
+    core_min = new[num_cores];
+    core_max = new[num_cores];
+    core_weight = new[num_cores];
+    core_class = new[num_cores];
+    caps = new[num_cores];
+    synced = 1'b0;
+    worst_budget_diff = 0.0;
+    worst_long_diff = 0.0;
+    compare_real = 1'b0;
+  endfunction
+
+  // REGISTER MAP
+  function void add_reg(bit [15:0] addr, bit [31:0] mask, bit [31:0] reset_value);
+    wmask[addr] = mask;
+    shadow[addr] = reset_value;
+  endfunction
+
+  function void build_map();
+    wmask.delete();
+    shadow.delete();
+    add_reg(REG_TIMEBASE, 32'h03FF_03FF, {16'd1, 16'd425});
+    add_reg(REG_PWR_WEIGHT, 32'hFFFF_FFFF, 32'h0101_0101);
+    add_reg(REG_PWR_CTRL, 32'h0107_0F0F, {7'd0, 1'b0, 5'd0, 3'd0, 4'd0, 4'd8, 4'd0, 4'd3});
+    add_reg(REG_LEAK_GRID, 32'h0FFF_3FFF, {4'd0, 4'd5, 8'd0, 2'd0, 4'd7, 10'd0});
+    add_reg(REG_PL_SUSTAINED, 32'h00FF_FFFF, 32'h00FF_FFFF);
+    add_reg(REG_PL_BURST, 32'h00FF_FFFF, 32'h00FF_FFFF);
+    add_reg(REG_TEMP_TARGET, 32'h0000_03FF, 32'd380);
+    add_reg(REG_GAIN_SUSTAINED, 32'hFFFF_FFFF, 32'd0);
+    add_reg(REG_GAIN_BURST, 32'hFFFF_FFFF, 32'd0);
+    add_reg(REG_GAIN_TEMP, 32'hFFFF_FFFF, 32'd0);
+    add_reg(REG_LOOP_MARGIN, 32'h0000_FFFF, 32'd0);
+    for (int i = 0; i < 64; i++) add_reg(reg_leak_table(i), 32'h0000_FFFF, 32'd0);
+    for (int n = 0; n < num_cores; n++)
+      add_reg(reg_core_alloc(n), 32'h03FF_FFFF, {6'd0, 2'd0, 8'd1, 8'd255, 8'd0});
+    for (int i = 0; i < 16; i++) add_reg(reg_vf_point(i), 32'h0000_FFFF, {16'd0, 8'd8, 8'h40});
+  endfunction
+
+  // The DVFS unit keeps its previous table when the new one is not monotone.
+  function bit vf_monotone();
+    for (int i = 1; i < 16; i++) begin
+      if (active[reg_vf_point(i)][7:0] < active[reg_vf_point(i-1)][7:0]) return 1'b0;
+      if (active[reg_vf_point(i)][15:8] < active[reg_vf_point(i-1)][15:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  static function int at_least_one(int n);
+    return (n < 1) ? 1 : n;
+  endfunction
+
+  function void decode_active(bit at_reset);
+    bit [31:0] r;
+    r = active[REG_TIMEBASE];
+    tick_cycles = at_least_one(r[9:0]);
+    interval_ticks = at_least_one(r[25:16]);
+    r = active[REG_PWR_WEIGHT];
+    for (int k = 0; k < 4; k++) weight[k] = r[8*k+:8];
+    r = active[REG_PWR_CTRL];
+    short_shift = r[3:0];
+    long_shift = r[11:8];
+    loop_en = r[18:16];
+    alloc_en = r[24];
+    r = active[REG_LEAK_GRID];
+    temp_base = r[9:0];
+    temp_shift = r[13:10];
+    vid_base = r[23:16];
+    vid_shift = r[27:24];
+    for (int i = 0; i < 64; i++) leak_table[i] = active[reg_leak_table(i)][15:0];
+    pl_sustained = active[REG_PL_SUSTAINED][23:0];
+    pl_burst = active[REG_PL_BURST][23:0];
+    temp_target = active[REG_TEMP_TARGET][9:0];
+    r = active[REG_GAIN_SUSTAINED];
+    kp[LOOP_SUSTAINED] = r[15:0];
+    ki[LOOP_SUSTAINED] = r[31:16];
+    r = active[REG_GAIN_BURST];
+    kp[LOOP_BURST] = r[15:0];
+    ki[LOOP_BURST] = r[31:16];
+    r = active[REG_GAIN_TEMP];
+    kp[LOOP_TEMP] = r[15:0];
+    ki[LOOP_TEMP] = r[31:16];
+    loop_margin = active[REG_LOOP_MARGIN][15:0];
+    for (int n = 0; n < num_cores; n++) begin
+      r = active[reg_core_alloc(n)];
+      core_min[n] = r[7:0];
+      core_max[n] = r[15:8];
+      core_weight[n] = r[23:16];
+      core_class[n] = r[25:24];
+    end
+    if (at_reset || vf_monotone()) r0 = active[reg_vf_point(0)][15:8];
+  endfunction
+
+  // Sets an active register directly, for runs of the model without ports.
+  function void set_active(bit [15:0] addr, bit [31:0] data);
+    active[addr] = data & wmask[addr];
+    shadow[addr] = active[addr];
+    decode_active(1'b0);
+  endfunction
+
+  // RESET
+  function void reset_state();
+    build_map();
+    active = shadow;
+    decode_active(1'b1);
+    pending = 1'b0;
+    tick_count = 0;
+    tick_index = 0;
+    dyn_acc = 0;
+    leak_fixed = 0;
+    leak_real = 0.0;
+    short_acc = 0;
+    long_acc = 0;
+    pwr_short = 0;
+    pwr_long = 0;
+    prev_short = 0;
+    short_real = 0.0;
+    long_real = 0.0;
+    prev_short_real = 0.0;
+    for (int l = 0; l < 3; l++) begin
+      integ[l] = longint'(ceiling_budget()) << 8;
+      out[l] = ceiling_budget();
+      raw[l] = ceiling_budget();
+      integ_real[l] = real'(ceiling_budget());
+      out_real[l] = real'(ceiling_budget());
+    end
+    budget = ceiling_budget();
+    budget_real = real'(budget);
+    floor_flag = 1'b0;
+    for (int n = 0; n < num_cores; n++) caps[n] = 255;
+    last_run_valid = 1'b0;
+    last_run_budget = 0;
+    overrun_seen = 1'b0;
+    for (int z = 0; z < KPU_MAX_PLANES; z++) begin
+      ack_sync1[z] = 1'b1;
+      ack_sync2[z] = 1'b1;
+      ack_prev[z] = 1'b1;
+      ack_vid[z] = 0;
+      last_temp_view[z] = -2;
+      last_vid_view[z] = -2;
+    end
+    last_chip_view = -2;
+    last_sum = -1;
+    input_change_cycle = 0;
+    last_tick_cycle = 0;
+    ticks.delete();
+    cap_events.delete();
+    synced = 1'b1;
+  endfunction
+
+  // BUDGET LIMITS
+  function int core_floor(int n);
+    return (core_min[n] > r0) ? core_min[n] : r0;
+  endfunction
+
+  function int core_cap(int n);
+    int f;
+    f = core_floor(n);
+    return (core_max[n] > f) ? core_max[n] : f;
+  endfunction
+
+  function int floor_budget();
+    int sum;
+    sum = 0;
+    for (int n = 0; n < num_cores; n++) sum += core_floor(n);
+    return sum;
+  endfunction
+
+  function int ceiling_budget();
+    int sum;
+    sum = 0;
+    for (int n = 0; n < num_cores; n++) sum += core_cap(n);
+    return sum;
+  endfunction
+
+  static function longint clamp(longint v, longint lo, longint hi);
+    if (v < lo) return lo;
+    if (v > hi) return hi;
+    return v;
+  endfunction
+
+  static function real clamp_real(real v, real lo, real hi);
+    if (v < lo) return lo;
+    if (v > hi) return hi;
+    return v;
+  endfunction
+
+  static function longint sat16(longint v);
+    return clamp(v, -32768, 32767);
+  endfunction
+
+  // ESTIMATOR
+  function longint weighted(logic [15:0] a);
+    longint sum;
+    sum = 0;
+    for (int k = 0; k < 4; k++) sum += longint'(weight[k]) * longint'(a[4*k+:4]);
+    return sum;
+  endfunction
+
+  // Grid position of a value: row or column, the next one and the fraction.
+  static function void grid_pos(int value, int base, int shift, output int idx, output int next,
+                                output longint frac);
+    int x;
+    x = (value > base) ? value - base : 0;
+    idx = x >> shift;
+    if (idx >= 7) begin
+      idx = 7;
+      frac = 0;
+    end else begin
+      frac = x & ((1 << shift) - 1);
+    end
+    next = (idx < 7) ? idx + 1 : 7;
+  endfunction
+
+  function longint leak_of(int temp, int vid);
+    int t, t1, v, v1;
+    longint ft, fv, a, b, c, d, row0, row1;
+    grid_pos(temp, temp_base, temp_shift, t, t1, ft);
+    grid_pos(vid, vid_base, vid_shift, v, v1, fv);
+    a = leak_table[8*v+t];
+    b = leak_table[8*v+t1];
+    c = leak_table[8*v1+t];
+    d = leak_table[8*v1+t1];
+    row0 = a + (((b - a) * ft) >>> temp_shift);
+    row1 = c + (((d - c) * ft) >>> temp_shift);
+    return row0 + (((row1 - row0) * fv) >>> vid_shift);
+  endfunction
+
+  function real leak_of_real(int temp, int vid);
+    int t, t1, v, v1;
+    longint ft, fv;
+    real a, b, c, d, row0, row1;
+    grid_pos(temp, temp_base, temp_shift, t, t1, ft);
+    grid_pos(vid, vid_base, vid_shift, v, v1, fv);
+    a = leak_table[8*v+t];
+    b = leak_table[8*v+t1];
+    c = leak_table[8*v1+t];
+    d = leak_table[8*v1+t1];
+    row0 = a + (b - a) * real'(ft) / real'(longint'(1) << temp_shift);
+    row1 = c + (d - c) * real'(ft) / real'(longint'(1) << temp_shift);
+    return row0 + (row1 - row0) * real'(fv) / real'(longint'(1) << vid_shift);
+  endfunction
+
+  // Leakage of the window that a tick opens, from the zone maxima and VIDs
+  // sampled at that tick. A zone with no valid sensor counts as 1023.
+  function void open_window(int temps[], int vids[]);
+    leak_fixed = 0;
+    leak_real = 0.0;
+    for (int z = 0; z < num_planes; z++) begin
+      int t;
+      t = (temps[z] < 0) ? 1023 : temps[z];
+      leak_fixed += leak_of(t, vids[z]);
+      leak_real += leak_of_real(t, vids[z]);
+    end
+  endfunction
+
+  // Closes a window with its activity sum and returns the chip power.
+  function longint close_window(longint dyn_sum);
+    longint p;
+    real p_real;
+    p = (dyn_sum >>> 8) + leak_fixed;
+    if (p > POWER_MAX) p = POWER_MAX;
+    if (p < 0) p = 0;
+    short_acc = short_acc + (((p <<< 8) - short_acc) >>> short_shift);
+    long_acc = long_acc + (((p <<< 8) - long_acc) >>> long_shift);
+    prev_short = pwr_short;
+    pwr_short = int'(short_acc >>> 8);
+    pwr_long = int'(long_acc >>> 8);
+
+    p_real = real'(dyn_sum) / 256.0 + leak_real;
+    if (p_real > real'(POWER_MAX)) p_real = real'(POWER_MAX);
+    prev_short_real = short_real;
+    short_real = short_real + (p_real - short_real) / real'(longint'(1) << short_shift);
+    long_real = long_real + (p_real - long_real) / real'(longint'(1) << long_shift);
+    return p;
+  endfunction
+
+  // LOOPS
+  // Runs the loops of one tick on the averages just formed. chip_temp is -1
+  // when no sensor is valid.
+  function void run_loops(bit at_interval, int a_sum, int chip_temp);
+    longint f, c, e[3], p[3];
+    real e_real[3], p_real[3];
+    bit ran[3];
+    longint lowest;
+    real lowest_real;
+    int chip;
+    longint sp;
+    real sp_real;
+
+    f = floor_budget();
+    c = ceiling_budget();
+    chip = (chip_temp < 0) ? 1023 : chip_temp;
+    sp = 2 * longint'(pwr_short) - longint'(prev_short);
+    if (sp < 0) sp = 0;
+    sp_real = 2.0 * short_real - prev_short_real;
+    if (sp_real < 0.0) sp_real = 0.0;
+
+    e[LOOP_SUSTAINED] = sat16(pl_sustained - pwr_long);
+    e[LOOP_BURST] = sat16(pl_burst - sp);
+    e[LOOP_TEMP] = sat16(temp_target - chip);
+    e_real[LOOP_SUSTAINED] = clamp_real(real'(pl_sustained) - long_real, -32768.0, 32767.0);
+    e_real[LOOP_BURST] = clamp_real(real'(pl_burst) - sp_real, -32768.0, 32767.0);
+    e_real[LOOP_TEMP] = real'(e[LOOP_TEMP]);
+
+    ran[LOOP_SUSTAINED] = at_interval;
+    ran[LOOP_BURST] = 1'b1;
+    ran[LOOP_TEMP] = at_interval;
+
+    for (int l = 0; l < 3; l++) begin
+      p[l] = 0;
+      p_real[l] = 0.0;
+      if (!loop_en[l]) begin
+        ran[l] = 1'b0;
+        integ[l] = c <<< 8;
+        out[l] = int'(c);
+        raw[l] = c;
+        integ_real[l] = real'(c);
+        out_real[l] = real'(c);
+      end else if (ran[l]) begin
+        p[l] = kp[l] * e[l];
+        raw[l] = (integ[l] + p[l]) >>> 8;
+        out[l] = int'(clamp(raw[l], f, c));
+        integ[l] = clamp(integ[l] + ki[l] * e[l], f <<< 8, c <<< 8);
+        p_real[l] = real'(kp[l]) / 256.0 * e_real[l];
+        out_real[l] = clamp_real(integ_real[l] + p_real[l], real'(f), real'(c));
+        integ_real[l] = clamp_real(integ_real[l] + real'(ki[l]) / 256.0 * e_real[l], real'(f),
+                                   real'(c));
+      end
+    end
+
+    // Chip budget and floor flag
+    lowest = c;
+    lowest_real = real'(c);
+    for (int l = 0; l < 3; l++) begin
+      if (loop_en[l] && out[l] < lowest) lowest = out[l];
+      if (loop_en[l] && out_real[l] < lowest_real) lowest_real = out_real[l];
+    end
+    budget = int'(lowest);
+    budget_real = lowest_real;
+    floor_flag = 1'b0;
+    for (int l = 0; l < 3; l++)
+      if (loop_en[l] && out[l] == budget && raw[l] < f) floor_flag = 1'b1;
+
+    // Tracking anti-windup
+    for (int l = 0; l < 3; l++) begin
+      bit above, starved;
+      longint x;
+      if (!ran[l]) continue;
+      above = out[l] > budget;
+      starved = longint'(a_sum) + loop_margin < budget;
+      if (above || starved) begin
+        x = (above && starved) ? ((a_sum < budget) ? a_sum : budget) :
+            above ? budget : a_sum;
+        integ[l] = clamp(((x + loop_margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
+      end
+      above = out_real[l] > budget_real;
+      starved = real'(a_sum + loop_margin) < budget_real;
+      if (above || starved) begin
+        real xr;
+        xr = (above && starved) ? ((real'(a_sum) < budget_real) ? real'(a_sum) :
+                                   budget_real) : above ? budget_real : real'(a_sum);
+        integ_real[l] = clamp_real(xr + real'(loop_margin) - p_real[l] +
+                                   real'(ki[l]) / 256.0 * e_real[l], real'(f), real'(c));
+      end
+    end
+
+    if (compare_real) begin
+      real d;
+      if (budget_real > 0.0) begin
+        d = 100.0 * ((real'(budget) > budget_real) ? real'(budget) - budget_real :
+                     budget_real - real'(budget)) / budget_real;
+        if (d > worst_budget_diff) worst_budget_diff = d;
+      end
+      if (long_real >= 1.0) begin
+        d = 100.0 * ((real'(pwr_long) > long_real) ? real'(pwr_long) - long_real :
+                     long_real - real'(pwr_long)) / long_real;
+        if (d > worst_long_diff) worst_long_diff = d;
+      end
+    end
+  endfunction
+
+  // Starts the double-precision copy from the fixed-point state, so that its
+  // difference grows only from quantization.
+  function void align_real();
+    short_real = real'(short_acc) / 256.0;
+    long_real = real'(long_acc) / 256.0;
+    prev_short_real = real'(prev_short);
+    for (int l = 0; l < 3; l++) begin
+      integ_real[l] = real'(integ[l]) / 256.0;
+      out_real[l] = real'(out[l]);
+    end
+    budget_real = real'(budget);
+    worst_budget_diff = 0.0;
+    worst_long_diff = 0.0;
+  endfunction
+
+  // ALLOCATOR
+  function void allocate(int chip_budget, output int result[]);
+    int fl[], hd[];
+    longint rem;
+    result = new[num_cores];
+    fl = new[num_cores];
+    hd = new[num_cores];
+    rem = chip_budget;
+    for (int n = 0; n < num_cores; n++) begin
+      fl[n] = core_floor(n);
+      hd[n] = core_cap(n) - fl[n];
+      result[n] = fl[n];
+      rem -= fl[n];
+    end
+    if (rem <= 0) return;
+
+    for (int k = 3; k >= 0; k--) begin
+      longint total, level, used;
+      int share[];
+      total = 0;
+      for (int n = 0; n < num_cores; n++) if (core_class[n] == k) total += hd[n];
+      if (total <= rem) begin
+        for (int n = 0; n < num_cores; n++) if (core_class[n] == k) result[n] = fl[n] + hd[n];
+        rem -= total;
+        continue;
+      end
+
+      // Water level by successive approximation from the top bit
+      level = 0;
+      for (int b = 11; b >= 0; b--) begin
+        longint trial;
+        trial = level | (longint'(1) << b);
+        if (class_share_sum(k, trial, hd) <= rem) level = trial;
+      end
+      share = new[num_cores];
+      used = 0;
+      for (int n = 0; n < num_cores; n++) begin
+        if (core_class[n] != k) continue;
+        share[n] = share_of(level, n, hd[n]);
+        used += share[n];
+      end
+      rem -= used;
+      for (int n = 0; n < num_cores; n++) begin
+        if (core_class[n] != k) continue;
+        result[n] = fl[n] + share[n];
+        if (rem > 0 && share[n] < hd[n]) begin
+          result[n]++;
+          rem--;
+        end
+      end
+      break;
+    end
+  endfunction
+
+  function int share_of(longint level, int n, int head);
+    longint s;
+    s = (level * core_weight[n]) >>> 4;
+    return (s < head) ? int'(s) : head;
+  endfunction
+
+  function longint class_share_sum(int k, longint level, int hd[]);
+    longint sum;
+    sum = 0;
+    for (int n = 0; n < num_cores; n++) if (core_class[n] == k) sum += share_of(level, n, hd[n]);
+    return sum;
+  endfunction
+
+  function void start_run(int chip_budget, longint unsigned earliest, longint unsigned latest);
+    int next[];
+    bit same;
+    if (alloc_en) allocate(chip_budget, next);
+    else begin
+      next = new[num_cores];
+      foreach (next[n]) next[n] = 255;
+    end
+    last_run_budget = chip_budget;
+    last_run_valid = 1'b1;
+    same = 1'b1;
+    foreach (next[n]) if (next[n] != caps[n]) same = 1'b0;
+    if (same) return;
+    caps = next;
+    begin
+      kpu_cap_expect ev;
+      ev.caps = next;
+      ev.earliest = earliest;
+      ev.latest = latest;
+      ev.budget = chip_budget;
+      cap_events.push_back(ev);
+    end
+  endfunction
+
+  // PORT-SIDE HELPERS
+  function bit apb_write_done(input kpu_power_sample s);
+    return s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 &&
+           s.pwrite === 1'b1 && s.pslverr === 1'b0;
+  endfunction
+
+  static function bit [31:0] strobe_mask(bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // An input that the tick samples moved now; a tick within GUARD cycles of
+  // the move is marked uncertain, because the unit's sampling stage is not
+  // part of the port timing.
+  function void note_change(longint unsigned now);
+    input_change_cycle = now;
+    if (ticks.size() > 0 && now - ticks[$].cycle <= GUARD && !ticks[$].uncertain) begin
+      ticks[$].uncertain = 1'b1;
+      uncertain_ticks++;
+    end
+  endfunction
+
+  // STEP
+  // Advances the model over cycle `now`, whose inputs are in s.
+  function void step(input kpu_power_sample s, input longint unsigned now);
+    bit tick, at_interval, commit_now;
+    bit [15:0] addr;
+    bit [31:0] data, mask;
+    longint sum;
+    int temps[], vids[];
+
+    if (s.rst_n !== 1'b1) begin
+      reset_state();
+      return;
+    end
+    if (!synced) return;
+
+    // TIMEBASE AND COMMIT
+    tick = (tick_count + 1 >= tick_cycles);
+    tick_count = tick ? 0 : tick_count + 1;
+    at_interval = 1'b0;
+    if (tick) begin
+      at_interval = (tick_index + 1 >= interval_ticks);
+      tick_index = at_interval ? 0 : tick_index + 1;
+    end
+    commit_now = at_interval && pending;
+
+    // SAMPLED INPUTS AND THEIR MOVES
+    temps = new[num_planes];
+    vids = new[num_planes];
+    for (int z = 0; z < num_planes; z++) begin
+      temps[z] = s.zone_max[z];
+      vids[z] = ack_vid[z];
+      if (temps[z] != last_temp_view[z] || vids[z] != last_vid_view[z]) note_change(now);
+      last_temp_view[z] = temps[z];
+      last_vid_view[z] = vids[z];
+    end
+    if (s.chip_max != last_chip_view) note_change(now);
+    last_chip_view = s.chip_max;
+    sum = 0;
+    for (int n = 0; n < num_cores; n++) sum += s.m_clk_ratio[8*n+:8];
+    if (sum != last_sum) note_change(now);
+    last_sum = sum;
+
+    last_seen_cycle = now;
+
+    // ACTIVITY OF THIS CYCLE
+    for (int n = 0; n < num_cores; n++) dyn_acc += weighted(s.activity[16*n+:16]);
+
+    if (commit_now && cfg_after_tick) load_active();
+
+    // TICK
+    if (tick) begin
+      kpu_power_tick t;
+      longint p;
+      int budget_before;
+      budget_before = budget;
+      p = close_window(dyn_acc);
+      dyn_acc = 0;
+      open_window(temps, vids);
+      applied_sum = int'(sum);
+      run_loops(at_interval, applied_sum, s.chip_max);
+      t.cycle = now;
+      t.interval = at_interval;
+      t.power = p;
+      t.short_avg = pwr_short;
+      t.long_avg = pwr_long;
+      t.budget = budget;
+      t.floor_hit = floor_flag;
+      t.uncertain = (now - input_change_cycle <= GUARD);
+      if (t.uncertain) uncertain_ticks++;
+      ticks.push_back(t);
+      if (ticks.size() > max_ticks_kept) void'(ticks.pop_front());
+      last_tick_cycle = now;
+
+      // Allocator runs. A commit starts a run with the budget of the
+      // previous tick, and a new budget then waits for the next run.
+      if (commit_now) begin
+        start_run(budget_before, now + 1, now + ALLOC_BOUND);
+        if (budget != budget_before) begin
+          overrun_seen = 1'b1;
+          start_run(budget, now + 1, now + BUDGET_BOUND + 2 * ALLOC_BOUND);
+        end
+      end else if (!last_run_valid || budget != last_run_budget) begin
+        start_run(budget, now + 1, now + BUDGET_BOUND + ALLOC_BOUND);
+      end
+    end
+
+    if (commit_now && !cfg_after_tick) load_active();
+
+    // REGULATOR ACKNOWLEDGE
+    for (int z = 0; z < num_planes; z++) begin
+      if (ack_sync2[z] && !ack_prev[z] && s.m_vr_req[z] === 1'b1) ack_vid[z] = s.m_vr_vid[8*z+:8];
+      ack_prev[z] = ack_sync2[z];
+      ack_sync2[z] = ack_sync1[z];
+      ack_sync1[z] = (s.m_vr_ack[z] === 1'b1);
+    end
+
+    // REGISTER WRITES
+    if (apb_write_done(s)) begin
+      addr = {s.paddr[15:2], 2'b00};
+      data = s.pwdata;
+      mask = strobe_mask(s.pstrb);
+      if (addr == REG_COMMIT && data[0] && s.pstrb[0]) pending = 1'b1;
+      if (wmask.exists(addr)) begin
+        mask &= wmask[addr];
+        shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
+      end
+    end
+  endfunction
+
+  function void load_active();
+    last_commit_cycle = last_seen_cycle;
+    active = shadow;
+    decode_active(1'b0);
+    pending = 1'b0;
+    commits++;
+  endfunction
+
+  // The newest tick at or before a cycle, for reads of the readback registers.
+  function bit tick_before(longint unsigned at, output kpu_power_tick t);
+    for (int i = ticks.size() - 1; i >= 0; i--) begin
+      if (ticks[i].cycle <= at) begin
+        t = ticks[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+endclass

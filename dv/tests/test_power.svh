@@ -1,5 +1,822 @@
 // Tests of the power group.
 
-task automatic dispatch_power(input string name, output bit found);
-  found = 1'b0;
-endtask
+  // POWER MODEL HOOK
+  kpu_power_model pwr_model = new(NUM_CORES, NUM_PLANES);
+  bit pwr_scaled = 1'b0;  // workload follows the applied ratios
+  bit pwr_forward_caps = 1'b1;
+
+  always @(posedge clk) begin
+    kpu_power_sample s;
+    int chip;
+    s.rst_n = rst_n;
+    s.psel = apb.psel;
+    s.penable = apb.penable;
+    s.pwrite = apb.pwrite;
+    s.pready = apb.pready;
+    s.pslverr = apb.pslverr;
+    s.paddr = apb.paddr;
+    s.pwdata = apb.pwdata;
+    s.pstrb = apb.pstrb;
+    s.activity = '0;
+    s.activity[NUM_CORES*16-1:0] = activity;
+    s.m_clk_ratio = '0;
+    s.m_clk_ratio[NUM_CORES*8-1:0] = m_clk_ratio;
+    s.m_vr_vid = '0;
+    s.m_vr_vid[NUM_PLANES*8-1:0] = m_vr_vid;
+    s.m_vr_req = '0;
+    s.m_vr_req[NUM_PLANES-1:0] = m_vr_req;
+    s.m_vr_ack = '0;
+    s.m_vr_ack[NUM_PLANES-1:0] = m_vr_ack;
+
+    // Zone and chip maxima as the reference model holds them
+    chip = -1;
+    for (int z = 0; z < KPU_MAX_PLANES; z++) s.zone_max[z] = -1;
+    if (sb.model.synced) begin
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        for (int k = 0; k < NUM_SENSORS / NUM_PLANES; k++) begin
+          int i;
+          i = z * (NUM_SENSORS / NUM_PLANES) + k;
+          if (sb.model.valid[i] && sb.model.value[i] > s.zone_max[z]) s.zone_max[z] = sb.model.value[i];
+        end
+        if (s.zone_max[z] > chip) chip = s.zone_max[z];
+      end
+    end
+    s.chip_max = chip;
+
+    pwr_model.step(s, cycle);
+
+    // Allocations go to the scoreboard one at a time
+    if (pwr_forward_caps && pwr_model.cap_events.size() > 0 && !sb.model.pcap_pending) begin
+      kpu_cap_expect ev;
+      ev = pwr_model.cap_events.pop_front();
+      sb.model.expect_power_caps(ev.caps, longint'(ev.earliest), longint'(ev.latest));
+    end
+    if (pwr_scaled) u_workload.set_speed(m_clk_ratio, core_clk_en);
+  end
+
+  // READBACK CHECKS
+  typedef struct {
+    longint unsigned cycle;
+    int short_avg;
+    int long_avg;
+    int budget;
+    int applied;
+  } pwr_reading;
+
+  pwr_reading pwr_log[$];
+  int unsigned pwr_mismatch_count;
+  int unsigned pwr_compared;
+  bit pwr_lost;  // an uncertain tick was met, so later ticks are not compared
+  bit pwr_lost_any;
+
+  localparam int PWR_READ_DELAY = 26;  // cycles after a tick before its values are read
+
+  task automatic pwr_read_at(input bit [15:0] addr, output int value, output longint unsigned at);
+    bit [31:0] data;
+    reg_read(addr, data);
+    value = int'(data);
+    at = apb_drv.last_access_edge;
+  endtask
+
+  function automatic void pwr_compare(input string what, input int seen, input longint unsigned at,
+                                      input int field);
+    kpu_power_tick t;
+    int expected;
+    if (pwr_lost) return;
+    if (!pwr_model.tick_before(at - PWR_READ_DELAY, t)) return;
+    if (pwr_model.last_tick_cycle > t.cycle && pwr_model.last_tick_cycle < at) return;
+    if (t.uncertain) begin
+      pwr_lost = 1'b1;
+      pwr_lost_any = 1'b1;
+      tb_info($sformatf("tick at cycle %0d sampled a moving input; later ticks are not compared",
+                        t.cycle));
+      return;
+    end
+    expected = (field == 0) ? t.short_avg : (field == 1) ? t.long_avg : t.budget;
+    pwr_compared++;
+    tb_checks++;
+    if (seen != expected) begin
+      pwr_mismatch_count++;
+      if (pwr_mismatch_count <= 12)
+        tb_fail($sformatf("cycle %0d: %s after the tick at cycle %0d expected %0d, seen %0d", at,
+                          what, t.cycle, expected, seen));
+    end
+  endfunction
+
+  // Reads the three readback registers after each of the next `count` ticks.
+  task automatic pwr_watch(input int count);
+    repeat (count) begin
+      longint unsigned t, at;
+      pwr_reading r;
+      t = pwr_model.last_tick_cycle;
+      while (pwr_model.last_tick_cycle == t) @(posedge clk);
+      wait_cycles(PWR_READ_DELAY);
+      pwr_read_at(REG_PWR_SHORT, r.short_avg, at);
+      pwr_compare("PWR_SHORT", r.short_avg, at, 0);
+      pwr_read_at(REG_PWR_LONG, r.long_avg, at);
+      pwr_compare("PWR_LONG", r.long_avg, at, 1);
+      pwr_read_at(REG_CHIP_BUDGET, r.budget, at);
+      pwr_compare("CHIP_BUDGET", r.budget, at, 2);
+      r.cycle = pwr_model.last_tick_cycle;
+      r.applied = pwr_model.applied_sum;
+      pwr_log.push_back(r);
+    end
+  endtask
+
+  task automatic pwr_watch_report(input bit need_all);
+    tb_info($sformatf("power readback: %0d compared, %0d mismatches, %0d uncertain ticks",
+                      pwr_compared, pwr_mismatch_count, pwr_model.uncertain_ticks));
+    tb_check(pwr_compared > 0, "no power readback was compared");
+    if (need_all) tb_check(!pwr_lost_any, "a tick sampled a moving temperature, VID or ratio sum");
+  endtask
+
+  // Waits for a tick and then `phase` cycles more.
+  task automatic pwr_after_tick(input int phase);
+    longint unsigned t;
+    t = pwr_model.last_tick_cycle;
+    while (pwr_model.last_tick_cycle == t) @(posedge clk);
+    wait_cycles(phase);
+  endtask
+
+  // CONFIGURATION
+  localparam int PWR_R0 = 16;  // ratio of V-F point 0
+
+  task automatic pwr_commit();
+    reg_commit();
+    tb_check(!pwr_model.pending, "the power model still holds a commit that PENDING says is done");
+  endtask
+
+  // Every point at the boot VID, so the plane never changes voltage and its
+  // ceiling is 255 once the boot handshake is done.
+  task automatic pwr_base_config(input int tick_cycles, input int interval_ticks);
+    reg_write(REG_TIMEBASE, {6'd0, 10'(interval_ticks), 6'd0, 10'(tick_cycles)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd0, 16'd4});
+    for (int i = 0; i < 16; i++)
+      reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+  endtask
+
+  function automatic bit [31:0] pwr_ctrl(input int short_shift, input int long_shift,
+                                         input int loop_en, input bit alloc_en);
+    return {7'd0, alloc_en, 5'd0, 3'(loop_en), 4'd0, 4'(long_shift), 4'd0, 4'(short_shift)};
+  endfunction
+
+  function automatic bit [31:0] pwr_gain(input int kp, input int ki);
+    return {16'(ki), 16'(kp)};
+  endfunction
+
+  // Random activity on every core and class in every cycle.
+  bit pwr_random_on = 1'b0;
+
+  task automatic pwr_random_activity(input int max_value);
+    while (pwr_random_on) begin
+      for (int c = 0; c < NUM_CORES; c++)
+        for (int k = 0; k < 4; k++) u_workload.set_activity(c, k, $urandom_range(max_value));
+      @(posedge clk);
+    end
+    u_workload.set_all(0);
+  endtask
+
+  // PWR_ESTIMATE
+  // Weights, leakage grid and table, window lengths and sensor codes are
+  // random in each round, with activity that changes in every cycle. Each
+  // round starts from reset, so the configuration is committed while every
+  // average is still 0.
+  task automatic pwr_estimate();
+    for (int round = 0; round < 3; round++) begin
+      int tick_cycles, short_shift;
+      do_reset(8);
+      @(posedge clk);
+      pwr_lost = 1'b0;
+      tick_cycles = 48 + 16 * $urandom_range(3);
+      short_shift = $urandom_range(6);
+      pwr_base_config(tick_cycles, 1 + $urandom_range(3));
+      reg_write(REG_PWR_WEIGHT, $urandom());
+      reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_shift + $urandom_range(6), 0, 1'b0));
+      reg_write(REG_LEAK_GRID, {4'd0, 4'(2 + $urandom_range(4)), 8'($urandom_range(64)), 2'd0,
+                                4'(3 + $urandom_range(4)), 10'($urandom_range(300))});
+      for (int i = 0; i < 64; i++) reg_write(reg_leak_table(i), $urandom_range(3000));
+      pwr_commit();
+      tb_info($sformatf("round %0d: TICK_CYCLES %0d, PWR_CTRL 0x%08h, LEAK_GRID 0x%08h", round,
+                        tick_cycles, pwr_model.active[REG_PWR_CTRL],
+                        pwr_model.active[REG_LEAK_GRID]));
+
+      // Zones without a sample count as 1023 for a few ticks first
+      pwr_random_on = 1'b1;
+      fork
+        pwr_random_activity(15);
+      join_none
+      pwr_watch(4);
+      repeat (6) begin
+        pwr_after_tick(tick_cycles / 2 - 8);
+        for (int z = 0; z < NUM_PLANES; z++)
+          u_sensors.send_zone(z, 100 + $urandom_range(900));
+        pwr_watch(5);
+      end
+      pwr_random_on = 1'b0;
+      pwr_watch(4);
+    end
+    pwr_watch_report(1'b1);
+  endtask
+
+  // CLOSED LOOP
+  // The tick stays at 425 cycles here: the allocator may take 384 cycles
+  // after the budget, so a shorter tick would delay the caps by whole ticks
+  // and change the dynamics that these tests measure.
+  localparam int PWR_TICK = 425;
+  localparam int PWR_WEIGHT_EACH = 16;
+  localparam int PWR_PL_SUSTAINED = 250 * NUM_CORES;
+  localparam int PWR_PL_BURST = 300 * NUM_CORES;
+  localparam int PWR_LONG_SHIFT = 4;
+  localparam int PWR_MARGIN = 16 * NUM_CORES;
+  localparam real PWR_WATTS_PER_UNIT = 0.01;
+
+  int pwr_kp_sustained = 200, pwr_ki_sustained = 24;
+  int pwr_kp_burst = 200, pwr_ki_burst = 8;
+  real pwr_quant_scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
+
+  // Sets every core's demand to scale times a (8, 6, 4, 2) mix.
+  task automatic pwr_demand(input real scale);
+    int mix[4] = '{8, 6, 4, 2};
+    for (int k = 0; k < 4; k++) u_workload.set_demand_all(k, $rtoi(mix[k] * scale + 0.5));
+  endtask
+
+  // Power that the workload reaches in one tick at ratio 255, from the mix.
+  function automatic real pwr_full_power(input real scale);
+    int mix[4] = '{8, 6, 4, 2};
+    real sum;
+    sum = 0.0;
+    for (int k = 0; k < 4; k++) sum += $rtoi(mix[k] * scale + 0.5);
+    return sum * PWR_WEIGHT_EACH * PWR_TICK * NUM_CORES / 256.0;
+  endfunction
+
+  // Zone power for the RC model from what the workload put out, once a tick.
+  bit pwr_thermal_on = 1'b0;
+
+  task automatic pwr_thermal_feed();
+    longint unsigned last[NUM_CORES];
+    for (int c = 0; c < NUM_CORES; c++) last[c] = u_workload.emitted_of(c);
+    while (pwr_thermal_on) begin
+      pwr_after_tick(0);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        real units;
+        units = 0.0;
+        for (int c = z * (NUM_CORES / NUM_PLANES); c < (z + 1) * (NUM_CORES / NUM_PLANES); c++) begin
+          units += real'(u_workload.emitted_of(c) - last[c]) * PWR_WEIGHT_EACH / 256.0;
+          last[c] = u_workload.emitted_of(c);
+        end
+        u_sensors.rc_set_power(z, units * PWR_WATTS_PER_UNIT * 8.0 / (NUM_CORES / NUM_PLANES));
+      end
+    end
+  endtask
+
+  task automatic pwr_closed_loop_setup(input int short_shift, input int loop_en);
+    pwr_base_config(PWR_TICK, 1);
+    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, PWR_LONG_SHIFT, loop_en, 1'b1));
+    reg_write(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
+    reg_write(REG_PL_BURST, PWR_PL_BURST);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
+    reg_write(REG_GAIN_BURST, pwr_gain(pwr_kp_burst, pwr_ki_burst));
+    reg_write(REG_LOOP_MARGIN, PWR_MARGIN);
+    // Leakage rises with temperature along each row
+    reg_write(REG_LEAK_GRID, {4'd0, 4'd5, 8'd0, 2'd0, 4'd6, 10'd160});
+    for (int v = 0; v < 8; v++)
+      for (int t = 0; t < 8; t++) reg_write(reg_leak_table(8 * v + t), 2 * NUM_CORES / NUM_PLANES * (4 + 3 * t + v));
+    pwr_commit();
+
+    // Sensors report the RC temperature in the middle of every window
+    u_sensors.set_periodic_all(0);
+    u_sensors.rc_set_period(PWR_TICK);
+    pwr_after_tick(PWR_TICK / 2);
+    u_sensors.rc_enable(1'b1);
+    pwr_thermal_on = 1'b1;
+    fork
+      pwr_thermal_feed();
+    join_none
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+  endtask
+
+  task automatic pwr_closed_loop_stop();
+    pwr_thermal_on = 1'b0;
+    pwr_scaled = 1'b0;
+    u_workload.set_scaling(1'b0);
+  endtask
+
+  // Percent figure against its bound.
+  function automatic void pwr_measure_pct(input string name, input real value, input real bound);
+    tb_checks++;
+    $display("MEASURE %s = %0.2f %% (bound %0.2f %%) (make test)", name, value, bound);
+    if (value > bound) tb_fail($sformatf("%s is %0.2f %%, bound %0.2f %%", name, value, bound));
+  endfunction
+
+  // Worst overshoot of PWR_SHORT over PL_BURST in the log from index `from`.
+  function automatic real pwr_worst_overshoot(input int from);
+    real worst;
+    worst = -100.0;
+    for (int i = from; i < pwr_log.size(); i++) begin
+      real o;
+      o = 100.0 * (real'(pwr_log[i].short_avg) - PWR_PL_BURST) / PWR_PL_BURST;
+      if (o > worst) worst = o;
+    end
+    return worst;
+  endfunction
+
+  // PWR_SUSTAINED_SETTLE
+  // Every step leaves a demand above the sustained limit, so the limit binds.
+  task automatic pwr_sustained_settle();
+    real scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
+    int step_at[$];
+    real worst_settle, worst_error;
+    pwr_closed_loop_setup(3, 3);
+    pwr_demand(0.0);
+    pwr_watch(6);
+    foreach (scales[i]) begin
+      tb_info($sformatf("step to demand %0.1f: %0.0f at ratio 255, limit %0d", scales[i],
+                        pwr_full_power(scales[i]), PWR_PL_SUSTAINED));
+      pwr_after_tick(100);
+      pwr_demand(scales[i]);
+      step_at.push_back(pwr_log.size());
+      pwr_watch(60);
+    end
+    pwr_closed_loop_stop();
+
+    worst_settle = 0.0;
+    worst_error = 0.0;
+    foreach (step_at[i]) begin
+      int first, last, bad;
+      real final_error;
+      first = step_at[i];
+      last = (i + 1 < step_at.size()) ? step_at[i+1] : pwr_log.size();
+      bad = first - 1;
+      for (int n = first; n < last; n++) begin
+        real e;
+        e = 100.0 * (real'(pwr_log[n].long_avg) - PWR_PL_SUSTAINED) / PWR_PL_SUSTAINED;
+        if (e > 2.0 || e < -2.0) bad = n;
+      end
+      final_error = 100.0 * (real'(pwr_log[last-1].long_avg) - PWR_PL_SUSTAINED) / PWR_PL_SUSTAINED;
+      tb_info($sformatf("step %0d: settled after %0d intervals, final error %0.2f %%", i,
+                        bad + 1 - first, final_error));
+      if (bad + 1 - first > worst_settle) worst_settle = bad + 1 - first;
+      if ((final_error < 0 ? -final_error : final_error) > worst_error)
+        worst_error = final_error < 0 ? -final_error : final_error;
+      tb_check(bad + 1 < last, $sformatf("step %0d never settled within 2 %%", i));
+    end
+    tb_measure("sustained settle, control intervals after a step", longint'(worst_settle), 50);
+    pwr_measure_pct("sustained final error", worst_error, 2.0);
+    pwr_watch_report(1'b1);
+  endtask
+
+  // BURST RANGE ON THE MODEL
+  // A second model runs alone, tick by tick, on a plant in which power
+  // follows the allocation, to find the short windows and step sizes for
+  // which the burst overshoot stays within 5 %. The caps of a tick apply late
+  // in the next window, as the slowest allocator run would apply them.
+  function automatic real pwr_model_step_overshoot(input int short_shift, input real scale);
+    kpu_power_model m;
+    int caps[];
+    int applied, prev_applied;
+    real worst, per_ratio;
+    m = new(NUM_CORES, NUM_PLANES);
+    m.reset_state();
+    for (int i = 0; i < 16; i++)
+      m.set_active(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+    m.set_active(REG_PWR_CTRL, pwr_ctrl(short_shift, PWR_LONG_SHIFT, 3, 1'b1));
+    m.set_active(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
+    m.set_active(REG_PL_BURST, PWR_PL_BURST);
+    m.set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
+    m.set_active(REG_GAIN_BURST, pwr_gain(pwr_kp_burst, pwr_ki_burst));
+    m.set_active(REG_LOOP_MARGIN, PWR_MARGIN);
+    per_ratio = pwr_full_power(scale) / (255.0 * NUM_CORES);
+    applied = m.ceiling_budget();
+    prev_applied = applied;
+    worst = -100.0;
+    for (int n = 0; n < 200; n++) begin
+      real dyn;
+      real over;
+      int temps[], vids[];
+      temps = new[NUM_PLANES];
+      vids = new[NUM_PLANES];
+      foreach (temps[z]) begin
+        temps[z] = 240;
+        vids[z] = 'h40;
+      end
+      dyn = (n < 20) ? 0.0 : per_ratio * (prev_applied * 408.0 + applied * 17.0) / PWR_TICK;
+      void'(m.close_window(longint'(dyn * 256.0)));
+      m.open_window(temps, vids);
+      m.run_loops(1'b1, applied, 240);
+      m.allocate(m.budget, caps);
+      prev_applied = applied;
+      applied = 0;
+      foreach (caps[c]) applied += caps[c];
+      over = 100.0 * (real'(m.pwr_short) - PWR_PL_BURST) / PWR_PL_BURST;
+      if (over > worst) worst = over;
+    end
+    return worst;
+  endfunction
+
+  // PWR_BURST_OVERSHOOT
+  task automatic pwr_burst_overshoot();
+    real steps[] = '{0.6, 0.65, 0.7, 0.8, 1.0, 1.25, 1.5, 2.0};
+    int edge_shift[2];
+    real edge_scale[2];
+    int lowest_ok;
+    real worst;
+
+    // Range of SHORT_SHIFT and step size on the model
+    lowest_ok = -1;
+    edge_scale[0] = 0.0;
+    edge_scale[1] = 0.0;
+    for (int ss = PWR_LONG_SHIFT - 1; ss >= 0; ss--) begin
+      string row;
+      real largest;
+      bit broken;
+      row = "";
+      largest = 0.0;
+      broken = 1'b0;
+      foreach (steps[i]) begin
+        real o;
+        o = pwr_model_step_overshoot(ss, steps[i]);
+        row = {row, $sformatf(" %0.1f", o)};
+        if (o <= 5.0 && !broken) largest = steps[i];
+        else broken = 1'b1;
+      end
+      tb_info($sformatf("model: SHORT_SHIFT %0d overshoot %% by step%s, 5 %% holds up to step %0.2f (%0.2f x PL_BURST)",
+                        ss, row, largest, pwr_full_power(largest) / PWR_PL_BURST));
+      if (largest > 0.0) begin
+        if (lowest_ok < 0) begin
+          edge_shift[1] = ss;
+          edge_scale[1] = largest;
+        end
+        lowest_ok = ss;
+        edge_shift[0] = ss;
+        edge_scale[0] = largest;
+      end
+    end
+    tb_check(lowest_ok >= 0, "the model found no short window that keeps the burst bound");
+    if (lowest_ok < 0) return;
+    $display("MEASURE burst bound range: SHORT_SHIFT %0d step %0.2f x PL_BURST to SHORT_SHIFT %0d step %0.2f x PL_BURST (make test)",
+             edge_shift[0], pwr_full_power(edge_scale[0]) / PWR_PL_BURST, edge_shift[1],
+             pwr_full_power(edge_scale[1]) / PWR_PL_BURST);
+
+    // The edges on the design, from idle
+    worst = -100.0;
+    for (int e = 0; e < 2; e++) begin
+      int from;
+      if (e == 1 && edge_shift[1] == edge_shift[0]) break;
+      do_reset(8);
+      @(posedge clk);
+      pwr_lost = 1'b0;
+      pwr_closed_loop_setup(edge_shift[e], 3);
+      pwr_demand(0.0);
+      pwr_watch(6);
+      pwr_after_tick(100);
+      from = pwr_log.size();
+      pwr_demand(edge_scale[e]);
+      pwr_watch(40);
+      pwr_closed_loop_stop();
+      begin
+        real o;
+        o = pwr_worst_overshoot(from);
+        tb_info($sformatf("design: SHORT_SHIFT %0d step %0.2f, overshoot %0.2f %%", edge_shift[e],
+                          edge_scale[e], o));
+        if (o > worst) worst = o;
+      end
+    end
+    pwr_measure_pct("burst overshoot of PWR_SHORT over PL_BURST", worst, 5.0);
+    pwr_watch_report(1'b1);
+  endtask
+
+  // PWR_WINDUP
+  // From idle the integrators sit at the ceiling budget and a step must cut
+  // the budget at the next tick. Under PROCHOT the applied sum holds the
+  // budget near it, so the release does not let the budget jump.
+  task automatic pwr_windup();
+    int from, ceiling, first_cut, applied_hot;
+    pwr_closed_loop_setup(3, 3);
+    pwr_demand(0.0);
+    pwr_watch(8);
+    ceiling = pwr_model.ceiling_budget();
+    tb_check(pwr_log[$].budget == ceiling,
+             $sformatf("idle budget %0d, expected the ceiling %0d", pwr_log[$].budget, ceiling));
+
+    // Idle to busy
+    pwr_after_tick(100);
+    from = pwr_log.size();
+    pwr_demand(2.0);
+    pwr_watch(30);
+    first_cut = -1;
+    for (int i = from; i < pwr_log.size(); i++)
+      if (first_cut < 0 && pwr_log[i].budget < ceiling) first_cut = i - from;
+    tb_measure("idle to busy, ticks until the budget leaves the ceiling", first_cut < 0 ? 99 : first_cut, 2);
+
+    // PROCHOT under load, then its release
+    u_prochot.other_drive(1'b1);
+    pwr_watch(20);
+    applied_hot = pwr_log[$].applied;
+    tb_check(pwr_log[$].budget <= applied_hot + PWR_MARGIN + 16,
+             $sformatf("budget %0d under PROCHOT is above the applied sum %0d plus the margin",
+                       pwr_log[$].budget, applied_hot));
+    pwr_after_tick(100);
+    u_prochot.other_drive(1'b0);
+    from = pwr_log.size();
+    pwr_watch(30);
+    pwr_closed_loop_stop();
+    begin
+      int jump;
+      jump = 0;
+      for (int i = from; i < from + 3; i++)
+        if (pwr_log[i].budget - applied_hot > jump) jump = pwr_log[i].budget - applied_hot;
+      tb_info($sformatf("after the release the budget rose at most %0d over the applied sum %0d",
+                        jump, applied_hot));
+    end
+    pwr_measure_pct("burst overshoot after the PROCHOT release", pwr_worst_overshoot(from), 5.0);
+    pwr_watch_report(1'b1);
+  endtask
+
+  // PWR_FLOOR
+  task automatic pwr_floor();
+    bit [31:0] status;
+    int floor_budget;
+    pwr_closed_loop_setup(3, 1);
+    pwr_demand(1.0);
+    pwr_watch(6);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_watch(2);
+    reg_read(REG_STATUS, status);
+    tb_check(!status[STS_POWER_FLOOR], "POWER_FLOOR set while the sustained limit is reachable");
+
+    // A limit below the power of every core at its floor ratio
+    reg_write(REG_PL_SUSTAINED, 10);
+    pwr_commit();
+    pwr_watch(40);
+    pwr_closed_loop_stop();
+    floor_budget = pwr_model.floor_budget();
+    tb_check(pwr_log[$].budget == floor_budget,
+             $sformatf("budget %0d, expected the floor budget %0d", pwr_log[$].budget, floor_budget));
+    tb_check(pwr_model.floor_flag, "the model does not see the loop at the floor");
+    reg_read(REG_STATUS, status);
+    tb_check(status[STS_POWER_FLOOR], "POWER_FLOOR not set with the budget held at the floor");
+    pwr_watch_report(1'b1);
+  endtask
+
+  // PWR_QUANTIZATION
+  // The fixed-point model and its double-precision copy each run in a closed
+  // loop on the same plant, tick by tick, through the same steps.
+  function automatic void pwr_quant_run(input int loop_en, inout real worst_budget,
+                                         inout real worst_long);
+    kpu_power_model fixed_loop, real_loop;
+    kpu_power_model both[2];
+    real scales[] = '{0.2, 1.0, 1.6, 0.8, 2.0, 1.2};
+    real per_ratio, applied_real;
+    int applied;
+
+    fixed_loop = new(NUM_CORES, NUM_PLANES);
+    real_loop = new(NUM_CORES, NUM_PLANES);
+    both[0] = fixed_loop;
+    both[1] = real_loop;
+    foreach (both[b]) begin
+      both[b].reset_state();
+      for (int i = 0; i < 16; i++)
+        both[b].set_active(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+      both[b].set_active(REG_PWR_CTRL, pwr_ctrl(3, PWR_LONG_SHIFT, loop_en, 1'b1));
+      both[b].set_active(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
+      both[b].set_active(REG_PL_BURST, PWR_PL_BURST);
+      both[b].set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
+      both[b].set_active(REG_GAIN_BURST, pwr_gain(pwr_kp_burst, pwr_ki_burst));
+      both[b].set_active(REG_LOOP_MARGIN, PWR_MARGIN);
+      both[b].set_active(REG_LEAK_GRID, {4'd0, 4'd5, 8'd0, 2'd0, 4'd6, 10'd160});
+      for (int i = 0; i < 64; i++)
+        both[b].set_active(reg_leak_table(i), 2 * NUM_CORES / NUM_PLANES * (4 + 3 * (i % 8) + i / 8));
+    end
+
+    applied = fixed_loop.ceiling_budget();
+    applied_real = real'(applied);
+    foreach (scales[s]) begin
+      per_ratio = pwr_full_power(scales[s]) / (255.0 * NUM_CORES);
+      for (int n = 0; n < 120; n++) begin
+        int temps[], vids[];
+        int caps[];
+        real d;
+        temps = new[NUM_PLANES];
+        vids = new[NUM_PLANES];
+        foreach (temps[z]) begin
+          temps[z] = 200 + 3 * n % 97;
+          vids[z] = 'h40;
+        end
+
+        // Fixed point on its own allocation
+        void'(fixed_loop.close_window(longint'(per_ratio * applied * 256.0)));
+        fixed_loop.open_window(temps, vids);
+        fixed_loop.run_loops(1'b1, applied, 300);
+        fixed_loop.allocate(fixed_loop.budget, caps);
+        applied = 0;
+        foreach (caps[c]) applied += caps[c];
+
+        // Double precision on its own budget
+        void'(real_loop.close_window(longint'(per_ratio * applied_real * 256.0)));
+        real_loop.open_window(temps, vids);
+        real_loop.run_loops(1'b1, $rtoi(applied_real), 300);
+        applied_real = real_loop.budget_real;
+
+        d = 100.0 * (real'(fixed_loop.budget) - real_loop.budget_real) / real_loop.budget_real;
+        if (d < 0) d = -d;
+        if (d > worst_budget) worst_budget = d;
+        if (real_loop.long_real >= 1.0) begin
+          d = 100.0 * (real'(fixed_loop.pwr_long) - real_loop.long_real) / real_loop.long_real;
+          if (d < 0) d = -d;
+          if (d > worst_long) worst_long = d;
+        end
+      end
+    end
+  endfunction
+
+  // PWR_QUANTIZATION
+  // The fixed-point model and its double-precision copy each run in a closed
+  // loop on the same plant, tick by tick, through the same steps. Each loop
+  // runs alone, because with two loops a small difference can hand the
+  // budget to the other loop, which is a change of mode, not a rounding.
+  task automatic pwr_quantization();
+    real worst_budget, worst_long;
+    worst_budget = 0.0;
+    worst_long = 0.0;
+    pwr_quant_run(1, worst_budget, worst_long);
+    pwr_quant_run(2, worst_budget, worst_long);
+    pwr_measure_pct("closed-loop quantization, chip budget", worst_budget, 1.0);
+    pwr_measure_pct("closed-loop quantization, long average", worst_long, 1.0);
+
+    // The same two copies side by side on the design's own inputs
+    pwr_closed_loop_setup(3, 3);
+    pwr_demand(0.5);
+    pwr_watch(4);
+    pwr_model.align_real();
+    pwr_model.compare_real = 1'b1;
+    foreach (pwr_quant_scales[s]) begin
+      pwr_demand(pwr_quant_scales[s]);
+      pwr_watch(25);
+    end
+    pwr_closed_loop_stop();
+    pwr_model.compare_real = 1'b0;
+    tb_info($sformatf("side by side on the design: chip budget %0.3f %%, long average %0.3f %%",
+                      pwr_model.worst_budget_diff, pwr_model.worst_long_diff));
+    pwr_measure_pct("side-by-side quantization, long average", pwr_model.worst_long_diff, 1.0);
+    pwr_watch_report(1'b1);
+  endtask
+
+  // ALLOCATOR HELPERS
+  // The budget is steered through the tracking rule: with the burst loop
+  // enabled at zero gains and every core held at ratio r by its software
+  // cap, the budget settles at NUM_CORES * r + LOOP_MARGIN.
+  task automatic alloc_setup(input int margin);
+    pwr_base_config(PWR_TICK, 1);
+    reg_write(REG_PWR_CTRL, pwr_ctrl(3, 8, 2, 1'b1));
+    reg_write(REG_GAIN_BURST, 32'd0);
+    reg_write(REG_LOOP_MARGIN, margin);
+  endtask
+
+  task automatic alloc_sw_caps(input int ratio);
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), {18'd0, 6'd32, 8'(ratio)});
+  endtask
+
+  // Checks every core's ratio against the model's caps.
+  task automatic alloc_check_caps(input string what);
+    int wrong, sum;
+    wrong = 0;
+    sum = 0;
+    @(negedge clk);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      sum += m_clk_ratio[c*8+:8];
+      if (m_clk_ratio[c*8+:8] !== 8'(pwr_model.caps[c])) begin
+        wrong++;
+        if (wrong <= 8)
+          tb_fail($sformatf("%s: core %0d ratio %0d, allocation %0d", what, c, m_clk_ratio[c*8+:8],
+                            pwr_model.caps[c]));
+      end
+    end
+    tb_check(wrong == 0, $sformatf("%s: %0d cores off their allocation", what, wrong));
+    tb_info($sformatf("%s: budget %0d, ratios add up to %0d", what, pwr_model.budget, sum));
+  endtask
+
+  // Sets the budget through the software caps and releases them. The
+  // integral gain first lifts the budget to the ceiling, because the first
+  // ticks after reset see the boot ratios, and is then cleared.
+  task automatic alloc_set_budget(input int ratio);
+    bit [31:0] status;
+    alloc_sw_caps(255);
+    reg_write(REG_GAIN_BURST, pwr_gain(0, 256));
+    pwr_commit();
+    pwr_watch(3);
+    alloc_sw_caps(ratio);
+    reg_write(REG_GAIN_BURST, 32'd0);
+    pwr_commit();
+    pwr_watch(4);
+    alloc_sw_caps(255);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_commit();
+    pwr_watch(2);
+    reg_read(REG_STATUS, status);
+    tb_check(!status[STS_ALLOC_OVERRUN] || pwr_model.overrun_seen,
+             "ALLOC_OVERRUN set at a constant budget");
+  endtask
+
+  // ALLOC_ROUNDING
+  task automatic alloc_rounding();
+    for (int round = 0; round < 4; round++) begin
+      int margin, ratio, sum;
+      margin = 1 + $urandom_range(NUM_CORES - 2);
+      ratio = 40 + $urandom_range(150);
+      alloc_setup(margin);
+      alloc_set_budget(ratio);
+      tb_check(pwr_model.budget == NUM_CORES * ratio + margin,
+               $sformatf("model budget %0d, expected %0d", pwr_model.budget, NUM_CORES * ratio + margin));
+      sum = 0;
+      foreach (pwr_model.caps[c]) sum += pwr_model.caps[c];
+      tb_check(sum == pwr_model.budget,
+               $sformatf("model allocation adds up to %0d, budget %0d", sum, pwr_model.budget));
+      alloc_check_caps($sformatf("round %0d", round));
+      begin
+        int total;
+        total = 0;
+        for (int c = 0; c < NUM_CORES; c++) total += m_clk_ratio[c*8+:8];
+        tb_check(total == pwr_log[$].budget,
+                 $sformatf("ratios add up to %0d, CHIP_BUDGET %0d", total, pwr_log[$].budget));
+      end
+    end
+    pwr_watch_report(1'b1);
+  endtask
+
+  // ALLOC_CLASSES
+  task automatic alloc_classes();
+    for (int round = 0; round < 4; round++) begin
+      int ratio;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int lo;
+        lo = $urandom_range(60);
+        reg_write(reg_core_alloc(c), {6'd0, 2'($urandom_range(3)), 8'($urandom_range(255)),
+                                      8'(lo + $urandom_range(255 - lo)), 8'(lo)});
+      end
+      alloc_setup(1 + $urandom_range(2 * NUM_CORES));
+      ratio = 70 + $urandom_range(120);
+      alloc_set_budget(ratio);
+      alloc_check_caps($sformatf("round %0d budget %0d", round, pwr_model.budget));
+    end
+    pwr_watch_report(1'b1);
+  endtask
+
+  // ALLOC_COMMIT
+  // Two cores with different maxima swap them at a constant budget, and the
+  // lowered core must take its new cap within one allocator run of the commit.
+  task automatic alloc_commit();
+    int lowered, raised, edges, latest;
+    bit [31:0] a_lo, a_hi;
+    lowered = 1;
+    raised = NUM_CORES - 2;
+    reg_write(reg_core_alloc(raised), {6'd0, 2'd1, 8'd16, 8'd90, 8'd0});
+    reg_write(reg_core_alloc(lowered), {6'd0, 2'd1, 8'd16, 8'd250, 8'd0});
+    alloc_setup(5);
+    alloc_set_budget(120);
+    alloc_check_caps("before the swap");
+    a_lo = pwr_model.shadow[reg_core_alloc(lowered)];
+    a_hi = pwr_model.shadow[reg_core_alloc(raised)];
+    reg_write(reg_core_alloc(lowered), a_hi);
+    reg_write(reg_core_alloc(raised), a_lo);
+    fork
+      pwr_commit();
+      begin
+        int c0;
+        c0 = pwr_model.commits;
+        while (pwr_model.commits == c0) @(posedge clk);
+        edges = 0;
+        while (m_clk_ratio[lowered*8+:8] !== 8'(pwr_model.caps[lowered]) && edges < 2000) begin
+          @(posedge clk);
+          edges++;
+        end
+      end
+    join
+    latest = kpu_power_model::ALLOC_BOUND + 4;
+    tb_measure("commit to the lowered core's new cap", edges, latest);
+    pwr_watch(2);
+    alloc_check_caps("after the swap");
+    pwr_watch_report(1'b1);
+  endtask
+
+  // DISPATCH
+  task automatic dispatch_power(input string name, output bit found);
+    string gains;
+    if ($value$plusargs("PWR_GAINS=%s", gains))
+      void'($sscanf(gains, "%d,%d,%d,%d", pwr_kp_sustained, pwr_ki_sustained, pwr_kp_burst,
+                    pwr_ki_burst));
+    found = 1'b1;
+    case (name)
+      "pwr_estimate": pwr_estimate();
+      "pwr_sustained_settle": pwr_sustained_settle();
+      "pwr_burst_overshoot": pwr_burst_overshoot();
+      "pwr_windup": pwr_windup();
+      "pwr_floor": pwr_floor();
+      "pwr_quantization": pwr_quantization();
+      "alloc_rounding": alloc_rounding();
+      "alloc_classes": alloc_classes();
+      "alloc_commit": alloc_commit();
+      default: found = 1'b0;
+    endcase
+  endtask
