@@ -4,6 +4,8 @@
   localparam int RES_PIN_OUT = 2;
   localparam int RES_PIN_BIDIR = 3;
   localparam int RES_PIN_FORCE = 4;
+  localparam bit [7:0] RES_BOOT_VID = 8'h40;
+  localparam int RES_PLANE_IDLE = 2;
 
   // Commits are seen by the scoreboard through COMMIT_DONE, so the interrupt
   // enable carries that bit alone and the bit is cleared after every commit.
@@ -12,11 +14,41 @@
     reg_write(REG_STATUS, 32'h1);
   endtask
 
-  task automatic res_begin(input int tick_cycles = 8);
+  // Every point sits at the boot VID, so no plane ever asks the regulator for
+  // another VID and the ceiling stays out of the measured latencies. Point 0
+  // carries the THERMTRIP ratio and the others allow 255.
+  task automatic res_vf_table(input int trip_ratio);
+    for (int i = 0; i < 16; i++)
+      reg_write(reg_vf_point(i), {16'd0, (i == 0) ? 8'(trip_ratio) : 8'd255, RES_BOOT_VID});
+  endtask
+
+  // Polls PLANE_STATE until every plane has finished its boot handshake and
+  // opened its ceiling to the top of the committed table.
+  task automatic res_wait_boot(input int limit);
+    longint unsigned stop;
+    bit [31:0] word;
+    bit booted;
+    stop = cycle + limit;
+    do begin
+      booted = (m_vr_req === '0);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        reg_read(reg_plane_state(z), word);
+        if (word[7:0] != RES_BOOT_VID || word[23:16] != 8'd255 || word[27:24] != RES_PLANE_IDLE ||
+            word[28])
+          booted = 1'b0;
+      end
+    end while (!booted && cycle < stop);
+    tb_check(booted, $sformatf("boot handshake not complete after %0d cycles: last PLANE_STATE 0x%08h",
+                               limit, word));
+  endtask
+
+  task automatic res_begin(input int tick_cycles = 8, input int trip_ratio = 8);
     sb_start();
     reg_write(REG_IRQ_EN, 32'h1);
     reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+    res_vf_table(trip_ratio);
     res_commit();
+    res_wait_boot(1000);
   endtask
 
   task automatic res_pin_ctrl(input int mode);
@@ -396,12 +428,17 @@
     int edges;
     int sensor_a;
     int sensor_b;
+    int trip_ratio;
     bit held;
     sensor_a = $urandom_range(NUM_SENSORS - 1);
     sensor_b = (sensor_a + 1 + $urandom_range(NUM_SENSORS - 2)) % NUM_SENSORS;
+    trip_ratio = 8 + $urandom_range(120);
 
-    res_begin(8);
+    res_begin(8, trip_ratio);
     res_resolve_ctrl(4, 1);
+    // The tripping codes also warm their zones, so the thermal cap is kept
+    // above the trip ratio to leave the trip cap as the one seen.
+    reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'(trip_ratio + 1 + $urandom_range(60))});
     res_commit();
     u_sensors.send_all(300);
     res_wait_ratio_all(255, 1000);
@@ -439,14 +476,16 @@
       end
     join
     wait_cycles(4);
-    tb_check(ratios_are(0, NUM_CORES, 8), "trip ratio is not VF_POINT[0].RATIO");
+    tb_check(ratios_are(0, NUM_CORES, trip_ratio),
+             $sformatf("trip ratio is not VF_POINT[0].RATIO (%0d)", trip_ratio));
 
     // LATCH HOLDS WITH COOL SENSORS
     u_sensors.send_all(200);
     held = 1'b1;
     repeat (500) begin
       @(negedge clk);
-      if (thermtrip_n !== 1'b0 || !enables_are(0, NUM_CORES, 1'b0) || !ratios_are(0, NUM_CORES, 8))
+      if (thermtrip_n !== 1'b0 || !enables_are(0, NUM_CORES, 1'b0) ||
+          !ratios_are(0, NUM_CORES, trip_ratio))
         held = 1'b0;
     end
     tb_check(held, "thermal trip released before reset");
@@ -458,7 +497,7 @@
     tb_check(enables_are(0, NUM_CORES, 1'b1), "core_clk_en not high after reset");
 
     // LOSS OF A ZONE TRIPS WHEN ENABLED
-    res_begin(8);
+    res_begin(8, trip_ratio);
     u_sensors.set_periodic_all(16);
     wait_cycles(40);
     reg_write(REG_SENSOR_STALE, 4);
