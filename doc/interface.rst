@@ -407,9 +407,13 @@ thermal     zone warm (threshold 0) or chip hot            CAP_THERMAL.RATIO    
             (threshold 1)                                                                             chip
 power       allocator output below 255                     allocated ratio        none                core
 software    always                                         SW_CAP[n].RATIO        SW_CAP[n].DUTY      core
-THERMTRIP   thermal trip latched                           VF_POINT[0].RATIO      0                   chip
+THERMTRIP   thermal trip latched                           accepted point 0       0                   chip
 ceiling     always                                         plane ceiling          none                plane
 ==========  =============================================  =====================  ==================  ======
+
+The ceiling comes from the V-F table that the DVFS sequencer accepted (see
+Voltage sequencing). The reset table supports only the boot ratio, so every
+core stays at ratio 8 until software commits a table with higher points.
 
 Raise rule
 ~~~~~~~~~~
@@ -516,7 +520,7 @@ Temperature sensors
 * THERMTRIP latches when ``TRIP_EN`` is set and two valid sensors are at or
   above ``TRIP``, or when ``LOSS_TRIP_EN`` is set and every sensor of one zone
   is invalid. It clears only on reset. While it is set, every core's enable is
-  held low and its ratio is capped at ``VF_POINT[0].RATIO``.
+  held low and its ratio is capped at the ratio of accepted V-F point 0.
 * Zone maxima and the chip maximum are taken over valid sensors. A zone with
   no valid sensor reports a maximum of 0 with VALID = 0.
 * The stale count runs from reset, so a sensor that never reports becomes
