@@ -207,34 +207,42 @@ module kpu_dvfs_checker #(
     assert property (req |=> !req || $stable(vid))
     else $error("plane %0d: m_vr_vid changed while m_vr_req was high", plane);
 
+    // The VID goes out one cycle ahead of the request, which then follows
+    // without a second check.
+    a_vid_setup :
+    assert property ($rose(req) |-> $stable(vid) && $past(!req))
+    else $error("plane %0d: m_vr_vid did not lead m_vr_req by a cycle", plane);
+
     a_vid_with_request :
-    assert property (rst_n && run >= 1 && $changed(vid) |-> $rose(req))
-    else $error("plane %0d: m_vr_vid changed without a new request", plane);
+    assert property (rst_n && run >= 1 && $changed(vid) |-> !req ##1 $rose(req))
+    else $error("plane %0d: m_vr_vid changed without a request in the next cycle", plane);
 
     a_request_ack_low :
-    assert property ($rose(req) |-> $past(!ack))
-    else $error("plane %0d: request started with the acknowledge high", plane);
+    assert property (rst_n && run >= 2 && $rose(req) |-> $past(!ack, 2))
+    else $error("plane %0d: request decided with the acknowledge high", plane);
 
     a_request_after_release :
     assert property ($rose(req) |-> $past(ack_seen_low || !ack))
     else $error("plane %0d: request before the acknowledge was seen low", plane);
 
-    // A lowering request goes out only once the ceiling has held long
-    // enough for the core check two samples back to see it at m_clk_ratio.
+    // A lowering is decided, with its target on m_vr_vid, only once the
+    // ceiling has held long enough for the core check two samples back to
+    // see it at m_clk_ratio. The request rises a cycle after the decision.
     logic lowering_start;
 
     assign lowering_start = req && !req_prev && booted && vid < ack_model;
 
+    logic [7:0] ceiling_back[1:5];  // ceiling one to five cycles back
+
+    always_ff @(posedge clk) begin
+      ceiling_back[1] <= ceiling;
+      for (int back = 2; back <= 5; back++) ceiling_back[back] <= ceiling_back[back-1];
+    end
+
     a_lowering_ceiling_held :
-    assert property (lowering_start |-> ceiling == $past(
-        ceiling, 1
-    ) && ceiling == $past(
-        ceiling, 2
-    ) && ceiling == $past(
-        ceiling, 3
-    ) && ceiling == $past(
-        ceiling, 4
-    ))
+    assert property (lowering_start |-> ceiling_back[1] == ceiling_back[2] &&
+        ceiling_back[1] == ceiling_back[3] && ceiling_back[1] == ceiling_back[4] &&
+        ceiling_back[1] == ceiling_back[5])
     else $error("plane %0d: lowering request while the ceiling was moving", plane);
 
     a_done_events :
@@ -249,16 +257,18 @@ module kpu_dvfs_checker #(
     for (genvar member = 0; member < CoresPerPlane; member++) begin : g_core
       localparam int Core = plane * CoresPerPlane + member;
 
-      logic [7:0] ratio, ratio_prev1, ratio_prev2;
-      logic settled_prev1, settled_prev2;
+      logic [7:0] ratio, ratio_prev1, ratio_prev2, ratio_prev3;
+      logic settled_prev1, settled_prev2, settled_prev3;
 
       assign ratio = m_clk_ratio[8*Core+:8];
 
       always_ff @(posedge clk) begin
         ratio_prev1   <= ratio;
         ratio_prev2   <= ratio_prev1;
+        ratio_prev3   <= ratio_prev2;
         settled_prev1 <= core_settled[Core];
         settled_prev2 <= settled_prev1;
+        settled_prev3 <= settled_prev2;
       end
 
       a_ratio_under_ceiling :
@@ -274,16 +284,16 @@ module kpu_dvfs_checker #(
         );
 
       a_lowering_settled :
-      assert property (lowering_start |-> settled_prev2 && ratio_prev2 <= ceiling)
+      assert property (lowering_start |-> settled_prev3 && ratio_prev3 <= ceiling_back[1])
       else
         $error(
             "core %0d: lowering request before the core settled under the ceiling %0d",
             Core,
-            ceiling
+            ceiling_back[1]
         );
 
       a_lowering_under_target :
-      assert property (lowering_start && table_age >= 3 |-> ratio_prev2 <= ratio_at(vid))
+      assert property (lowering_start && table_age >= 4 |-> ratio_prev3 <= ratio_at(vid))
       else
         $error("core %0d: lowering request before the core settled under %0d", Core, ratio_at(vid));
     end

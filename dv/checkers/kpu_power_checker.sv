@@ -36,10 +36,10 @@ module kpu_power_checker #(
 
   localparam integer LEAK_SUM_W = LEAK_W + $clog2(NUM_PLANES);
   localparam integer PRODUCT_W = LEAK_W + TEMP_W + 2;
-  localparam integer LEAK_STAGES = 7;
+  localparam integer LEAK_STAGES = 9;
   localparam integer WINDOW_LATENCY = 6;  // tick cycle to window_valid
   localparam integer UPDATE_LATENCY = 9;  // tick cycle to pwr_valid
-  localparam integer MIN_TICK_GAP = (NUM_PLANES + 2 > 8) ? NUM_PLANES + 2 : 8;  // exact from this gap
+  localparam integer MIN_TICK_GAP = (NUM_PLANES + 5 > 8) ? NUM_PLANES + 5 : 8;  // exact from this gap
   localparam longint MAX_CYCLE_SUM = longint'(NUM_CORES) * ACT_CLASSES * 15 * 255;
   localparam longint MAX_WINDOW = MAX_CYCLE_SUM * 1024;
   localparam longint POWER_MAX = (longint'(1) << POWER_W) - 1;
@@ -221,6 +221,14 @@ module kpu_power_checker #(
   end
 
   // WINDOW TOTALS AGAINST THE REFERENCE
+  // The averages take the leakage one cycle before the window total, so it
+  // must be final by then.
+  logic [LEAK_SUM_W-1:0] leak_total_prev;
+
+  always @(posedge clk) begin
+    leak_total_prev <= leak_total;
+  end
+
   always @(posedge clk) begin
     if (rst_n && armed && window_valid) begin
       if (closed_windows.size() == 0) begin
@@ -233,8 +241,14 @@ module kpu_power_checker #(
         else $error("window total %0d, expected %0d", window_total, expected.dynamic_total);
         if (in_contract) begin
           a_window_leak :
-          assert (longint'(leak_total) == expected.leak)
-          else $error("leakage %0d for the window, expected %0d", leak_total, expected.leak);
+          assert (longint'(leak_total_prev) == expected.leak && leak_total == leak_total_prev)
+          else
+            $error(
+                "leakage %0d then %0d for the window, expected %0d",
+                leak_total_prev,
+                leak_total,
+                expected.leak
+            );
         end
       end
     end
@@ -285,12 +299,12 @@ module kpu_power_checker #(
   // Every interpolated value lies between two table entries.
   a_row_range :
   assert property (@(posedge clk) disable iff (!rst_n || !back_one)
-      leak_stage_valid[2] |-> (row_low_value >= 0) && (row_low_value <= 65535) && (row_high_value >= 0) && (row_high_value <= 65535))
+      leak_stage_valid[3] |-> (row_low_value >= 0) && (row_low_value <= 65535) && (row_high_value >= 0) && (row_high_value <= 65535))
   else $error("row value out of 0..65535: %0d, %0d", row_low_value, row_high_value);
 
   a_plane_range :
   assert property (@(posedge clk) disable iff (!rst_n || !back_one)
-      leak_stage_valid[5] |-> (plane_value >= 0) && (plane_value <= 65535))
+      leak_stage_valid[7] |-> (plane_value >= 0) && (plane_value <= 65535))
   else $error("plane leakage out of 0..65535: %0d", plane_value);
 
 endmodule

@@ -146,6 +146,7 @@ module kpu_dvfs_plane #(
   reg  [  VID_W-1:0] ack_vid_reg;
   reg  [  VID_W-1:0] target_vid_reg;
   reg  [  VID_W-1:0] vid_reg;
+  reg                setup_reg;  // VID presented, request due next cycle
   reg                req_reg;
   reg  [WIDTH_W-1:0] ticks_reg;  // hold or timeout ticks in this state
   reg  [CLAMP_W-1:0] clamp_reg;
@@ -165,6 +166,7 @@ module kpu_dvfs_plane #(
   reg  [  VID_W-1:0] safe_vid_next;
   reg  [  VID_W-1:0] target_vid_next;
   reg  [  VID_W-1:0] vid_next;
+  reg                setup_next;
   reg                req_next;
   reg                booted_next;
   reg  [WIDTH_W-1:0] ticks_next;
@@ -179,6 +181,7 @@ module kpu_dvfs_plane #(
     safe_vid_next      = safe_vid_reg;
     target_vid_next    = target_vid_reg;
     vid_next           = vid_reg;
+    setup_next         = 1'b0;
     req_next           = req_reg;
     booted_next        = booted_reg;
     ticks_next         = tick ? ticks_run : ticks_reg;
@@ -188,22 +191,30 @@ module kpu_dvfs_plane #(
     lowered_event_next = 1'b0;
 
     case (state_reg)
+      // A request decision only puts the VID on m_vr_vid. m_vr_req follows in
+      // the next cycle without a second check, so the regulator never samples
+      // a VID that is still moving.
       ST_BOOT_WAIT: begin
         ticks_next = {WIDTH_W{1'b0}};
-        if (!vr_ack && fits) begin
+        if (setup_reg) begin
           state_next = ST_BOOT_REQ;
-          vid_next   = BOOT_VID;
           req_next   = 1'b1;
+        end else if (!vr_ack && fits) begin
+          vid_next   = BOOT_VID;
+          setup_next = 1'b1;
         end
       end
 
       ST_IDLE: begin
-        if (need_vid_reg > ack_vid_reg) begin
+        if (setup_reg) begin
+          state_next = ST_RAISE;
+          req_next   = 1'b1;
+          ticks_next = {WIDTH_W{1'b0}};
+        end else if (need_vid_reg > ack_vid_reg) begin
           ticks_next = {WIDTH_W{1'b0}};
           if (!vr_ack) begin
-            state_next = ST_RAISE;
             vid_next   = need_vid_reg;
-            req_next   = 1'b1;
+            setup_next = 1'b1;
           end
         end else if (tick) begin
           if (need_vid_reg == ack_vid_reg) begin
@@ -217,15 +228,19 @@ module kpu_dvfs_plane #(
         end
       end
 
+      // A need that rises once the target is on m_vr_vid no longer abandons
+      // the lowering.
       ST_LOWER_CLAMP: begin
         ticks_next = {WIDTH_W{1'b0}};
-        if (need_vid_reg > target_vid_reg) begin
+        if (setup_reg) begin
+          state_next = ST_LOWER_REQ;
+          req_next   = 1'b1;
+        end else if (need_vid_reg > target_vid_reg) begin
           state_next    = ST_IDLE;
           safe_vid_next = ack_vid_reg;
         end else if ((clamp_reg == CLAMP_CYCLES) && fits && !vr_ack) begin
-          state_next = ST_LOWER_REQ;
           vid_next   = target_vid_reg;
-          req_next   = 1'b1;
+          setup_next = 1'b1;
         end
       end
 
@@ -282,6 +297,7 @@ module kpu_dvfs_plane #(
       safe_vid_reg      <= {VID_W{1'b0}};
       target_vid_reg    <= {VID_W{1'b0}};
       vid_reg           <= BOOT_VID;
+      setup_reg         <= 1'b0;
       req_reg           <= 1'b0;
       booted_reg        <= 1'b0;
       ticks_reg         <= {WIDTH_W{1'b0}};
@@ -297,6 +313,7 @@ module kpu_dvfs_plane #(
       safe_vid_reg      <= safe_vid_next;
       target_vid_reg    <= target_vid_next;
       vid_reg           <= vid_next;
+      setup_reg         <= setup_next;
       req_reg           <= req_next;
       booted_reg        <= booted_next;
       ticks_reg         <= ticks_next;

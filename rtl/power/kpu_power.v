@@ -93,56 +93,55 @@ module kpu_power #(
   end
 
   // CHIP POWER
-  wire [POWER_W:0] power_sum = {1'b0, window_total[TOTAL_W-1:FRACTION_W]}
-      + {{(POWER_W + 1 - LEAK_SUM_W) {1'b0}}, leak_total};
+  // The leakage of a window settles long before its dynamic total arrives,
+  // so the overflow threshold is registered ahead and the saturating sum
+  // folds into the first stage of the averages.
+  wire [POWER_W-1:0] dynamic_power = window_total[TOTAL_W-1:FRACTION_W];
+  wire [POWER_W-1:0] leak_power = {{(POWER_W - LEAK_SUM_W) {1'b0}}, leak_total};
 
-  reg [POWER_W-1:0] power_reg;
-  reg power_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      power_valid_reg <= 1'b0;
-    end else begin
-      power_valid_reg <= window_valid;
-    end
-  end
+  reg  [  POWER_W:0] headroom_reg;  // 2^24 minus the leakage
 
   always @(posedge clk) begin
-    if (window_valid) begin
-      power_reg <= power_sum[POWER_W] ? {POWER_W{1'b1}} : power_sum[POWER_W-1:0];
-    end
+    headroom_reg <= {1'b1, {POWER_W{1'b0}}} - {1'b0, leak_power};
   end
+
+  wire power_overflow = {1'b0, dynamic_power} >= headroom_reg;
 
   // AVERAGES
   kpu_power_ewma u_short (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .power      (power_reg),
-      .power_valid(power_valid_reg),
-      .shift      (short_shift_reg),
-      .average    (pwr_short)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dynamic_power (dynamic_power),
+      .leak_power    (leak_power),
+      .power_overflow(power_overflow),
+      .power_valid   (window_valid),
+      .shift         (short_shift_reg),
+      .average       (pwr_short)
   );
 
   kpu_power_ewma u_long (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .power      (power_reg),
-      .power_valid(power_valid_reg),
-      .shift      (long_shift_reg),
-      .average    (pwr_long)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dynamic_power (dynamic_power),
+      .leak_power    (leak_power),
+      .power_overflow(power_overflow),
+      .power_valid   (window_valid),
+      .shift         (long_shift_reg),
+      .average       (pwr_long)
   );
 
   // UPDATE PULSE
-  reg [1:0] update_reg;
+  // Matches the three stages of the averages.
+  reg [2:0] update_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      update_reg <= 2'b00;
+      update_reg <= 3'b000;
     end else begin
-      update_reg <= {update_reg[0], power_valid_reg};
+      update_reg <= {update_reg[1:0], window_valid};
     end
   end
 
-  assign pwr_valid = update_reg[1];
+  assign pwr_valid = update_reg[2];
 
 endmodule

@@ -29,8 +29,14 @@ module kpu_power_leak #(
   localparam integer CODE_W = TEMP_W;  // VIDs are widened to temperature codes
   localparam integer DIFF_W = LEAK_W + 1;
   localparam integer PRODUCT_W = DIFF_W + CODE_W + 1;
+  localparam integer PART_LOW_W = 4;  // fraction bits of the low partial product
+  localparam integer PART_MID_W = 3;
+  localparam integer PART_MID_LSB = PART_LOW_W;
+  localparam integer PART_HIGH_LSB = PART_LOW_W + PART_MID_W;
+  localparam integer PART_HIGH_W = CODE_W - PART_HIGH_LSB;
+  localparam integer PARTIAL_W = DIFF_W + PART_LOW_W + 1;
   localparam integer ROW_BITS = 8 * LEAK_W;
-  localparam integer STAGES = 7;  // issue to the registered leakage of one plane
+  localparam integer STAGES = 9;  // issue to the registered leakage of one plane
   localparam integer LAST_PLANE_INDEX = NUM_PLANES - 1;
   localparam [PLANE_W-1:0] LAST_PLANE = LAST_PLANE_INDEX[PLANE_W-1:0];
   localparam [TEMP_W-1:0] TEMP_FULL_SCALE = {TEMP_W{1'b1}};
@@ -58,6 +64,41 @@ module kpu_power_leak #(
       end else begin
         grid_position = {grid_cell[GRID_W-1:0] + 1'b1, grid_cell[GRID_W-1:0], fraction};
       end
+    end
+  endfunction
+
+  // Products of a step with the low, middle and high parts of a fraction,
+  // packed as {high, middle, low}.
+  function [3*PARTIAL_W-1:0] partial_products;
+    input signed [DIFF_W-1:0] step;
+    input [CODE_W-1:0] fraction;
+    reg signed [PARTIAL_W-1:0] partial_low;
+    reg signed [PARTIAL_W-1:0] partial_mid;
+    reg signed [PARTIAL_W-1:0] partial_high;
+    begin
+      partial_low = step * $signed({1'b0, fraction[PART_LOW_W-1:0]});
+      partial_mid = step * $signed({1'b0, fraction[PART_MID_LSB+:PART_MID_W]});
+      partial_high = step * $signed({1'b0, fraction[PART_HIGH_LSB+:PART_HIGH_W]});
+      partial_products = {partial_high, partial_mid, partial_low};
+    end
+  endfunction
+
+  // Full product from its three partial products.
+  function signed [PRODUCT_W-1:0] merge_partials;
+    input [3*PARTIAL_W-1:0] partials;
+    reg signed [PRODUCT_W-1:0] product_low;
+    reg signed [PRODUCT_W-1:0] product_mid;
+    reg signed [PRODUCT_W-1:0] product_high;
+    begin
+      product_low = {{(PRODUCT_W - PARTIAL_W) {partials[PARTIAL_W-1]}}, partials[0+:PARTIAL_W]};
+      product_mid = {
+        {(PRODUCT_W - PARTIAL_W) {partials[2*PARTIAL_W-1]}}, partials[PARTIAL_W+:PARTIAL_W]
+      };
+      product_high = {
+        {(PRODUCT_W - PARTIAL_W) {partials[3*PARTIAL_W-1]}}, partials[2*PARTIAL_W+:PARTIAL_W]
+      };
+      merge_partials = product_low + (product_mid <<< PART_MID_LSB)
+          + (product_high <<< PART_HIGH_LSB);
     end
   endfunction
 
@@ -185,11 +226,13 @@ module kpu_power_leak #(
     vid_fraction_s2_reg <= vid_fraction_s1_reg;
   end
 
-  // STAGE 3: TEMPERATURE PRODUCTS
+  // STAGE 3: TEMPERATURE PARTIAL PRODUCTS
+  // Each multiply is split into three narrow ones that the next stage sums,
+  // to keep a single adder chain per stage.
   reg [LEAK_W-1:0] entry_a_s3_reg;
   reg [LEAK_W-1:0] entry_c_s3_reg;
-  reg signed [PRODUCT_W-1:0] temp_product_low_reg;
-  reg signed [PRODUCT_W-1:0] temp_product_high_reg;
+  reg [3*PARTIAL_W-1:0] temp_partials_low_reg;
+  reg [3*PARTIAL_W-1:0] temp_partials_high_reg;
   reg [CODE_W-1:0] vid_fraction_s3_reg;
   reg [3:0] temp_shift_s3_reg;
   reg [3:0] vid_shift_s3_reg;
@@ -199,64 +242,94 @@ module kpu_power_leak #(
     vid_shift_s3_reg <= vid_shift_s2_reg;
     entry_a_s3_reg <= entry_a_s2_reg;
     entry_c_s3_reg <= entry_c_s2_reg;
-    temp_product_low_reg <= step_low_reg * $signed({1'b0, temp_fraction_s2_reg});
-    temp_product_high_reg <= step_high_reg * $signed({1'b0, temp_fraction_s2_reg});
+    temp_partials_low_reg <= partial_products(step_low_reg, temp_fraction_s2_reg);
+    temp_partials_high_reg <= partial_products(step_high_reg, temp_fraction_s2_reg);
     vid_fraction_s3_reg <= vid_fraction_s2_reg;
   end
 
-  // STAGE 4: ROW VALUES R0 AND R1
+  // STAGE 4: TEMPERATURE PRODUCTS
+  reg [LEAK_W-1:0] entry_a_s4_reg;
+  reg [LEAK_W-1:0] entry_c_s4_reg;
+  reg signed [PRODUCT_W-1:0] temp_product_low_reg;
+  reg signed [PRODUCT_W-1:0] temp_product_high_reg;
+  reg [CODE_W-1:0] vid_fraction_s4_reg;
+  reg [3:0] temp_shift_s4_reg;
+  reg [3:0] vid_shift_s4_reg;
+
+  always @(posedge clk) begin
+    temp_shift_s4_reg <= temp_shift_s3_reg;
+    vid_shift_s4_reg <= vid_shift_s3_reg;
+    entry_a_s4_reg <= entry_a_s3_reg;
+    entry_c_s4_reg <= entry_c_s3_reg;
+    temp_product_low_reg <= merge_partials(temp_partials_low_reg);
+    temp_product_high_reg <= merge_partials(temp_partials_high_reg);
+    vid_fraction_s4_reg <= vid_fraction_s3_reg;
+  end
+
+  // STAGE 5: ROW VALUES R0 AND R1
   // Between two entries the result stays within them, so the upper bits of
   // the sums are always 0 and only the low LEAK_W bits are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] row_low_value = $signed(
-      {{(PRODUCT_W - LEAK_W) {1'b0}}, entry_a_s3_reg}
-  ) + (temp_product_low_reg >>> temp_shift_s3_reg);
+      {{(PRODUCT_W - LEAK_W) {1'b0}}, entry_a_s4_reg}
+  ) + (temp_product_low_reg >>> temp_shift_s4_reg);
   wire signed [PRODUCT_W-1:0] row_high_value = $signed(
-      {{(PRODUCT_W - LEAK_W) {1'b0}}, entry_c_s3_reg}
-  ) + (temp_product_high_reg >>> temp_shift_s3_reg);
+      {{(PRODUCT_W - LEAK_W) {1'b0}}, entry_c_s4_reg}
+  ) + (temp_product_high_reg >>> temp_shift_s4_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [LEAK_W-1:0] row_low_s4_reg;
-  reg [LEAK_W-1:0] row_high_s4_reg;
-  reg [CODE_W-1:0] vid_fraction_s4_reg;
-  reg [3:0] vid_shift_s4_reg;
-
-  always @(posedge clk) begin
-    vid_shift_s4_reg <= vid_shift_s3_reg;
-    row_low_s4_reg <= row_low_value[LEAK_W-1:0];
-    row_high_s4_reg <= row_high_value[LEAK_W-1:0];
-    vid_fraction_s4_reg <= vid_fraction_s3_reg;
-  end
-
-  // STAGE 5: VID STEP
   reg [LEAK_W-1:0] row_low_s5_reg;
-  reg signed [DIFF_W-1:0] vid_step_reg;
+  reg [LEAK_W-1:0] row_high_s5_reg;
   reg [CODE_W-1:0] vid_fraction_s5_reg;
   reg [3:0] vid_shift_s5_reg;
 
   always @(posedge clk) begin
     vid_shift_s5_reg <= vid_shift_s4_reg;
-    row_low_s5_reg <= row_low_s4_reg;
-    vid_step_reg <= $signed({1'b0, row_high_s4_reg}) - $signed({1'b0, row_low_s4_reg});
+    row_low_s5_reg <= row_low_value[LEAK_W-1:0];
+    row_high_s5_reg <= row_high_value[LEAK_W-1:0];
     vid_fraction_s5_reg <= vid_fraction_s4_reg;
   end
 
-  // STAGE 6: VID PRODUCT
+  // STAGE 6: VID STEP
   reg [LEAK_W-1:0] row_low_s6_reg;
-  reg signed [PRODUCT_W-1:0] vid_product_reg;
+  reg signed [DIFF_W-1:0] vid_step_reg;
+  reg [CODE_W-1:0] vid_fraction_s6_reg;
   reg [3:0] vid_shift_s6_reg;
 
   always @(posedge clk) begin
     vid_shift_s6_reg <= vid_shift_s5_reg;
-    row_low_s6_reg   <= row_low_s5_reg;
-    vid_product_reg  <= vid_step_reg * $signed({1'b0, vid_fraction_s5_reg});
+    row_low_s6_reg <= row_low_s5_reg;
+    vid_step_reg <= $signed({1'b0, row_high_s5_reg}) - $signed({1'b0, row_low_s5_reg});
+    vid_fraction_s6_reg <= vid_fraction_s5_reg;
   end
 
-  // STAGE 7: PLANE LEAKAGE
+  // STAGE 7: VID PARTIAL PRODUCTS
+  reg [LEAK_W-1:0] row_low_s7_reg;
+  reg [3*PARTIAL_W-1:0] vid_partials_reg;
+  reg [3:0] vid_shift_s7_reg;
+
+  always @(posedge clk) begin
+    vid_shift_s7_reg <= vid_shift_s6_reg;
+    row_low_s7_reg   <= row_low_s6_reg;
+    vid_partials_reg <= partial_products(vid_step_reg, vid_fraction_s6_reg);
+  end
+
+  // STAGE 8: VID PRODUCT
+  reg [LEAK_W-1:0] row_low_s8_reg;
+  reg signed [PRODUCT_W-1:0] vid_product_reg;
+  reg [3:0] vid_shift_s8_reg;
+
+  always @(posedge clk) begin
+    vid_shift_s8_reg <= vid_shift_s7_reg;
+    row_low_s8_reg   <= row_low_s7_reg;
+    vid_product_reg  <= merge_partials(vid_partials_reg);
+  end
+
+  // STAGE 9: PLANE LEAKAGE
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] plane_value = $signed(
-      {{(PRODUCT_W - LEAK_W) {1'b0}}, row_low_s6_reg}
-  ) + (vid_product_reg >>> vid_shift_s6_reg);
+      {{(PRODUCT_W - LEAK_W) {1'b0}}, row_low_s8_reg}
+  ) + (vid_product_reg >>> vid_shift_s8_reg);
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [LEAK_W-1:0] plane_leak_reg;
