@@ -620,10 +620,16 @@ the sequencer has committed to.
   enters its fault state and ``STATUS.VR_TIMEOUT`` is set. The plane leaves the
   fault state when software clears ``STATUS.VR_TIMEOUT``. It then waits for the
   acknowledge to be low, with the same limit, before any request.
-* Every wait for the acknowledge has its limit except the first wait for it to
-  be low after reset. An acknowledge seen in the cycle in which a limit runs
-  out wins over the timeout. While the cores of a lowering plane do not
-  settle, the lowering waits without limit.
+* The wait for the acknowledge to rise after ``m_vr_req`` rises, and the wait
+  for it to fall after ``m_vr_req`` drops, have their limits, counted from the
+  edge of ``m_vr_req``. A request is only made while the synchronized
+  acknowledge is low, and an acknowledge that is high with no request (after
+  reset, or a spurious one) delays the request without limit. An acknowledge
+  seen in the cycle in which a limit runs out wins over the timeout. While the
+  cores of a lowering plane do not settle, the lowering waits without limit.
+* A lowering goes out when its target is put on ``m_vr_vid``, one cycle before
+  ``m_vr_req`` rises. A need that rises after that cycle no longer abandons
+  it. ``PLANE_STATE`` shows the previous state during that setup cycle.
 * The hold counts ticks. A tick at which the need is not below the
   acknowledged VID restarts it, and ``DVFS_HOLD`` of 0 acts as 1.
 * ``m_vr_vid`` takes the requested VID one cycle before ``m_vr_req`` rises.
@@ -678,7 +684,9 @@ counted twice.
   active in the cycle of the tick that closes it, so a commit at a tick applies
   to the next window. The first window starts in the first cycle after reset.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
-  outside the specified range of the power path.
+  outside the specified range of the power path, and the control loops need
+  at least 23 cycles between ticks, so a tick that comes during a loop run is
+  dropped.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
   ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated 10
