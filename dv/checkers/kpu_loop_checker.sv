@@ -1,0 +1,194 @@
+// Assertions of the control loop unit, bound into kpu_loop.
+module kpu_loop_checker #(
+    parameter int NUM_CORES = 128
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   tick_taken,
+    input logic                   interval_reg,
+    input logic                   run_active,
+    input logic [            2:0] run_phase,
+    input logic                   pwr_valid,
+    input logic [NUM_CORES*8-1:0] m_clk_ratio,
+    input logic [            2:0] loop_en,
+    input logic [NUM_CORES*8-1:0] cfg_core_min,
+    input logic [NUM_CORES*8-1:0] cfg_core_max,
+    input logic [            7:0] floor_ratio,
+    input logic [           15:0] floor_sum,
+    input logic [           15:0] ceiling_sum,
+    input logic [           15:0] applied_reg,
+    input logic [       3*24-1:0] integ_bus,
+    input logic [       3*16-1:0] output_bus,
+    input logic [           15:0] chip_budget,
+    input logic                   budget_valid,
+    input logic                   evt_power_floor
+);
+
+  localparam int BudgetLatency = 21;  // design value, the interface bound is 24
+  localparam int PowerBound = 16;
+  localparam int SettleCycles = 8;  // longer than any sum pipeline
+  localparam int LoopBurst = 1;
+  localparam int PhaseUpdate = 6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  logic [5:0] run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) run <= '0;
+    else if (run != '1) run <= run + 1'b1;
+  end
+
+  // BUDGET HANDSHAKE
+  a_budget_after_tick :
+  assert property (tick_taken |-> ##BudgetLatency budget_valid)
+  else $error("no budget %0d cycles after a tick", BudgetLatency);
+
+  a_budget_has_tick :
+  assert property (run > BudgetLatency && budget_valid |-> $past(tick_taken, BudgetLatency))
+  else $error("budget_valid without a tick %0d cycles earlier", BudgetLatency);
+
+  a_budget_pulse :
+  assert property (budget_valid |=> !budget_valid)
+  else $error("budget_valid longer than one cycle");
+
+  a_budget_held :
+  assert property (run >= 2 && !budget_valid |-> $stable(chip_budget))
+  else $error("chip_budget changed without budget_valid");
+
+  a_power_in_time :
+  assert property (tick_taken |-> ##[1:PowerBound] pwr_valid)
+  else $error("no pwr_valid within %0d cycles of the tick", PowerBound);
+
+  // FLOOR EVENT
+  a_floor_with_budget :
+  assert property (evt_power_floor |-> budget_valid && chip_budget == floor_sum)
+  else $error("floor event with budget %0d, floor %0d", chip_budget, floor_sum);
+
+  // BUDGET LIMITS
+  // Outputs kept from an earlier interval may predate a change of the limits,
+  // so the range is checked when every enabled loop ran at this tick.
+  logic [2:0] loops_due;
+  logic all_ran;
+
+  assign loops_due = {interval_reg, 1'b1, interval_reg};
+  assign all_ran   = (loop_en & ~loops_due) == 3'b000;
+
+  a_budget_in_limits :
+  assert property (budget_valid && all_ran
+      |-> chip_budget >= floor_sum && chip_budget <= ceiling_sum)
+  else $error("budget %0d outside %0d to %0d", chip_budget, floor_sum, ceiling_sum);
+
+  a_budget_no_loop :
+  assert property (budget_valid && loop_en == 3'b000 |-> chip_budget == ceiling_sum)
+  else $error("budget %0d with no loop enabled, C %0d", chip_budget, ceiling_sum);
+
+  // REFERENCE SUMS
+  int floor_ref, ceiling_ref, applied_ref, applied_at_tick;
+
+  always_comb begin
+    floor_ref   = 0;
+    ceiling_ref = 0;
+    applied_ref = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int low, high, floor_value;
+      low = cfg_core_min[8*core+:8];
+      high = cfg_core_max[8*core+:8];
+      floor_value = (low > floor_ratio) ? low : floor_ratio;
+      floor_ref += floor_value;
+      ceiling_ref += (high > floor_value) ? high : floor_value;
+      applied_ref += m_clk_ratio[8*core+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick_taken) applied_at_tick <= applied_ref;
+  end
+
+  logic [NUM_CORES*16+7:0] limits, limits_prev;
+  int   quiet;
+  logic settled;
+
+  assign limits = {cfg_core_min, cfg_core_max, floor_ratio};
+
+  always_ff @(posedge clk) begin
+    limits_prev <= limits;
+    if (!rst_n || limits != limits_prev) quiet <= 0;
+    else if (quiet < SettleCycles) quiet <= quiet + 1;
+  end
+
+  assign settled = quiet >= SettleCycles && limits == limits_prev;
+
+  a_floor_sum :
+  assert property (settled |-> floor_sum == floor_ref)
+  else $error("floor sum %0d, expected %0d", floor_sum, floor_ref);
+
+  a_ceiling_sum :
+  assert property (settled |-> ceiling_sum == ceiling_ref)
+  else $error("ceiling sum %0d, expected %0d", ceiling_sum, ceiling_ref);
+
+  a_applied_sum :
+  assert property (run_active && run_phase == 3'd0 |-> applied_reg == applied_at_tick)
+  else $error("applied sum %0d, %0d at the tick", applied_reg, applied_at_tick);
+
+  // LOOP STATE AFTER A RUN
+  logic updated;
+
+  always_ff @(posedge clk) begin
+    updated <= rst_n && run_active && run_phase == PhaseUpdate;
+  end
+
+  for (genvar loop = 0; loop < 3; loop++) begin : g_loop
+    logic [23:0] integ;
+    logic [15:0] loop_output;
+    logic ran;
+
+    assign integ = integ_bus[24*loop+:24];
+    assign loop_output = output_bus[16*loop+:16];
+    assign ran = loop_en[loop] && (loop == LoopBurst || interval_reg);
+
+    a_disabled_at_ceiling :
+    assert property (updated && !loop_en[loop]
+        |-> integ == {ceiling_sum, 8'h00} && loop_output == ceiling_sum)
+    else $error("disabled loop %0d holds I %0d and output %0d", loop, integ, loop_output);
+
+    a_integrator_in_limits :
+    assert property (updated && ran
+        |-> integ >= {floor_sum, 8'h00} && integ <= {ceiling_sum, 8'h00})
+    else $error("loop %0d integrator %0d outside the limits", loop, integ);
+
+    a_output_in_limits :
+    assert property (updated && ran |-> loop_output >= floor_sum && loop_output <= ceiling_sum)
+    else $error("loop %0d output %0d outside the limits", loop, loop_output);
+  end
+
+endmodule
+
+bind kpu_loop kpu_loop_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_loop_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tick_taken     (tick_taken),
+    .interval_reg   (interval_reg),
+    .run_active     (run_active),
+    .run_phase      (run_phase),
+    .pwr_valid      (pwr_valid),
+    .m_clk_ratio    (m_clk_ratio),
+    .loop_en        (loop_en_reg),
+    .cfg_core_min   (cfg_core_min),
+    .cfg_core_max   (cfg_core_max),
+    .floor_ratio    (floor_ratio),
+    .floor_sum      (floor_sum),
+    .ceiling_sum    (ceiling_sum),
+    .applied_reg    (applied_reg),
+    .integ_bus      (u_pi.integ_bus),
+    .output_bus     (u_pi.output_bus),
+    .chip_budget    (chip_budget),
+    .budget_valid   (budget_valid),
+    .evt_power_floor(evt_power_floor)
+);

@@ -1,0 +1,295 @@
+// Power and temperature control loops that turn the averages into the chip budget.
+module kpu_loop #(
+    parameter integer NUM_CORES = 128
+) (
+    clk,
+    rst_n,
+    tick,
+    interval,
+    pwr_valid,
+    pwr_short,
+    pwr_long,
+    chip_max,
+    chip_max_valid,
+    m_clk_ratio,
+    cfg_loop_en,
+    cfg_pl_sustained,
+    cfg_pl_burst,
+    cfg_temp_target,
+    cfg_kp,
+    cfg_ki,
+    cfg_loop_margin,
+    cfg_core_min,
+    cfg_core_max,
+    floor_ratio,
+    chip_budget,
+    budget_valid,
+    evt_power_floor
+);
+
+  `include "kpu_defs.vh"
+
+  localparam integer LOOPS = 3;
+  localparam integer LOOP_SUSTAINED = 0;
+  localparam integer LOOP_BURST = 1;
+  localparam integer LOOP_TEMP = 2;
+
+  localparam integer ERROR_W = 16;
+  localparam integer BUDGET_W = 16;
+  localparam integer PREDICT_W = POWER_W + 1;  // 2 * PWR_SHORT - previous, at least 0
+  localparam integer PHASE_W = 3;
+
+  // SEQUENCE
+  // A run starts 16 cycles after its tick, the latest cycle in which the
+  // averages of the window may arrive, and ends after seven phases. A tick
+  // that comes while a run is under way is not taken.
+  localparam integer STEP_W = 5;
+  localparam [STEP_W-1:0] STEP_RUN = 5'd16;
+  localparam [STEP_W-1:0] STEP_SETUP = STEP_RUN - 1'b1;  // settings of the run are taken
+  localparam [STEP_W-1:0] STEP_LAST = STEP_RUN + 5'd6;
+  localparam [PHASE_W-1:0] PHASE_BURST_ERROR = 3'd1;  // burst error from the predicted average
+
+  localparam [TEMP_W-1:0] TEMP_NO_SENSOR = {TEMP_W{1'b1}};
+  localparam integer DIFF_W = POWER_W + 3;
+  localparam signed [DIFF_W-1:0] ERROR_MAX = 27'sd32767;
+  localparam signed [DIFF_W-1:0] ERROR_MIN = -27'sd32768;
+
+  // pipeline stages of kpu_loop_sum, eight inputs per stage
+  function [STEP_W-1:0] sum_stages;
+    input integer count;
+    integer left;
+    begin
+      sum_stages = {STEP_W{1'b0}};
+      left = count;
+      while (left > 1 || sum_stages == {STEP_W{1'b0}}) begin
+        left = (left + 7) / 8;
+        sum_stages = sum_stages + 1'b1;
+      end
+    end
+  endfunction
+
+  localparam [STEP_W-1:0] STEP_APPLIED = sum_stages(NUM_CORES);
+
+  input wire clk;
+  input wire rst_n;
+  input wire tick;
+  input wire interval;
+
+  // power estimate
+  input wire pwr_valid;
+  input wire [POWER_W-1:0] pwr_short;
+  input wire [POWER_W-1:0] pwr_long;
+
+  // chip temperature
+  input wire [TEMP_W-1:0] chip_max;
+  input wire chip_max_valid;
+
+  // applied ratios
+  input wire [NUM_CORES*RATIO_W-1:0] m_clk_ratio;
+
+  // active configuration
+  input wire [LOOPS-1:0] cfg_loop_en;
+  input wire [POWER_W-1:0] cfg_pl_sustained;
+  input wire [POWER_W-1:0] cfg_pl_burst;
+  input wire [TEMP_W-1:0] cfg_temp_target;
+  input wire [LOOPS*GAIN_W-1:0] cfg_kp;
+  input wire [LOOPS*GAIN_W-1:0] cfg_ki;
+  input wire [GAIN_W-1:0] cfg_loop_margin;
+  input wire [NUM_CORES*RATIO_W-1:0] cfg_core_min;
+  input wire [NUM_CORES*RATIO_W-1:0] cfg_core_max;
+  input wire [RATIO_W-1:0] floor_ratio;
+
+  output wire [BUDGET_W-1:0] chip_budget;
+  output wire budget_valid;
+  output wire evt_power_floor;
+
+  genvar core;
+
+  function [ERROR_W-1:0] saturate_error;
+    input signed [DIFF_W-1:0] difference;
+    begin
+      if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];
+      else if (difference < ERROR_MIN) saturate_error = ERROR_MIN[ERROR_W-1:0];
+      else saturate_error = difference[ERROR_W-1:0];
+    end
+  endfunction
+
+  // PER-CORE FLOORS AND CEILINGS
+  // R0 is registered here first because it fans out to every core.
+  reg [RATIO_W-1:0] floor_ratio_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floor_ratio_reg <= BOOT_RATIO;
+    end else begin
+      floor_ratio_reg <= floor_ratio;
+    end
+  end
+
+  wire [NUM_CORES*RATIO_W-1:0] core_floor;
+  wire [NUM_CORES*RATIO_W-1:0] core_ceiling;
+
+  generate
+    for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
+      wire [RATIO_W-1:0] core_min = cfg_core_min[core*RATIO_W+:RATIO_W];
+      wire [RATIO_W-1:0] core_max = cfg_core_max[core*RATIO_W+:RATIO_W];
+      wire [RATIO_W-1:0] floor_value = (core_min > floor_ratio_reg) ? core_min : floor_ratio_reg;
+
+      assign core_floor[core*RATIO_W+:RATIO_W] = floor_value;
+      assign core_ceiling[core*RATIO_W+:RATIO_W] = (core_max > floor_value) ? core_max : floor_value;
+    end
+  endgenerate
+
+  // BUDGET SUMS
+  wire [BUDGET_W-1:0] floor_sum;
+  wire [BUDGET_W-1:0] ceiling_sum;
+  wire [BUDGET_W-1:0] ratio_sum;
+
+  kpu_loop_sum #(
+      .NUM_INPUTS(NUM_CORES),
+      .INPUT_W   (RATIO_W),
+      .SUM_W     (BUDGET_W)
+  ) u_floor_sum (
+      .clk   (clk),
+      .values(core_floor),
+      .sum   (floor_sum)
+  );
+
+  kpu_loop_sum #(
+      .NUM_INPUTS(NUM_CORES),
+      .INPUT_W   (RATIO_W),
+      .SUM_W     (BUDGET_W)
+  ) u_ceiling_sum (
+      .clk   (clk),
+      .values(core_ceiling),
+      .sum   (ceiling_sum)
+  );
+
+  kpu_loop_sum #(
+      .NUM_INPUTS(NUM_CORES),
+      .INPUT_W   (RATIO_W),
+      .SUM_W     (BUDGET_W)
+  ) u_ratio_sum (
+      .clk   (clk),
+      .values(m_clk_ratio),
+      .sum   (ratio_sum)
+  );
+
+  // RUN SEQUENCE
+  reg [STEP_W-1:0] step_reg;
+  wire tick_taken = tick && (step_reg == {STEP_W{1'b0}});
+  wire run_active = (step_reg >= STEP_RUN);
+  wire [PHASE_W-1:0] run_phase = step_reg[PHASE_W-1:0] - STEP_RUN[PHASE_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg <= {STEP_W{1'b0}};
+    end else if (tick_taken) begin
+      step_reg <= 5'd1;
+    end else if (step_reg == STEP_LAST) begin
+      step_reg <= {STEP_W{1'b0}};
+    end else if (step_reg != {STEP_W{1'b0}}) begin
+      step_reg <= step_reg + 1'b1;
+    end
+  end
+
+  // TICK SAMPLES
+  reg interval_reg;
+  reg [TEMP_W-1:0] temp_reg;
+  reg [BUDGET_W-1:0] applied_reg;
+  reg [BUDGET_W:0] applied_margin_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      interval_reg <= 1'b0;
+      temp_reg     <= TEMP_NO_SENSOR;
+    end else if (tick_taken) begin
+      interval_reg <= interval;
+      temp_reg     <= chip_max_valid ? chip_max : TEMP_NO_SENSOR;
+    end
+  end
+
+  // The ratio sum of the tick's cycle leaves its pipeline in this step.
+  always @(posedge clk) begin
+    if (step_reg == STEP_APPLIED) begin
+      applied_reg <= ratio_sum;
+    end
+    if (step_reg == STEP_SETUP) begin
+      applied_margin_reg <= {1'b0, applied_reg} + {1'b0, cfg_loop_margin};
+    end
+  end
+
+  // ERRORS
+  // The sustained error and the predicted short average are formed as the
+  // averages arrive, so they are ready for the run even when pwr_valid comes
+  // in its first cycle. The previous short average is the one of the window
+  // before.
+  reg [POWER_W-1:0] short_prev_reg;
+  reg [PREDICT_W-1:0] predict_reg;
+  reg [LOOPS*ERROR_W-1:0] error_reg;
+
+  wire signed [DIFF_W-1:0] short_double = {2'b00, pwr_short, 1'b0};
+  wire signed [DIFF_W-1:0] predict_diff = short_double - {3'b000, short_prev_reg};
+  wire signed [DIFF_W-1:0] sustained_diff = {3'b000, cfg_pl_sustained} - {3'b000, pwr_long};
+  wire signed [DIFF_W-1:0] burst_diff = {3'b000, cfg_pl_burst} - {2'b00, predict_reg};
+  wire signed [DIFF_W-1:0] temp_diff = {{(DIFF_W - TEMP_W) {1'b0}}, cfg_temp_target} -
+                                        {{(DIFF_W - TEMP_W) {1'b0}}, temp_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      short_prev_reg <= {POWER_W{1'b0}};
+    end else if (pwr_valid) begin
+      short_prev_reg <= pwr_short;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pwr_valid) begin
+      error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W] <= saturate_error(sustained_diff);
+      predict_reg <= predict_diff[DIFF_W-1] ? {PREDICT_W{1'b0}} : predict_diff[PREDICT_W-1:0];
+    end
+    if (step_reg == STEP_SETUP) begin
+      error_reg[LOOP_TEMP*ERROR_W+:ERROR_W] <= saturate_error(temp_diff);
+    end
+    if (run_active && run_phase == PHASE_BURST_ERROR) begin
+      error_reg[LOOP_BURST*ERROR_W+:ERROR_W] <= saturate_error(burst_diff);
+    end
+  end
+
+  // LOOPS THAT RUN
+  reg  [LOOPS-1:0] loop_en_reg;
+  wire [LOOPS-1:0] loop_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loop_en_reg <= {LOOPS{1'b0}};
+    end else if (step_reg == STEP_SETUP) begin
+      loop_en_reg <= cfg_loop_en;
+    end
+  end
+
+  assign loop_due[LOOP_SUSTAINED] = interval_reg;
+  assign loop_due[LOOP_BURST] = 1'b1;
+  assign loop_due[LOOP_TEMP] = interval_reg;
+
+  // PI DATAPATH
+  kpu_loop_pi u_pi (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run_active     (run_active),
+      .run_phase      (run_phase),
+      .loop_en        (loop_en_reg),
+      .loop_ran       (loop_en_reg & loop_due),
+      .error          (error_reg),
+      .cfg_kp         (cfg_kp),
+      .cfg_ki         (cfg_ki),
+      .cfg_loop_margin(cfg_loop_margin),
+      .floor_sum      (floor_sum),
+      .ceiling_sum    (ceiling_sum),
+      .applied_margin (applied_margin_reg),
+      .chip_budget    (chip_budget),
+      .budget_valid   (budget_valid),
+      .evt_power_floor(evt_power_floor)
+  );
+
+endmodule

@@ -1,0 +1,3 @@
+kpu_loop_sum.v
+kpu_loop_pi.v
+kpu_loop.v
