@@ -1,0 +1,282 @@
+// Assertions on the budget allocator's runs and on every allocation it publishes.
+module kpu_alloc_checker #(
+    parameter int NUM_CORES = 128
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   commit,
+    input logic                   budget_valid,
+    input logic [           15:0] chip_budget,
+    input logic                   cfg_alloc_en,
+    input logic [NUM_CORES*8-1:0] cfg_core_min,
+    input logic [NUM_CORES*8-1:0] cfg_core_max,
+    input logic [NUM_CORES*8-1:0] cfg_core_weight,
+    input logic [NUM_CORES*2-1:0] cfg_core_class,
+    input logic [            7:0] floor_ratio,
+    input logic [NUM_CORES*8-1:0] power_ratio,
+    input logic                   evt_alloc_overrun,
+    input logic                   start,
+    input logic                   update
+);
+
+  localparam int RunLimit = 384;
+  localparam int Classes = 4;
+  localparam int LevelBits = 12;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  logic [1:0] armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) armed <= '0;
+    else if (armed != '1) armed <= armed + 1'b1;
+  end
+
+  // RUN TRACKING
+  // The checker keeps its own view of the run in progress and its budget.
+  logic               running;
+  logic        [15:0] run_budget;
+  logic        [15:0] last_budget;
+  int unsigned        run_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running     <= 1'b0;
+      run_budget  <= '0;
+      last_budget <= '0;
+      run_age     <= 0;
+    end else if (commit || !cfg_alloc_en) begin
+      running <= 1'b0;
+      run_age <= 0;
+    end else if (start) begin
+      running     <= 1'b1;
+      run_budget  <= chip_budget;
+      last_budget <= chip_budget;
+      run_age     <= 1;
+    end else if (update) begin
+      running <= 1'b0;
+      run_age <= 0;
+    end else if (running) begin
+      run_age <= run_age + 1;
+    end
+  end
+
+  // REFERENCE ALLOCATION
+  // Written from the allocation rules: floors and caps, the class walk from 3
+  // down, the water level found bit by bit, and the leftover in core order.
+  function automatic logic [7:0] ratio_field(input logic [NUM_CORES*8-1:0] vector, input int core);
+    return vector[core*8+:8];
+  endfunction
+
+  logic [NUM_CORES*8-1:0] expected;
+  logic [NUM_CORES*8-1:0] floors;
+  logic [NUM_CORES*8-1:0] caps;
+  logic                   placed;
+  int                     floor_total;
+  int                     cap_total;
+
+  always_comb begin
+    int rest;
+    int fill_class;
+    int level;
+    int total;
+    int share;
+    int head;
+    int weight;
+    int cls;
+    logic [7:0] core_floor;
+    logic [7:0] core_cap;
+
+    floor_total = 0;
+    cap_total   = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      core_floor = (ratio_field(cfg_core_min, core) > floor_ratio) ?
+          ratio_field(cfg_core_min, core) : floor_ratio;
+      core_cap = (ratio_field(cfg_core_max, core) > core_floor) ? ratio_field(cfg_core_max, core) :
+          core_floor;
+      floors[core*8+:8] = core_floor;
+      caps[core*8+:8] = core_cap;
+      floor_total += int'(core_floor);
+      cap_total += int'(core_cap);
+    end
+
+    expected = floors;
+    placed = 1'b1;
+    rest = int'(run_budget) - floor_total;
+    fill_class = -1;
+
+    if (rest > 0) begin
+      for (cls = Classes - 1; cls >= 0 && fill_class < 0; cls--) begin
+        total = 0;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (int'(cfg_core_class[core*2+:2]) == cls)
+            total += int'(caps[core*8+:8] - floors[core*8+:8]);
+        end
+        if (total <= rest) begin
+          rest -= total;
+          for (int core = 0; core < NUM_CORES; core++) begin
+            if (int'(cfg_core_class[core*2+:2]) == cls) expected[core*8+:8] = caps[core*8+:8];
+          end
+        end else begin
+          fill_class = cls;
+        end
+      end
+    end
+
+    if (fill_class >= 0) begin
+      level = 0;
+      for (int bit_index = LevelBits - 1; bit_index >= 0; bit_index--) begin
+        total = 0;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (int'(cfg_core_class[core*2+:2]) == fill_class) begin
+            head   = int'(caps[core*8+:8] - floors[core*8+:8]);
+            weight = int'(cfg_core_weight[core*8+:8]);
+            share  = ((level | (1 << bit_index)) * weight) >> 4;
+            total += (share < head) ? share : head;
+          end
+        end
+        if (total <= rest) level = level | (1 << bit_index);
+      end
+
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (int'(cfg_core_class[core*2+:2]) == fill_class) begin
+          head  = int'(caps[core*8+:8] - floors[core*8+:8]);
+          share = (level * int'(cfg_core_weight[core*8+:8])) >> 4;
+          if (share > head) share = head;
+          rest -= share;
+          expected[core*8+:8] = floors[core*8+:8] + 8'(share);
+        end
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (int'(cfg_core_class[core*2+:2]) == fill_class && rest > 0 &&
+            expected[core*8+:8] < caps[core*8+:8]) begin
+          expected[core*8+:8] = expected[core*8+:8] + 8'd1;
+          rest -= 1;
+        end
+      end
+      placed = rest == 0;
+    end
+  end
+
+  // ALLOCATION AT THE END OF A RUN
+  // The configuration and floor ratio of the update cycle are those of the
+  // run, because a commit or a floor change during the run restarts it.
+  logic [NUM_CORES*8-1:0] expected_prev;
+  logic [NUM_CORES*8-1:0] floors_prev;
+  logic [NUM_CORES*8-1:0] caps_prev;
+  logic                   placed_prev;
+  int                     floor_total_prev;
+  int                     cap_total_prev;
+  int                     budget_prev;
+  logic                   update_prev;
+  logic                   enable_prev;
+  logic [NUM_CORES*8-1:0] power_ratio_prev;
+
+  always_ff @(posedge clk) begin
+    expected_prev    <= expected;
+    floors_prev      <= floors;
+    caps_prev        <= caps;
+    placed_prev      <= placed;
+    floor_total_prev <= floor_total;
+    cap_total_prev   <= cap_total;
+    budget_prev      <= int'(run_budget);
+    update_prev      <= update;
+    enable_prev      <= cfg_alloc_en;
+    power_ratio_prev <= power_ratio;
+  end
+
+  int   ratio_total;
+  logic within_limits;
+
+  always_comb begin
+    ratio_total   = 0;
+    within_limits = 1'b1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      ratio_total += int'(power_ratio[core*8+:8]);
+      if (power_ratio[core*8+:8] < floors_prev[core*8+:8] ||
+          power_ratio[core*8+:8] > caps_prev[core*8+:8])
+        within_limits = 1'b0;
+    end
+  end
+
+  a_between_floor_and_cap :
+  assert property (armed >= 2 && update_prev && cfg_alloc_en |-> within_limits)
+  else $error("an allocated ratio lies outside its core's floor and cap");
+
+  a_sum_is_budget :
+  assert property (armed >= 2 && update_prev && cfg_alloc_en && budget_prev >= floor_total_prev &&
+      placed_prev |-> ratio_total == ((budget_prev < cap_total_prev) ? budget_prev : cap_total_prev))
+  else $error("allocated sum %0d, budget %0d, caps %0d", ratio_total, budget_prev, cap_total_prev);
+
+  a_allocation_matches :
+  assert property (armed >= 2 && update_prev && cfg_alloc_en |-> power_ratio == expected_prev)
+  else $error("allocation differs from the reference for budget %0d", budget_prev);
+
+  // ALL CORES TOGETHER
+  a_change_only_at_update :
+  assert property (armed >= 2 && power_ratio != power_ratio_prev
+      |-> update_prev || cfg_alloc_en != enable_prev)
+  else $error("power_ratio changed outside the end of a run");
+
+  a_disabled_uncapped :
+  assert property (!cfg_alloc_en |-> power_ratio == {NUM_CORES{8'hFF}} && !start)
+  else $error("allocator active while disabled");
+
+  // RUN STARTS
+  a_start_after_commit :
+  assert property (armed >= 2 && $past(commit) && !commit && cfg_alloc_en |-> start)
+  else $error("no run started in the cycle after a commit");
+
+  a_start_on_new_budget :
+  assert property (armed >= 2 && cfg_alloc_en && !commit && !running && budget_valid &&
+      chip_budget != last_budget |-> start)
+  else $error("a new budget %0d found the allocator idle and started no run", chip_budget);
+
+  a_start_has_reason :
+  assert property (armed >= 2 && start |-> $past(
+      commit
+  ) || budget_valid || running || floor_ratio != $past(
+      floor_ratio
+  ))
+  else $error("a run started with no commit, budget or floor change");
+
+  // RUN LENGTH AND OVERRUN
+  a_run_bounded :
+  assert property (running |-> run_age <= RunLimit - 1)
+  else $error("run still in progress %0d cycles after its start", run_age);
+
+  a_overrun_during_run :
+  assert property (armed >= 2 && evt_alloc_overrun |-> $past(running && budget_valid))
+  else $error("overrun event without a budget during a run");
+
+  a_overrun_runs_again :
+  assert property (evt_alloc_overrun |-> ##[0:RunLimit] (start || $past(
+      start
+  ) || commit || !cfg_alloc_en))
+  else $error("the budget that arrived during a run was never taken");
+
+endmodule
+
+bind kpu_alloc kpu_alloc_checker #(
+    .NUM_CORES(NUM_CORES)
+) u_alloc_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .commit           (commit),
+    .budget_valid     (budget_valid),
+    .chip_budget      (chip_budget),
+    .cfg_alloc_en     (cfg_alloc_en),
+    .cfg_core_min     (cfg_core_min),
+    .cfg_core_max     (cfg_core_max),
+    .cfg_core_weight  (cfg_core_weight),
+    .cfg_core_class   (cfg_core_class),
+    .floor_ratio      (floor_ratio),
+    .power_ratio      (power_ratio),
+    .evt_alloc_overrun(evt_alloc_overrun),
+    .start            (start),
+    .update           (update)
+);

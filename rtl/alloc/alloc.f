@@ -1,0 +1,2 @@
+kpu_alloc_lanes.v
+kpu_alloc.v
