@@ -8,5 +8,7 @@
 -F duty/duty.f
 -F dvfs/dvfs.f
 -F power/power.f
+-F loop/loop.f
+-F alloc/alloc.f
 -F telem/telem.f
 kpu_top.v

@@ -1,10 +1,5 @@
 // Kintore-PCU power, thermal and droop management controller.
 
-// Inputs and configuration wires that only the planned units read (droop,
-// power, loops, allocator, DVFS, telemetry) stay unread until they land.
-`pragma diagnostic ignore="-Wunused-port"
-`pragma diagnostic ignore="-Wunused-but-set-net"
-
 module kpu_top #(
     parameter integer NUM_CORES   = 128,
     parameter integer NUM_PLANES  = 8,
@@ -193,12 +188,11 @@ module kpu_top #(
   wire win_ready;
   wire win_err;
 
-  // UNITS NOT BUILT YET
-  // Held at their neutral values: no power cap and no chip budget.
-  wire [NUM_CORES*RATIO_W-1:0] power_ratio = {NUM_CORES{RATIO_MAX}};
-  wire [31:0] chip_budget = 32'h0;
-  wire evt_power_floor = 1'b0;
-  wire evt_alloc_overrun = 1'b0;
+  wire [NUM_CORES*RATIO_W-1:0] power_ratio;
+  wire [15:0] chip_budget;
+  wire budget_valid;
+  wire evt_power_floor;
+  wire evt_alloc_overrun;
 
   // STATUS SET PULSES
   wire [STATUS_W-1:0] sts_set;
@@ -329,7 +323,7 @@ module kpu_top #(
       .plane_state               (plane_state),
       .pwr_short                 (pwr_short),
       .pwr_long                  (pwr_long),
-      .chip_budget               (chip_budget),
+      .chip_budget               ({16'h0, chip_budget}),
       .log_status                (log_status),
       .log_dropped               (log_dropped),
       .win_req                   (win_req),
@@ -579,6 +573,54 @@ module kpu_top #(
       .log_status         (log_status),
       .log_dropped        (log_dropped),
       .evt_drop           (evt_drop)
+  );
+
+  // CONTROL LOOPS
+  kpu_loop #(
+      .NUM_CORES(NUM_CORES)
+  ) u_loop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tick            (tick),
+      .interval        (interval),
+      .pwr_valid       (pwr_valid),
+      .pwr_short       (pwr_short),
+      .pwr_long        (pwr_long),
+      .chip_max        (chip_max),
+      .chip_max_valid  (chip_max_valid),
+      .m_clk_ratio     (m_clk_ratio),
+      .cfg_loop_en     (cfg_loop_en),
+      .cfg_pl_sustained(cfg_pl_sustained),
+      .cfg_pl_burst    (cfg_pl_burst),
+      .cfg_temp_target (cfg_temp_target),
+      .cfg_kp          (cfg_kp),
+      .cfg_ki          (cfg_ki),
+      .cfg_loop_margin (cfg_loop_margin),
+      .cfg_core_min    (cfg_core_min),
+      .cfg_core_max    (cfg_core_max),
+      .floor_ratio     (floor_ratio),
+      .chip_budget     (chip_budget),
+      .budget_valid    (budget_valid),
+      .evt_power_floor (evt_power_floor)
+  );
+
+  // BUDGET ALLOCATOR
+  kpu_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit           (commit),
+      .budget_valid     (budget_valid),
+      .chip_budget      (chip_budget),
+      .cfg_alloc_en     (cfg_alloc_en),
+      .cfg_core_min     (cfg_core_min),
+      .cfg_core_max     (cfg_core_max),
+      .cfg_core_weight  (cfg_core_weight),
+      .cfg_core_class   (cfg_core_class),
+      .floor_ratio      (floor_ratio),
+      .power_ratio      (power_ratio),
+      .evt_alloc_overrun(evt_alloc_overrun)
   );
 
 endmodule
