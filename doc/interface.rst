@@ -757,7 +757,12 @@ the allocator turns the chip budget B into a ratio per core.
 * A commit during a run discards the run, and a new run starts with the new
   configuration and the budget of the latest loop run.
 * Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
-  commit, and no run starts while it is clear. A budget that changes during a run is taken by the next run,
+  commit, and no run starts while it is clear. After it is set, the caps stay
+  at 255 until the first run ends.
+* A change of the ratio of accepted V-F point 0 also starts a run.
+* Leftover units beyond the number of cores that can take one stay unused.
+* A run takes 187 cycles in the large build and 89 in the small build, from
+  its start to the cycle in which the new caps show. A budget that changes during a run is taken by the next run,
   which starts when the current one ends, and ``STATUS.ALLOC_OVERRUN`` is set.
 
 Telemetry
