@@ -164,6 +164,7 @@ class kpu_refmodel;
   int hold_count[];
   int wait_ticks[];
   int clamp_steps[];
+  bit clamp_settled[];    // every core settled at the clamp's ceiling since the clamp began
   int due_steps[];
   longint unsigned abandon_step[];
   bit req_q[];
@@ -182,6 +183,12 @@ class kpu_refmodel;
   int unc_ceil[];
   longint unsigned unc_until[];
   int ratio_alt2[];
+  // A later event can replace a pending ceiling before the ports show it,
+  // but the design still passes through it, so the oldest such ceiling that
+  // moves a ratio is also taken until the ports show it or the window closes.
+  int passed_ceil[KPU_MAX_PLANES][4];
+  int passed_count[KPU_MAX_PLANES];
+  int extra_passed[KPU_MAX_PLANES];  // index of the one taken, or -1
 
   // CLOCK GENERATOR PORTS, PREVIOUS SAMPLE
   int ratio_prev[];
@@ -254,6 +261,7 @@ class kpu_refmodel;
     hold_count = new[num_planes];
     wait_ticks = new[num_planes];
     clamp_steps = new[num_planes];
+    clamp_settled = new[num_planes];
     due_steps = new[num_planes];
     abandon_step = new[num_planes];
     req_q = new[num_planes];
@@ -514,6 +522,7 @@ class kpu_refmodel;
       hold_count[z] = 0;
       wait_ticks[z] = 0;
       clamp_steps[z] = 0;
+      clamp_settled[z] = 1'b0;
       due_steps[z] = 0;
       abandon_step[z] = 0;
       req_q[z] = 1'b0;
@@ -523,6 +532,8 @@ class kpu_refmodel;
       ceil_cur[z] = dvfs_unit ? BOOT_RATIO : 255;
       ceil_next[z] = ceil_cur[z];
       ceil_pending[z] = 1'b0;
+      passed_count[z] = 0;
+      extra_passed[z] = -1;
       low_seen[z] = 1'b0;
       low_first[z] = 0;
       unc_until[z] = 0;
@@ -561,6 +572,7 @@ class kpu_refmodel;
     bit [31:0] data;
     bit [31:0] mask;
     int hot_count;
+    int extra[KPU_MAX_PLANES];
 
     step_no++;
     if (s.rst_n !== 1'b1) begin
@@ -579,9 +591,12 @@ class kpu_refmodel;
     power_cap_step(s);
     if (dvfs_unit) rail_check(s);
     for (int z = 0; z < num_planes; z++) begin
+      if (extra_passed[z] >= 0 && extra_passed[z] < passed_count[z] && shows_passed(z, s))
+        pass_ceiling(z, extra_passed[z]);
       if (ceil_pending[z] && step_no > ceil_to[z]) begin
         ceil_cur[z] = ceil_next[z];
         ceil_pending[z] = 1'b0;
+        passed_count[z] = 0;
       end
     end
 
@@ -602,6 +617,7 @@ class kpu_refmodel;
     if (dvfs_unit) dvfs_step(s, tick);
 
     // RESOLVER
+    for (int z = 0; z < num_planes; z++) extra[z] = extra_ceiling(z);
     for (int c = 0; c < num_cores; c++) begin
       int z;
       int tr;
@@ -613,7 +629,7 @@ class kpu_refmodel;
       ratio_out[c] = min2(d_ratio[c], ceil_cur[z]);
       ratio_alt[c] = (ceil_pending[z] && step_no >= ceil_from[z]) ?
           min2(d_ratio[c], ceil_next[z]) : ratio_out[c];
-      ratio_alt2[c] = (step_no <= unc_until[z]) ? min2(d_ratio[c], unc_ceil[z]) : ratio_out[c];
+      ratio_alt2[c] = (extra[z] >= 0) ? min2(d_ratio[c], extra[z]) : ratio_out[c];
       cause_out[c] = t_cause_d[c];
       if (ceil_cur[z] < d_ratio[c]) cause_out[c] |= 8'h80;
       if (skip_state[c]) cause_out[c] |= 8'h01;
@@ -915,17 +931,80 @@ class kpu_refmodel;
 
   // The ceiling's new value reaches the ratio path somewhere in [from, to].
   function void ceiling_event(int z, longint unsigned from, longint unsigned to);
-    if (!ceil_pending[z]) ceil_from[z] = from;
-    else if (to < ceil_to[z]) to = ceil_to[z];
+    int value;
+    value = ceil_value(z);
+    if (!ceil_pending[z]) begin
+      ceil_from[z] = from;
+    end else begin
+      if (to < ceil_to[z]) to = ceil_to[z];
+      if (ceil_next[z] != value && ceil_next[z] != ceil_cur[z]) keep_passed(z, ceil_next[z]);
+    end
     ceil_to[z] = to;
-    ceil_next[z] = ceil_value(z);
+    ceil_next[z] = value;
     ceil_pending[z] = 1'b1;
   endfunction
 
   function void lock_ceiling(int z);
     ceil_cur[z] = ceil_next[z];
     ceil_pending[z] = 1'b0;
+    passed_count[z] = 0;
     ceil_locks++;
+  endfunction
+
+  function void keep_passed(int z, int value);
+    if (passed_count[z] > 0 && passed_ceil[z][passed_count[z]-1] == value) return;
+    if (passed_count[z] == 4) begin
+      for (int k = 0; k < 3; k++) passed_ceil[z][k] = passed_ceil[z][k+1];
+      passed_count[z] = 3;
+    end
+    passed_ceil[z][passed_count[z]] = value;
+    passed_count[z]++;
+  endfunction
+
+  // The ports have reached replaced ceiling k, so it and the ones before it
+  // can no longer appear.
+  function void pass_ceiling(int z, int k);
+    ceil_cur[z] = passed_ceil[z][k];
+    for (int j = 0; j + k + 1 < passed_count[z]; j++) passed_ceil[z][j] = passed_ceil[z][j+k+1];
+    passed_count[z] -= k + 1;
+    ceil_locks++;
+  endfunction
+
+  // Every core of the plane showed the replaced ceiling's ratio in this
+  // sample, and at least one of them no other ceiling's.
+  function bit shows_passed(int z, input kpu_port_sample s);
+    bit apart;
+    apart = 1'b0;
+    for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
+      int seen;
+      if ($isunknown(s.m_clk_ratio[c*8+:8])) return 1'b0;
+      seen = int'(s.m_clk_ratio[c*8+:8]);
+      if (seen != ratio_alt2[c]) return 1'b0;
+      if (seen != ratio_out[c] && seen != ratio_alt[c]) apart = 1'b1;
+    end
+    return apart;
+  endfunction
+
+  // Ceiling taken besides the present and the next one, or -1: a replaced
+  // ceiling first, else the ceiling of a hold decision left open.
+  function int extra_ceiling(int z);
+    extra_passed[z] = -1;
+    for (int k = 0; k < passed_count[z] && extra_passed[z] < 0; k++)
+      if (moves_ratio(z, passed_ceil[z][k])) extra_passed[z] = k;
+    if (extra_passed[z] >= 0) return passed_ceil[z][extra_passed[z]];
+    if (step_no <= unc_until[z]) return unc_ceil[z];
+    return -1;
+  endfunction
+
+  // Some core of the plane would show the ceiling apart from the present and
+  // the next one.
+  function bit moves_ratio(int z, int value);
+    for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
+      int ratio;
+      ratio = min2(d_ratio[c], value);
+      if (ratio != min2(d_ratio[c], ceil_cur[z]) && ratio != min2(d_ratio[c], ceil_next[z])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // PORT SAFETY
@@ -965,6 +1044,12 @@ class kpu_refmodel;
   function bit cores_settled(int z, int limit);
     for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
       if (ratio_prev[c] > limit || !cack_prev[c] || ratio_change[c] + 2 > step_no - 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit ratios_within(int z, int limit, input kpu_port_sample s);
+    for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+      if (ratio_prev[c] > limit || int'(s.m_clk_ratio[c*8+:8]) > limit) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1011,6 +1096,7 @@ class kpu_refmodel;
       int need_l;
       int vid;
       bit req, req_rise, req_fall;
+      bit ack_out;
       string where;
       where = $sformatf("plane %0d", z);
 
@@ -1070,9 +1156,12 @@ class kpu_refmodel;
           end
           DV_CLAMP: begin
             // The clamp's start is only known to a few cycles, so its two-cycle
-            // wait is left to the rail check.
+            // wait is left to the rail check. The design decides on a settle
+            // that it sees some cycles before the request, so a core may have
+            // moved down since, but never above the ceiling.
             if (vid == target_vid[z]) begin
-              if (!cores_settled(z, ceil_value(z)))
+              if (!(clamp_settled[z] || cores_settled(z, ceil_value(z))) ||
+                  !ratios_within(z, ceil_value(z), s))
                 model_error($sformatf("%s lowering request before every core settled at ratio %0d or below",
                                       where, ceil_value(z)));
               start_request(z, DV_LOWER_REQ, vid);
@@ -1123,6 +1212,9 @@ class kpu_refmodel;
       end
 
       // ACKNOWLEDGE SYNCHRONIZER
+      // The state leaves the release wait on the synchronizer output of this
+      // cycle, which is the stage before this sample's shift.
+      ack_out = ack_s2[z];
       ack_s2[z] = ack_s1[z];
       ack_s1[z] = s.m_vr_ack[z] === 1'b1;
       if (!ack_s2[z] && !req && !low_seen[z]) begin
@@ -1151,7 +1243,7 @@ class kpu_refmodel;
           end
         end
         DV_RELEASE: begin
-          if (!ack_s2[z]) begin
+          if (!ack_out) begin
             pl_state[z] = boot_done[z] ? DV_IDLE : DV_BOOT_WAIT;
             idle_step[z] = step_no;
             hold_count[z] = 0;
@@ -1203,6 +1295,7 @@ class kpu_refmodel;
                 target_vid[z] = need_l;
                 safe_vid[z] = need_l;
                 clamp_steps[z] = 0;
+                clamp_settled[z] = 1'b0;
                 due_steps[z] = 0;
                 ceiling_event(z, step_no, step_no + 6);
                 if (highest >= ack_vid[z]) begin
@@ -1221,6 +1314,8 @@ class kpu_refmodel;
         end
         DV_CLAMP: begin
           clamp_steps[z]++;
+          if (!ratios_within(z, ceil_value(z), s)) clamp_settled[z] = 1'b0;
+          else if (cores_settled(z, ceil_value(z))) clamp_settled[z] = 1'b1;
           if (need_l > target_vid[z]) begin
             pl_state[z] = DV_IDLE;
             safe_vid[z] = ack_vid[z];
