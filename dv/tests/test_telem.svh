@@ -1,8 +1,9 @@
   // TELEMETRY CONSTANTS
   localparam int TLM_SLOTS = 9;
   localparam int TLM_HIST = 512;         // cycles of cause and timebase history
-  localparam int TLM_STAMP_SLACK = 6;    // cycles either side of a modelled log write
+  localparam int TLM_STAMP_SLACK = 6;    // cycles before an event and after its modelled write
   localparam int TLM_MATCH_AHEAD = 24;   // expected entries searched for a log entry
+  localparam int TLM_LOG_DEPTH = 64;
   localparam int TLM_SENSOR_PERIOD = 48;
   localparam bit [7:0] TLM_PLANES = 8'((1 << NUM_PLANES) - 1);
 
@@ -29,7 +30,6 @@
     longint written;
     longint unsigned stamp_low;
     longint unsigned stamp_high;
-    bit optional;  // the specification leaves open whether it is logged
   } tlm_entry_t;
 
   // TRACKING STATE
@@ -41,9 +41,9 @@
   longint tlm_known = -1;  // last cycle whose counts are known
   bit tlm_rst_ring[TLM_HIST];
 
-  // The model's cause vector after a step belongs to the cycle after the one
-  // just compared, so it is held for one step.
-  bit [7:0] tlm_next_cause[NUM_CORES];
+  // The model's cause vector after stepping over cycle k is the registered
+  // cause of cycle k + 1, so it is counted in that cycle together with the
+  // RESIDENCY_EN of that cycle.
   bit [7:0] tlm_cause_ring[TLM_HIST][NUM_CORES];
   bit tlm_en_ring[TLM_HIST];
   longint unsigned tlm_usec_ring[TLM_HIST];
@@ -57,8 +57,7 @@
   bit tlm_res_en, tlm_log_en;
 
   // event sources as last seen
-  bit tlm_prev_pfilt, tlm_prev_blank, tlm_prev_oe, tlm_prev_hot, tlm_prev_trip;
-  bit tlm_pfilt_loaded;
+  bit tlm_prev_ext, tlm_prev_oe, tlm_prev_hot, tlm_prev_trip;
   bit tlm_prev_vfilt[NUM_PLANES];
   bit tlm_prev_warm[NUM_PLANES];
   bit tlm_prev_stale[NUM_SENSORS];
@@ -67,10 +66,12 @@
 
   // event log model
   longint tlm_pend_fired[int];  // key code * 256 + index
-  bit tlm_pend_opt[int];
   tlm_entry_t tlm_exp[$];
   longint unsigned tlm_fired;
   longint unsigned tlm_written;
+  int tlm_queued;  // entries modelled since the log was last read
+  longint tlm_burst_from;  // first write of the latest run of writes
+  longint tlm_last_write;
   int unsigned tlm_dropped;
   bit [7:0] tlm_fired_codes[$];  // codes seen, for the coverage summary
 
@@ -95,11 +96,17 @@
     return sb.model.sampled[s] && tv > sb.model.range_high && tv >= sb.model.range_low;
   endfunction
 
+  // PROCHOT as the resolver sees it, held asserted while driving and blanking
+  function automatic bit tlm_prochot_ext();
+    kpu_refmodel m;
+    m = sb.model;
+    return m.prochot_in_en && (m.p_filt || m.blank_on || m.oe);
+  endfunction
+
   function automatic void tlm_take_events();
     kpu_refmodel m;
     m = sb.model;
-    tlm_prev_pfilt = m.p_filt;
-    tlm_prev_blank = m.blank_on;
+    tlm_prev_ext = tlm_prochot_ext();
     tlm_prev_oe = m.oe;
     tlm_prev_hot = m.hot;
     tlm_prev_trip = m.trip;
@@ -123,9 +130,9 @@
   // written, is dropped; the others become pending after this cycle's write.
   int tlm_new_keys[$];
 
-  function automatic void tlm_fire(int code, int index, longint at);
+  function automatic void tlm_fire(int code, int index, longint at, bit log_en);
     int key;
-    if (!tlm_log_en) return;
+    if (!log_en) return;
     key = code * 256 + index;
     tlm_fired++;
     tlm_fired_codes.push_back(8'(code));
@@ -136,8 +143,6 @@
     tlm_new_keys.push_back(key);
   endfunction
 
-  bit tlm_optional_keys[int];  // new this cycle and possibly not logged
-
   function automatic void tlm_log_write(longint at);
     int key;
     tlm_entry_t e;
@@ -147,84 +152,67 @@
     e.index = key % 256;
     e.fired = tlm_pend_fired[key];
     e.written = at;
-    e.stamp_low = tlm_usec_ring[((at > TLM_STAMP_SLACK) ? at - TLM_STAMP_SLACK : 0) % TLM_HIST];
+    e.stamp_low =
+        tlm_usec_ring[((e.fired > TLM_STAMP_SLACK) ? e.fired - TLM_STAMP_SLACK : 0) % TLM_HIST];
     e.stamp_high = tlm_usec;
-    e.optional = tlm_pend_opt[key];
+    if (at - tlm_last_write > TLM_STAMP_SLACK) tlm_burst_from = at;
+    tlm_last_write = at;
     tlm_pend_fired.delete(key);
-    tlm_pend_opt.delete(key);
     tlm_exp.push_back(e);
     tlm_written++;
+    tlm_queued++;
   endfunction
 
-  function automatic void tlm_expect_now(int code, int index, longint at);
-    tlm_entry_t e;
-    e.code = code;
-    e.index = index;
-    e.fired = at;
-    e.written = at;
-    e.stamp_low = tlm_usec_ring[((at > TLM_STAMP_SLACK) ? at - TLM_STAMP_SLACK : 0) % TLM_HIST];
-    e.stamp_high = tlm_usec;
-    e.optional = 1'b1;
-    tlm_exp.push_back(e);
-  endfunction
-
-  // Stamps are accepted up to TLM_STAMP_SLACK cycles after the modelled write.
+  // Stamps are accepted up to TLM_STAMP_SLACK cycles after the modelled
+  // write, and within a run of writes up to that long after its last write.
+  // Sources reach the log with latencies of their own, so events that fire
+  // a cycle or two apart can be written in another order than modelled.
   function automatic void tlm_stamp_close(longint at);
+    bit in_burst;
+    in_burst = at - tlm_last_write <= TLM_STAMP_SLACK;
     for (int i = tlm_exp.size() - 1; i >= 0; i--) begin
-      if (tlm_exp[i].written < at - TLM_STAMP_SLACK) break;
+      if (tlm_exp[i].written < at - TLM_STAMP_SLACK &&
+          !(in_burst && tlm_exp[i].written >= tlm_burst_from)) break;
       tlm_exp[i].stamp_high = tlm_usec;
     end
   endfunction
 
-  function automatic void tlm_events(longint at, bit commit_seen, bit log_en_changed);
+  function automatic void tlm_events(longint at, bit commit_seen, bit commit_log_en);
     kpu_refmodel m;
-    bit load;
+    bit ext;
     m = sb.model;
 
     // PIN EVENTS
-    // A filter loaded as asserted at the end of a blanking window gives no
-    // assert event, and whether its later release is logged is left open.
-    load = tlm_prev_blank && !m.blank_on && m.p_filt;
-    if (m.p_filt && !tlm_prev_pfilt) begin
-      if (load) tlm_pfilt_loaded = 1'b1;
-      else begin
-        tlm_pfilt_loaded = 1'b0;
-        tlm_fire(EV_PROCHOT_ASSERT, 0, at);
-      end
-    end else if (m.p_filt && load) begin
-      tlm_pfilt_loaded = 1'b0;
-    end
-    if (!m.p_filt && tlm_prev_pfilt) begin
-      if (tlm_pfilt_loaded) tlm_optional_keys[EV_PROCHOT_RELEASE * 256] = 1'b1;
-      tlm_fire(EV_PROCHOT_RELEASE, 0, at);
-      tlm_pfilt_loaded = 1'b0;
-    end
-    if (m.oe && !tlm_prev_oe) tlm_fire(EV_DRIVE_ON, 0, at);
-    if (!m.oe && tlm_prev_oe) tlm_fire(EV_DRIVE_OFF, 0, at);
+    // The filter's own changes under the drive and the blanking window are
+    // not events, because the external state stays asserted through them.
+    ext = tlm_prochot_ext();
+    if (ext && !tlm_prev_ext) tlm_fire(EV_PROCHOT_ASSERT, 0, at, tlm_log_en);
+    if (!ext && tlm_prev_ext) tlm_fire(EV_PROCHOT_RELEASE, 0, at, tlm_log_en);
+    if (m.oe && !tlm_prev_oe) tlm_fire(EV_DRIVE_ON, 0, at, tlm_log_en);
+    if (!m.oe && tlm_prev_oe) tlm_fire(EV_DRIVE_OFF, 0, at, tlm_log_en);
     for (int z = 0; z < NUM_PLANES; z++) begin
-      if (m.v_filt[z] && !tlm_prev_vfilt[z]) tlm_fire(EV_VRHOT_ASSERT, z, at);
-      if (!m.v_filt[z] && tlm_prev_vfilt[z]) tlm_fire(EV_VRHOT_RELEASE, z, at);
+      if (m.v_filt[z] && !tlm_prev_vfilt[z]) tlm_fire(EV_VRHOT_ASSERT, z, at, tlm_log_en);
+      if (!m.v_filt[z] && tlm_prev_vfilt[z]) tlm_fire(EV_VRHOT_RELEASE, z, at, tlm_log_en);
     end
 
     // SENSOR EVENTS
     for (int z = 0; z < NUM_PLANES; z++) begin
-      if (m.zone_warm[z] && !tlm_prev_warm[z]) tlm_fire(EV_ZONE_WARM, z, at);
-      if (!m.zone_warm[z] && tlm_prev_warm[z]) tlm_fire(EV_ZONE_COOL, z, at);
+      if (m.zone_warm[z] && !tlm_prev_warm[z]) tlm_fire(EV_ZONE_WARM, z, at, tlm_log_en);
+      if (!m.zone_warm[z] && tlm_prev_warm[z]) tlm_fire(EV_ZONE_COOL, z, at, tlm_log_en);
     end
-    if (m.hot && !tlm_prev_hot) tlm_fire(EV_HOT_ON, 0, at);
-    if (!m.hot && tlm_prev_hot) tlm_fire(EV_HOT_OFF, 0, at);
-    if (m.trip && !tlm_prev_trip) tlm_fire(EV_THERMTRIP, 0, at);
+    if (m.hot && !tlm_prev_hot) tlm_fire(EV_HOT_ON, 0, at, tlm_log_en);
+    if (!m.hot && tlm_prev_hot) tlm_fire(EV_HOT_OFF, 0, at, tlm_log_en);
+    if (m.trip && !tlm_prev_trip) tlm_fire(EV_THERMTRIP, 0, at, tlm_log_en);
     for (int s = 0; s < NUM_SENSORS; s++) begin
-      if (m.stale[s] && !tlm_prev_stale[s]) tlm_fire(EV_SENSOR_STALE, s, at);
-      if (tlm_sensor_low(s) && !tlm_prev_low[s]) tlm_fire(EV_SENSOR_LOW, s, at);
-      if (tlm_sensor_high(s) && !tlm_prev_high[s]) tlm_fire(EV_SENSOR_HIGH, s, at);
+      if (m.stale[s] && !tlm_prev_stale[s]) tlm_fire(EV_SENSOR_STALE, s, at, tlm_log_en);
+      if (tlm_sensor_low(s) && !tlm_prev_low[s]) tlm_fire(EV_SENSOR_LOW, s, at, tlm_log_en);
+      if (tlm_sensor_high(s) && !tlm_prev_high[s]) tlm_fire(EV_SENSOR_HIGH, s, at, tlm_log_en);
     end
 
     // COMMIT
-    // A commit that changes LOG_EN may or may not log itself, so its entry is
-    // expected at once and is optional.
-    if (commit_seen && !log_en_changed) tlm_fire(EV_COMMIT, 0, at);
-    if (commit_seen && log_en_changed) tlm_expect_now(EV_COMMIT, 0, at);
+    // The commit is captured under the LOG_EN in force before it, so the
+    // commit that clears LOG_EN is logged and the one that sets it is not.
+    if (commit_seen) tlm_fire(EV_COMMIT, 0, at, commit_log_en);
   endfunction
 
   // RESET OF THE TRACKER
@@ -246,21 +234,20 @@
     tlm_usec = 0;
     tlm_commits_seen = sb.model.commits;
     tlm_pend_fired.delete();
-    tlm_pend_opt.delete();
     tlm_new_keys.delete();
-    tlm_optional_keys.delete();
     tlm_exp.delete();
     tlm_fired = 0;
     tlm_written = 0;
+    tlm_queued = 0;
+    tlm_burst_from = 0;
+    tlm_last_write = at - TLM_HIST;
     tlm_dropped = 0;
     tlm_dut_total = 0;
     tlm_dut_ptr = 0;
-    tlm_pfilt_loaded = 1'b0;
     tlm_take_events();
 
     // The first cycle after the reset edge counts as unthrottled.
     for (int c = 0; c < NUM_CORES; c++) begin
-      tlm_next_cause[c] = '0;
       tlm_cause_ring[(at + 1) % TLM_HIST][c] = '0;
       tlm_count[c][TLM_SLOTS-1] = 1;
     end
@@ -274,7 +261,7 @@
   // stamps and events of cycle k + 1 are final.
   function automatic void tlm_track(longint k);
     bit commit_seen;
-    bit log_changed;
+    bit commit_log_en;
     longint t;
 
     if (!sb.model.synced) begin
@@ -291,9 +278,8 @@
     // COMMIT OF TELEM_CTRL
     commit_seen = sb.model.commits != tlm_commits_seen;
     tlm_commits_seen = sb.model.commits;
-    log_changed = 1'b0;
+    commit_log_en = tlm_log_en;
     if (commit_seen) begin
-      log_changed = tlm_log_en != tlm_log_shadow;
       tlm_res_en = tlm_res_shadow;
       tlm_log_en = tlm_log_shadow;
     end
@@ -301,8 +287,7 @@
     // CAUSES AND COUNTS
     for (int c = 0; c < NUM_CORES; c++) begin
       bit [7:0] now_cause;
-      now_cause = tlm_next_cause[c];
-      tlm_next_cause[c] = 8'(sb.model.predicted_cause(c));
+      now_cause = 8'(sb.model.predicted_cause(c));
       tlm_cause_ring[t % TLM_HIST][c] = now_cause;
       if (tlm_res_en)
         for (int s = 0; s < TLM_SLOTS; s++) if (tlm_slot_hit(now_cause, s)) tlm_count[c][s]++;
@@ -314,16 +299,14 @@
     tlm_usec_ring[t % TLM_HIST] = tlm_usec;
 
     // EVENT LOG
-    tlm_events(t, commit_seen, log_changed);
+    tlm_events(t, commit_seen, commit_log_en);
     tlm_log_write(t);
     foreach (tlm_new_keys[i]) begin
       int key;
       key = tlm_new_keys[i];
       tlm_pend_fired[key] = t;
-      tlm_pend_opt[key] = tlm_optional_keys.exists(key);
     end
     tlm_new_keys.delete();
-    tlm_optional_keys.delete();
     tlm_stamp_close(t);
 
     tlm_take_events();
@@ -503,11 +486,6 @@
                        tlm_entry_name(code, index), stamp, tlm_exp[found].stamp_low,
                        tlm_exp[found].stamp_high));
     tlm_exp.delete(found);
-    // Optional entries well before the match were not logged.
-    for (int i = found - 1; i >= 0; i--)
-      if (tlm_exp[i].optional) begin
-        tlm_exp.delete(i);
-      end
   endfunction
 
   // Reads LOG_STATUS, LOG_DROPPED and every entry written since the last
@@ -519,6 +497,12 @@
     int delta;
 
     wait_cycles(TLM_STAMP_SLACK + 8);
+    // Entries beyond the ring's depth overwrite ones not yet read, so the
+    // stimulus between two checks must stay below it.
+    tb_check(tlm_queued <= TLM_LOG_DEPTH,
+             $sformatf("%s: %0d entries modelled since the last check, more than the ring holds",
+                       where, tlm_queued));
+    tlm_queued = 0;
     reg_read(REG_LOG_STATUS, status);
     tb_check((status & ~32'h13F) == 0, $sformatf("%s: LOG_STATUS 0x%08h has undefined bits", where,
                                                 status));
@@ -535,7 +519,7 @@
 
     wait_cycles(2);
     foreach (tlm_exp[i])
-      if (!tlm_exp[i].optional && tlm_exp[i].written < tlm_known - 16)
+      if (tlm_exp[i].written < tlm_known - 16)
         tb_fail($sformatf("%s: %s fired at cycle %0d is missing from the log", where,
                           tlm_entry_name(tlm_exp[i].code, tlm_exp[i].index), tlm_exp[i].fired));
     while (tlm_exp.size() > 0 && tlm_exp[0].written < tlm_known - 16) void'(tlm_exp.pop_front());
@@ -554,6 +538,7 @@
     tlm_dut_total += (int'(status[5:0]) - tlm_dut_ptr + 64) % 64;
     tlm_dut_ptr = status[5:0];
     tlm_exp.delete();
+    tlm_queued = 0;
   endtask
 
   // Entries from the pointer to the end of the ring have never been written.
@@ -765,8 +750,14 @@
     tlm_commit();
     u_sensors.send(1, 50);
     wait_cycles(60);
-    u_sensors.send_all(950);
-    wait_cycles(120);
+    tlm_check_log("sensor low");
+    // One zone at a time, because every sensor of the large build going high
+    // at once gives more entries than the ring holds.
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      u_sensors.send_zone(z, 950);
+      wait_cycles(60);
+      tlm_check_log($sformatf("sensor high in zone %0d", z));
+    end
     u_sensors.send_all(300);
     wait_cycles(60);
     tlm_check_log("sensor low and high");
