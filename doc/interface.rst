@@ -652,6 +652,25 @@ the sequencer has committed to.
 * A completed raise or lowering logs an event with the plane's index. A timeout
   logs one as well.
 
+The sequencer's internal steps have these latencies. A cycle c is the first
+in which a port or register shows its new value.
+
+=========================================================  ==========  ==========
+Step                                                       Small       Large
+=========================================================  ==========  ==========
+desired ratio on ``m_clk_ratio`` at c to the plane need    c + 1       c + 2
+plane need to the need VID used at a tick                  + 1         + 1
+hold expiry at tick T to the ceiling register              T + 2       T + 2
+abandon seen at A to the ceiling register                  A + 2       A + 2
+synchronized acknowledge high at a to the ceiling register a + 2       a + 2
+table commit in cycle C to the ceiling register            C + 3       C + 3
+lowering from tick T to ``m_vr_vid`` and ``m_vr_req``       T + 6, T + 7  T + 6, T + 7
+=========================================================  ==========  ==========
+
+The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
+request is made once every core of the plane has been seen settled since the
+clamp began and every ratio is at or below the new ceiling.
+
 Power estimate
 ~~~~~~~~~~~~~~
 
@@ -796,7 +815,16 @@ clear only on reset.
   is written counts as dropped. Each source dropped in a cycle adds one to
   ``LOG_DROPPED``.
 * The stamp is the microsecond count in the cycle the entry is written, at
-  most three cycles after the event when no other event is pending.
+  most three cycles after the event when no other event is pending. Sources
+  reach the log with latencies of up to three cycles that differ between
+  sources, so events that fire within a few cycles of each other can be
+  logged out of firing order. While other events are pending, the only bound
+  is one write per cycle in code and index order.
+* A residency read returns the count of every cycle before one cycle of its
+  access, normally its third cycle.
+* PROCHOT assert and release events follow ``HW_STATE.PROCHOT_EXT``. No assert
+  event follows reset, and the release that ends a blanking window is logged.
+* A commit's own event is gated by the ``LOG_EN`` in force before the commit.
 
 The event codes are:
 
