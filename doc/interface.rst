@@ -664,7 +664,7 @@ hold expiry at tick T to the ceiling register              T + 2       T + 2
 abandon seen at A to the ceiling register                  A + 2       A + 2
 synchronized acknowledge high at a to the ceiling register a + 2       a + 2
 table commit in cycle C to the ceiling register            C + 3       C + 3
-lowering from tick T to ``m_vr_vid`` and ``m_vr_req``       T + 6, T + 7  T + 6, T + 7
+lowering from tick T to ``m_vr_vid`` and ``m_vr_req``      T+6, T+7    T+6, T+7
 =========================================================  ==========  ==========
 
 The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
