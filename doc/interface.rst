@@ -655,17 +655,17 @@ the sequencer has committed to.
 The sequencer's internal steps have these latencies. A cycle c is the first
 in which a port or register shows its new value.
 
-=========================================================  ==========  ==========
-Step                                                       Small       Large
-=========================================================  ==========  ==========
-desired ratio on ``m_clk_ratio`` at c to the plane need    c + 1       c + 2
-plane need to the need VID used at a tick                  + 1         + 1
-hold expiry at tick T to the ceiling register              T + 2       T + 2
-abandon seen at A to the ceiling register                  A + 2       A + 2
-synchronized acknowledge high at a to the ceiling register a + 2       a + 2
-table commit in cycle C to the ceiling register            C + 3       C + 3
-lowering from tick T to ``m_vr_vid`` and ``m_vr_req``      T+6, T+7    T+6, T+7
-=========================================================  ==========  ==========
+============================================================  ==========  ==========
+Step                                                          Small       Large
+============================================================  ==========  ==========
+desired ratio on ``m_clk_ratio`` at c to the plane need       c + 1       c + 2
+plane need to the need VID used at a tick                     + 1         + 1
+hold expiry at tick T to the ceiling register                 T + 2       T + 2
+abandon seen at A to the ceiling register                     A + 2       A + 2
+synchronized acknowledge high at a to the ceiling register    a + 2       a + 2
+table commit in cycle C to the ceiling register               C + 3       C + 3
+lowering from tick T to ``m_vr_vid`` and ``m_vr_req``         T+6, T+7    T+6, T+7
+============================================================  ==========  ==========
 
 The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
 request is made once every core of the plane has been seen settled since the
