@@ -40,22 +40,17 @@ resolver        kpu_resolve      per-core merge of every cap, dwell and hysteres
 duty            kpu_duty         one per core, enabled slots in bit-reversed order            built
 register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,      built
                                  sticky status, interrupt, timebase
-droop           kpu_droop        per-core light and heavy thresholds, quiet-time release      planned
-power           kpu_power        weighted activity, leakage table, short and long averages    planned
-loops           kpu_loop         three PI loops on one multiplier, tracking anti-windup       planned
-allocator       kpu_alloc        water-filling over priority classes                          planned
-DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake         planned
-telemetry       kpu_telem        residency counters and event log                             planned
+droop           kpu_droop        per-core light and heavy thresholds, quiet-time release      built
+power           kpu_power        weighted activity, leakage table, short and long averages    built
+loops           kpu_loop         three PI loops on one multiplier, tracking anti-windup       built
+allocator       kpu_alloc        water-filling over priority classes                          built
+DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake         built
+telemetry       kpu_telem        residency counters and event log                             built
 ==============  ===============  ==========================================================  ========
 
 The wrapper ``kpu_sync`` holds every two-flop synchronizer and resets to a
-chosen level. The PCU gates no clock of its own. The planned telemetry
+chosen level. The PCU gates no clock of its own. The telemetry
 counters use a RAM wrapper (flops at or below 4,096 bits, a PDK macro above).
-
-Units that are planned are absent from ``kpu_top``. Their outputs are tied to
-neutral values there (no droop, power ratio 255, ceiling 255, regulator request
-low at the boot VID, telemetry windows answering ``pslverr``), and the known
-issues list names each one.
 
 Shared definitions
 ------------------
@@ -165,11 +160,8 @@ Each rule below answers a failing case in the design review record.
 * The clock generator acknowledge is ignored for two cycles after every ratio
   change and after reset.
 
-Planned units
--------------
-
-The rules below bind the planned units and are stated here so that their RTL
-and tests start from them.
+Rules of the sequencing, power and telemetry units
+---------------------------------------------------
 
 DVFS sequencer
 ~~~~~~~~~~~~~~

@@ -6,9 +6,8 @@ and saw only the requirements and the plan. Each finding below was shown with
 a concrete failing case, and the fix is now part of the design notes and the
 interface specification. A second reading of the plan added DR-13 to DR-18.
 
-"Not built" in the last column means that the unit holding the fix is not yet
-in the build. The rule is in the specification, and the case is in the test
-plan, so the test is written when the unit lands.
+The last column names the test or run that shows each case. A test that is
+listed as failing in the known issues list is named there as well.
 
 .. list-table::
    :header-rows: 1
@@ -39,14 +38,14 @@ plan, so the test is written when the unit lands.
        by about 20%. The same happens while PROCHOT_N holds the cores down.
      - Tracking anti-windup on every loop that is not selected or whose budget
        the cores cannot use.
-     - Not built (loops)
+     - ``pwr_windup`` (idle-to-busy step, PROCHOT release under load)
    * - DR-03
      - high
      - A burst limit enforced only at the control interval lets the short
        average reach 1.15 times the burst limit after a step.
      - Burst loop every tick on a predicted short average, allocator on each
        tick whose budget changed, both within one tick.
-     - Not built (loops, allocator)
+     - ``pwr_burst_overshoot`` at the edges of the stated window range
    * - DR-04
      - high
      - During a DVFS lowering a core raised under the old ceiling, or reported
@@ -55,7 +54,8 @@ plan, so the test is written when the unit lands.
      - Safe VID includes the lowering target, settled means acknowledged,
        outside the ignore window and at or below the new ceiling, sampled at
        least two cycles after the ceiling falls.
-     - Not built (DVFS)
+     - ``dvfs_dwell_lowering``; the ratio-against-rail check of the
+       scoreboard and the DVFS checker's ceiling assertion in every test
    * - DR-05
      - high
      - A reset with the regulator parked below the boot VID lets the cores run
@@ -64,8 +64,8 @@ plan, so the test is written when the unit lands.
      - The boot ratio is safe at the lowest VID. After reset the sequencer
        waits for the acknowledge low and completes a boot handshake before any
        ceiling rises.
-     - ``res_reset_traffic`` (boot ratio after reset); the handshake part is
-       not built (DVFS)
+     - ``dvfs_reset_load`` (regulator at a high and a low VID),
+       ``res_reset_traffic``
    * - DR-06
      - high
      - Above-range sensors were invalid, so two sensors at 121 and 126 C dropped
@@ -80,7 +80,7 @@ plan, so the test is written when the unit lands.
      - Drop the request on any timeout, start a request only after the
        synchronized acknowledge is seen low, keep the lower safe VID until a
        full handshake completes.
-     - Not built (DVFS)
+     - ``dvfs_timeout`` (stuck-high acknowledge, timeout, clear, raise)
    * - DR-08
      - medium
      - A commit lowers a filter width below a running count. An equality
@@ -89,16 +89,15 @@ plan, so the test is written when the unit lands.
      - Every counter against a limit compares with greater-or-equal and
        saturates.
      - ``pin_width_commit`` (filter widths, settle time), ``duty_frame`` (slot
-       length), ``res_dwell`` (dwell); quiet time and handshake timeouts not
-       built
+       length), ``res_dwell`` (dwell), ``sensor_stale_zone`` (stale limit),
+       ``droop_heavy`` (quiet time), ``dvfs_timeout`` (handshake limits)
    * - DR-09
      - medium
      - A heavy droop on the plane's leading core lowered the plane's need, so
        the rail was lowered during the droop and paid two slews to come back.
      - The DVFS need excludes the droop cap, and a lower need must persist for
        a hold time.
-     - Resolver builds the need without the droop cap; the test is not built
-       (droop, DVFS)
+     - ``dvfs_droop_leading``
    * - DR-10
      - medium
      - With the raise rule on the applied ratio, a cap falling between the
@@ -106,8 +105,7 @@ plan, so the test is written when the unit lands.
        that cap for a cycle at the acknowledge.
      - The raise rule works on the desired ratio D, and the applied ratio is
        min(D, ceiling).
-     - Rule in the resolver, checked by ``res_dwell``; the case with a moving
-       ceiling is not built (DVFS)
+     - ``dvfs_cap_between``, ``res_dwell``
    * - DR-11
      - medium
      - The internal-crossing bound was timed from an internal register. From
@@ -120,15 +118,14 @@ plan, so the test is written when the unit lands.
      - A residency read during a fold returned old RAM plus a cleared
        pre-counter, so a counter appeared to go backwards.
      - Reads add any fold in flight of the same counter.
-     - Not built (telemetry)
+     - ``telem_read_race``
    * - DR-13
      - high
      - After a reset under load the boot handshake lowers the voltage while the
        clock generators still run the cores at the old high ratio.
      - The boot request waits until every core of the plane is settled at the
        boot ratio. Reset restarts the acknowledge ignore window.
-     - Not built (DVFS); the resolver's ignore window after reset is in
-       ``res_reset_traffic``
+     - ``dvfs_reset_load`` (slow clock generators), ``res_reset_traffic``
    * - DR-14
      - high
      - A lowering times out after the regulator reached the lower VID. Once the
@@ -136,7 +133,7 @@ plan, so the test is written when the unit lands.
        rises above what the rail supports.
      - A timeout stores the lower of the two VIDs as the acknowledged VID, and
        only a completed handshake raises it.
-     - Not built (DVFS)
+     - ``dvfs_timeout`` (lowering that times out after the rail moved)
    * - DR-15
      - high
      - The acknowledge synchronizer reset low, so an acknowledge still high
@@ -144,7 +141,7 @@ plan, so the test is written when the unit lands.
        recorded a VID the rail never reached.
      - The ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled
        after reset permits the first request.
-     - Not built (DVFS); the synchronizer wrapper takes the reset level
+     - ``dvfs_reset_load`` (short reset with the acknowledge still high)
    * - DR-16
      - medium
      - A power cap that changes every tick while staying above the desired
@@ -161,11 +158,11 @@ plan, so the test is written when the unit lands.
        sustained limit needs.
      - Leftover units after the water-filling level go one each to cores of
        that class with headroom, so the allocation adds up to the budget.
-     - Not built (allocator)
+     - ``alloc_rounding``
    * - DR-18
      - medium
      - New per-core limits committed while the chip budget is constant never
        start an allocator run, so a core keeps a ratio above its new maximum.
      - An allocator run also starts after every commit, and a run that a
        commit interrupts is discarded.
-     - Not built (allocator)
+     - ``alloc_commit``
