@@ -227,11 +227,20 @@
   localparam int PWR_PL_SUSTAINED = 250 * NUM_CORES;
   localparam int PWR_PL_BURST = 300 * NUM_CORES;
   localparam int PWR_LONG_SHIFT = 4;
-  localparam int PWR_MARGIN = 16 * NUM_CORES;
   localparam real PWR_WATTS_PER_UNIT = 0.01;
 
-  int pwr_kp_sustained = 200, pwr_ki_sustained = 24;
-  int pwr_kp_burst = 200, pwr_ki_burst = 8;
+  // A loop that tracks above the budget comes back at B + LOOP_MARGIN + KI * e,
+  // so it only takes over once KI * e outweighs the margin. One ratio step per
+  // core lets the sustained loop take over at 0.5 % of its limit.
+  localparam int PWR_MARGIN = NUM_CORES;
+
+  // The sustained loop follows a long window of 16 ticks and carries the
+  // steady state through KI. The burst KP stays below about 1.0, because the
+  // burst loop alone oscillates from F to C above it once the caps land
+  // within the next window.
+  int pwr_kp_sustained = 600, pwr_ki_sustained = 192;
+  int pwr_kp_burst = 240, pwr_ki_burst = 16;
+  localparam int PWR_IDLE_TICKS = 16;  // integrators back at the ceiling after reset
   real pwr_quant_scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
 
   // Sets every core's demand to scale times a (8, 6, 4, 2) mix.
@@ -330,7 +339,7 @@
     real worst_settle, worst_error;
     pwr_closed_loop_setup(3, 3);
     pwr_demand(0.0);
-    pwr_watch(6);
+    pwr_watch(PWR_IDLE_TICKS);
     foreach (scales[i]) begin
       tb_info($sformatf("step to demand %0.1f: %0.0f at ratio 255, limit %0d", scales[i],
                         pwr_full_power(scales[i]), PWR_PL_SUSTAINED));
@@ -370,9 +379,10 @@
   // BURST RANGE ON THE MODEL
   // A second model runs alone, tick by tick, on a plant in which power
   // follows the allocation, to find the short windows and step sizes for
-  // which the burst overshoot stays within 5 %. The caps of a tick apply late
-  // in the next window, as the slowest allocator run would apply them.
-  function automatic real pwr_model_step_overshoot(input int short_shift, input real scale);
+  // which the burst overshoot stays within 5 %. The caps of a tick apply
+  // `late` cycles into the next window.
+  function automatic real pwr_model_step_overshoot(input int short_shift, input real scale,
+                                                   input int late);
     kpu_power_model m;
     int caps[];
     int applied, prev_applied;
@@ -387,6 +397,9 @@
     m.set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
     m.set_active(REG_GAIN_BURST, pwr_gain(pwr_kp_burst, pwr_ki_burst));
     m.set_active(REG_LOOP_MARGIN, PWR_MARGIN);
+    m.set_active(REG_LEAK_GRID, {4'd0, 4'd5, 8'd0, 2'd0, 4'd6, 10'd160});
+    for (int i = 0; i < 64; i++)
+      m.set_active(reg_leak_table(i), 2 * NUM_CORES / NUM_PLANES * (4 + 3 * (i % 8) + i / 8));
     per_ratio = pwr_full_power(scale) / (255.0 * NUM_CORES);
     applied = m.ceiling_budget();
     prev_applied = applied;
@@ -401,7 +414,8 @@
         temps[z] = 240;
         vids[z] = 'h40;
       end
-      dyn = (n < 20) ? 0.0 : per_ratio * (prev_applied * 408.0 + applied * 17.0) / PWR_TICK;
+      dyn = (n < 20) ? 0.0 :
+          per_ratio * (prev_applied * real'(late) + applied * real'(PWR_TICK - late)) / PWR_TICK;
       void'(m.close_window(longint'(dyn * 256.0)));
       m.open_window(temps, vids);
       m.run_loops(1'b1, applied, 240);
@@ -415,6 +429,31 @@
     return worst;
   endfunction
 
+  // Loop run, allocator run of the build and the cap's path to the ratio
+  localparam int PWR_CAP_LATE = 24 + ((NUM_CORES > 16) ? 187 : 89) + 4;
+  localparam int PWR_CAP_LATE_BOUND = 24 + kpu_power_model::ALLOC_BOUND;
+
+  // Largest step of `steps` up to which the model keeps the burst bound.
+  function automatic real pwr_burst_range(input int short_shift, input int late,
+                                          input real steps[]);
+    string row;
+    real largest;
+    bit broken;
+    row = "";
+    largest = 0.0;
+    broken = 1'b0;
+    foreach (steps[i]) begin
+      real o;
+      o = pwr_model_step_overshoot(short_shift, steps[i], late);
+      row = {row, $sformatf(" %0.1f", o)};
+      if (o <= 5.0 && !broken) largest = steps[i];
+      else broken = 1'b1;
+    end
+    $display("MEASURE burst bound, caps %0d cycles into the window: SHORT_SHIFT %0d holds up to %0.2f x PL_BURST, overshoot %% by step%s (make test)",
+             late, short_shift, pwr_full_power(largest) / PWR_PL_BURST, row);
+    return largest;
+  endfunction
+
   // PWR_BURST_OVERSHOOT
   task automatic pwr_burst_overshoot();
     real steps[] = '{0.6, 0.65, 0.7, 0.8, 1.0, 1.25, 1.5, 2.0};
@@ -423,26 +462,17 @@
     int lowest_ok;
     real worst;
 
+    // The range again with the caps as late as the allocator bound allows
+    for (int ss = PWR_LONG_SHIFT - 1; ss >= 0; ss--)
+      void'(pwr_burst_range(ss, PWR_CAP_LATE_BOUND, steps));
+
     // Range of SHORT_SHIFT and step size on the model
     lowest_ok = -1;
     edge_scale[0] = 0.0;
     edge_scale[1] = 0.0;
     for (int ss = PWR_LONG_SHIFT - 1; ss >= 0; ss--) begin
-      string row;
       real largest;
-      bit broken;
-      row = "";
-      largest = 0.0;
-      broken = 1'b0;
-      foreach (steps[i]) begin
-        real o;
-        o = pwr_model_step_overshoot(ss, steps[i]);
-        row = {row, $sformatf(" %0.1f", o)};
-        if (o <= 5.0 && !broken) largest = steps[i];
-        else broken = 1'b1;
-      end
-      tb_info($sformatf("model: SHORT_SHIFT %0d overshoot %% by step%s, 5 %% holds up to step %0.2f (%0.2f x PL_BURST)",
-                        ss, row, largest, pwr_full_power(largest) / PWR_PL_BURST));
+      largest = pwr_burst_range(ss, PWR_CAP_LATE, steps);
       if (largest > 0.0) begin
         if (lowest_ok < 0) begin
           edge_shift[1] = ss;
@@ -469,7 +499,7 @@
       pwr_lost = 1'b0;
       pwr_closed_loop_setup(edge_shift[e], 3);
       pwr_demand(0.0);
-      pwr_watch(6);
+      pwr_watch(PWR_IDLE_TICKS);
       pwr_after_tick(100);
       from = pwr_log.size();
       pwr_demand(edge_scale[e]);
@@ -487,15 +517,53 @@
     pwr_watch_report(1'b1);
   endtask
 
+  // Error of a loop at reading i, from the readback averages.
+  function automatic longint pwr_read_error(input int loop_index, input int i);
+    longint sp;
+    if (loop_index == kpu_power_model::LOOP_SUSTAINED)
+      return kpu_power_model::sat16(longint'(PWR_PL_SUSTAINED) - pwr_log[i].long_avg);
+    sp = 2 * longint'(pwr_log[i].short_avg) - pwr_log[i-1].short_avg;
+    if (sp < 0) sp = 0;
+    return kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp);
+  endfunction
+
+  // Highest budget that reading i may show when every loop tracked the
+  // applied sum at reading i - 1. Each loop then restarts from A + margin
+  // with one run of integration, or from the floor budget where the
+  // tracking value clamps there.
+  function automatic longint pwr_tracking_bound(input int i);
+    longint f, c, a, bound;
+    f = pwr_model.floor_budget();
+    c = pwr_model.ceiling_budget();
+    a = pwr_log[i-1].applied;
+    bound = c;
+    foreach (pwr_model.kp[l]) begin
+      longint e_now, e_prev, kp, ki, tracked, floored, out;
+      if (!pwr_model.loop_en[l] || l == kpu_power_model::LOOP_TEMP) continue;
+      kp = pwr_model.kp[l];
+      ki = pwr_model.ki[l];
+      e_now = pwr_read_error(l, i);
+      e_prev = pwr_read_error(l, i - 1);
+      tracked = a + PWR_MARGIN + ((ki * e_prev - kp * e_prev + kp * e_now) >>> 8);
+      floored = f + ((kp * e_now) >>> 8);
+      out = (tracked > floored) ? tracked : floored;
+      if (out > c) out = c;
+      if (out < f) out = f;
+      if (out < bound) bound = out;
+    end
+    return bound;
+  endfunction
+
   // PWR_WINDUP
   // From idle the integrators sit at the ceiling budget and a step must cut
-  // the budget at the next tick. Under PROCHOT the applied sum holds the
-  // budget near it, so the release does not let the budget jump.
+  // the budget at the next tick. While PROCHOT holds the cores down the
+  // loops track the applied sum, so the budget never builds up run after run
+  // and the release needs no unwinding.
   task automatic pwr_windup();
-    int from, ceiling, first_cut, applied_hot;
+    int from, ceiling, first_cut, applied_hot, tracked_runs;
     pwr_closed_loop_setup(3, 3);
     pwr_demand(0.0);
-    pwr_watch(8);
+    pwr_watch(PWR_IDLE_TICKS);
     ceiling = pwr_model.ceiling_budget();
     tb_check(pwr_log[$].budget == ceiling,
              $sformatf("idle budget %0d, expected the ceiling %0d", pwr_log[$].budget, ceiling));
@@ -512,11 +580,23 @@
 
     // PROCHOT under load, then its release
     u_prochot.other_drive(1'b1);
+    from = pwr_log.size();
     pwr_watch(20);
     applied_hot = pwr_log[$].applied;
-    tb_check(pwr_log[$].budget <= applied_hot + PWR_MARGIN + 16,
-             $sformatf("budget %0d under PROCHOT is above the applied sum %0d plus the margin",
-                       pwr_log[$].budget, applied_hot));
+    tracked_runs = 0;
+    for (int i = from + 1; i < pwr_log.size(); i++) begin
+      longint bound;
+      if (pwr_log[i-1].applied + PWR_MARGIN >= pwr_log[i-1].budget) continue;
+      tracked_runs++;
+      bound = pwr_tracking_bound(i);
+      tb_check(pwr_log[i].budget <= bound,
+               $sformatf("budget %0d under PROCHOT at cycle %0d is above the tracking bound %0d (applied sum %0d)",
+                         pwr_log[i].budget, pwr_log[i].cycle, bound, pwr_log[i-1].applied));
+    end
+    tb_info($sformatf("under PROCHOT %0d runs tracked the applied sum %0d, last budget %0d",
+                      tracked_runs, applied_hot, pwr_log[$].budget));
+    tb_check(tracked_runs >= 10,
+             $sformatf("only %0d runs under PROCHOT had the applied sum below the budget", tracked_runs));
     pwr_after_tick(100);
     u_prochot.other_drive(1'b0);
     from = pwr_log.size();
