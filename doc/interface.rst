@@ -752,6 +752,15 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 * The loops that run after a tick use the configuration active after that
   tick, including a commit at the tick.
 * ``CHIP_BUDGET`` shows B.
+* Because the tracking value is clamped to F, a loop that tracks while the
+  applied sum A is below F (for example while PROCHOT_N holds every core at a
+  low ratio) keeps B at F plus its proportional term, above A plus the
+  margin. The integrator still does not wind up.
+* The burst limit holds to 5% for workload steps from a steady idle of up to
+  1.06 times ``PL_BURST`` with ``SHORT_SHIFT`` from 1 to 3 and ``LONG_SHIFT``
+  of 4, with the burst gains KP 240 and KI 16. ``SHORT_SHIFT`` of 0 does not
+  hold it. The loop acts one tick after the average it corrects, and the
+  allocation takes up to 384 cycles more, which sets that range.
 
 Budget allocation
 ~~~~~~~~~~~~~~~~~
