@@ -84,3 +84,7 @@ report_results
 set report [open $out_dir/worst_slack.txt w]
 puts $report "[worst_slack -max] ps"
 close $report
+
+# PATH REPORT
+report_checks -path_delay max -group_path_count 40 -format end
+report_checks -path_delay max -group_path_count 1
