@@ -207,18 +207,18 @@ module kpu_dvfs_checker #(
     assert property (req |=> !req || $stable(vid))
     else $error("plane %0d: m_vr_vid changed while m_vr_req was high", plane);
 
-    // The VID goes out one cycle ahead of the request, which then follows
-    // without a second check.
+    // The VID goes out one cycle ahead of the request, which follows once the
+    // synchronized acknowledge is low.
     a_vid_setup :
     assert property ($rose(req) |-> $stable(vid) && $past(!req))
     else $error("plane %0d: m_vr_vid did not lead m_vr_req by a cycle", plane);
 
     a_vid_with_request :
-    assert property (rst_n && run >= 1 && $changed(vid) |-> !req ##1 $rose(req))
+    assert property (rst_n && run >= 1 && $changed(vid) |-> !req ##1 ($rose(req) || $past(ack)))
     else $error("plane %0d: m_vr_vid changed without a request in the next cycle", plane);
 
     a_request_ack_low :
-    assert property (rst_n && run >= 2 && $rose(req) |-> $past(!ack, 2))
+    assert property (rst_n && run >= 2 && $rose(req) |-> $past(!ack))
     else $error("plane %0d: request decided with the acknowledge high", plane);
 
     a_request_after_release :

@@ -192,13 +192,17 @@ module kpu_dvfs_plane #(
 
     case (state_reg)
       // A request decision only puts the VID on m_vr_vid. m_vr_req follows in
-      // the next cycle without a second check, so the regulator never samples
-      // a VID that is still moving.
+      // the next cycle if the synchronized acknowledge is still low, so the
+      // regulator never samples a VID that is still moving. A stray
+      // acknowledge in the setup cycle holds the request back.
       ST_BOOT_WAIT: begin
         ticks_next = {WIDTH_W{1'b0}};
         if (setup_reg) begin
-          state_next = ST_BOOT_REQ;
-          req_next   = 1'b1;
+          setup_next = vr_ack;
+          if (!vr_ack) begin
+            state_next = ST_BOOT_REQ;
+            req_next   = 1'b1;
+          end
         end else if (!vr_ack && fits) begin
           vid_next   = BOOT_VID;
           setup_next = 1'b1;
@@ -207,9 +211,12 @@ module kpu_dvfs_plane #(
 
       ST_IDLE: begin
         if (setup_reg) begin
-          state_next = ST_RAISE;
-          req_next   = 1'b1;
+          setup_next = vr_ack;
           ticks_next = {WIDTH_W{1'b0}};
+          if (!vr_ack) begin
+            state_next = ST_RAISE;
+            req_next   = 1'b1;
+          end
         end else if (need_vid_reg > ack_vid_reg) begin
           ticks_next = {WIDTH_W{1'b0}};
           if (!vr_ack) begin
@@ -233,8 +240,11 @@ module kpu_dvfs_plane #(
       ST_LOWER_CLAMP: begin
         ticks_next = {WIDTH_W{1'b0}};
         if (setup_reg) begin
-          state_next = ST_LOWER_REQ;
-          req_next   = 1'b1;
+          setup_next = vr_ack;
+          if (!vr_ack) begin
+            state_next = ST_LOWER_REQ;
+            req_next   = 1'b1;
+          end
         end else if (need_vid_reg > target_vid_reg) begin
           state_next    = ST_IDLE;
           safe_vid_next = ack_vid_reg;
