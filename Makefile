@@ -10,6 +10,7 @@ TEST ?=
 
 OPEN_TOOLS := verilator slang python3 shuf
 include tools/flow.mk
+include mk/formal.mk
 
 # SHIPPED BUILDS
 BUILDS := large small
@@ -22,7 +23,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
-.PHONY: ci lint test elab synth mutants clean
+.PHONY: ci lint test elab synth mutants formal clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint test elab

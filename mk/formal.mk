@@ -1,0 +1,42 @@
+# FORMAL PROOFS
+# Each job is one SymbiYosys file in formal/, or one task of it as FILE-TASK.
+# sby exits 0 only on a pass, so a failed, undecided or timed-out proof
+# fails the target.
+FORMAL_DIR := formal
+FORMAL_BUILD = $(abspath $(BUILD))/formal
+FORMAL_TIMEOUT ?= 900
+FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
+FORMAL_JOBS := \
+  filter \
+  pin \
+  resolve_raise \
+  duty \
+  dvfs-handshake \
+  dvfs-vid_lead \
+  dvfs-ratio \
+  telem_log-entries \
+  telem_log-drops \
+  reg
+
+.PHONY: formal formal-tools-check $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: formal-tools-check
+	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
+	@echo "formal: $(words $(FORMAL_JOBS)) proofs passed"
+
+formal-tools-check:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "error: $$tool not on PATH" >&2; exit 1; }; \
+	done
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	start=$$(date +%s); \
+	if (cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* $$file.sby $$task) \
+	    > $(FORMAL_BUILD)/$*.log 2>&1; then \
+	  echo "formal $*: $$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$*.log | tail -n 1 | cut -c7-), $$(( $$(date +%s) - start )) s"; \
+	else \
+	  grep -E 'summary|DONE|ERROR' $(FORMAL_BUILD)/$*.log | tail -n 12 || true; \
+	  echo "formal $*: FAILED (log $(FORMAL_BUILD)/$*.log)"; exit 1; \
+	fi
