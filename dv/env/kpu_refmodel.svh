@@ -45,6 +45,15 @@ localparam int DV_LOWER_REQ = 5;
 localparam int DV_RELEASE = 6;
 localparam int DV_FAULT = 7;
 
+// Safe VID that stands for the boot ceiling, below every table point
+localparam int BOOT_CEILING_VID = -1;
+
+typedef struct {
+  longint unsigned at;  // first step whose ratios use the table
+  int vid[16];
+  int ratio[16];
+} kpu_table_change;
+
 class kpu_refmodel;
 
   int num_cores;
@@ -58,6 +67,7 @@ class kpu_refmodel;
   bit checking;     // the scoreboard compares, so the model's own checks report
   bit droop_unit;   // units in the build; a missing one acts as its neutral tie-off
   bit dvfs_unit;
+  int need_lag;     // steps from the no-droop desired ratio to the need VID at a tick
   longint unsigned now;  // cycle of the sample being stepped
   longint unsigned step_no;
   int unsigned dvfs_errors;
@@ -137,6 +147,7 @@ class kpu_refmodel;
   int t_cause[], t_cause_d[];  // source bits registered with T
   int cause_out[];
   int ratio_alt[];          // ratio with the plane's next ceiling, while its window is open
+  int d_out[];              // desired ratio behind ratio_out
   int power_cap[];
 
   // POWER CAP EXPECTATION
@@ -161,6 +172,7 @@ class kpu_refmodel;
   bit ack_s1[], ack_s2[];
   bit ack_seen[];         // synchronized acknowledge high during this request
   int ack_steps[];        // steps since it was seen high with the request still up
+  longint unsigned ack_step[];  // step in which it was first seen high
   int hold_count[];
   int wait_ticks[];
   int clamp_steps[];
@@ -173,7 +185,8 @@ class kpu_refmodel;
   int need_hist[KPU_MAX_PLANES][8];  // need VID, newest first
   int raised[], lowered[], timeouts[], boots[];
   int settled_vid[];
-  // Ceiling as the ratio path sees it, with a window in which either value is taken
+  // Ceiling as the ratio path sees it, held as the safe VID it comes from, with
+  // a window in which either value is taken
   int ceil_cur[], ceil_next[];
   bit ceil_pending[];
   longint unsigned ceil_from[], ceil_to[];
@@ -182,13 +195,16 @@ class kpu_refmodel;
   // a second ceiling is also taken for a while.
   int unc_ceil[];
   longint unsigned unc_until[];
-  int ratio_alt2[];
   // A later event can replace a pending ceiling before the ports show it,
-  // but the design still passes through it, so the oldest such ceiling that
-  // moves a ratio is also taken until the ports show it or the window closes.
+  // but the design still passes through it, so every such ceiling is also
+  // taken until the ports show it or the window closes.
   int passed_ceil[KPU_MAX_PLANES][4];
   int passed_count[KPU_MAX_PLANES];
-  int extra_passed[KPU_MAX_PLANES];  // index of the one taken, or -1
+  int extra_vid[KPU_MAX_PLANES][5];  // ceilings taken besides the present and the next one
+  int extra_count[KPU_MAX_PLANES];
+  // Table behind the ratio path's ceiling, which follows a commit by a fixed delay
+  int path_vid[16], path_ratio[16];
+  kpu_table_change table_queue[$];
 
   // CLOCK GENERATOR PORTS, PREVIOUS SAMPLE
   int ratio_prev[];
@@ -237,6 +253,7 @@ class kpu_refmodel;
     t_cause_d = new[num_cores];
     cause_out = new[num_cores];
     ratio_alt = new[num_cores];
+    d_out = new[num_cores];
     power_cap = new[num_cores];
     pcap_next = new[num_cores];
     droop_en = new[num_cores];
@@ -258,6 +275,7 @@ class kpu_refmodel;
     ack_s2 = new[num_planes];
     ack_seen = new[num_planes];
     ack_steps = new[num_planes];
+    ack_step = new[num_planes];
     hold_count = new[num_planes];
     wait_ticks = new[num_planes];
     clamp_steps = new[num_planes];
@@ -279,9 +297,9 @@ class kpu_refmodel;
     ceil_to = new[num_planes];
     unc_ceil = new[num_planes];
     unc_until = new[num_planes];
-    ratio_alt2 = new[num_cores];
     droop_unit = 1'b1;
     dvfs_unit = 1'b1;
+    need_lag = 3;
     for (int z = 0; z < num_planes; z++) settled_vid[z] = 255;
     build_map();
     synced = 1'b0;
@@ -493,6 +511,7 @@ class kpu_refmodel;
       t_cause_d[c] = 0;
       cause_out[c] = 0;
       ratio_alt[c] = 8;
+      d_out[c] = 8;
       power_cap[c] = 255;
       margin_reg[c] = 63;
       skip_state[c] = 1'b0;
@@ -529,17 +548,20 @@ class kpu_refmodel;
       vid_q[z] = BOOT_VID;
       req_reported[z] = 1'b0;
       for (int k = 0; k < 8; k++) need_hist[z][k] = BOOT_VID;
-      ceil_cur[z] = dvfs_unit ? BOOT_RATIO : 255;
+      ceil_cur[z] = BOOT_CEILING_VID;
       ceil_next[z] = ceil_cur[z];
       ceil_pending[z] = 1'b0;
       passed_count[z] = 0;
-      extra_passed[z] = -1;
+      extra_count[z] = 0;
       low_seen[z] = 1'b0;
       low_first[z] = 0;
       unc_until[z] = 0;
       vid_moved[z] = 0;
       idle_step[z] = 0;
     end
+    path_vid = vf_vid;
+    path_ratio = vf_ratio;
+    table_queue.delete();
     synced = 1'b1;
     config_lost = 1'b0;
   endfunction
@@ -572,7 +594,6 @@ class kpu_refmodel;
     bit [31:0] data;
     bit [31:0] mask;
     int hot_count;
-    int extra[KPU_MAX_PLANES];
 
     step_no++;
     if (s.rst_n !== 1'b1) begin
@@ -591,13 +612,22 @@ class kpu_refmodel;
     power_cap_step(s);
     if (dvfs_unit) rail_check(s);
     for (int z = 0; z < num_planes; z++) begin
-      if (extra_passed[z] >= 0 && extra_passed[z] < passed_count[z] && shows_passed(z, s))
-        pass_ceiling(z, extra_passed[z]);
+      for (int k = passed_count[z] - 1; k >= 0; k--) begin
+        if (shows_passed(z, passed_ceil[z][k], s)) begin
+          pass_ceiling(z, k);
+          break;
+        end
+      end
       if (ceil_pending[z] && step_no > ceil_to[z]) begin
         ceil_cur[z] = ceil_next[z];
         ceil_pending[z] = 1'b0;
         passed_count[z] = 0;
       end
+    end
+    while (table_queue.size() > 0 && table_queue[0].at <= step_no) begin
+      path_vid = table_queue[0].vid;
+      path_ratio = table_queue[0].ratio;
+      void'(table_queue.pop_front());
     end
 
     // TIMEBASE
@@ -617,7 +647,7 @@ class kpu_refmodel;
     if (dvfs_unit) dvfs_step(s, tick);
 
     // RESOLVER
-    for (int z = 0; z < num_planes; z++) extra[z] = extra_ceiling(z);
+    for (int z = 0; z < num_planes; z++) extra_ceilings(z);
     for (int c = 0; c < num_cores; c++) begin
       int z;
       int tr;
@@ -626,12 +656,12 @@ class kpu_refmodel;
       bit heavy_on;
       z = c / cores_per_plane;
 
-      ratio_out[c] = min2(d_ratio[c], ceil_cur[z]);
+      d_out[c] = d_ratio[c];
+      ratio_out[c] = min2(d_ratio[c], ceil_ratio(ceil_cur[z]));
       ratio_alt[c] = (ceil_pending[z] && step_no >= ceil_from[z]) ?
-          min2(d_ratio[c], ceil_next[z]) : ratio_out[c];
-      ratio_alt2[c] = (extra[z] >= 0) ? min2(d_ratio[c], extra[z]) : ratio_out[c];
+          min2(d_ratio[c], ceil_ratio(ceil_next[z])) : ratio_out[c];
       cause_out[c] = t_cause_d[c];
-      if (ceil_cur[z] < d_ratio[c]) cause_out[c] |= 8'h80;
+      if (ceil_ratio(ceil_cur[z]) < d_ratio[c]) cause_out[c] |= 8'h80;
       if (skip_state[c]) cause_out[c] |= 8'h01;
       t_cause_d[c] = t_cause[c];
       en_out[c] = bit_reverse(5'((c + next_slot()) % 32)) < duty_out[c];
@@ -834,8 +864,15 @@ class kpu_refmodel;
       pending = 1'b0;
       status_commit = 1'b1;
       commits++;
-      if (table_step == step_no)
-        for (int z = 0; z < num_planes; z++) ceiling_event(z, step_no, step_no + 4);
+      // The ceiling register takes an accepted table three cycles after the
+      // commit, and m_clk_ratio two cycles after that, whatever else is pending.
+      if (table_step == step_no) begin
+        kpu_table_change change;
+        change.at = step_no + 4;
+        change.vid = vf_vid;
+        change.ratio = vf_ratio;
+        table_queue.push_back(change);
+      end
     end
     if (apb_write_done(s)) begin
       if (addr == REG_COMMIT && data[0] && s.pstrb[0]) pending = 1'b1;
@@ -925,19 +962,31 @@ class kpu_refmodel;
 
   function int ceil_value(int z);
     if (!dvfs_unit) return 255;
-    if (!boot_done[z]) return BOOT_RATIO;
-    return ceiling_in(vf_vid, vf_ratio, safe_vid[z]);
+    return ceiling_in(vf_vid, vf_ratio, ceil_vid(z));
   endfunction
 
-  // The ceiling's new value reaches the ratio path somewhere in [from, to].
+  function int ceil_vid(int z);
+    return boot_done[z] ? safe_vid[z] : BOOT_CEILING_VID;
+  endfunction
+
+  // Ceiling of a safe VID in the table that the ratio path uses
+  function int ceil_ratio(int vid);
+    if (!dvfs_unit) return 255;
+    return ceiling_in(path_vid, path_ratio, vid);
+  endfunction
+
+  // The ceiling's new value reaches the ratio path somewhere in [from, to + 1].
+  // An exact step n is given as from = n, to = n - 1.
   function void ceiling_event(int z, longint unsigned from, longint unsigned to);
     int value;
-    value = ceil_value(z);
+    value = ceil_vid(z);
     if (!ceil_pending[z]) begin
       ceil_from[z] = from;
     end else begin
       if (to < ceil_to[z]) to = ceil_to[z];
-      if (ceil_next[z] != value && ceil_next[z] != ceil_cur[z]) keep_passed(z, ceil_next[z]);
+      if (ceil_ratio(ceil_next[z]) != ceil_ratio(value) &&
+          ceil_ratio(ceil_next[z]) != ceil_ratio(ceil_cur[z]))
+        keep_passed(z, ceil_next[z]);
     end
     ceil_to[z] = to;
     ceil_next[z] = value;
@@ -972,28 +1021,35 @@ class kpu_refmodel;
 
   // Every core of the plane showed the replaced ceiling's ratio in this
   // sample, and at least one of them no other ceiling's.
-  function bit shows_passed(int z, input kpu_port_sample s);
+  function bit shows_passed(int z, int vid, input kpu_port_sample s);
     bit apart;
     apart = 1'b0;
     for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
       int seen;
       if ($isunknown(s.m_clk_ratio[c*8+:8])) return 1'b0;
       seen = int'(s.m_clk_ratio[c*8+:8]);
-      if (seen != ratio_alt2[c]) return 1'b0;
+      if (seen != min2(d_out[c], ceil_ratio(vid))) return 1'b0;
       if (seen != ratio_out[c] && seen != ratio_alt[c]) apart = 1'b1;
     end
     return apart;
   endfunction
 
-  // Ceiling taken besides the present and the next one, or -1: a replaced
-  // ceiling first, else the ceiling of a hold decision left open.
-  function int extra_ceiling(int z);
-    extra_passed[z] = -1;
-    for (int k = 0; k < passed_count[z] && extra_passed[z] < 0; k++)
-      if (moves_ratio(z, passed_ceil[z][k])) extra_passed[z] = k;
-    if (extra_passed[z] >= 0) return passed_ceil[z][extra_passed[z]];
-    if (step_no <= unc_until[z]) return unc_ceil[z];
-    return -1;
+  // Ceilings taken besides the present and the next one: every replaced
+  // ceiling that moves a ratio, and the ceiling of a hold decision left open.
+  function void extra_ceilings(int z);
+    extra_count[z] = 0;
+    for (int k = 0; k < passed_count[z]; k++)
+      if (moves_ratio(z, passed_ceil[z][k])) extra_vid[z][extra_count[z]++] = passed_ceil[z][k];
+    if (step_no <= unc_until[z]) extra_vid[z][extra_count[z]++] = unc_ceil[z];
+  endfunction
+
+  // The ratio seen on a core is explained by one of the extra ceilings.
+  function bit extra_explains(int core, int seen);
+    int z;
+    z = core / cores_per_plane;
+    for (int k = 0; k < extra_count[z]; k++)
+      if (seen == min2(d_out[core], ceil_ratio(extra_vid[z][k]))) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Some core of the plane would show the ceiling apart from the present and
@@ -1001,8 +1057,10 @@ class kpu_refmodel;
   function bit moves_ratio(int z, int value);
     for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
       int ratio;
-      ratio = min2(d_ratio[c], value);
-      if (ratio != min2(d_ratio[c], ceil_cur[z]) && ratio != min2(d_ratio[c], ceil_next[z])) return 1'b1;
+      ratio = min2(d_ratio[c], ceil_ratio(value));
+      if (ratio != min2(d_ratio[c], ceil_ratio(ceil_cur[z])) &&
+          ratio != min2(d_ratio[c], ceil_ratio(ceil_next[z])))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1062,7 +1120,6 @@ class kpu_refmodel;
   // The model follows the design's request edges and checks each against the
   // rules: what may start a request, its VID, the acknowledge and timeout
   // that may end it. Internal steps with no fixed cycle get windows.
-  localparam int NEED_LAG = 3;
   localparam int ACK_TO_DROP = 4;
   localparam int DUE_LIMIT = 24;
 
@@ -1106,7 +1163,7 @@ class kpu_refmodel;
         plane_max = max2(plane_max, dn_ratio[c]);
       for (int k = 7; k > 0; k--) need_hist[z][k] = need_hist[z][k-1];
       need_hist[z][0] = need_of(plane_max);
-      need_l = need_hist[z][NEED_LAG];
+      need_l = need_hist[z][need_lag];
 
       req = s.m_vr_req[z] === 1'b1;
       vid = int'(s.m_vr_vid[z*8+:8]);
@@ -1199,7 +1256,8 @@ class kpu_refmodel;
             endcase
             pl_state[z] = DV_RELEASE;
             wait_ticks[z] = 0;
-            ceiling_event(z, step_no, step_no + 2);
+            // exact: ceiling register two cycles after the synchronized acknowledge
+            ceiling_event(z, ack_step[z] + 4, ack_step[z] + 3);
           end else begin
             if (wait_ticks[z] + 1 < timeout_ticks || wait_ticks[z] > timeout_ticks + 1)
               model_error($sformatf("%s request dropped without an acknowledge after %0d ticks, timeout %0d",
@@ -1226,6 +1284,7 @@ class kpu_refmodel;
       case (pl_state[z])
         DV_BOOT_REQ, DV_RAISE, DV_LOWER_REQ: begin
           if (req && ack_s2[z]) begin
+            if (!ack_seen[z]) ack_step[z] = step_no;
             ack_seen[z] = 1'b1;
             ack_steps[z]++;
             if (ack_steps[z] > ACK_TO_DROP && !req_reported[z]) begin
@@ -1299,13 +1358,13 @@ class kpu_refmodel;
                 due_steps[z] = 0;
                 ceiling_event(z, step_no, step_no + 6);
                 if (highest >= ack_vid[z]) begin
-                  unc_ceil[z] = ceiling_in(vf_vid, vf_ratio, ack_vid[z]);
+                  unc_ceil[z] = ack_vid[z];
                   unc_until[z] = step_no + 16;
                 end
               end
             end else begin
               if (lowest < ack_vid[z] && hold_count[z] + 1 >= hold_ticks) begin
-                unc_ceil[z] = ceiling_in(vf_vid, vf_ratio, lowest);
+                unc_ceil[z] = lowest;
                 unc_until[z] = step_no + 16;
               end
               hold_count[z] = 0;

@@ -15,12 +15,15 @@ class kpu_scoreboard;
 
   longint unsigned trace_from = 1;  // +SB_TRACE=first:last prints core 0's model state
   longint unsigned trace_to = 0;
+  longint unsigned plane_from = 1;  // +SB_PLANE_TRACE=first:last prints the sequencer state
+  longint unsigned plane_to = 0;
 
   function new(int num_cores, int num_planes, int num_sensors);
     string range;
     model = new(num_cores, num_planes, num_sensors);
     enabled = 1'b0;
     if ($value$plusargs("SB_TRACE=%s", range)) void'($sscanf(range, "%d:%d", trace_from, trace_to));
+    if ($value$plusargs("SB_PLANE_TRACE=%s", range)) void'($sscanf(range, "%d:%d", plane_from, plane_to));
   endfunction
 
   // Counts run on over a reset inside a test, when start is called again.
@@ -50,6 +53,7 @@ class kpu_scoreboard;
     model.step(window[0], commit_now);
     void'(window.pop_front());
     if (now - 1 >= trace_from && now - 1 <= trace_to) trace(window[0], now - 1);
+    if (now - 1 >= plane_from && now - 1 <= plane_to) plane_trace(window[0], now - 1);
     if (enabled && model.synced) compare(window[0], now - 1);
   endfunction
 
@@ -92,7 +96,8 @@ class kpu_scoreboard;
   endfunction
 
   // Inside a ceiling window either ceiling is taken, and a ratio that only
-  // the new one explains locks the plane to it.
+  // the new one explains locks the plane to it. The model's extra ceilings
+  // are taken as well.
   function void check_ratio(int core, longint unsigned at, logic [7:0] seen);
     int alt;
     alt = model.ratio_alt[core];
@@ -100,7 +105,7 @@ class kpu_scoreboard;
       model.lock_ceiling(core / model.cores_per_plane);
       model.ratio_out[core] = alt;
     end
-    if (!$isunknown(seen) && int'(seen) == model.ratio_alt2[core]) begin
+    if (!$isunknown(seen) && model.extra_explains(core, int'(seen))) begin
       compares++;
       tb_checks++;
       return;
@@ -126,6 +131,25 @@ class kpu_scoreboard;
              model.zone_warm[0], model.hot, model.trip, model.t_ratio[0], model.t_duty[0],
              model.d_ratio[0], model.d_duty[0], model.r_count[0], model.ratio_out[0],
              model.en_out[0], s.m_clk_ratio[7:0], s.core_clk_en[0], s.irq, model.pending);
+  endfunction
+
+  // One line per plane; ceilings are shown as the safe VIDs they come from,
+  // and each core as predicted/alternative/desired/seen ratio.
+  function void plane_trace(input kpu_port_sample s, input longint unsigned at);
+    for (int z = 0; z < model.num_planes; z++) begin
+      string ratios;
+      ratios = "";
+      for (int c = z * model.cores_per_plane; c < (z + 1) * model.cores_per_plane; c++)
+        ratios = {ratios, $sformatf(" %0d/%0d/%0d/%0d", model.ratio_out[c], model.ratio_alt[c],
+                                    model.d_out[c], s.m_clk_ratio[c*8+:8])};
+      $display("PLANE %0d z%0d state %0d ack %02h safe %02h target %02h hold %0d/%0d need %02h",
+               at, z, model.pl_state[z], model.ack_vid[z], model.safe_vid[z], model.target_vid[z],
+               model.hold_count[z], model.hold_ticks, model.need_hist[z][model.need_lag],
+               " req %0b vid %02h ack %0b/%0b ceiling %02h>%02h window %0b [%0d,%0d] extra %0d |%s",
+               s.m_vr_req[z], s.m_vr_vid[z*8+:8], s.m_vr_ack[z], model.ack_s2[z],
+               8'(model.ceil_cur[z]), 8'(model.ceil_next[z]), model.ceil_pending[z],
+               model.ceil_from[z], model.ceil_to[z], model.extra_count[z], ratios);
+    end
   endfunction
 
   // END OF TEST

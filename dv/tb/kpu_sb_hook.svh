@@ -8,10 +8,19 @@
   localparam bit DROOP_IN_BUILD = 1'b1;
   localparam bit DVFS_IN_BUILD = 1'b1;
 
+  // The large build registers the plane need once more on its way to the
+  // sequencer.
+`ifdef KPU_SMALL
+  localparam int NEED_LAG = 3;
+`else
+  localparam int NEED_LAG = 4;
+`endif
+
   initial begin
     int on;
     sb.model.droop_unit = DROOP_IN_BUILD;
     sb.model.dvfs_unit = DVFS_IN_BUILD;
+    sb.model.need_lag = NEED_LAG;
     if ($value$plusargs("DROOP_UNIT=%d", on)) sb.model.droop_unit = on != 0;
     if ($value$plusargs("DVFS_UNIT=%d", on)) sb.model.dvfs_unit = on != 0;
   end
