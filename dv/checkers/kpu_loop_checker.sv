@@ -24,11 +24,11 @@ module kpu_loop_checker #(
     input logic                   evt_power_floor
 );
 
-  localparam int BudgetLatency = 21;  // design value, the interface bound is 24
+  localparam int BudgetLatency = 22;  // design value, the interface bound is 24
   localparam int PowerBound = 16;
   localparam int SettleCycles = 8;  // longer than any sum pipeline
   localparam int LoopBurst = 1;
-  localparam int PhaseUpdate = 6;
+  localparam int PhaseTrack = 6;  // the integrators are clamped in the next cycle
 
   default clocking cb @(posedge clk);
   endclocking
@@ -136,10 +136,15 @@ module kpu_loop_checker #(
   else $error("applied sum %0d, %0d at the tick", applied_reg, applied_at_tick);
 
   // LOOP STATE AFTER A RUN
-  logic updated;
+  // The integrators are written in the cycle after the run, when the next
+  // tick may already have replaced interval_reg, so the run's own copy is
+  // kept.
+  logic tracked, updated, interval_run;
 
   always_ff @(posedge clk) begin
-    updated <= rst_n && run_active && run_phase == PhaseUpdate;
+    tracked <= rst_n && run_active && run_phase == PhaseTrack;
+    updated <= rst_n && tracked;
+    if (run_active && run_phase == PhaseTrack) interval_run <= interval_reg;
   end
 
   for (genvar loop = 0; loop < 3; loop++) begin : g_loop
@@ -149,7 +154,7 @@ module kpu_loop_checker #(
 
     assign integ = integ_bus[24*loop+:24];
     assign loop_output = output_bus[16*loop+:16];
-    assign ran = loop_en[loop] && (loop == LoopBurst || interval_reg);
+    assign ran = loop_en[loop] && (loop == LoopBurst || interval_run);
 
     a_disabled_at_ceiling :
     assert property (updated && !loop_en[loop]

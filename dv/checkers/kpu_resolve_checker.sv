@@ -4,8 +4,9 @@ module kpu_resolve_checker (
     input logic        rst_n,
     input logic        stage2_en,
     input logic [ 7:0] ceiling,
-    input logic        thermtrip,
-    input logic [ 7:0] trip_ratio,
+    input logic [ 7:0] shared_ratio,
+    input logic [ 5:0] shared_duty,
+    input logic [ 3:0] shared_duty_cause,
     input logic [15:0] dwell_last,
     input logic [ 7:0] hyst,
     input logic        droop_skip,
@@ -24,7 +25,9 @@ module kpu_resolve_checker (
 );
 
   localparam int CauseDroop = 0;
+  localparam int CauseThermtrip = 6;
   localparam int CauseCeiling = 7;
+  localparam int SharedThermtrip = 3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -46,8 +49,9 @@ module kpu_resolve_checker (
   logic [7:0] ratio_prev1, ratio_prev2, ratio_prev3;
   logic [7:0] desired_ratio_prev, target_ratio_prev, nodroop_target_prev;
   logic [5:0] desired_duty_prev, target_duty_prev;
-  logic [7:0] trip_ratio_prev1, trip_ratio_prev2;
-  logic thermtrip_prev1, thermtrip_prev2;
+  logic [7:0] shared_ratio_prev1, shared_ratio_prev2;
+  logic [5:0] shared_duty_prev1, shared_duty_prev2;
+  logic trip_prev1, trip_prev2;
   logic stage2_en_prev, droop_skip_prev, ack_prev;
 
   always_ff @(posedge clk) begin
@@ -61,10 +65,12 @@ module kpu_resolve_checker (
     nodroop_target_prev <= nodroop_target;
     desired_duty_prev   <= desired_duty;
     target_duty_prev    <= target_duty;
-    trip_ratio_prev1    <= trip_ratio;
-    trip_ratio_prev2    <= trip_ratio_prev1;
-    thermtrip_prev1     <= thermtrip;
-    thermtrip_prev2     <= thermtrip_prev1;
+    shared_ratio_prev1  <= shared_ratio;
+    shared_ratio_prev2  <= shared_ratio_prev1;
+    shared_duty_prev1   <= shared_duty;
+    shared_duty_prev2   <= shared_duty_prev1;
+    trip_prev1          <= shared_duty_cause[SharedThermtrip];
+    trip_prev2          <= trip_prev1;
     stage2_en_prev      <= stage2_en;
     droop_skip_prev     <= droop_skip;
     ack_prev            <= m_clk_ack;
@@ -150,9 +156,16 @@ module kpu_resolve_checker (
   assert property (run >= 1 && stage2_en_prev |-> desired_duty <= target_duty_prev)
   else $error("DD %0d above the target duty %0d", desired_duty, target_duty_prev);
 
-  a_duty_in_range :
-  assert property (core_duty <= 6'd32)
-  else $error("core_duty %0d out of range", core_duty);
+  // LOWER TARGETS TAKEN AT ONCE
+  a_ratio_lowered_at_once :
+  assert property (run >= 1 && stage2_en && target_ratio < desired_ratio
+      |=> desired_ratio == target_ratio_prev)
+  else $error("D %0d did not take the lower target %0d", desired_ratio, target_ratio_prev);
+
+  a_duty_lowered_at_once :
+  assert property (run >= 1 && stage2_en && target_duty < desired_duty
+      |=> desired_duty == target_duty_prev)
+  else $error("DD %0d did not take the lower target duty %0d", desired_duty, target_duty_prev);
 
   // RAISE RULE
   a_ratio_raise_after_dwell :
@@ -171,11 +184,18 @@ module kpu_resolve_checker (
   assert property (duty_streak >= dwell |=> desired_duty == duty_lowest_prev)
   else $error("DD %0d after a full dwell, lowest target %0d", desired_duty, duty_lowest_prev);
 
-  // THERMTRIP
+  // SHARED CAPS AND THERMTRIP
+  // The chip and plane caps reach the slice already merged in stage 0. A
+  // latched trip gives the shared duty 0, which is always at the target.
+  a_shared_caps_hold :
+  assert property (run >= 2 && stage2_en_prev
+      |-> core_duty <= shared_duty_prev2 && m_clk_ratio <= shared_ratio_prev2)
+  else $error("duty %0d or ratio %0d above the shared caps", core_duty, m_clk_ratio);
+
   a_trip_stops_clock :
-  assert property (run >= 2 && thermtrip_prev2 && stage2_en_prev
-      |-> core_duty == 6'd0 && m_clk_ratio <= trip_ratio_prev2)
-  else $error("thermtrip left duty %0d and ratio %0d", core_duty, m_clk_ratio);
+  assert property (run >= 2 && trip_prev2 && stage2_en_prev
+      |-> core_duty == 6'd0 && core_cause[CauseThermtrip])
+  else $error("thermtrip left duty %0d and cause 0x%02h", core_duty, core_cause);
 
   // SKIP AND CAUSES
   a_skip_follows :
@@ -207,25 +227,26 @@ module kpu_resolve_checker (
 endmodule
 
 bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .stage2_en     (stage2_en),
-    .ceiling       (ceiling),
-    .thermtrip     (thermtrip),
-    .trip_ratio    (trip_ratio),
-    .dwell_last    (dwell_last),
-    .hyst          (hyst),
-    .droop_skip    (droop_skip),
-    .target_ratio  (target_ratio_reg),
-    .nodroop_target(nodroop_target_reg),
-    .target_duty   (target_duty_reg),
-    .desired_ratio (desired_ratio_reg),
-    .nodroop_ratio (nodroop_ratio_reg),
-    .desired_duty  (desired_duty_reg),
-    .m_clk_ratio   (m_clk_ratio),
-    .m_clk_ack     (m_clk_ack),
-    .core_duty     (core_duty),
-    .core_skip     (core_skip),
-    .core_cause    (core_cause),
-    .core_settled  (core_settled)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .stage2_en        (stage2_en),
+    .ceiling          (ceiling),
+    .shared_ratio     (shared_ratio),
+    .shared_duty      (shared_duty),
+    .shared_duty_cause(shared_duty_cause),
+    .dwell_last       (dwell_last),
+    .hyst             (hyst),
+    .droop_skip       (droop_skip),
+    .target_ratio     (target_ratio_reg),
+    .nodroop_target   (nodroop_target_reg),
+    .target_duty      (target_duty_reg),
+    .desired_ratio    (desired_ratio_reg),
+    .nodroop_ratio    (nodroop_ratio_reg),
+    .desired_duty     (desired_duty_reg),
+    .m_clk_ratio      (m_clk_ratio),
+    .m_clk_ack        (m_clk_ack),
+    .core_duty        (core_duty),
+    .core_skip        (core_skip),
+    .core_cause       (core_cause),
+    .core_settled     (core_settled)
 );

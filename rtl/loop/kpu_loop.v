@@ -223,10 +223,12 @@ module kpu_loop #(
   // The sustained error and the predicted short average are formed as the
   // averages arrive, so they are ready for the run even when pwr_valid comes
   // in its first cycle. The previous short average is the one of the window
-  // before.
+  // before. The multiplier operand is loaded from the next value of each
+  // error, so an error written in a phase is used in the next.
   reg [POWER_W-1:0] short_prev_reg;
   reg [PREDICT_W-1:0] predict_reg;
   reg [LOOPS*ERROR_W-1:0] error_reg;
+  wire [LOOPS*ERROR_W-1:0] error_next;
 
   wire signed [DIFF_W-1:0] short_double = {2'b00, pwr_short, 1'b0};
   wire signed [DIFF_W-1:0] predict_diff = short_double - {3'b000, short_prev_reg};
@@ -234,6 +236,18 @@ module kpu_loop #(
   wire signed [DIFF_W-1:0] burst_diff = {3'b000, cfg_pl_burst} - {2'b00, predict_reg};
   wire signed [DIFF_W-1:0] temp_diff = {{(DIFF_W - TEMP_W) {1'b0}}, cfg_temp_target} -
                                         {{(DIFF_W - TEMP_W) {1'b0}}, temp_reg};
+
+  wire [ERROR_W-1:0] sustained_error = saturate_error(sustained_diff);
+  wire [ERROR_W-1:0] burst_error = saturate_error(burst_diff);
+  wire [ERROR_W-1:0] temp_error = saturate_error(temp_diff);
+  wire burst_due = run_active && run_phase == PHASE_BURST_ERROR;
+
+  assign error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
+      pwr_valid ? sustained_error : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
+  assign error_next[LOOP_BURST*ERROR_W+:ERROR_W] =
+      burst_due ? burst_error : error_reg[LOOP_BURST*ERROR_W+:ERROR_W];
+  assign error_next[LOOP_TEMP*ERROR_W+:ERROR_W] =
+      (step_reg == STEP_SETUP) ? temp_error : error_reg[LOOP_TEMP*ERROR_W+:ERROR_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,15 +258,9 @@ module kpu_loop #(
   end
 
   always @(posedge clk) begin
+    error_reg <= error_next;
     if (pwr_valid) begin
-      error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W] <= saturate_error(sustained_diff);
       predict_reg <= predict_diff[DIFF_W-1] ? {PREDICT_W{1'b0}} : predict_diff[PREDICT_W-1:0];
-    end
-    if (step_reg == STEP_SETUP) begin
-      error_reg[LOOP_TEMP*ERROR_W+:ERROR_W] <= saturate_error(temp_diff);
-    end
-    if (run_active && run_phase == PHASE_BURST_ERROR) begin
-      error_reg[LOOP_BURST*ERROR_W+:ERROR_W] <= saturate_error(burst_diff);
     end
   end
 
@@ -280,12 +288,13 @@ module kpu_loop #(
       .run_phase      (run_phase),
       .loop_en        (loop_en_reg),
       .loop_ran       (loop_en_reg & loop_due),
-      .error          (error_reg),
+      .error_next     (error_next),
       .cfg_kp         (cfg_kp),
       .cfg_ki         (cfg_ki),
       .cfg_loop_margin(cfg_loop_margin),
       .floor_sum      (floor_sum),
       .ceiling_sum    (ceiling_sum),
+      .applied        (applied_reg),
       .applied_margin (applied_margin_reg),
       .chip_budget    (chip_budget),
       .budget_valid   (budget_valid),

@@ -1,4 +1,4 @@
-// Three PI loops on one shared multiplier, chip budget and tracking anti-windup.
+// Three PI loops on a pair of pipelined multipliers, chip budget and tracking anti-windup.
 module kpu_loop_pi (
     clk,
     rst_n,
@@ -6,12 +6,13 @@ module kpu_loop_pi (
     run_phase,
     loop_en,
     loop_ran,
-    error,
+    error_next,
     cfg_kp,
     cfg_ki,
     cfg_loop_margin,
     floor_sum,
     ceiling_sum,
+    applied,
     applied_margin,
     chip_budget,
     budget_valid,
@@ -32,22 +33,26 @@ module kpu_loop_pi (
   localparam integer INTEG_W = BUDGET_W + FRAC_W;  // never negative once clamped
   localparam integer PROD_W = 32;
   localparam integer WIDE_W = 33;  // signed sums of integrator, product and limits
+  localparam integer UPDATE_W = WIDE_W + 1;  // integrator update before its clamp
+  localparam integer HALF_W = 8;  // gain bits of one partial product
+  localparam integer PART_W = ERROR_W + HALF_W;
   localparam integer PHASE_W = 3;
 
   // RUN PHASES
-  // Products leave the multiplier in the order of the phases below. Each
-  // output is formed the cycle after its KP product, the tracking values the
-  // cycle after the budget, and the three integrators are written together
-  // in the last phase.
-  localparam [PHASE_W-1:0] PH_KP_TEMP = 3'd0;
-  localparam [PHASE_W-1:0] PH_KP_SUSTAINED = 3'd1;
-  localparam [PHASE_W-1:0] PH_KP_BURST = 3'd2;
-  localparam [PHASE_W-1:0] PH_KI_TEMP = 3'd3;
-  localparam [PHASE_W-1:0] PH_KI_SUSTAINED = 3'd4;
-  localparam [PHASE_W-1:0] PH_KI_BURST = 3'd5;
-  localparam [PHASE_W-1:0] PH_BUDGET = 3'd4;
-  localparam [PHASE_W-1:0] PH_TRACK = 3'd5;
-  localparam [PHASE_W-1:0] PH_UPDATE = 3'd6;
+  // Each loop enters both multipliers in its own phase, and its products
+  // leave the second multiplier stage two phases later. The output is formed
+  // in that phase, the budget once the last output is registered, and the
+  // tracking decision in the phase after the budget. The integrators are
+  // clamped and written in the cycle after the run, which the next tick may
+  // already start.
+  localparam [PHASE_W-1:0] PH_ISSUE_TEMP = 3'd0;
+  localparam [PHASE_W-1:0] PH_ISSUE_SUSTAINED = 3'd1;
+  localparam [PHASE_W-1:0] PH_ISSUE_BURST = 3'd2;
+  localparam [PHASE_W-1:0] PH_OUT_TEMP = 3'd2;
+  localparam [PHASE_W-1:0] PH_OUT_SUSTAINED = 3'd3;
+  localparam [PHASE_W-1:0] PH_OUT_BURST = 3'd4;
+  localparam [PHASE_W-1:0] PH_BUDGET = 3'd5;
+  localparam [PHASE_W-1:0] PH_TRACK = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -58,8 +63,8 @@ module kpu_loop_pi (
   input wire [LOOPS-1:0] loop_en;
   input wire [LOOPS-1:0] loop_ran;  // enabled and due at this tick
 
-  // errors and gains, loop l at [16l+:16]
-  input wire [LOOPS*ERROR_W-1:0] error;
+  // errors as written this cycle, and gains, loop l at [16l+:16]
+  input wire [LOOPS*ERROR_W-1:0] error_next;
   input wire [LOOPS*GAIN_W-1:0] cfg_kp;
   input wire [LOOPS*GAIN_W-1:0] cfg_ki;
   input wire [GAIN_W-1:0] cfg_loop_margin;
@@ -67,6 +72,7 @@ module kpu_loop_pi (
   // budgets
   input wire [BUDGET_W-1:0] floor_sum;
   input wire [BUDGET_W-1:0] ceiling_sum;
+  input wire [BUDGET_W-1:0] applied;  // applied sum at the tick
   input wire [BUDGET_W:0] applied_margin;  // applied sum plus LOOP_MARGIN
 
   output wire [BUDGET_W-1:0] chip_budget;
@@ -74,18 +80,7 @@ module kpu_loop_pi (
   output wire evt_power_floor;
 
   genvar loop;
-
-  // phase in which the multiplier register holds a loop's KI product
-  function [PHASE_W-1:0] ki_ready_phase;
-    input [LOOP_INDEX_W-1:0] index;
-    begin
-      case (index)
-        LOOP_SUSTAINED: ki_ready_phase = PH_KI_SUSTAINED + 1'b1;
-        LOOP_BURST: ki_ready_phase = PH_KI_BURST + 1'b1;
-        default: ki_ready_phase = PH_KI_TEMP + 1'b1;
-      endcase
-    end
-  endfunction
+  genvar other;
 
   // LOOP STATE BUSES
   wire [LOOPS*INTEG_W-1:0] integ_bus;
@@ -104,122 +99,165 @@ module kpu_loop_pi (
   wire signed [WIDE_W-1:0] margin_fixed = {
     {(WIDE_W - INTEG_W) {1'b0}}, cfg_loop_margin, {FRAC_W{1'b0}}
   };
-  wire signed [WIDE_W-1:0] applied_margin_fixed = {
-    {(WIDE_W - INTEG_W - 1) {1'b0}}, applied_margin, {FRAC_W{1'b0}}
-  };
+  wire signed [UPDATE_W-1:0] floor_update = {floor_fixed[WIDE_W-1], floor_fixed};
+  wire signed [UPDATE_W-1:0] ceiling_update = {ceiling_fixed[WIDE_W-1], ceiling_fixed};
 
-  function [INTEG_W-1:0] clamp_fixed;
-    input [INTEG_W-1:0] value;  // low bits of the sum
-    input below_floor;
-    input above_ceiling;
-    input [BUDGET_W-1:0] floor_value;
-    input [BUDGET_W-1:0] ceiling_value;
-    begin
-      if (below_floor) clamp_fixed = {floor_value, {FRAC_W{1'b0}}};
-      else if (above_ceiling) clamp_fixed = {ceiling_value, {FRAC_W{1'b0}}};
-      else clamp_fixed = value;
-    end
-  endfunction
-
-  // MULTIPLIER
-  // The gain and the one-hot error select are registered one phase ahead, so
-  // the multiplier starts from flops. While no run is under way they hold the
-  // operands of the first phase of the next run.
-  reg  [ GAIN_W-1:0] next_gain;
-  reg  [  LOOPS-1:0] next_error_select;
-  reg  [ GAIN_W-1:0] gain_reg;
-  reg  [  LOOPS-1:0] error_select_reg;
-  reg  [ PROD_W-1:0] product_reg;
-  wire [PHASE_W-1:0] next_phase = run_active ? run_phase + 1'b1 : PH_KP_TEMP;
+  // MULTIPLIER OPERANDS
+  // The gains and the error are registered one phase ahead, so the
+  // multipliers start from flops. The error comes from the next value of
+  // each error register, so one written in the phase before is already
+  // taken. While no run is under way the operands of the first phase of the
+  // next run are held.
+  reg [LOOPS-1:0] next_select;
+  reg [GAIN_W-1:0] kp_gain_reg;
+  reg [GAIN_W-1:0] ki_gain_reg;
+  reg [ERROR_W-1:0] error_operand_reg;
+  wire [PHASE_W-1:0] next_phase = run_active ? run_phase + 1'b1 : PH_ISSUE_TEMP;
 
   always @(*) begin
+    next_select = {LOOPS{1'b0}};
     case (next_phase)
-      PH_KP_TEMP: next_gain = cfg_kp[LOOP_TEMP*GAIN_W+:GAIN_W];
-      PH_KP_SUSTAINED: next_gain = cfg_kp[LOOP_SUSTAINED*GAIN_W+:GAIN_W];
-      PH_KP_BURST: next_gain = cfg_kp[LOOP_BURST*GAIN_W+:GAIN_W];
-      PH_KI_TEMP: next_gain = cfg_ki[LOOP_TEMP*GAIN_W+:GAIN_W];
-      PH_KI_SUSTAINED: next_gain = cfg_ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W];
-      PH_KI_BURST: next_gain = cfg_ki[LOOP_BURST*GAIN_W+:GAIN_W];
-      default: next_gain = {GAIN_W{1'b0}};
+      PH_ISSUE_SUSTAINED: next_select[LOOP_SUSTAINED] = 1'b1;
+      PH_ISSUE_BURST: next_select[LOOP_BURST] = 1'b1;
+      default: next_select[LOOP_TEMP] = 1'b1;
     endcase
   end
 
-  always @(*) begin
-    next_error_select = {LOOPS{1'b0}};
-    case (next_phase)
-      PH_KP_SUSTAINED, PH_KI_SUSTAINED: next_error_select[LOOP_SUSTAINED] = 1'b1;
-      PH_KP_BURST, PH_KI_BURST: next_error_select[LOOP_BURST] = 1'b1;
-      default: next_error_select[LOOP_TEMP] = 1'b1;
-    endcase
-  end
-
-  wire [ERROR_W-1:0] mult_error =
-      ({ERROR_W{error_select_reg[LOOP_SUSTAINED]}} & error[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
-      ({ERROR_W{error_select_reg[LOOP_BURST]}} & error[LOOP_BURST*ERROR_W+:ERROR_W]) |
-      ({ERROR_W{error_select_reg[LOOP_TEMP]}} & error[LOOP_TEMP*ERROR_W+:ERROR_W]);
-
-  // The product of a 16-bit signed error and a 16-bit unsigned gain always
-  // fits in 32 signed bits, so the top bit of the 33-bit result is dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W:0] mult_result = $signed(mult_error) * $signed({1'b0, gain_reg});
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GAIN_W-1:0] next_kp =
+      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_kp[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_BURST]}} & cfg_kp[LOOP_BURST*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_kp[LOOP_TEMP*GAIN_W+:GAIN_W]);
+  wire [GAIN_W-1:0] next_ki =
+      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_BURST]}} & cfg_ki[LOOP_BURST*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_ki[LOOP_TEMP*GAIN_W+:GAIN_W]);
+  wire [ERROR_W-1:0] next_error =
+      ({ERROR_W{next_select[LOOP_SUSTAINED]}} & error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_BURST]}} & error_next[LOOP_BURST*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_TEMP]}} & error_next[LOOP_TEMP*ERROR_W+:ERROR_W]);
 
   always @(posedge clk) begin
-    gain_reg         <= next_gain;
-    error_select_reg <= next_error_select;
-    product_reg      <= mult_result[PROD_W-1:0];
+    kp_gain_reg       <= next_kp;
+    ki_gain_reg       <= next_ki;
+    error_operand_reg <= next_error;
   end
 
-  wire signed [WIDE_W-1:0] product_wide = {
-    {(WIDE_W - PROD_W) {product_reg[PROD_W-1]}}, product_reg
+  // MULTIPLIER STAGE 1: PARTIAL PRODUCTS
+  // Each gain is split into bytes. A 16-bit signed error times an unsigned
+  // byte always fits in 24 signed bits, so the top bit of each result is
+  // dropped.
+  wire signed [ERROR_W-1:0] operand = error_operand_reg;
+  wire signed [HALF_W:0] kp_gain_low = {1'b0, kp_gain_reg[0+:HALF_W]};
+  wire signed [HALF_W:0] kp_gain_high = {1'b0, kp_gain_reg[HALF_W+:HALF_W]};
+  wire signed [HALF_W:0] ki_gain_low = {1'b0, ki_gain_reg[0+:HALF_W]};
+  wire signed [HALF_W:0] ki_gain_high = {1'b0, ki_gain_reg[HALF_W+:HALF_W]};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PART_W:0] kp_low = operand * kp_gain_low;
+  wire signed [PART_W:0] kp_high = operand * kp_gain_high;
+  wire signed [PART_W:0] ki_low = operand * ki_gain_low;
+  wire signed [PART_W:0] ki_high = operand * ki_gain_high;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [PART_W-1:0] kp_low_reg;
+  reg [PART_W-1:0] kp_high_reg;
+  reg [PART_W-1:0] ki_low_reg;
+  reg [PART_W-1:0] ki_high_reg;
+
+  always @(posedge clk) begin
+    kp_low_reg  <= kp_low[PART_W-1:0];
+    kp_high_reg <= kp_high[PART_W-1:0];
+    ki_low_reg  <= ki_low[PART_W-1:0];
+    ki_high_reg <= ki_high[PART_W-1:0];
+  end
+
+  // MULTIPLIER STAGE 2: PRODUCTS
+  // The whole product fits in 32 signed bits, so the sum is exact there.
+  // The margin less p of the tracking value is formed beside it.
+  wire signed [WIDE_W-1:0] kp_low_wide = {{(WIDE_W - PART_W) {kp_low_reg[PART_W-1]}}, kp_low_reg};
+  wire signed [WIDE_W-1:0] kp_high_wide = {kp_high_reg[PART_W-1], kp_high_reg, {HALF_W{1'b0}}};
+
+  reg [PROD_W-1:0] kp_product_reg;
+  reg [PROD_W-1:0] ki_product_reg;
+  reg signed [WIDE_W-1:0] margin_less_p_reg;  // (LOOP_MARGIN << 8) - p
+
+  always @(posedge clk) begin
+    kp_product_reg <= {{(PROD_W - PART_W) {kp_low_reg[PART_W-1]}}, kp_low_reg} +
+        {kp_high_reg, {HALF_W{1'b0}}};
+    ki_product_reg <= {{(PROD_W - PART_W) {ki_low_reg[PART_W-1]}}, ki_low_reg} +
+        {ki_high_reg, {HALF_W{1'b0}}};
+    margin_less_p_reg <= margin_fixed - kp_low_wide - kp_high_wide;
+  end
+
+  wire signed [WIDE_W-1:0] kp_wide = {
+    {(WIDE_W - PROD_W) {kp_product_reg[PROD_W-1]}}, kp_product_reg
+  };
+  wire signed [WIDE_W-1:0] ki_wide = {
+    {(WIDE_W - PROD_W) {ki_product_reg[PROD_W-1]}}, ki_product_reg
   };
 
+  // OUTPUT STAGE OPERANDS
+  // The integrator of the next output and its distances to the limits are
+  // registered one phase ahead. The integrators and limits hold still
+  // through a run.
+  reg [LOOP_INDEX_W-1:0] next_out_loop;
+
+  always @(*) begin
+    case (next_phase)
+      PH_OUT_SUSTAINED: next_out_loop = LOOP_SUSTAINED;
+      PH_OUT_BURST: next_out_loop = LOOP_BURST;
+      default: next_out_loop = LOOP_TEMP;
+    endcase
+  end
+
+  wire [INTEG_W-1:0] next_integ = integ_bus[next_out_loop*INTEG_W+:INTEG_W];
+  wire signed [WIDE_W-1:0] next_integ_wide = {{(WIDE_W - INTEG_W) {1'b0}}, next_integ};
+
+  reg [INTEG_W-1:0] out_integ_reg;
+  reg signed [WIDE_W-1:0] integ_less_floor_reg;
+  reg signed [WIDE_W-1:0] integ_less_ceiling_reg;
+
+  always @(posedge clk) begin
+    out_integ_reg          <= next_integ;
+    integ_less_floor_reg   <= next_integ_wide - floor_fixed;
+    integ_less_ceiling_reg <= next_integ_wide - ceiling_fixed;
+  end
+
   // OUTPUT STAGE
-  // One loop per cycle, the cycle after its KP product.
+  // One loop per cycle, in the phase its products arrive.
   reg [LOOP_INDEX_W-1:0] out_loop;
   reg out_active;
-  reg [INTEG_W-1:0] out_integ;
 
   always @(*) begin
     out_active = run_active;
     case (run_phase)
-      PH_KP_SUSTAINED: begin
-        out_loop  = LOOP_TEMP;
-        out_integ = integ_bus[LOOP_TEMP*INTEG_W+:INTEG_W];
-      end
-      PH_KP_BURST: begin
-        out_loop  = LOOP_SUSTAINED;
-        out_integ = integ_bus[LOOP_SUSTAINED*INTEG_W+:INTEG_W];
-      end
-      PH_KI_TEMP: begin
-        out_loop  = LOOP_BURST;
-        out_integ = integ_bus[LOOP_BURST*INTEG_W+:INTEG_W];
-      end
+      PH_OUT_TEMP: out_loop = LOOP_TEMP;
+      PH_OUT_SUSTAINED: out_loop = LOOP_SUSTAINED;
+      PH_OUT_BURST: out_loop = LOOP_BURST;
       default: begin
         out_loop   = LOOP_TEMP;
-        out_integ  = integ_bus[LOOP_TEMP*INTEG_W+:INTEG_W];
         out_active = 1'b0;
       end
     endcase
   end
 
-  wire signed [WIDE_W-1:0] out_integ_wide = {{(WIDE_W - INTEG_W) {1'b0}}, out_integ};
+  wire signed [WIDE_W-1:0] out_integ_wide = {{(WIDE_W - INTEG_W) {1'b0}}, out_integ_reg};
   // Only the whole budget units of the sum are used, and only when it lies
   // between the limits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [INTEG_W-1:0] out_sum = out_integ + product_reg[INTEG_W-1:0];
+  wire [INTEG_W-1:0] out_sum = out_integ_reg + kp_product_reg[INTEG_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [WIDE_W-1:0] out_to_floor = out_integ_wide + product_wide - floor_fixed;
-  wire signed [WIDE_W-1:0] out_to_ceiling = out_integ_wide + product_wide - ceiling_fixed;
+  wire signed [WIDE_W-1:0] out_to_floor = integ_less_floor_reg + kp_wide;
+  wire signed [WIDE_W-1:0] out_to_ceiling = integ_less_ceiling_reg + kp_wide;
   wire out_below = out_to_floor[WIDE_W-1];
   wire out_above = !out_to_ceiling[WIDE_W-1] && (|out_to_ceiling[WIDE_W-2:FRAC_W]);
   wire [BUDGET_W-1:0] out_value = out_below ? floor_sum :
                                   out_above ? ceiling_sum :
                                   out_sum[FRAC_W+:BUDGET_W];
-  wire signed [WIDE_W-1:0] out_margin_less_p = margin_fixed - product_wide;
 
-  // Tracking to the applied sum does not wait for the budget.
-  wire signed [WIDE_W-1:0] out_applied_less_p = applied_margin_fixed - product_wide;
+  // The plain integrator update is prepared here, before the budget is
+  // known.
+  wire signed [WIDE_W-1:0] out_integ_sum = out_integ_wide + ki_wide;
 
   // CHIP BUDGET
   // The lowest output of the enabled loops, or C when none is enabled.
@@ -231,88 +269,107 @@ module kpu_loop_pi (
   wire [BUDGET_W-1:0] budget_next = (|loop_en) ? lowest : ceiling_sum;
   wire [LOOPS-1:0] selected_below;
 
+  // A loop is at the budget when its output is at or below every
+  // candidate. The compares start from the outputs, beside the tree.
   generate
     for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_candidate
+      wire [LOOPS-1:0] at_or_below;
+
       assign candidate[loop*BUDGET_W+:BUDGET_W] =
           loop_en[loop] ? output_bus[loop*BUDGET_W+:BUDGET_W] : {BUDGET_W{1'b1}};
-      assign selected_below[loop] = loop_en[loop] && below_bus[loop] &&
-          (output_bus[loop*BUDGET_W+:BUDGET_W] == lowest);
+
+      for (other = 0; other < LOOPS; other = other + 1) begin : g_other
+        assign at_or_below[other] =
+            output_bus[loop*BUDGET_W+:BUDGET_W] <= candidate[other*BUDGET_W+:BUDGET_W];
+      end
+
+      assign selected_below[loop] = loop_en[loop] && below_bus[loop] && (&at_or_below);
     end
   endgenerate
 
-  // TRACKING DECISION
-  // A plus the margin below B also means A is below B, so the tracking value
-  // follows A whenever the applied sum falls short, with or without the
-  // first condition.
-  wire applied_short = (applied_margin < {1'b0, budget_reg});
+  // TRACKING POINT
+  // X is chosen with the budget. A plus the margin below B also means A is
+  // below B, so the tracking value follows A whenever the applied sum falls
+  // short, with or without the first condition. A plus the margin is
+  // compared with each output beside the minimum tree, not behind it.
+  wire [LOOPS-1:0] applied_below;
 
-  wire signed [WIDE_W-1:0] budget_fixed = {{(WIDE_W - INTEG_W) {1'b0}}, budget_reg, {FRAC_W{1'b0}}};
+  generate
+    for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_applied
+      assign applied_below[loop] = !loop_en[loop] ||
+          (applied_margin < {1'b0, output_bus[loop*BUDGET_W+:BUDGET_W]});
+    end
+  endgenerate
+
+  wire applied_short_next = (|loop_en) ? (&applied_below) : (applied_margin < {1'b0, ceiling_sum});
+
+  reg applied_short_reg;
+  reg [BUDGET_W-1:0] track_point_reg;  // X
+
+  always @(posedge clk) begin
+    if (run_active && run_phase == PH_BUDGET) begin
+      applied_short_reg <= applied_short_next;
+      track_point_reg   <= applied_short_next ? applied : budget_next;
+    end
+  end
+
+  wire signed [UPDATE_W-1:0] track_point = {
+    {(UPDATE_W - BUDGET_W - FRAC_W) {1'b0}}, track_point_reg, {FRAC_W{1'b0}}
+  };
+
+  // CLAMP STAGE ENABLE
+  reg clamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clamp_reg <= 1'b0;
+    end else begin
+      clamp_reg <= run_active && run_phase == PH_TRACK;
+    end
+  end
 
   generate
     for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_loop
       reg [INTEG_W-1:0] integ_reg;
       reg [BUDGET_W-1:0] output_reg;
       reg below_reg;
-      reg signed [WIDE_W-1:0] margin_less_p_reg;  // (LOOP_MARGIN << 8) - p
-      reg signed [WIDE_W-1:0] applied_less_p_reg;  // ((A + LOOP_MARGIN) << 8) - p
-      reg signed [WIDE_W-1:0] track_base_reg;  // ((X + LOOP_MARGIN) << 8) - p
-      reg track_reg;
-      wire [PROD_W-1:0] ki_product;
+      reg signed [WIDE_W-1:0] integ_sum_reg;  // I + KI * e
+      reg signed [WIDE_W-1:0] ki_reg;
+      reg signed [WIDE_W-1:0] margin_less_p_loop_reg;  // (LOOP_MARGIN << 8) - p
+      reg signed [UPDATE_W-1:0] update_reg;  // integrator before its clamp
+      reg update_en_reg;  // the loop ran
+      reg disabled_reg;
 
-      // KI PRODUCT
-      // The last KI product is still in the multiplier register at the update.
-      if (ki_ready_phase(loop) == PH_UPDATE) begin : g_direct
-        assign ki_product = product_reg;
-      end else begin : g_held
-        reg [PROD_W-1:0] ki_product_reg;
-
-        always @(posedge clk) begin
-          if (run_active && run_phase == ki_ready_phase(loop)) begin
-            ki_product_reg <= product_reg;
-          end
+      // CANDIDATES
+      always @(posedge clk) begin
+        if (run_active && out_active && out_loop == loop) begin
+          integ_sum_reg          <= out_integ_sum;
+          ki_reg                 <= ki_wide;
+          margin_less_p_loop_reg <= margin_less_p_reg;
         end
-
-        assign ki_product = ki_product_reg;
       end
-
-      // INTEGRATOR UPDATE
-      wire signed [WIDE_W-1:0] integ_wide = {{(WIDE_W - INTEG_W) {1'b0}}, integ_reg};
-      wire signed [WIDE_W-1:0] ki_wide = {{(WIDE_W - PROD_W) {ki_product[PROD_W-1]}}, ki_product};
-      wire [INTEG_W-1:0] integ_sum = integ_reg + ki_product[INTEG_W-1:0];
-      wire signed [WIDE_W-1:0] integ_to_floor = integ_wide + ki_wide - floor_fixed;
-      wire signed [WIDE_W-1:0] integ_from_ceiling = ceiling_fixed - integ_wide - ki_wide;
-      wire [INTEG_W-1:0] integ_next = clamp_fixed(
-          integ_sum, integ_to_floor[WIDE_W-1], integ_from_ceiling[WIDE_W-1], floor_sum, ceiling_sum
-      );
 
       // TRACKING
       // The tracking value still integrates this run's error, so a loop held
       // at the operating point takes over once its error asks for less.
-      wire signed [WIDE_W-1:0] budget_less_p = budget_fixed + margin_less_p_reg;
-      wire signed [WIDE_W:0] track_sum = {track_base_reg[WIDE_W-1], track_base_reg} +
-          {ki_wide[WIDE_W-1], ki_wide};
-      wire signed [WIDE_W:0] track_to_floor = track_sum - {floor_fixed[WIDE_W-1], floor_fixed};
-      wire signed [WIDE_W:0] track_from_ceiling = {ceiling_fixed[WIDE_W-1], ceiling_fixed} -
-          track_sum;
-      wire [INTEG_W-1:0] track_next = clamp_fixed(
-          track_sum[INTEG_W-1:0],
-          track_to_floor[WIDE_W],
-          track_from_ceiling[WIDE_W],
-          floor_sum,
-          ceiling_sum
-      );
+      wire track = (output_reg > budget_reg) || applied_short_reg;
+      wire signed [UPDATE_W-1:0] track_sum = track_point + {ki_reg[WIDE_W-1], ki_reg} +
+          {margin_less_p_loop_reg[WIDE_W-1], margin_less_p_loop_reg};
 
-      // DATA CAPTURE
       always @(posedge clk) begin
-        if (run_active && out_active && out_loop == loop) begin
-          margin_less_p_reg  <= out_margin_less_p;
-          applied_less_p_reg <= out_applied_less_p;
-        end
         if (run_active && run_phase == PH_TRACK) begin
-          track_reg <= (output_reg > budget_reg) || applied_short;
-          track_base_reg <= applied_short ? applied_less_p_reg : budget_less_p;
+          update_reg    <= track ? track_sum : {integ_sum_reg[WIDE_W-1], integ_sum_reg};
+          update_en_reg <= loop_ran[loop];
+          disabled_reg  <= !loop_en[loop];
         end
       end
+
+      // CLAMP
+      wire update_below = update_reg < floor_update;
+      wire update_above = update_reg > ceiling_update;
+      wire [INTEG_W-1:0] integ_next = update_below ? floor_fixed[INTEG_W-1:0] :
+                                      update_above ? ceiling_fixed[INTEG_W-1:0] :
+                                      update_reg[INTEG_W-1:0];
 
       // LOOP STATE
       always @(posedge clk) begin
@@ -320,21 +377,17 @@ module kpu_loop_pi (
           integ_reg  <= {INTEG_W{1'b0}};
           output_reg <= {BUDGET_W{1'b0}};
           below_reg  <= 1'b0;
-        end else if (run_active) begin
-          if (out_active && out_loop == loop && loop_ran[loop]) begin
-            output_reg <= out_value;
-            below_reg  <= out_below;
+        end else if (clamp_reg) begin
+          if (disabled_reg) begin
+            integ_reg  <= ceiling_fixed[INTEG_W-1:0];
+            output_reg <= ceiling_sum;
+            below_reg  <= 1'b0;
+          end else if (update_en_reg) begin
+            integ_reg <= integ_next;
           end
-
-          if (run_phase == PH_UPDATE) begin
-            if (!loop_en[loop]) begin
-              integ_reg  <= ceiling_fixed[INTEG_W-1:0];
-              output_reg <= ceiling_sum;
-              below_reg  <= 1'b0;
-            end else if (loop_ran[loop]) begin
-              integ_reg <= track_reg ? track_next : integ_next;
-            end
-          end
+        end else if (run_active && out_active && out_loop == loop && loop_ran[loop]) begin
+          output_reg <= out_value;
+          below_reg  <= out_below;
         end
       end
 

@@ -49,6 +49,14 @@ module kpu_resolve #(
   localparam integer NEED_GROUPS = (CORES_PER_PLANE + 7) / 8;  // first-stage trees per plane
   localparam integer GROUP_CORES = (CORES_PER_PLANE + NEED_GROUPS - 1) / NEED_GROUPS;
 
+  // SHARED SOURCES
+  // The chip and plane sources are merged per plane in stage 0, in this order.
+  localparam integer SHARED = 4;
+  localparam integer SHARED_PROCHOT = 0;
+  localparam integer SHARED_VRHOT = 1;
+  localparam integer SHARED_THERMAL = 2;
+  localparam integer SHARED_THERMTRIP = 3;
+
   genvar plane;
   genvar group;
   genvar member;
@@ -77,61 +85,95 @@ module kpu_resolve #(
   wire [WIDTH_W-1:0] dwell_last = (cfg_dwell == {WIDTH_W{1'b0}}) ? {WIDTH_W{1'b0}} : cfg_dwell - 1'b1;
   wire [NUM_CORES*RATIO_W-1:0] need_ratio;
 
+  // CHIP-WIDE CAPS IN FORCE
+  wire [RATIO_W-1:0] prochot_cap = prochot_ext ? cfg_prochot_ratio : RATIO_MAX;
+  wire [RATIO_W-1:0] trip_cap = thermtrip ? cfg_trip_ratio : RATIO_MAX;
+  wire [DUTY_W-1:0] prochot_duty_cap = prochot_ext ? clamp_duty(cfg_prochot_duty) : DUTY_FULL;
+  wire [DUTY_W-1:0] vrhot_duty = clamp_duty(cfg_vrhot_duty);
+  wire [DUTY_W-1:0] thermal_duty = clamp_duty(cfg_thermal_duty);
+  wire [DUTY_W-1:0] trip_duty_cap = thermtrip ? {DUTY_W{1'b0}} : DUTY_FULL;
+
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
 
-      // STAGE 0: CHIP AND PLANE SOURCES
-      // Each plane registers its own copy of the chip-wide sources and caps,
-      // so every copy drives only the slices of its plane.
-      reg               prochot_reg;
-      reg               thermal_reg;
-      reg               thermtrip_reg;
-      reg               vrhot_reg;
+      // STAGE 0: SHARED CAPS
+      // The lowest of the chip and plane caps, and which of them set it, are
+      // registered per plane. A slice then compares four ratios in stage 1
+      // in place of seven, and each copy drives only the slices of its plane.
+      wire                      thermal_on = zone_warm[plane] || therm_hot;
+      wire [SHARED*RATIO_W-1:0] shared_caps;
+      wire [ SHARED*DUTY_W-1:0] shared_duty_caps;
+      wire [        SHARED-1:0] ratio_low;
+      wire [        SHARED-1:0] duty_low;
+      wire [       RATIO_W-1:0] ratio_min;
+      wire [        DUTY_W-1:0] duty_min;
+      wire [        SHARED-1:0] ratio_capped;
+      wire [        SHARED-1:0] duty_capped;
+
+      assign shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W] = prochot_cap;
+      assign shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W] =
+          vrhot[plane] ? cfg_vrhot_ratio : RATIO_MAX;
+      assign shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W] =
+          thermal_on ? cfg_thermal_ratio : RATIO_MAX;
+      assign shared_caps[SHARED_THERMTRIP*RATIO_W+:RATIO_W] = trip_cap;
+
+      assign shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W] = prochot_duty_cap;
+      assign shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W] = vrhot[plane] ? vrhot_duty : DUTY_FULL;
+      assign shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W] =
+          thermal_on ? thermal_duty : DUTY_FULL;
+      assign shared_duty_caps[SHARED_THERMTRIP*DUTY_W+:DUTY_W] = trip_duty_cap;
+
+      kpu_resolve_lowest #(
+          .INPUTS (SHARED),
+          .VALUE_W(RATIO_W)
+      ) u_shared_ratio (
+          .values (shared_caps),
+          .lowest (ratio_low),
+          .minimum(ratio_min)
+      );
+
+      kpu_resolve_lowest #(
+          .INPUTS (SHARED),
+          .VALUE_W(DUTY_W)
+      ) u_shared_duty (
+          .values (shared_duty_caps),
+          .lowest (duty_low),
+          .minimum(duty_min)
+      );
+
+      for (member = 0; member < SHARED; member = member + 1) begin : g_shared
+        assign ratio_capped[member] = shared_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
+        assign duty_capped[member]  = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
+      end
+
+      reg [RATIO_W-1:0] shared_ratio_reg;
+      reg [ SHARED-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255
+      reg [ DUTY_W-1:0] shared_duty_reg;
+      reg [ SHARED-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
-      reg [RATIO_W-1:0] prochot_ratio_reg;
-      reg [ DUTY_W-1:0] prochot_duty_reg;
-      reg [RATIO_W-1:0] vrhot_ratio_reg;
-      reg [ DUTY_W-1:0] vrhot_duty_reg;
-      reg [RATIO_W-1:0] thermal_ratio_reg;
-      reg [ DUTY_W-1:0] thermal_duty_reg;
       reg [RATIO_W-1:0] droop_ratio_reg;
-      reg [RATIO_W-1:0] trip_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
       reg [RATIO_W-1:0] hyst_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          prochot_reg       <= 1'b0;
-          thermal_reg       <= 1'b0;
-          thermtrip_reg     <= 1'b0;
-          vrhot_reg         <= 1'b0;
-          ceiling_reg       <= RATIO_MAX;
-          prochot_ratio_reg <= RST_CAP_RATIO;
-          prochot_duty_reg  <= RST_PROCHOT_DUTY;
-          vrhot_ratio_reg   <= RST_CAP_RATIO;
-          vrhot_duty_reg    <= RST_VRHOT_DUTY;
-          thermal_ratio_reg <= RST_CAP_RATIO;
-          thermal_duty_reg  <= RST_THERMAL_DUTY;
-          droop_ratio_reg   <= RST_CAP_RATIO;
-          trip_ratio_reg    <= BOOT_RATIO;
-          dwell_last_reg    <= RST_DWELL - 1'b1;
-          hyst_reg          <= RST_HYST_RATIO;
+          shared_ratio_reg       <= RATIO_MAX;
+          shared_ratio_cause_reg <= {SHARED{1'b0}};
+          shared_duty_reg        <= DUTY_FULL;
+          shared_duty_cause_reg  <= {SHARED{1'b0}};
+          ceiling_reg            <= RATIO_MAX;
+          droop_ratio_reg        <= RST_CAP_RATIO;
+          dwell_last_reg         <= RST_DWELL - 1'b1;
+          hyst_reg               <= RST_HYST_RATIO;
         end else begin
-          prochot_reg       <= prochot_ext;
-          thermal_reg       <= zone_warm[plane] || therm_hot;
-          thermtrip_reg     <= thermtrip;
-          vrhot_reg         <= vrhot[plane];
-          ceiling_reg       <= plane_ceiling[plane*RATIO_W+:RATIO_W];
-          prochot_ratio_reg <= cfg_prochot_ratio;
-          prochot_duty_reg  <= clamp_duty(cfg_prochot_duty);
-          vrhot_ratio_reg   <= cfg_vrhot_ratio;
-          vrhot_duty_reg    <= clamp_duty(cfg_vrhot_duty);
-          thermal_ratio_reg <= cfg_thermal_ratio;
-          thermal_duty_reg  <= clamp_duty(cfg_thermal_duty);
-          droop_ratio_reg   <= cfg_droop_ratio;
-          trip_ratio_reg    <= cfg_trip_ratio;
-          dwell_last_reg    <= dwell_last;
-          hyst_reg          <= cfg_hyst;
+          shared_ratio_reg       <= ratio_min;
+          shared_ratio_cause_reg <= ratio_low & ratio_capped;
+          shared_duty_reg        <= duty_min;
+          shared_duty_cause_reg  <= duty_low & duty_capped;
+          ceiling_reg            <= plane_ceiling[plane*RATIO_W+:RATIO_W];
+          droop_ratio_reg        <= cfg_droop_ratio;
+          dwell_last_reg         <= dwell_last;
+          hyst_reg               <= cfg_hyst;
         end
       end
 
@@ -140,36 +182,29 @@ module kpu_resolve #(
         localparam integer CORE = plane * CORES_PER_PLANE + member;
 
         kpu_resolve_slice u_slice (
-            .clk          (clk),
-            .rst_n        (rst_n),
-            .stage2_en    (stage2_en),
-            .prochot      (prochot_reg),
-            .vrhot        (vrhot_reg),
-            .thermal      (thermal_reg),
-            .thermtrip    (thermtrip_reg),
-            .ceiling      (ceiling_reg),
-            .prochot_ratio(prochot_ratio_reg),
-            .prochot_duty (prochot_duty_reg),
-            .vrhot_ratio  (vrhot_ratio_reg),
-            .vrhot_duty   (vrhot_duty_reg),
-            .thermal_ratio(thermal_ratio_reg),
-            .thermal_duty (thermal_duty_reg),
-            .droop_ratio  (droop_ratio_reg),
-            .trip_ratio   (trip_ratio_reg),
-            .dwell_last   (dwell_last_reg),
-            .hyst         (hyst_reg),
-            .droop_skip   (droop_skip[CORE]),
-            .droop_heavy  (droop_heavy[CORE]),
-            .power_ratio  (power_ratio[CORE*RATIO_W+:RATIO_W]),
-            .sw_ratio     (cfg_sw_ratio[CORE*RATIO_W+:RATIO_W]),
-            .sw_duty      (cfg_sw_duty[CORE*DUTY_W+:DUTY_W]),
-            .m_clk_ratio  (m_clk_ratio[CORE*RATIO_W+:RATIO_W]),
-            .m_clk_ack    (m_clk_ack[CORE]),
-            .core_duty    (core_duty[CORE*DUTY_W+:DUTY_W]),
-            .core_skip    (core_skip[CORE]),
-            .core_cause   (core_cause[CORE*CAUSE_W+:CAUSE_W]),
-            .need_ratio   (need_ratio[CORE*RATIO_W+:RATIO_W]),
-            .core_settled (core_settled[CORE])
+            .clk               (clk),
+            .rst_n             (rst_n),
+            .stage2_en         (stage2_en),
+            .shared_ratio      (shared_ratio_reg),
+            .shared_ratio_cause(shared_ratio_cause_reg),
+            .shared_duty       (shared_duty_reg),
+            .shared_duty_cause (shared_duty_cause_reg),
+            .ceiling           (ceiling_reg),
+            .droop_ratio       (droop_ratio_reg),
+            .dwell_last        (dwell_last_reg),
+            .hyst              (hyst_reg),
+            .droop_skip        (droop_skip[CORE]),
+            .droop_heavy       (droop_heavy[CORE]),
+            .power_ratio       (power_ratio[CORE*RATIO_W+:RATIO_W]),
+            .sw_ratio          (cfg_sw_ratio[CORE*RATIO_W+:RATIO_W]),
+            .sw_duty           (cfg_sw_duty[CORE*DUTY_W+:DUTY_W]),
+            .m_clk_ratio       (m_clk_ratio[CORE*RATIO_W+:RATIO_W]),
+            .m_clk_ack         (m_clk_ack[CORE]),
+            .core_duty         (core_duty[CORE*DUTY_W+:DUTY_W]),
+            .core_skip         (core_skip[CORE]),
+            .core_cause        (core_cause[CORE*CAUSE_W+:CAUSE_W]),
+            .need_ratio        (need_ratio[CORE*RATIO_W+:RATIO_W]),
+            .core_settled      (core_settled[CORE])
         );
       end
     end

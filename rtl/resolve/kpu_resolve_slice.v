@@ -5,19 +5,12 @@ module kpu_resolve_slice (
 
     // chip and plane sources, already in stage 0
     input wire        stage2_en,
-    input wire        prochot,
-    input wire        vrhot,
-    input wire        thermal,
-    input wire        thermtrip,
+    input wire [ 7:0] shared_ratio,        // lowest chip and plane ratio cap
+    input wire [ 3:0] shared_ratio_cause,  // PROCHOT, VRHOT, thermal, THERMTRIP at it
+    input wire [ 5:0] shared_duty,
+    input wire [ 3:0] shared_duty_cause,
     input wire [ 7:0] ceiling,
-    input wire [ 7:0] prochot_ratio,
-    input wire [ 5:0] prochot_duty,
-    input wire [ 7:0] vrhot_ratio,
-    input wire [ 5:0] vrhot_duty,
-    input wire [ 7:0] thermal_ratio,
-    input wire [ 5:0] thermal_duty,
     input wire [ 7:0] droop_ratio,
-    input wire [ 7:0] trip_ratio,
     input wire [15:0] dwell_last,
     input wire [ 7:0] hyst,
 
@@ -45,19 +38,29 @@ module kpu_resolve_slice (
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;
   localparam integer SOURCES = 7;  // every cause but the ceiling
 
+  // shared source order of the stage 0 flags
+  localparam integer SHARED_PROCHOT = 0;
+  localparam integer SHARED_VRHOT = 1;
+  localparam integer SHARED_THERMAL = 2;
+  localparam integer SHARED_THERMTRIP = 3;
+
+  // stage 1 ratio inputs
+  localparam integer RATIO_INPUTS = 4;
+  localparam integer INPUT_SHARED = 0;
+  localparam integer INPUT_DROOP = 1;
+  localparam integer INPUT_POWER = 2;
+  localparam integer INPUT_SOFTWARE = 3;
+
+  // stage 1 duty inputs
+  localparam integer DUTY_INPUTS = 2;
+  localparam integer DUTY_SHARED = 0;
+  localparam integer DUTY_SOFTWARE = 1;
+
   function [RATIO_W-1:0] min_ratio;
     input [RATIO_W-1:0] left;
     input [RATIO_W-1:0] right;
     begin
       min_ratio = (left < right) ? left : right;
-    end
-  endfunction
-
-  function [DUTY_W-1:0] min_duty;
-    input [DUTY_W-1:0] left;
-    input [DUTY_W-1:0] right;
-    begin
-      min_duty = (left < right) ? left : right;
     end
   endfunction
 
@@ -81,59 +84,66 @@ module kpu_resolve_slice (
     end
   end
 
-  // STAGE 1: CAPS IN FORCE
-  wire [RATIO_W-1:0] droop_cap = heavy_reg ? droop_ratio : RATIO_MAX;
-  wire [RATIO_W-1:0] prochot_cap = prochot ? prochot_ratio : RATIO_MAX;
-  wire [RATIO_W-1:0] vrhot_cap = vrhot ? vrhot_ratio : RATIO_MAX;
-  wire [RATIO_W-1:0] thermal_cap = thermal ? thermal_ratio : RATIO_MAX;
-  wire [RATIO_W-1:0] trip_cap = thermtrip ? trip_ratio : RATIO_MAX;
-
-  wire [DUTY_W-1:0] prochot_duty_cap = prochot ? prochot_duty : DUTY_FULL;
-  wire [DUTY_W-1:0] vrhot_duty_cap = vrhot ? vrhot_duty : DUTY_FULL;
-  wire [DUTY_W-1:0] thermal_duty_cap = thermal ? thermal_duty : DUTY_FULL;
-  wire [DUTY_W-1:0] trip_duty_cap = thermtrip ? {DUTY_W{1'b0}} : DUTY_FULL;
-
   // STAGE 1: TARGETS
-  // Both ratio trees are three levels deep and share their first pairs, so
-  // the cause comparisons behind them still fit in the cycle.
-  wire [RATIO_W-1:0] plane_min = min_ratio(vrhot_cap, thermal_cap);
-  wire [RATIO_W-1:0] core_min = min_ratio(power_ratio_reg, sw_ratio_reg);
-  wire [RATIO_W-1:0] limit_min = min_ratio(core_min, trip_cap);
-  wire [RATIO_W-1:0] droop_prochot_min = min_ratio(droop_cap, prochot_cap);
-  wire [RATIO_W-1:0] prochot_plane_min = min_ratio(prochot_cap, plane_min);
-  wire [RATIO_W-1:0] target_ratio_next = min_ratio(
-      min_ratio(droop_prochot_min, plane_min), limit_min
-  );
-  wire [RATIO_W-1:0] nodroop_target_next = min_ratio(prochot_plane_min, limit_min);
+  wire [             RATIO_W-1:0] droop_cap = heavy_reg ? droop_ratio : RATIO_MAX;
+  wire [RATIO_INPUTS*RATIO_W-1:0] ratio_inputs;
+  wire [        RATIO_INPUTS-1:0] ratio_low;
+  wire [             RATIO_W-1:0] target_ratio_next;
+  wire [  DUTY_INPUTS*DUTY_W-1:0] duty_inputs;
+  wire [         DUTY_INPUTS-1:0] duty_low;
+  wire [              DUTY_W-1:0] target_duty_next;
 
-  wire [DUTY_W-1:0] pin_duty_min = min_duty(prochot_duty_cap, vrhot_duty_cap);
-  wire [DUTY_W-1:0] limit_duty_min = min_duty(sw_duty_reg, trip_duty_cap);
-  wire [DUTY_W-1:0] target_duty_next = min_duty(
-      min_duty(pin_duty_min, thermal_duty_cap), limit_duty_min
+  assign ratio_inputs[INPUT_SHARED*RATIO_W+:RATIO_W] = shared_ratio;
+  assign ratio_inputs[INPUT_DROOP*RATIO_W+:RATIO_W] = droop_cap;
+  assign ratio_inputs[INPUT_POWER*RATIO_W+:RATIO_W] = power_ratio_reg;
+  assign ratio_inputs[INPUT_SOFTWARE*RATIO_W+:RATIO_W] = sw_ratio_reg;
+
+  assign duty_inputs[DUTY_SHARED*DUTY_W+:DUTY_W] = shared_duty;
+  assign duty_inputs[DUTY_SOFTWARE*DUTY_W+:DUTY_W] = sw_duty_reg;
+
+  kpu_resolve_lowest #(
+      .INPUTS (RATIO_INPUTS),
+      .VALUE_W(RATIO_W)
+  ) u_ratio_lowest (
+      .values (ratio_inputs),
+      .lowest (ratio_low),
+      .minimum(target_ratio_next)
+  );
+
+  kpu_resolve_lowest #(
+      .INPUTS (DUTY_INPUTS),
+      .VALUE_W(DUTY_W)
+  ) u_duty_lowest (
+      .values (duty_inputs),
+      .lowest (duty_low),
+      .minimum(target_duty_next)
+  );
+
+  wire [RATIO_W-1:0] nodroop_target_next = min_ratio(
+      shared_ratio, min_ratio(power_ratio_reg, sw_ratio_reg)
   );
 
   // STAGE 1: SOURCES AT THE TARGET
-  wire ratio_capped = target_ratio_next != RATIO_MAX;
-  wire duty_capped = target_duty_next != DUTY_FULL;
+  // An input at the minimum and below 255 (or 32) is at a capped target.
   wire [SOURCES-1:0] source_cause_next;
 
-  assign source_cause_next[CAUSE_DROOP] = ratio_capped && (droop_cap == target_ratio_next);
+  assign source_cause_next[CAUSE_DROOP] = ratio_low[INPUT_DROOP] && (droop_cap != RATIO_MAX);
   assign source_cause_next[CAUSE_PROCHOT] =
-      (ratio_capped && (prochot_cap == target_ratio_next)) ||
-      (duty_capped && (prochot_duty_cap == target_duty_next));
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_PROCHOT]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_PROCHOT]);
   assign source_cause_next[CAUSE_VRHOT] =
-      (ratio_capped && (vrhot_cap == target_ratio_next)) ||
-      (duty_capped && (vrhot_duty_cap == target_duty_next));
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_VRHOT]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_VRHOT]);
   assign source_cause_next[CAUSE_THERMAL] =
-      (ratio_capped && (thermal_cap == target_ratio_next)) ||
-      (duty_capped && (thermal_duty_cap == target_duty_next));
-  assign source_cause_next[CAUSE_POWER] = ratio_capped && (power_ratio_reg == target_ratio_next);
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_THERMAL]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_THERMAL]);
+  assign source_cause_next[CAUSE_POWER] = ratio_low[INPUT_POWER] && (power_ratio_reg != RATIO_MAX);
   assign source_cause_next[CAUSE_SOFTWARE] =
-      (ratio_capped && (sw_ratio_reg == target_ratio_next)) ||
-      (duty_capped && (sw_duty_reg == target_duty_next));
+      (ratio_low[INPUT_SOFTWARE] && (sw_ratio_reg != RATIO_MAX)) ||
+      (duty_low[DUTY_SOFTWARE] && (sw_duty_reg != DUTY_FULL));
   assign source_cause_next[CAUSE_THERMTRIP] =
-      (ratio_capped && (trip_cap == target_ratio_next)) ||
-      (duty_capped && (trip_duty_cap == target_duty_next));
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_THERMTRIP]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_THERMTRIP]);
 
   reg [RATIO_W-1:0] target_ratio_reg;
   reg [RATIO_W-1:0] nodroop_target_reg;
