@@ -42,7 +42,7 @@ register        kpu_reg          APB4 slave, shadow and active registers, commit
                                  sticky status, interrupt, timebase
 droop           kpu_droop        per-core light and heavy thresholds, quiet-time release      built
 power           kpu_power        weighted activity, leakage table, short and long averages    built
-loops           kpu_loop         three PI loops on one multiplier, tracking anti-windup       built
+loops           kpu_loop         three PI loops on one shared, pipelined datapath             built
 allocator       kpu_alloc        water-filling over priority classes                          built
 DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake         built
 telemetry       kpu_telem        residency counters and event log                             built
@@ -102,7 +102,9 @@ Resolver and duty path
 ==========  ====================================================================
 Stage       Register
 ==========  ====================================================================
-0           input and broadcast registers of every source and cap
+0           input and broadcast registers of every source and cap, and
+            per plane the lowest of the PROCHOT, VRHOT, thermal and
+            THERMTRIP caps with flags of which ones set it
 1           target ratio T, target duty TD, no-droop target T'
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``
@@ -111,6 +113,59 @@ Stage       Register
 
 The skip path has one register in the resolver, so the droop budget of three
 cycles is the droop unit's port register, its state register and this one.
+
+Droop path
+~~~~~~~~~~
+
+The margin code is registered at the port, compared and held in the state
+register, and registered once more as ``core_skip`` in the resolver. The quiet
+count is 16 bits per core.
+
+DVFS sequencer
+~~~~~~~~~~~~~~
+
+Each plane has an eight-state sequencer. The need and ceiling lookups over the
+accepted 16-point table take one registered stage each, and the check that
+every core of a plane is settled takes one more. ``m_vr_ack`` passes a
+``kpu_sync`` that resets to 1. The request decision puts the VID on
+``m_vr_vid``, and ``m_vr_req`` follows a cycle later.
+
+Power estimator
+~~~~~~~~~~~~~~~
+
+Activity is summed per class over groups of 16 cores, then over the groups,
+then weighted by four multipliers and accumulated per tick window, five stages
+in all, with the window boundary delayed to match. One leakage datapath of
+nine stages serves the planes in turn after each tick. The averages take
+three stages and show 10 cycles after the tick.
+
+Control loops
+~~~~~~~~~~~~~
+
+The loops run in fixed phases from the sixteenth cycle after the tick and
+report the budget 22 cycles after it. The KP and KI products each take two
+stages (four 16 by 8 partial products, then one add), and the integrator update
+is split into the sum, the tracking choice and the clamp. The applied sum and
+the floor and ceiling budgets come from pipelined adder trees of eight inputs
+per stage.
+
+Budget allocator
+~~~~~~~~~~~~~~~~
+
+Sixteen lanes take one group of 16 cores per cycle. A run is 14 passes over
+the cores (the floors and class headroom, 12 steps of the search for the
+level, and the final pass with the leftover units), 187 cycles in the large
+build and 89 in the small one.
+
+Telemetry
+~~~~~~~~~
+
+Nine RAM banks hold the residency counters of every core, one bank per slot.
+A sweep folds the nine pre-counters of one core per step, and a window read
+takes the next fold slot, so every core is folded at least once in 164 cycles
+(large build). The pre-counters are 8 bits in the large build and 5 in the
+small. The event log keeps one pending bit per source (387 in the large
+build) and picks the lowest in two levels of 32-bit groups.
 
 Cycle budgets
 -------------
@@ -198,6 +253,10 @@ Power estimator, loops and allocator
 
 * The burst loop runs every tick on the short average predicted one loop
   latency ahead. The sustained and temperature loops run at each interval.
+* The loops share one datapath with a KP and a KI multiplier, both
+  pipelined. The architecture had a single multiplier, but a 16 by 16
+  multiply with its operand select did not fit one cycle at the slow corner,
+  and two pipelined multipliers keep the run within its 24-cycle budget.
 * Anti-windup by tracking: a loop that is not the selected minimum, or whose
   budget the cores cannot use, holds its integrator at the applied budget less
   its proportional term plus ``LOOP_MARGIN``.

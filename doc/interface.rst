@@ -722,7 +722,8 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 
 * The burst loop runs at every tick, the sustained and temperature loops at
   every tick that is also an interval boundary. All run on the averages of the
-  window that the tick closes, and finish within 24 cycles of the tick.
+  window that the tick closes, and finish within 24 cycles of the tick. The
+  budget is reported 22 cycles after the tick.
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst ``PL_BURST - Sp`` and
   temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is valid). Sp is
