@@ -47,20 +47,17 @@ M009  sensor   rtl/sensor/kpu_sensor_channel.v:178  ``warm_set_reg <= valid_next
 M010  sensor   rtl/sensor/kpu_sensor.v:249          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range        killed
 M011  sensor   rtl/sensor/kpu_sensor_channel.v:106  ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot   killed
 M012  resolve  rtl/resolve/kpu_resolve_raise.v:50   ``if (dwell_done) begin``                                                                           ``if (!(dwell_done)) begin``                                                                        res_dwell           killed
-M013  resolve  rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > right) ? left : right;``                                                      ``max_ratio = right;``                                                                              res_overlap_random  survived
-M015  resolve  rtl/resolve/kpu_resolve.v:121        ``thermal_reg       <= zone_warm[plane] || therm_hot;``                                             ``thermal_reg       <= 1'b0 || therm_hot;``                                                         sensor_hysteresis   not built (old text not found once in the file; redraw the row)
+M013  resolve  rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > right) ? left : right;``                                                      ``max_ratio = right;``                                                                              dvfs_random         survived
 M016  duty     rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       duty_frame          killed
 M017  duty     rtl/duty/kpu_duty.v:42               ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            duty_frame          killed
 M018  droop    rtl/droop/kpu_droop.v:28             ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core``                                ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core``                                droop_latency       killed
-M019  droop    rtl/droop/kpu_droop.v:96             ``assign evt_droop_heavy[core] = heavy_event_reg;``                                                 ``assign 1'b1 = heavy_event_reg;``                                                                  droop_heavy         not built
-M020  dvfs     rtl/dvfs/kpu_dvfs_plane.v:74         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_raise_lower    survived
+M020  dvfs     rtl/dvfs/kpu_dvfs_plane.v:74         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_random         survived
 M021  dvfs     rtl/dvfs/kpu_dvfs_plane.v:124        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_raise_lower    killed
-M022  dvfs     rtl/dvfs/kpu_dvfs_plane.v:294        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_reset_load     not built (old text not found once in the file; redraw the row)
+M022  dvfs     rtl/dvfs/kpu_dvfs_plane.v:304        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_reset_load     not built (old text not found once in the file; redraw the row)
 M023  power    rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate        survived
 M024  power    rtl/power/kpu_power.v:145            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate        killed
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate        killed
-M026  loop     rtl/loop/kpu_loop_pi.v:312           ``track_reg <= (output_reg > budget_reg) || applied_short;``                                        ``track_reg <= (output_reg > budget_reg) && applied_short;``                                        pwr_windup          not built (old text not found once in the file; redraw the row)
-M027  loop     rtl/loop/kpu_loop.v:239              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_floor           not built (old text not found once in the file; redraw the row)
+M027  loop     rtl/loop/kpu_loop.v:253              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_floor           not built (old text not found once in the file; redraw the row)
 M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;``                             ``evt_alloc_overrun <= !stop || busy && budget_new && !floor_restart;``                             alloc_classes       killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding      killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency     survived
