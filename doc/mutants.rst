@@ -28,6 +28,9 @@ Draws
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit loop, then ``shuf -n 1 OPERATORS`` per line (2 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit alloc, then ``shuf -n 1 OPERATORS`` per line (2 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit telem, then ``shuf -n 1 OPERATORS`` per line (2 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit resolve, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit droop, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit loop, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 
 Rows
 ----
@@ -62,4 +65,7 @@ M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding      killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency     survived
 M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log           survived
+M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  res_overlap_random
+M033  droop    rtl/droop/kpu_droop.v:71             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy
+M034  loop     rtl/loop/kpu_loop.v:111              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ==================  ===============================================================  ===========================================================================================================================================
