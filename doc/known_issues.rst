@@ -38,3 +38,8 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
+* No test enables the burst loop at the first tick after reset, so the
+  reset value of the previous short average that its prediction reads there
+  is not checked (mutation row M027 survives for this reason).
+* The high half of a residency counter stays 0 in any simulation, so the
+  high-word latch is only checked with zero data (mutation row M030).

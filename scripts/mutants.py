@@ -429,6 +429,46 @@ def run(args):
     return 0
 
 
+def same(args):
+    """Show that a row leaves the synthesized netlist of one module unchanged."""
+    _, rows = read_table()
+    matches = [row for row in rows if row["ID"] == args.id]
+    if len(matches) != 1:
+        print(f"error: no row {args.id} in doc/mutants.rst", file=sys.stderr)
+        return 1
+    row = matches[0]
+    work = ROOT / "build" / "mutants" / "same" / row["ID"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    error = apply_mutant(row, work / "rtl")
+    if error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    if shutil.which("yosys") is None:
+        print("error: yosys not on PATH", file=sys.stderr)
+        return 1
+    netlists = []
+    for side, root in (("original", ROOT / "rtl"), ("changed", work / "rtl")):
+        files = " ".join(str(root / name) for name in args.files)
+        params = " ".join(f"-G {value}" for value in args.param)
+        netlist = work / f"{side}.v"
+        script = (f"read_slang -I {root / 'include'} {params} --top {args.top} {files}; "
+                  f"hierarchy -top {args.top}; proc; flatten; opt_clean; "
+                  f"rename -enumerate; write_verilog -noattr {netlist}")
+        result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+        if result.returncode != 0:
+            print(f"error: synthesis of the {side} RTL failed", file=sys.stderr)
+            print(result.stderr[-2000:], file=sys.stderr)
+            return 1
+        netlists.append(netlist.read_text())
+    if netlists[0] == netlists[1]:
+        print(f"{row['ID']}: {args.top} {' '.join(args.param)} gives the same netlist")
+        return 0
+    print(f"{row['ID']}: {args.top} {' '.join(args.param)} gives a different netlist")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -439,8 +479,19 @@ def main():
     run_parser = commands.add_parser("run", help="run every row")
     run_parser.add_argument("--id", nargs="*", help="run only these rows")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    same_parser = commands.add_parser(
+        "same", help="show that a row leaves one module's netlist unchanged")
+    same_parser.add_argument("--id", required=True)
+    same_parser.add_argument("--top", required=True)
+    same_parser.add_argument("--param", action="append", default=[],
+                             help="parameter as NAME=VALUE, repeated")
+    same_parser.add_argument("files", nargs="+", help="RTL files relative to rtl/")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    if args.command == "same":
+        return same(args)
+    return run(args)
 
 
 if __name__ == "__main__":
