@@ -113,6 +113,7 @@ module kpu_reg_apb #(
   `include "kpu_defs.vh"
 
   localparam integer DROOP_WORDS = (NUM_CORES + 31) / 32;
+  localparam integer DROOP_INDEX_W = (DROOP_WORDS > 1) ? $clog2(DROOP_WORDS) : 1;
   localparam integer CORE_INDEX_W = index_width(NUM_CORES);
   localparam integer PLANE_INDEX_W = index_width(NUM_PLANES);
   localparam integer SENSOR_INDEX_W = index_width(NUM_SENSORS);
@@ -222,7 +223,9 @@ module kpu_reg_apb #(
   wire [  CORE_INDEX_W-1:0] core_index = addr[2+:CORE_INDEX_W];
   wire [ PLANE_INDEX_W-1:0] plane_index = addr[2+:PLANE_INDEX_W];
   wire [SENSOR_INDEX_W-1:0] sensor_index = addr[2+:SENSOR_INDEX_W];
-  wire [               1:0] droop_word_index = addr[3:2];
+  // The small build has one DROOP_EN word, so its index is held at 0.
+  wire [ DROOP_INDEX_W-1:0] droop_word_index = (DROOP_WORDS > 1) ? addr[2+:DROOP_INDEX_W] :
+      {DROOP_INDEX_W{1'b0}};
   wire [               3:0] vf_index = addr[5:2];
   wire [               5:0] leak_index = addr[7:2];
 
