@@ -33,12 +33,13 @@ Variable                Value                                       Reason
 ``CORNERS``             ``WC BC``                                   slow (SS, 0.63 V, 100 C) and fast (FF,
                                                                     0.77 V, 25 C) corners, both timed and
                                                                     repaired
-``CORNER``              ``WC``                                      the slow corner sizes the floorplan
+``CORNER``              ``WC``                                      the steps that time one corner use the
+                                                                    slow libraries
 ``ADDITIONAL_LEFS``,    ``fakeregfile_64x64``                       the two RAM macros of the small build (event
 ``ADDITIONAL_LIBS``                                                 log and residency counters)
 ``GDS_ALLOW_EMPTY``     ``fake.*``                                  the ASAP7 register files have no GDS
 ``MACRO_PLACE_HALO``    ``2 2``                                     the macros are small (8.4 um by 28 um)
-``CORE_UTILIZATION``    45                                          routes without congestion at 19 % of the
+``CORE_UTILIZATION``    45                                          routes without overflow, using 17 % of the
                                                                     global routing resources
 ``PLACE_DENSITY``       0.60                                        the platform's value
 ``NUM_CORES``           ``nproc``, or ``JOBS``                      parallelism of the flow
@@ -53,30 +54,32 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr`` on eight cores.
+Measured with ``make pnr`` on eight cores shared with other jobs. The
+synthesized netlist has 106,757 cells, 23,436 of them registers.
 
 ======================================  =================
 Figure                                  Small build
 ======================================  =================
-cells (without fill and tap cells)      RESULT_CELLS
-cell area                               RESULT_AREA um2
-utilization of the core                 RESULT_UTIL %
-routed signal nets                      RESULT_NETS of RESULT_NETS
+cells (without fill and tap cells)      115,886
+cell area                               16,431 um2
+utilization of the core                 47.6 %
+routed signal nets                      120,568 of 120,568
 router DRC violations                   0
-worst setup slack, WC                   RESULT_SWC ps
-worst hold slack, WC                    RESULT_HWC ps
-worst setup slack, BC                   RESULT_SBC ps
-worst hold slack, BC                    RESULT_HBC ps
-equivalence with the RTL                RESULT_EQ
-runtime, synthesis and layout           RESULT_TL min
-runtime, equivalence                    RESULT_TE min
+worst setup slack, WC                   +401.2 ps
+worst hold slack, WC                    +43.2 ps
+worst setup slack, BC                   +714.2 ps
+worst hold slack, BC                    +13.3 ps
+equivalence with the RTL                proved
+runtime, synthesis and layout           4.1 min
+runtime, equivalence                    1.9 min
 ======================================  =================
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
 ``s_apb_paddr`` into the register window address (``u_reg.u_apb.win_addr_reg``).
 The narrowest hold margin at the fast corner is at the write data pins of the
-event log RAM (``u_telem.u_log.u_ram``).
+event log RAM (``u_telem.u_log.u_ram``). The macro's Liberty asks for 50 ps
+of hold there, so the flow places hold buffers in front of it.
 
 Timing exceptions
 -----------------
@@ -88,8 +91,10 @@ Equivalence
 -----------
 
 The proof compares the routed netlist, with fill and tap cells removed,
-against a reference written from the RTL. The RAM macros are compared at
-their pins.
+against a reference written from the same copy of the RTL that synthesis
+read. Registers are matched freely rather than one to one, both designs
+start from one clock cycle with ``rst_n`` low, and the two RAM macros are
+compared at their pins.
 
 In the small build the read of ``droop_en_shadow`` in ``kpu_reg_apb`` (the
 droop enable words of the register read multiplexer) has a 2-bit word index
