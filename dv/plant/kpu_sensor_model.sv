@@ -32,10 +32,34 @@ module kpu_sensor_model #(
   real rc_r[NUM_PLANES];    // C per W
   real rc_tau[NUM_PLANES];  // cycles
 
+  // PIN DRIVE
+  // Each sensor's pins are driven by a process of its own that waits out the
+  // two offsets, and launch only hands the values over. Verilator keeps just
+  // the last of the delayed updates that one statement schedules in a time
+  // step, which lost every sensor but one when a zone was sent at once.
+  bit [9:0] code_due[NUM_SENSORS];
+  bit toggle_due[NUM_SENSORS];
+  int unsigned launches[NUM_SENSORS];
+  logic [9:0] code_pin[NUM_SENSORS];
+  logic toggle_pin[NUM_SENSORS];
+
+  for (genvar g = 0; g < NUM_SENSORS; g++) begin : g_pin
+    assign sensor_code[g*10+:10] = code_pin[g];
+    assign sensor_toggle[g] = toggle_pin[g];
+
+    always @(launches[g]) begin
+      #(CODE_OFFSET) code_pin[g] <= code_due[g];
+      #(TOGGLE_OFFSET - CODE_OFFSET) toggle_pin[g] <= toggle_due[g];
+    end
+  end
+
   initial begin
-    sensor_code = '0;
-    sensor_toggle = '0;
     for (int s = 0; s < NUM_SENSORS; s++) begin
+      code_pin[s] = '0;
+      toggle_pin[s] = 1'b0;
+      code_due[s] = '0;
+      toggle_due[s] = 1'b0;
+      launches[s] = 0;
       code_sent[s] = 0;
       period[s] = 0;
       period_count[s] = 0;
@@ -66,8 +90,8 @@ module kpu_sensor_model #(
     return code;
   endfunction
 
-  // Code first, toggle 0.2 ns later, both as scheduled updates so the caller
-  // does not advance time.
+  // Code first, toggle 0.2 ns later, both driven by the sensor's own process
+  // so the caller does not advance time.
   task automatic launch(input int s, input int code);
     bit [9:0] value;
     value = 10'(clamp_code(code));
@@ -75,8 +99,9 @@ module kpu_sensor_model #(
     toggle_state[s] = ~toggle_state[s];
     last_toggle[s] = $realtime + TOGGLE_OFFSET;
     period_count[s] = 0;
-    sensor_code[s*10+:10] <= #(CODE_OFFSET) value;
-    sensor_toggle[s] <= #(TOGGLE_OFFSET) toggle_state[s];
+    code_due[s] = value;
+    toggle_due[s] = toggle_state[s];
+    launches[s]++;
   endtask
 
   task automatic send(input int s, input int code);

@@ -24,10 +24,33 @@ module kpu_vr_model #(
   int slew_cycles_per_step = 2;
   int ack_drop_cycles = 2;
 
+  // PIN DRIVE
+  // Each plane's pins are driven by processes of their own. Verilator keeps
+  // only the last of several intra-assignment delays on one vector within a
+  // time step.
+  bit ack_due[NUM_PLANES];
+  bit vrhot_due[NUM_PLANES];
+  int unsigned ack_updates[NUM_PLANES];
+  int unsigned vrhot_updates[NUM_PLANES];
+  logic ack_pin[NUM_PLANES];
+  logic vrhot_pin[NUM_PLANES];
+
+  for (genvar g = 0; g < NUM_PLANES; g++) begin : g_pin
+    assign m_vr_ack[g] = ack_pin[g];
+    assign vrhot_n_i[g] = vrhot_pin[g];
+
+    always @(ack_updates[g]) #(PIN_OFFSET) ack_pin[g] <= ack_due[g];
+    always @(vrhot_updates[g]) #(PIN_OFFSET) vrhot_pin[g] <= vrhot_due[g];
+  end
+
   initial begin
-    m_vr_ack = '0;
-    vrhot_n_i = '1;
     for (int z = 0; z < NUM_PLANES; z++) begin
+      ack_pin[z] = 1'b0;
+      vrhot_pin[z] = 1'b1;
+      ack_due[z] = 1'b0;
+      vrhot_due[z] = 1'b1;
+      ack_updates[z] = 0;
+      vrhot_updates[z] = 0;
       vid[z] = 'h40;
       ack_mode[z] = ACK_NORMAL;
       step_count[z] = 0;
@@ -39,7 +62,8 @@ module kpu_vr_model #(
   task automatic drive_ack(input int z, input bit value);
     if (ack_state[z] != value) begin
       ack_state[z] = value;
-      m_vr_ack[z] <= #(PIN_OFFSET) value;
+      ack_due[z] = value;
+      ack_updates[z]++;
     end
   endtask
 
@@ -88,7 +112,8 @@ module kpu_vr_model #(
 
   // CONTROLS
   task automatic set_vrhot(input int z, input bit asserted);
-    vrhot_n_i[z] <= #(PIN_OFFSET) ~asserted;
+    vrhot_due[z] = ~asserted;
+    vrhot_updates[z]++;
   endtask
 
   task automatic set_vid(input int z, input int value);

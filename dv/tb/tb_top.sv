@@ -187,12 +187,36 @@ module tb_top;
     end
   end
 
+  // TEST GROUPS
+  // Each group's dispatch runs in a process of its own from the first edge
+  // after reset. Verilator inlines every task into the process that calls it,
+  // and a single process holding every test made its C++ build very slow.
+  string test_name;
+  bit dispatch_armed = 1'b0;
+  int dispatch_done = 0;
+  bit [5:0] dispatch_found = '0;
+
+`define KPU_TB_GROUP(index, dispatch_task) \
+  initial begin \
+    bit found; \
+    @(posedge clk iff dispatch_armed); \
+    dispatch_task(test_name, found); \
+    dispatch_found[index] = found; \
+    dispatch_done++; \
+  end
+
+  `KPU_TB_GROUP(0, dispatch_reg)
+  `KPU_TB_GROUP(1, dispatch_pin_sensor)
+  `KPU_TB_GROUP(2, dispatch_resolve)
+  `KPU_TB_GROUP(3, dispatch_dvfs)
+  `KPU_TB_GROUP(4, dispatch_power)
+  `KPU_TB_GROUP(5, dispatch_telem)
+
+`undef KPU_TB_GROUP
+
   // MAIN
   initial begin
-    string name;
-    bit found;
-
-    if (!$value$plusargs("TEST=%s", name)) begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
       tb_fail("no +TEST=name given");
       $display("TEST FAILED");
       $finish;
@@ -203,19 +227,14 @@ module tb_top;
     regs = new(NUM_CORES, NUM_PLANES, NUM_SENSORS);
     apb.reset_master();
     do_reset(8);
-    @(posedge clk);
+    dispatch_armed = 1'b1;
 
-    found = 1'b0;
-    dispatch_reg(name, found);
-    if (!found) dispatch_pin_sensor(name, found);
-    if (!found) dispatch_resolve(name, found);
-    if (!found) dispatch_dvfs(name, found);
-    if (!found) dispatch_power(name, found);
-    if (!found) dispatch_telem(name, found);
-    if (!found) tb_fail($sformatf("unknown test %s", name));
+    wait (dispatch_done == 6);
+    if (dispatch_found == '0) tb_fail($sformatf("unknown test %s", test_name));
+    else if (!$onehot(dispatch_found)) tb_fail($sformatf("test %s is in two groups", test_name));
 
     wait_cycles(4);
-    tb_summary(name);
+    tb_summary(test_name);
     $finish;
   end
 
