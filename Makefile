@@ -11,6 +11,7 @@ TEST ?=
 OPEN_TOOLS := verilator slang python3 shuf
 include tools/flow.mk
 include mk/formal.mk
+include mk/coverage.mk
 include mk/pnr.mk
 
 # SHIPPED BUILDS
@@ -24,7 +25,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
-.PHONY: ci lint test elab synth mutants formal pnr clean
+.PHONY: ci lint test elab synth mutants formal pnr coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint test elab formal mutants
