@@ -29,6 +29,15 @@ Missed targets
   between the floor and the ceiling when it acts alone (``make test``,
   ``pwr_burst_overshoot``).
 
+* Coverage: ``make coverage`` does not pass, so it is not part of ``make ci``.
+  Twenty-three runs that pass in the simulator fail in Verilator, from plant
+  model and checker constructs that Verilator treats differently (the droop
+  source's indexed updates, and DVFS checker assertions whose cause is not yet
+  found). Over the runs that pass, the RTL has 96.8% of its lines and 96.5% of
+  its branches covered, but the droop unit only 69.7% and 60.0%, and four
+  cover-point rows of the test plan are missed (off mode, droop as sole
+  winner, the droop states, an abandoned lowering). See ``doc/coverage.rst``.
+
 Weaknesses
 ----------
 
