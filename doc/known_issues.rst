@@ -8,7 +8,7 @@ Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
 * ``pwr_burst_overshoot`` (small): at ``SHORT_SHIFT`` 1 with a step of 1.24
-  times ``PL_BURST`` the short average overshoots the burst limit by 5.35%,
+  times ``PL_BURST`` the short average overshoots the burst limit by 5.31%,
   against the 5% target. The model's range predicted the bound would hold
   there. The design holds it for steps up to 1.06 times ``PL_BURST``.
 
@@ -23,7 +23,7 @@ Missed targets
 * Burst limit: the requirement bounds the short-window overshoot at 5% for
   every step. The design holds it for steps from a steady idle up to 1.06
   times ``PL_BURST`` with ``SHORT_SHIFT`` 1 to 3. The best figure at the edge
-  the model predicted (``SHORT_SHIFT`` 1, step 1.24) is 5.35%, and
+  the model predicted (``SHORT_SHIFT`` 1, step 1.24) is 5.31%, and
   ``SHORT_SHIFT`` 0 never holds it. Two tunings of the burst gains were tried:
   a higher gain widens the range to 2.66 times but makes the burst loop swing
   between the floor and the ceiling when it acts alone (``make test``,
