@@ -28,25 +28,25 @@ Block diagram
 Units
 -----
 
-==============  ===============  ==========================================================  ========
-Unit            Module           Job                                                         State
-==============  ===============  ==========================================================  ========
-pin             kpu_pin          PROCHOT_N and VRHOT_N synchronizers, deglitch filters,       built
+==============  ===============  ==========================================================
+Unit            Module           Job
+==============  ===============  ==========================================================
+pin             kpu_pin          PROCHOT_N and VRHOT_N synchronizers, deglitch filters,
                                  open-drain drive, release blanking, modes
-sensor          kpu_sensor       capture, trim, range and stale checks, zone and chip         built
+sensor          kpu_sensor       capture, trim, range and stale checks, zone and chip
                                  maxima, two thresholds with hysteresis, THERMTRIP_N
-resolver        kpu_resolve      per-core merge of every cap, dwell and hysteresis,           built
+resolver        kpu_resolve      per-core merge of every cap, dwell and hysteresis,
                                  voltage ceiling clamp, clock generator handshake
-duty            kpu_duty         one per core, enabled slots in bit-reversed order            built
-register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,      built
+duty            kpu_duty         one per core, enabled slots in bit-reversed order
+register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,
                                  sticky status, interrupt, timebase
-droop           kpu_droop        per-core light and heavy thresholds, quiet-time release      built
-power           kpu_power        weighted activity, leakage table, short and long averages    built
-loops           kpu_loop         three PI loops on one shared, pipelined datapath             built
-allocator       kpu_alloc        water-filling over priority classes                          built
-DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake         built
-telemetry       kpu_telem        residency counters and event log                             built
-==============  ===============  ==========================================================  ========
+droop           kpu_droop        per-core light and heavy thresholds, quiet-time release
+power           kpu_power        weighted activity, leakage table, short and long averages
+loops           kpu_loop         three PI loops on one shared, pipelined datapath
+allocator       kpu_alloc        water-filling over priority classes
+DVFS            kpu_dvfs         per-plane voltage need, ceiling, regulator handshake
+telemetry       kpu_telem        residency counters and event log
+==============  ===============  ==========================================================
 
 The wrapper ``kpu_sync`` holds every two-flop synchronizer and resets to a
 chosen level. The PCU gates no clock of its own. The telemetry

@@ -113,6 +113,9 @@ The design review record names the test for each finding.
 Cover points
 ------------
 
+The cover points are cover properties measured by ``make coverage``, which
+reports which rows are hit (see the coverage notes).
+
 ============================================================  ==========================================
 Cover point                                                   Test
 ============================================================  ==========================================
