@@ -10,6 +10,7 @@ FORMAL_JOBS := \
   filter \
   pin \
   resolve_raise \
+  resolve \
   duty \
   dvfs-handshake \
   dvfs-vid_lead \

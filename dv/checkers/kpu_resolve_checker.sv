@@ -250,3 +250,154 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .core_cause       (core_cause),
     .core_settled     (core_settled)
 );
+
+// Assertions on every core's caps, from the resolver inputs to its ratio and duty.
+module kpu_resolve_cap_checker #(
+    parameter int NUM_CORES  = 128,
+    parameter int NUM_PLANES = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    prochot_ext,
+    input logic [  NUM_PLANES-1:0] vrhot,
+    input logic [  NUM_PLANES-1:0] zone_warm,
+    input logic                    therm_hot,
+    input logic                    thermtrip,
+    input logic [   NUM_CORES-1:0] droop_heavy,
+    input logic [ NUM_CORES*8-1:0] power_ratio,
+    input logic [NUM_PLANES*8-1:0] plane_ceiling,
+    input logic [             7:0] cfg_prochot_ratio,
+    input logic [             5:0] cfg_prochot_duty,
+    input logic [             7:0] cfg_vrhot_ratio,
+    input logic [             5:0] cfg_vrhot_duty,
+    input logic [             7:0] cfg_thermal_ratio,
+    input logic [             5:0] cfg_thermal_duty,
+    input logic [             7:0] cfg_droop_ratio,
+    input logic [             7:0] cfg_trip_ratio,
+    input logic [ NUM_CORES*8-1:0] cfg_sw_ratio,
+    input logic [ NUM_CORES*6-1:0] cfg_sw_duty,
+    input logic [ NUM_CORES*8-1:0] m_clk_ratio,
+    input logic [ NUM_CORES*6-1:0] core_duty
+);
+
+  localparam int CoresPerPlane = NUM_CORES / NUM_PLANES;
+  localparam logic [7:0] NoRatioCap = 8'd255;
+  localparam logic [5:0] NoDutyCap = 6'd32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  logic [2:0] run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) run <= '0;
+    else if (run != '1) run <= run + 1'b1;
+  end
+
+  function automatic logic [7:0] lower_ratio(input logic [7:0] left, input logic [7:0] right);
+    return (left < right) ? left : right;
+  endfunction
+
+  function automatic logic [5:0] lower_duty(input logic [5:0] left, input logic [5:0] right);
+    return (left < right) ? left : right;
+  endfunction
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    localparam int Plane = core / CoresPerPlane;
+
+    // CAPS IN FORCE
+    logic thermal;
+    logic [7:0] ratio_cap, ratio, ceiling;
+    logic [5:0] duty_cap, duty;
+
+    assign thermal = zone_warm[Plane] || therm_hot;
+    assign ratio = m_clk_ratio[8*core+:8];
+    assign duty = core_duty[6*core+:6];
+    assign ceiling = plane_ceiling[8*Plane+:8];
+
+    always_comb begin
+      ratio_cap = lower_ratio(cfg_sw_ratio[8*core+:8], power_ratio[8*core+:8]);
+      if (prochot_ext) ratio_cap = lower_ratio(ratio_cap, cfg_prochot_ratio);
+      if (vrhot[Plane]) ratio_cap = lower_ratio(ratio_cap, cfg_vrhot_ratio);
+      if (thermal) ratio_cap = lower_ratio(ratio_cap, cfg_thermal_ratio);
+      if (thermtrip) ratio_cap = lower_ratio(ratio_cap, cfg_trip_ratio);
+      if (droop_heavy[core]) ratio_cap = lower_ratio(ratio_cap, cfg_droop_ratio);
+
+      duty_cap = lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap);
+      if (prochot_ext) duty_cap = lower_duty(duty_cap, cfg_prochot_duty);
+      if (vrhot[Plane]) duty_cap = lower_duty(duty_cap, cfg_vrhot_duty);
+      if (thermal) duty_cap = lower_duty(duty_cap, cfg_thermal_duty);
+      if (thermtrip) duty_cap = 6'd0;
+    end
+
+    // CAPS THREE CYCLES BACK, CEILING TWO
+    logic [7:0] ratio_cap_back1, ratio_cap_back2, ratio_cap_back3;
+    logic [5:0] duty_cap_back1, duty_cap_back2, duty_cap_back3;
+    logic [7:0] ceiling_back1, ceiling_back2, bound;
+
+    always_ff @(posedge clk) begin
+      ratio_cap_back1 <= ratio_cap;
+      ratio_cap_back2 <= ratio_cap_back1;
+      ratio_cap_back3 <= ratio_cap_back2;
+      duty_cap_back1  <= duty_cap;
+      duty_cap_back2  <= duty_cap_back1;
+      duty_cap_back3  <= duty_cap_back2;
+      ceiling_back1   <= ceiling;
+      ceiling_back2   <= ceiling_back1;
+    end
+
+    assign bound = lower_ratio(ratio_cap_back3, ceiling_back2);
+
+    a_cap_bound :
+    assert property (run >= 3 |-> ratio <= bound)
+    else
+      $error("core %0d: ratio %0d above the caps of three cycles back (%0d)", core, ratio, bound);
+
+    a_duty_cap_bound :
+    assert property (run >= 3 |-> duty <= duty_cap_back3)
+    else
+      $error(
+          "core %0d: duty %0d above the caps of three cycles back (%0d)", core, duty, duty_cap_back3
+      );
+
+    a_cap_taken :
+    assert property (run >= 3 && ratio_cap_back2 < ratio |=> ratio == bound)
+    else $error("core %0d: ratio %0d did not take the lowest cap (%0d)", core, ratio, bound);
+
+    a_duty_cap_taken :
+    assert property (run >= 3 && duty_cap_back2 < duty |=> duty == duty_cap_back3)
+    else $error("core %0d: duty %0d did not take the lowest cap (%0d)", core, duty, duty_cap_back3);
+  end
+
+endmodule
+
+bind kpu_resolve kpu_resolve_cap_checker #(
+    .NUM_CORES (NUM_CORES),
+    .NUM_PLANES(NUM_PLANES)
+) u_resolve_cap_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .prochot_ext      (prochot_ext),
+    .vrhot            (vrhot),
+    .zone_warm        (zone_warm),
+    .therm_hot        (therm_hot),
+    .thermtrip        (thermtrip),
+    .droop_heavy      (droop_heavy),
+    .power_ratio      (power_ratio),
+    .plane_ceiling    (plane_ceiling),
+    .cfg_prochot_ratio(cfg_prochot_ratio),
+    .cfg_prochot_duty (cfg_prochot_duty),
+    .cfg_vrhot_ratio  (cfg_vrhot_ratio),
+    .cfg_vrhot_duty   (cfg_vrhot_duty),
+    .cfg_thermal_ratio(cfg_thermal_ratio),
+    .cfg_thermal_duty (cfg_thermal_duty),
+    .cfg_droop_ratio  (cfg_droop_ratio),
+    .cfg_trip_ratio   (cfg_trip_ratio),
+    .cfg_sw_ratio     (cfg_sw_ratio),
+    .cfg_sw_duty      (cfg_sw_duty),
+    .m_clk_ratio      (m_clk_ratio),
+    .core_duty        (core_duty)
+);

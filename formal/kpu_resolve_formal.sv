@@ -1,0 +1,173 @@
+// Proof harness for the caps of one resolver slice behind its plane's shared cap stage.
+module kpu_resolve_formal (
+    input wire clk,
+    input wire rst_n,
+
+    input wire       prochot_ext,
+    input wire       vrhot,
+    input wire       zone_warm,
+    input wire       therm_hot,
+    input wire       thermtrip,
+    input wire       droop_skip,
+    input wire       droop_heavy,
+    input wire [7:0] power_ratio,
+    input wire [7:0] plane_ceiling,
+    input wire       m_clk_ack,
+
+    input wire [ 7:0] cfg_prochot_ratio,
+    input wire [ 5:0] cfg_prochot_duty,
+    input wire [ 7:0] cfg_vrhot_ratio,
+    input wire [ 5:0] cfg_vrhot_duty,
+    input wire [ 7:0] cfg_thermal_ratio,
+    input wire [ 5:0] cfg_thermal_duty,
+    input wire [ 7:0] cfg_droop_ratio,
+    input wire [ 7:0] cfg_trip_ratio,
+    input wire [ 7:0] cfg_sw_ratio,
+    input wire [ 5:0] cfg_sw_duty,
+    input wire [15:0] cfg_dwell,
+    input wire [ 7:0] cfg_hyst
+);
+
+  localparam [7:0] NO_RATIO_CAP = 8'd255;
+  localparam [5:0] NO_DUTY_CAP = 6'd32;
+  localparam integer LATENCY = 3;  // resolver input to m_clk_ratio and core_duty
+
+  wire [7:0] m_clk_ratio;
+  wire [5:0] core_duty;
+
+  kpu_resolve #(
+      .NUM_CORES (1),
+      .NUM_PLANES(1)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prochot_ext      (prochot_ext),
+      .vrhot            (vrhot),
+      .zone_warm        (zone_warm),
+      .therm_hot        (therm_hot),
+      .thermtrip        (thermtrip),
+      .droop_skip       (droop_skip),
+      .droop_heavy      (droop_heavy),
+      .power_ratio      (power_ratio),
+      .plane_ceiling    (plane_ceiling),
+      .m_clk_ack        (m_clk_ack),
+      .cfg_prochot_ratio(cfg_prochot_ratio),
+      .cfg_prochot_duty (cfg_prochot_duty),
+      .cfg_vrhot_ratio  (cfg_vrhot_ratio),
+      .cfg_vrhot_duty   (cfg_vrhot_duty),
+      .cfg_thermal_ratio(cfg_thermal_ratio),
+      .cfg_thermal_duty (cfg_thermal_duty),
+      .cfg_droop_ratio  (cfg_droop_ratio),
+      .cfg_trip_ratio   (cfg_trip_ratio),
+      .cfg_sw_ratio     (cfg_sw_ratio),
+      .cfg_sw_duty      (cfg_sw_duty),
+      .cfg_dwell        (cfg_dwell),
+      .cfg_hyst         (cfg_hyst),
+      .m_clk_ratio      (m_clk_ratio),
+      .core_duty        (core_duty),
+      .core_skip        (),
+      .core_cause       (),
+      .plane_need_ratio (),
+      .core_settled     ()
+  );
+
+  wire [7:0] desired_ratio = dut.g_plane[0].g_core[0].u_slice.desired_ratio_reg;
+  wire [5:0] desired_duty = dut.g_plane[0].g_core[0].u_slice.desired_duty_reg;
+
+  // RESET IN THE FIRST CYCLE
+  reg        first = 1'b1;
+  reg  [2:0] run;  // cycles since reset, saturating
+
+  always @(posedge clk) begin
+    first <= 1'b0;
+    if (!rst_n) run <= 3'd0;
+    else if (run != 3'd7) run <= run + 3'd1;
+  end
+
+  always @(*) if (first) assume (!rst_n);
+
+  // CAPS IN FORCE, AS IN THE SOURCES TABLE
+  function [7:0] lower_ratio;
+    input [7:0] left;
+    input [7:0] right;
+    begin
+      lower_ratio = (left < right) ? left : right;
+    end
+  endfunction
+
+  function [5:0] lower_duty;
+    input [5:0] left;
+    input [5:0] right;
+    begin
+      lower_duty = (left < right) ? left : right;
+    end
+  endfunction
+
+  wire thermal = zone_warm || therm_hot;
+
+  wire [7:0] prochot_cap = prochot_ext ? cfg_prochot_ratio : NO_RATIO_CAP;
+  wire [7:0] vrhot_cap = vrhot ? cfg_vrhot_ratio : NO_RATIO_CAP;
+  wire [7:0] thermal_cap = thermal ? cfg_thermal_ratio : NO_RATIO_CAP;
+  wire [7:0] trip_cap = thermtrip ? cfg_trip_ratio : NO_RATIO_CAP;
+  wire [7:0] droop_cap = droop_heavy ? cfg_droop_ratio : NO_RATIO_CAP;
+  wire [7:0] ratio_cap = lower_ratio(
+      lower_ratio(
+          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, trip_cap)
+      ),
+      lower_ratio(
+          droop_cap, lower_ratio(power_ratio, cfg_sw_ratio))
+  );
+
+  wire [5:0] prochot_duty_cap = prochot_ext ? cfg_prochot_duty : NO_DUTY_CAP;
+  wire [5:0] vrhot_duty_cap = vrhot ? cfg_vrhot_duty : NO_DUTY_CAP;
+  wire [5:0] thermal_duty_cap = thermal ? cfg_thermal_duty : NO_DUTY_CAP;
+  wire [5:0] trip_duty_cap = thermtrip ? 6'd0 : NO_DUTY_CAP;
+  wire [5:0] duty_cap = lower_duty(
+      lower_duty(
+          lower_duty(prochot_duty_cap, vrhot_duty_cap), lower_duty(thermal_duty_cap, trip_duty_cap)
+      ),
+      lower_duty(
+          cfg_sw_duty, NO_DUTY_CAP)
+  );
+
+  // CAPS THREE CYCLES BACK, CEILING TWO
+  reg [7:0] ratio_cap_back[1:LATENCY];
+  reg [5:0] duty_cap_back[1:LATENCY];
+  reg [7:0] ceiling_back[1:2];
+  reg [7:0] desired_ratio_prev;
+  reg [5:0] desired_duty_prev;
+  reg [7:0] ratio_prev;
+  integer back;
+
+  always @(posedge clk) begin
+    ratio_cap_back[1] <= ratio_cap;
+    duty_cap_back[1]  <= duty_cap;
+    for (back = 2; back <= LATENCY; back = back + 1) begin
+      ratio_cap_back[back] <= ratio_cap_back[back-1];
+      duty_cap_back[back]  <= duty_cap_back[back-1];
+    end
+    ceiling_back[1]    <= plane_ceiling;
+    ceiling_back[2]    <= ceiling_back[1];
+    desired_ratio_prev <= desired_ratio;
+    desired_duty_prev  <= desired_duty;
+    ratio_prev         <= m_clk_ratio;
+  end
+
+  wire [7:0] ratio_bound = lower_ratio(ratio_cap_back[LATENCY], ceiling_back[2]);
+  wire       checking = rst_n && run >= LATENCY;
+
+  // CHECKS
+  // Every cap holds within the bound, and a lowest cap that falls below the
+  // desired value is taken exactly. The checker sees D only through the
+  // ratio, which is at or below it.
+  always @(*) begin
+    if (checking) begin
+      assert (m_clk_ratio <= ratio_bound);
+      assert (core_duty <= duty_cap_back[LATENCY]);
+      if (ratio_cap_back[LATENCY] < desired_ratio_prev) assert (m_clk_ratio == ratio_bound);
+      if (ratio_cap_back[LATENCY] < ratio_prev) assert (m_clk_ratio == ratio_bound);
+      if (duty_cap_back[LATENCY] < desired_duty_prev) assert (core_duty == duty_cap_back[LATENCY]);
+    end
+  end
+
+endmodule
