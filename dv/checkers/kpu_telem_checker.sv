@@ -247,6 +247,41 @@ module kpu_telem_checker #(
   assert property (any_pending |=> !pending[$past(lowest)])
   else $error("picked source %0d still pending", $past(lowest));
 
+  // EVERY ARRIVAL WRITTEN ONCE
+  // held counts each source's arrivals not yet written. Every one of them
+  // sits in exactly one place: the pending bit, the pick register or the
+  // entry being written.
+  logic [Sources-1:0] arrive_now;
+  logic [Sources-1:0] count_wrong;
+  logic [1:0] held[Sources];
+  logic [15:0] entry_source;
+
+  assign arrive_now = source_fire & ~pending & {Sources{cfg_log_en}};
+
+  always_ff @(posedge clk) begin
+    entry_source <= pick_source;
+    for (int s = 0; s < Sources; s++) begin
+      if (!rst_n) held[s] <= '0;
+      else held[s] <= held[s] + 2'(arrive_now[s]) - 2'(entry_valid && entry_source == 16'(s));
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      count_wrong[s] = held[s] != 2'(pending[s]) + 2'(pick_valid && pick_source == 16'(s)) +
+          2'(entry_valid && entry_source == 16'(s));
+    end
+  end
+
+  a_written_once :
+  assert property (count_wrong == '0)
+  else
+    $error("event source %0d: arrivals and entries disagree", $clog2(count_wrong & -count_wrong));
+
+  a_write_has_arrival :
+  assert property (entry_valid |-> held[entry_source] != 2'd0)
+  else $error("entry for source %0d with no arrival outstanding", entry_source);
+
   // RING POINTERS
   a_ring_advance :
   assert property (entry_valid |=> log_status[5:0] == $past(log_status[5:0]) + 6'd1)
