@@ -6,8 +6,8 @@ ratio
 [options]
 handshake: mode prove
 vid_lead: mode prove
-ratio: mode bmc
-ratio: depth 24
+ratio: mode prove
+ratio: depth 8
 
 [engines]
 handshake: abc pdr

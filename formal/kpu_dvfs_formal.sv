@@ -1,5 +1,7 @@
 // Proof harness for the DVFS sequencer with two planes of two cores.
-module kpu_dvfs_formal (
+module kpu_dvfs_formal #(
+    parameter integer PLANES = 2
+) (
     input wire clk,
     input wire rst_n,
     input wire tick,
@@ -11,26 +13,26 @@ module kpu_dvfs_formal (
     input wire [ 15:0] cfg_dvfs_timeout,
     input wire         sts_vr_timeout,
 
-    input wire [15:0] plane_need_ratio,
-    input wire [31:0] core_desired,
-    input wire [ 3:0] core_settled,
-    input wire [ 1:0] m_vr_ack
+    input wire [ 8*PLANES-1:0] plane_need_ratio,
+    input wire [16*PLANES-1:0] core_desired,
+    input wire [ 2*PLANES-1:0] core_settled,
+    input wire [   PLANES-1:0] m_vr_ack
 );
 
-  localparam integer CORES = 4;
-  localparam integer PLANES = 2;
+  localparam integer CORES = 2 * PLANES;
   localparam integer POINTS = 16;
   localparam [7:0] BOOT_RATIO = 8'd8;
   localparam [7:0] RATIO_MAX = 8'hFF;
 
   genvar core;
   genvar plane;
+  genvar member;
 
-  wire [31:0] m_clk_ratio;
-  wire [15:0] m_vr_vid;
-  wire [ 1:0] m_vr_req;
-  wire [15:0] plane_ceiling;
-  wire [15:0] plane_vid;
+  wire [16*PLANES-1:0] m_clk_ratio;
+  wire [ 8*PLANES-1:0] m_vr_vid;
+  wire [   PLANES-1:0] m_vr_req;
+  wire [ 8*PLANES-1:0] plane_ceiling;
+  wire [ 8*PLANES-1:0] plane_vid;
 
   kpu_dvfs #(
       .NUM_CORES (CORES),
@@ -61,11 +63,6 @@ module kpu_dvfs_formal (
       .evt_dvfs_lowered()
   );
 
-  wire [  1:0] vr_ack = dut.vr_ack;
-  wire [127:0] table_vid = dut.table_vid;
-  wire [127:0] table_ratio = dut.table_ratio;
-  wire [  1:0] booted = {dut.g_plane[1].u_plane.booted_reg, dut.g_plane[0].u_plane.booted_reg};
-
   // RESET IN THE FIRST CYCLE
   reg       first = 1'b1;
   reg       rst_n_prev;
@@ -83,13 +80,11 @@ module kpu_dvfs_formal (
 `ifdef CHECK_RATIO
   // SMALL V-F TABLES
   // Tables of four distinct points, VIDs on a grid of 0x40 and ratios below
-  // 16, keep the lookups within reach of the solver. The table is committed
-  // before the first request, so the running ratios can be judged against
-  // one table.
+  // 16, keep the lookups within reach of the solver. A commit may come in
+  // any cycle.
   integer point;
 
   always @(*) begin
-    if (m_vr_req != 2'b00 || booted != 2'b00) assume (!commit);
     for (point = 0; point < POINTS; point = point + 1) begin
       assume (cfg_vf_vid[8*point+:6] == 6'd0 && cfg_vf_ratio[8*point+4+:4] == 4'd0);
       if (point > 3) begin
@@ -99,6 +94,49 @@ module kpu_dvfs_formal (
     end
   end
 `endif
+
+  // ACKNOWLEDGE SYNCHRONIZER MODEL
+  reg [PLANES-1:0] ack_meta;
+  reg [PLANES-1:0] vr_ack;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_meta <= {PLANES{1'b1}};
+      vr_ack   <= {PLANES{1'b1}};
+    end else begin
+      ack_meta <= m_vr_ack;
+      vr_ack   <= ack_meta;
+    end
+  end
+
+  // ACCEPTED TABLE
+  // A commit is checked in the next cycle, and a monotone table is loaded
+  // at its end. table_moved marks the first cycle of a different table.
+  wire    [127:0] table_vid = dut.table_vid;
+  wire    [127:0] table_ratio = dut.table_ratio;
+  reg             check_pending;
+  reg             monotone;
+  reg             table_moved;
+  integer         step;
+
+  always @(*) begin
+    monotone = 1'b1;
+    for (step = 1; step < POINTS; step = step + 1) begin
+      if (cfg_vf_vid[8*step+:8] < cfg_vf_vid[8*(step-1)+:8]) monotone = 1'b0;
+      if (cfg_vf_ratio[8*step+:8] < cfg_vf_ratio[8*(step-1)+:8]) monotone = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_pending <= 1'b0;
+      table_moved   <= 1'b0;
+    end else begin
+      check_pending <= commit;
+      table_moved   <= check_pending && monotone &&
+          (cfg_vf_vid != table_vid || cfg_vf_ratio != table_ratio);
+    end
+  end
 
   // RESOLVER CLAMP MODEL
   // The ceiling is registered at the resolver input and applied with the
@@ -138,24 +176,37 @@ module kpu_dvfs_formal (
 
       // Until the generator settles, the core may still run at any ratio
       // presented since it last settled, or at any ratio after reset.
-      reg  [7:0] running_reg;
-      wire [7:0] running = core_settled[core] ? ratio :
-          (running_reg > ratio) ? running_reg : ratio;
+      reg [7:0] running_reg;
+      wire [7:0] running = core_settled[core] ? ratio : (running_reg > ratio) ? running_reg : ratio;
 
       always @(posedge clk) running_reg <= rst_n ? running : RATIO_MAX;
     end
   endgenerate
 
+`ifdef CHECK_RATIO
+  // The accepted table keeps the form of the committed ones.
+  always @(*) begin
+    if (!first) begin
+      for (point = 0; point < POINTS; point = point + 1) begin
+        assert (table_vid[8*point+:6] == 6'd0 && table_ratio[8*point+4+:4] == 4'd0);
+        if (point > 3) begin
+          assert (table_vid[8*point+:8] == table_vid[24+:8]);
+          assert (table_ratio[8*point+:8] == table_ratio[24+:8]);
+        end
+        if (point > 0) begin
+          assert (table_vid[8*point+:8] >= table_vid[8*(point-1)+:8]);
+          assert (table_ratio[8*point+:8] >= table_ratio[8*(point-1)+:8]);
+        end
+      end
+    end
+  end
+`endif
+
   // ACCEPTED TABLE AGE
-  reg  [127:0] table_vid_prev;
-  reg  [127:0] table_ratio_prev;
-  reg  [  1:0] table_age_reg;
-  wire         table_moved = rst_n_prev && (table_vid != table_vid_prev || table_ratio != table_ratio_prev);
-  wire [  1:0] table_age = table_moved ? 2'd0 : table_age_reg;  // cycles since it changed, saturating
+  reg [1:0] table_age_reg;
+  wire [1:0] table_age = table_moved ? 2'd0 : table_age_reg;  // cycles since it changed, saturating
 
   always @(posedge clk) begin
-    table_vid_prev   <= table_vid;
-    table_ratio_prev <= table_ratio;
     if (!rst_n) table_age_reg <= 2'd3;
     else if (table_moved) table_age_reg <= 2'd1;
     else if (table_age_reg != 2'd3) table_age_reg <= table_age_reg + 2'd1;
@@ -178,22 +229,41 @@ module kpu_dvfs_formal (
     for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_plane
       wire       req = m_vr_req[plane];
       wire [7:0] vid = m_vr_vid[8*plane+:8];
-      wire [7:0] ack_vid = plane_vid[8*plane+:8];
       reg        req_prev;
       reg        ack_prev;
       reg  [7:0] vid_prev;
 
       always @(posedge clk) begin
-        req_prev <= req;
+        req_prev <= rst_n && req;
         ack_prev <= vr_ack[plane];
         vid_prev <= vid;
+      end
+
+      // HANDSHAKE MODEL
+      // An acknowledge seen with the request high completes the handshake.
+      // A request that drops without one timed out and keeps the lower VID.
+      reg booted_reg;
+      reg [7:0] ack_vid_reg;
+      wire done = req_prev && ack_prev;
+      wire booted = booted_reg || done;
+      wire [7:0] ack_vid = done ? vid_prev :
+          (req_prev && !req && vid_prev < ack_vid_reg) ? vid_prev : ack_vid_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          booted_reg  <= 1'b0;
+          ack_vid_reg <= 8'h00;
+        end else begin
+          booted_reg  <= booted;
+          ack_vid_reg <= ack_vid;
+        end
       end
 
       // Lowest VID the regulator may sit at, counting a request in flight
       // from the cycle it rises. The boot ratio is safe at any VID.
       wire [7:0] volt_floor = (req && vid < ack_vid) ? vid : ack_vid;
       wire [7:0] volt_ratio = ratio_at(volt_floor);
-      wire [7:0] volt_limit = (booted[plane] && volt_ratio > BOOT_RATIO) ? volt_ratio : BOOT_RATIO;
+      wire [7:0] volt_limit = (booted && volt_ratio > BOOT_RATIO) ? volt_ratio : BOOT_RATIO;
 
       wire       checking = rst_n && rst_n_prev;
 
@@ -219,14 +289,85 @@ module kpu_dvfs_formal (
 `endif
 
 `ifdef CHECK_RATIO
+      // A request that can take the rail down: the boot request, whose start
+      // is unknown, or one below the acknowledged VID. It goes out when its
+      // VID is put on m_vr_vid, so a table accepted from then on is in flight.
+      // The boot request is judged against the boot ratio, whatever the table.
+      wire falls = checking && req && !req_prev && (!booted || vid < ack_vid);
+      reg  in_flight_reg;
+      wire in_flight = table_moved || (in_flight_reg && vid == vid_prev);
+
+      always @(posedge clk) in_flight_reg <= rst_n && in_flight;
+
+      // SEQUENCER INVARIANTS
+      // Each holds in every reachable state, so the induction step may
+      // assume them on the cycles before the one it checks.
+      localparam [2:0] BOOT_WAIT = 3'd0;
+      localparam [2:0] BOOT_REQ = 3'd1;
+      localparam [2:0] IDLE = 3'd2;
+      localparam [2:0] RAISE = 3'd3;
+      localparam [2:0] LOWER_CLAMP = 3'd4;
+      localparam [2:0] LOWER_REQ = 3'd5;
+
+      wire [2:0] state = dut.g_plane[plane].u_plane.state_reg;
+      wire       setup = dut.g_plane[plane].u_plane.setup_reg;
+      wire [7:0] safe_vid = dut.g_plane[plane].u_plane.safe_vid_reg;
+      wire [7:0] target_vid = dut.g_plane[plane].u_plane.target_vid_reg;
+      wire [7:0] ceiling = plane_ceiling[8*plane+:8];
+      wire       lowering = state == LOWER_CLAMP || state == LOWER_REQ;
+      wire       lowering_out = state == LOWER_REQ || (state == LOWER_CLAMP && setup);
+
       always @(*) begin
-        if (checking && run >= 3'd3 && table_age == 2'd3) begin
-          assert (m_clk_ratio[8*(2*plane)+:8] <= volt_limit);
-          assert (m_clk_ratio[8*(2*plane+1)+:8] <= volt_limit);
+        if (!first) begin
+          assert (vr_ack[plane] == dut.vr_ack[plane]);
+          assert (ack_meta[plane] == dut.u_ack_sync.meta_reg[plane]);
+          assert (check_pending == dut.u_table.check_reg);
+          assert (booted == dut.g_plane[plane].u_plane.booted_reg);
+          assert (ack_vid == plane_vid[8*plane+:8]);
+          assert (req == (state == BOOT_REQ || state == RAISE || state == LOWER_REQ));
+          if (setup) assert (state == BOOT_WAIT || state == IDLE || state == LOWER_CLAMP);
+          if (!booted) assert (ack_vid == 8'h00 && ceiling == BOOT_RATIO);
+          if (!booted) assert (state != IDLE && !lowering && state != RAISE);
+          if (state == BOOT_WAIT || state == BOOT_REQ) assert (!booted);
+          if (!lowering_out) assert (vid >= ack_vid);
+          if (lowering) assert (safe_vid == target_vid && target_vid < ack_vid);
+          else assert (safe_vid == ack_vid);
+          if (lowering_out) assert (vid == target_vid);
         end
-        if (checking && (booted[plane] || req) && table_age == 2'd3) begin
-          assert (g_core[2*plane].running <= volt_limit);
-          assert (g_core[2*plane+1].running <= volt_limit);
+      end
+
+      for (member = 0; member < 2; member = member + 1) begin : g_member
+        localparam integer CORE = 2 * plane + member;
+
+        wire [7:0] ratio = m_clk_ratio[8*CORE+:8];
+        wire [7:0] running = g_core[CORE].running;
+
+        // A table that lowers the ratio at the present VID is met by the clamp
+        // at once, but a core that has not settled since may still run at its
+        // old ratio until it does.
+        reg stale_reg;
+        wire stale = table_moved || (stale_reg && !(core_settled[CORE] && table_age == 2'd3));
+
+        always @(posedge clk) stale_reg <= rst_n ? stale : 1'b0;
+
+        // A lowering or boot request that has gone out holds its cores at or
+        // below the ceiling, which is steady until the table moves.
+        wire [7:0] ceiling_in = g_core[CORE].ceiling_in;
+
+        always @(*) begin
+          if (!first && rst_n_prev &&
+              ((lowering_out && (!in_flight || !stale)) || (state == BOOT_WAIT && setup))) begin
+            assert (ceiling_in == ceiling);
+            assert (ratio <= ceiling);
+            assert (running <= ceiling);
+          end
+        end
+
+        always @(*) begin
+          if (checking && run >= 3'd3 && table_age == 2'd3) assert (ratio <= volt_limit);
+          if (checking && (booted || req) && table_age == 2'd3 && !stale)
+            assert (running <= volt_limit);
+          if (falls && (!booted || !in_flight)) assert (running <= volt_limit);
         end
       end
 `endif

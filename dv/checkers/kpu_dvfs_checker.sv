@@ -245,6 +245,15 @@ module kpu_dvfs_checker #(
         ceiling_back[1] == ceiling_back[5])
     else $error("plane %0d: lowering request while the ceiling was moving", plane);
 
+    // A request that can take the rail down goes out when its VID is put on
+    // m_vr_vid, so a table accepted from then on is in flight.
+    logic falls, in_flight, in_flight_reg;
+
+    assign falls = run >= 1 && req && !req_prev && (!booted || vid < ack_model);
+    assign in_flight = table_age == '0 || (in_flight_reg && vid == vid_prev);
+
+    always_ff @(posedge clk) in_flight_reg <= rst_n && in_flight;
+
     a_done_events :
     assert property (evt_dvfs_raised[plane] || evt_dvfs_lowered[plane] |-> $past(req && ack))
     else $error("plane %0d: raise or lowering event without a handshake", plane);
@@ -261,6 +270,40 @@ module kpu_dvfs_checker #(
       logic settled_prev1, settled_prev2, settled_prev3;
 
       assign ratio = m_clk_ratio[8*Core+:8];
+
+      // RUNNING RATIO
+      // Until it settles, a core may still run at any ratio presented since
+      // it last settled. A core that has not settled since the table moved is
+      // judged only when the rail goes down.
+      logic [7:0] running, running_reg;
+      logic stale, stale_reg;
+
+      assign running = core_settled[Core] ? ratio : (running_reg > ratio) ? running_reg : ratio;
+      assign stale   = table_age == '0 || (stale_reg && !(core_settled[Core] && table_age >= 3));
+
+      always_ff @(posedge clk) begin
+        running_reg <= rst_n ? running : 8'hFF;
+        stale_reg   <= rst_n && stale;
+      end
+
+      a_running_at_voltage :
+      assert property (rst_n && run >= 1 && (booted || req) && table_age >= 3 && !stale
+          |-> running <= volt_limit)
+      else
+        $error(
+            "core %0d: may run at %0d, above %0d allowed at VID %0d",
+            Core,
+            running,
+            volt_limit,
+            volt_floor
+        );
+
+      a_lowering_running :
+      assert property (rst_n && falls && (!booted || !in_flight) |-> running <= volt_limit)
+      else
+        $error(
+            "core %0d: rail lowered to VID %0d while it may run at %0d", Core, volt_floor, running
+        );
 
       always_ff @(posedge clk) begin
         ratio_prev1   <= ratio;
