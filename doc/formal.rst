@@ -6,19 +6,24 @@ Yosys with its read_slang front end. Each proof runs one unit at a small size
 inside a harness in ``formal/``. The harness holds reset low in the first
 cycle, leaves every other input free unless an assumption below says
 otherwise, and checks each rule as an immediate assertion on the values of one
-cycle against registered copies of the cycle before.
+cycle against registered copies of earlier cycles.
 
 ``make formal`` runs every job in parallel and writes the logs and traces to
 ``build/formal``. The target fails when a proof fails, ends undecided, times
 out (``FORMAL_TIMEOUT``, 900 s per job) or cannot start because a tool is
-missing. The whole set takes a little over four minutes on eight cores,
-most of it in the DVFS ratio proof.
+missing. With one job at a time on a shared machine (``make formal JOBS=1``)
+the whole set took 533 s. The longest job, the duty frame proof, took 216 s,
+and it bounds the time of the set when every job has a core of its own.
 
 Results
 -------
 
 A bounded proof covers every input sequence of the stated number of cycles
-from reset. An unbounded proof holds in every reachable state.
+from reset. An unbounded proof holds in every reachable state. For a proof by
+k-induction the depth is the length of the induction step, and any length at
+which the step closes gives the full proof. The resolver caps close from 3 and
+the DVFS ratio rule from 4, which covers the path from the ceiling register to
+``m_clk_ratio`` and the core check behind it.
 
 =============================================  ==================  =================================  ===============  =================  ======
 Property                                       Unit                Size                               Engine           Depth              Result
@@ -33,6 +38,10 @@ holds asserted while held
 D lowers to T at once, never rises before      kpu_resolve_raise   4-bit value, 3-bit dwell           abc pdr          unbounded          pass
 DWELL qualifying cycles, then takes the
 lowest T of the dwell
+every active ratio and duty cap holds 3        kpu_resolve         one slice and its plane's cap      smtbmc yices     k-induction, k=5   pass
+cycles after it reaches the resolver (the                          stage (1 core, 1 plane)
+ceiling 2), and a lowest cap below D is
+taken exactly
 every frame with a steady duty d and slot      kpu_duty            start slot 31, SLOT_CYCLES 0 to 3  smtbmc yices     200 cycles         pass
 length k enables exactly d times k cycles
 request starts only with the synchronized      kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass
@@ -40,9 +49,10 @@ acknowledge low, and ``m_vr_vid`` is stable
 while ``m_vr_req`` is high
 ``m_vr_vid`` holds the requested VID in the    kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass
 cycle before ``m_vr_req`` rises
-no core is given, or still runs at, a ratio    kpu_dvfs            2 planes of 2 cores, small tables  smtbmc yices     24 cycles          pass
+no core is given, or still runs at, a ratio    kpu_dvfs            2 planes of 2 cores, small tables  smtbmc yices     k-induction, k=8   pass
 above the accepted table's ratio at the
-regulator's lowest possible VID
+regulator's lowest possible VID, with table
+commits in any cycle
 every event that arrives is written exactly    kpu_telem_log       2 cores, 2 planes, 2 sensors       abc pdr          unbounded          pass
 once, lowest pending source first                                  (33 sources in two groups)
 ``LOG_DROPPED`` is the saturating count of     kpu_telem_log       2 cores, 2 planes, 2 sensors       smtbmc yices     k-induction, k=6   pass
@@ -67,9 +77,34 @@ Assumptions and models
   can start with the synchronized acknowledge high, because the request
   follows the VID by one cycle without a second look at the acknowledge.
 * Tables (ratio proof only). Committed V-F tables have VIDs on a grid of 0x40,
-  ratios below 16 and at most four distinct points, and no table is committed
-  once a plane has booted or requested. The ratio check starts three cycles
-  after the accepted table changes.
+  ratios below 16 and at most four distinct points. A commit may come in any
+  cycle, in flight included. The rule is judged against the table that the
+  sequencer accepted, whose acceptance the DVFS checker models in simulation.
+* Ratio rule (ratio proof). ``m_clk_ratio`` is checked from the third cycle
+  after the accepted table changes, which is the commit cycle plus 5 (the
+  ceiling register at C + 3 and the clamp 2 cycles later). The ratio a core
+  may still run at is checked in every cycle once the plane has booted or
+  requested, except for a core that has not settled since the table last
+  changed. Such a core cannot be held to a table that was lowered under it
+  before its clock generator settles, so it is checked when the rail can go
+  down instead: at every request below the acknowledged VID and at the boot
+  request. A lowering goes out when its target is put on ``m_vr_vid`` (the
+  interface specification, Voltage sequencing), so a lowering whose table
+  changed from that cycle on is in flight and is not judged at its request.
+* Induction (ratio proof). The step rests on invariants that are proved with
+  the rule: the harness's synchronizer, table check and handshake models agree
+  with the sequencer, the accepted table keeps the committed form, the request
+  and setup flags match the state, the safe VID is the acknowledged VID or the
+  lowering target, and while a lowering or the boot request is out its cores
+  sit at or below a steady ceiling.
+* Resolver caps (resolver proof). The caps in force are those of the Sources
+  and caps table of the interface specification, with the plane's zone as its
+  thermal zone. The bound of 3 cycles from the resolver input is the
+  resolver's share of every row of the Latency bounds table (a commit's active
+  copy reaches the resolver one cycle after the commit cycle, for the stated
+  4, and the heavy droop state at edge 2, for the stated 5). The ceiling
+  reaches ``m_clk_ratio`` 2 cycles after the ceiling register. The check that
+  a lowest cap is taken exactly reads D from the slice.
 * Event-log RAM. The RAM is replaced by a stub that keeps the write port and
   returns any read data, so the proofs judge what is written, not what is
   read back.
@@ -83,9 +118,13 @@ What is left out
 * The duty frame is proved to 200 cycles, which covers at least two whole
   frames for every slot length up to 3. PDR did not converge on the frame
   count within 10 minutes.
-* The ratio proof is bounded at 24 cycles. The boot handshake followed by a
-  completed raise or lowering fits in that depth (a lowering acknowledge is
-  first reachable at cycle 14).
+* The ratio proof does not hold a core to a table committed after a lowering
+  went out. Its cores are clamped at the commit cycle plus 5, but the rail may
+  fall while they still run at the old ceiling (see Weaknesses in the known
+  issues).
+* The resolver proof has one core, so the per-plane fan-out of the shared caps
+  and the plane need tree are checked in simulation only, as is the cause
+  vector.
 * The register proof shows that nothing but a commit moves an active copy. The
   value that a commit loads is checked in simulation only.
 * Window reads, entry stamps and the residency counters of telemetry, and the
@@ -101,16 +140,42 @@ Proof                              Checker assertions
 =================================  ==========================================================
 PROCHOT_N drive                    ``a_drive_cause``, ``a_drive_request`` (pin)
 deglitch filter                    ``a_flip``, ``a_no_early_flip``, ``a_hold`` (pin)
-raise rule                         ``a_ratio_raise_after_dwell``, ``a_ratio_raise_on_time``
-                                   and the duty pair (resolver)
+raise rule                         ``a_ratio_lowered_at_once``, ``a_ratio_raise_after_dwell``,
+                                   ``a_ratio_raise_on_time`` and the duty set (resolver)
+resolver caps                      ``a_cap_bound``, ``a_duty_cap_bound``, ``a_cap_taken``,
+                                   ``a_duty_cap_taken`` (resolver caps)
 duty frame                         ``a_frame_count`` (duty)
 DVFS handshake                     ``a_request_ack_low``, ``a_vid_stable`` (DVFS)
-DVFS ratio                         ``a_ratio_at_voltage``, ``a_lowering_settled`` (DVFS)
-event entries and order            ``a_pick_lowest``, ``a_pick_clears`` (telemetry)
+VID lead                           ``a_vid_setup`` (DVFS)
+DVFS ratio                         ``a_ratio_at_voltage``, ``a_running_at_voltage``,
+                                   ``a_lowering_running``, ``a_lowering_settled`` (DVFS)
+event entries and order            ``a_written_once``, ``a_write_has_arrival``,
+                                   ``a_pick_lowest``, ``a_pick_clears`` (telemetry)
 drop count                         ``a_drop_count`` (telemetry)
 active copies and commit           ``a_active_only_at_commit``, ``a_commit_on_interval``,
                                    ``a_commit_at_first_interval`` (register)
 =================================  ==========================================================
 
-The immediate lowering of D, the VID lead before the request and the
-written-once count of the event log have no checker assertion yet.
+The resolver caps are checked on every core by a second checker bound to the
+resolver. The checker sees D only through ``m_clk_ratio``, so it checks that a
+cap is taken exactly when the cap is below the core's previous ratio, which the
+proof also checks.
+
+Each of these assertions was seen to fire on a one-line fault in a copy of the
+RTL, run with ``make test``:
+
+======================================  ====================================================  ==========================
+Assertions                              Fault                                                 Test
+======================================  ====================================================  ==========================
+``a_ratio_lowered_at_once``             raise unit: a lower target lowers D by one a cycle    ``res_sw_caps``
+``a_cap_bound``, ``a_cap_taken``        slice: software ratio cap replaced by the power cap   ``res_sw_caps``
+``a_duty_cap_bound``,                   resolver: PROCHOT duty cap never in force             ``res_prochot_path``
+``a_duty_cap_taken``
+``a_vid_setup``                         sequencer: ``m_vr_vid`` shows the acknowledged VID    ``dvfs_raise_lower``
+                                        until ``m_vr_req`` rises
+``a_running_at_voltage``,               sequencer: lowering request without the core check    ``dvfs_raise_lower``
+``a_lowering_running``
+``a_written_once``                      event log: every group's lowest pending bit cleared   ``telem_log``
+                                        in each pick
+``a_write_has_arrival``                 event log: entry write held on once started           ``telem_log``
+======================================  ====================================================  ==========================

@@ -52,3 +52,11 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* A V-F table commit that is accepted after a lowering's target is on
+  ``m_vr_vid`` does not hold the request back, also when a stray acknowledge
+  delays the request by some cycles. The ceiling falls at the commit cycle
+  plus 3 and the cores are clamped 2 cycles later, but the rail may reach the
+  target while a core still runs at the old ceiling, until its clock generator
+  settles. This follows the interface specification, which has the lowering
+  go out with its VID. The DVFS ratio proof found the stray-acknowledge case
+  and judges such a lowering only from the clamp on.
