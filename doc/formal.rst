@@ -21,9 +21,10 @@ Results
 A bounded proof covers every input sequence of the stated number of cycles
 from reset. An unbounded proof holds in every reachable state. For a proof by
 k-induction the depth is the length of the induction step, and any length at
-which the step closes gives the full proof. The resolver caps close from 3 and
-the DVFS ratio rule from 4, which covers the path from the ceiling register to
-``m_clk_ratio`` and the core check behind it.
+which the step closes gives the full proof. The step has to span the
+resolver's three cycles from its input to ``m_clk_ratio``, and for the DVFS
+ratio rule the path from the ceiling register to ``m_clk_ratio`` with the core
+check behind it (four cycles), so the jobs run with 5 and 8.
 
 =============================================  ==================  =================================  ===============  =================  ======
 Property                                       Unit                Size                               Engine           Depth              Result
