@@ -4,6 +4,7 @@
   localparam int DV_HOLD = 4;
   localparam int DV_TIMEOUT = 20;
   localparam int DV_DWELL = 16;
+  localparam int DV_EVT_DROOP_HEAVY = 8'h20;
 
   int dv_vid[16];
   int dv_ratio[16];
@@ -326,6 +327,502 @@
     dv_commit();
     wait_cycles(50);
     sb_finish("droop_enable");
+  endtask
+
+  // DROOP HISTORY
+  // Skip and ratio of one watched core, sampled between edges. The entry of
+  // cycle k holds the outputs after edge k.
+  localparam int DV_RING = 4096;
+
+  int dv_watch = 0;
+  bit dv_skip_ring[DV_RING];
+  int dv_ratio_ring[DV_RING];
+
+  always @(negedge clk) begin
+    dv_skip_ring[cycle%DV_RING] = core_skip[dv_watch];
+    dv_ratio_ring[cycle%DV_RING] = dv_core_ratio(dv_watch);
+  end
+
+  // Edges after from at which the watched skip took value and kept it to the
+  // cycle before now, or -1 when it does not hold it then.
+  function automatic int dv_skip_edge(input longint unsigned from, input bit value);
+    longint unsigned last;
+    last = cycle - 1;
+    if (last - from >= DV_RING) begin
+      tb_fail($sformatf("skip history holds %0d cycles, not the %0d asked for", DV_RING, last - from));
+      return -1;
+    end
+    if (dv_skip_ring[last%DV_RING] != value) return -1;
+    for (longint unsigned k = last; k > from; k--)
+      if (dv_skip_ring[(k-1)%DV_RING] != value) return int'(k - from);
+    return 0;
+  endfunction
+
+  function automatic int dv_ratio_edge(input longint unsigned from, input int ratio);
+    longint unsigned last;
+    last = cycle - 1;
+    if (last - from >= DV_RING) begin
+      tb_fail($sformatf("ratio history holds %0d cycles, not the %0d asked for", DV_RING, last - from));
+      return -1;
+    end
+    if (dv_ratio_ring[last%DV_RING] != ratio) return -1;
+    for (longint unsigned k = last; k > from; k--)
+      if (dv_ratio_ring[(k-1)%DV_RING] != ratio) return int'(k - from);
+    return 0;
+  endfunction
+
+  // Sets a margin just after an edge and returns that edge, so the port
+  // register takes the code at the edge after it (edge 1).
+  task automatic dv_margin(input int core, input int code, output longint unsigned change);
+    @(negedge clk);
+    change = cycle + 1;
+    @(posedge clk);
+    u_droop.set_margin(core, code);
+  endtask
+
+  // Commit whose loading edge is read from the COMMIT_DONE interrupt, which
+  // rises one edge after the load.
+  task automatic dv_commit_edge(output longint unsigned load);
+    longint unsigned start;
+    start = cycle;
+    reg_write(REG_COMMIT, 32'h1);
+    do @(negedge clk); while (irq !== 1'b1 && cycle < start + 4 * DV_TICK);
+    tb_check(irq === 1'b1, "no COMMIT_DONE interrupt after a commit request");
+    load = cycle - 1;
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  // DROOP_EN words with every core of the build set but the one given
+  // (none when core is negative).
+  task automatic dv_droop_en_except(input int core);
+    for (int w = 0; w * 32 < NUM_CORES; w++) begin
+      bit [31:0] word;
+      word = (NUM_CORES - 32 * w < 32) ? (32'h1 << (NUM_CORES - 32 * w)) - 1 : 32'hFFFF_FFFF;
+      if (core >= 0 && core / 32 == w) word[core%32] = 1'b0;
+      reg_write(reg_droop_en(w), word);
+    end
+  endtask
+
+  // HEAVY DROOP EVENTS
+  int dv_log_ptr;
+
+  task automatic dv_log_mark();
+    bit [31:0] word;
+    reg_read(REG_LOG_STATUS, word);
+    dv_log_ptr = word[5:0];
+  endtask
+
+  // Cores of the heavy droop events written since the last mark, in log order.
+  task automatic dv_log_droop(output int cores[$]);
+    bit [31:0] word;
+    int next;
+    cores.delete();
+    wait_cycles(8);
+    reg_read(REG_LOG_STATUS, word);
+    next = word[5:0];
+    while (dv_log_ptr != next) begin
+      reg_read(reg_event_log(dv_log_ptr) + 16'd8, word);
+      if (word[7:0] == DV_EVT_DROOP_HEAVY) cores.push_back(int'(word[23:16]));
+      dv_log_ptr = (dv_log_ptr + 1) % 64;
+    end
+  endtask
+
+  task automatic dv_check_droop_events(input int first, input int count, input string why);
+    int cores[$];
+    dv_log_droop(cores);
+    tb_check(cores.size() == count, $sformatf("%s: %0d heavy droop events, expected %0d", why, cores.size(),
+                                              count));
+    foreach (cores[i])
+      if (i < count)
+        tb_check(cores[i] == first + i, $sformatf("%s: heavy droop event %0d names core %0d, expected %0d", why,
+                                                  i, cores[i], first + i));
+  endtask
+
+  // DROOP_ENABLE_MID
+  // DROOP_EN of a core in a droop is cleared and set again while the margin
+  // stays low. Its states end at the edge after the commit loads the active
+  // copy and return at that edge when the bit is set again.
+  task automatic droop_enable_mid();
+    int ctrl;
+    bit value;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 12, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+    reg_write(REG_STATUS, 32'h1 << STS_DROOP_HEAVY);
+    dv_log_mark();
+
+    for (int t = 0; t < 6; t++) begin
+      int core, code, edge_count;
+      bit heavy;
+      longint unsigned change, load;
+      core = $urandom_range(NUM_CORES - 1);
+      heavy = (t % 2 == 0);
+      code = heavy ? $urandom_range(19) : 20 + $urandom_range(9);
+      dv_watch = core;
+      dv_margin(core, code, change);
+      wait_cycles(30);
+      tb_check(dv_skip_edge(change, 1'b1) == 3, $sformatf("core %0d skip not from edge 3 of the droop", core));
+      tb_check(dv_core_ratio(core) == (heavy ? 40 : 255),
+               $sformatf("core %0d at ratio %0d in a %s droop", core, dv_core_ratio(core), heavy ? "heavy" : "light"));
+
+      // cleared in the droop
+      dv_droop_en_except(core);
+      dv_commit_edge(load);
+      wait_cycles(DV_DWELL + 20);
+      edge_count = dv_skip_edge(load, 1'b0);
+      tb_check(edge_count == 2, $sformatf("core %0d skip low %0d edges after the commit that cleared DROOP_EN, not 2",
+                                          core, edge_count));
+      tb_check(dv_core_ratio(core) == 255, $sformatf("core %0d at ratio %0d with DROOP_EN clear", core,
+                                                     dv_core_ratio(core)));
+      dv_status(STS_DROOP_HEAVY, 1'b1, value);
+      tb_check(value == heavy, $sformatf("DROOP_HEAVY %0b after a %s droop", value, heavy ? "heavy" : "light"));
+      dv_check_droop_events(core, heavy ? 1 : 0, "droop before DROOP_EN was cleared");
+
+      // set again with the margin still low
+      dv_droop_en_except(-1);
+      dv_commit_edge(load);
+      wait_cycles(20);
+      edge_count = dv_skip_edge(load, 1'b1);
+      tb_check(edge_count == 2, $sformatf("core %0d skip high %0d edges after the commit that set DROOP_EN, not 2",
+                                          core, edge_count));
+      if (heavy) begin
+        edge_count = dv_ratio_edge(load, 40);
+        tb_check(edge_count == 4, $sformatf("core %0d capped %0d edges after DROOP_EN was set, not 4", core,
+                                            edge_count));
+      end else begin
+        tb_check(dv_core_ratio(core) == 255, "light droop capped the ratio after DROOP_EN was set");
+      end
+      dv_status(STS_DROOP_HEAVY, 1'b1, value);
+      tb_check(value == heavy, $sformatf("DROOP_HEAVY %0b after DROOP_EN was set in a %s droop", value,
+                                         heavy ? "heavy" : "light"));
+      dv_check_droop_events(core, heavy ? 1 : 0, "DROOP_EN set again in the droop");
+
+      // quiet release
+      dv_margin(core, 63, change);
+      wait_cycles(12 + DV_DWELL + 20);
+      tb_check(dv_skip_edge(change, 1'b0) == 14, $sformatf("core %0d skip not released at edge QUIET + 2", core));
+      tb_check(dv_core_ratio(core) == 255, $sformatf("core %0d not back at 255 after the release", core));
+    end
+    u_droop.set_all(63);
+    wait_cycles(50);
+    sb_finish("droop_enable_mid");
+  endtask
+
+  // DROOP_QUIET
+  // The release comes once the code has been at or above both thresholds for
+  // QUIET samples, so core_skip falls at edge QUIET + 2 of the quiet code
+  // (QUIET of 0 acting as 1).
+  task automatic dv_quiet_trial(input int core, input int quiet, input int code, input int quiet_code);
+    int expected, edge_count;
+    longint unsigned change;
+    expected = ((quiet == 0) ? 1 : quiet) + 2;
+    dv_margin(core, code, change);
+    wait_cycles(10 + $urandom_range(20));
+    dv_margin(core, quiet_code, change);
+    if (expected > 200) begin
+      // one sample below LIGHT in the middle restarts the count
+      wait_cycles(expected / 2);
+      tb_check(core_skip[core] === 1'b1, $sformatf("QUIET %0d: skip released in the middle of the count", quiet));
+      dv_margin(core, code, change);
+      dv_margin(core, quiet_code, change);
+      wait_cycles(expected - 8);
+    end
+    do @(negedge clk); while (core_skip[core] === 1'b1 && cycle < change + expected + 20);
+    edge_count = int'(cycle - change);
+    tb_check(edge_count == expected, $sformatf("QUIET %0d, quiet code %0d: skip fell at edge %0d, not %0d", quiet,
+                                               quiet_code, edge_count, expected));
+    tb_info($sformatf("QUIET %0d: core %0d skip fell at edge %0d of the quiet code", quiet, core, edge_count));
+    wait_cycles(8);
+    tb_check(core_skip[core] === 1'b0, $sformatf("QUIET %0d: skip rose again after the release", quiet));
+  endtask
+
+  task automatic droop_quiet();
+    int ctrl, core, edge_count;
+    longint unsigned change, load;
+    dv_begin();
+    dv_raise_all();
+    reg_write(REG_DROOP_CAP, 40);
+    for (int q = 0; q < 4; q++) begin
+      int quiet;
+      quiet = (q == 0) ? 0 : (q == 1) ? 1 : (q == 2) ? 2 + $urandom_range(40) : 65535;
+      dv_droop_ctrl(30, 20, quiet, ctrl);
+      dv_commit();
+      for (int t = 0; t < ((quiet == 65535) ? 1 : 4); t++) begin
+        core = $urandom_range(NUM_CORES - 1);
+        // heavy and light droops, released at a code equal to LIGHT and above
+        dv_quiet_trial(core, quiet, (t % 2 == 0) ? 10 : 25, (t < 2) ? 30 : 63);
+        wait_cycles(DV_DWELL + 20);
+        tb_check(dv_core_ratio(core) == 255, $sformatf("core %0d not back at 255 after the release", core));
+      end
+    end
+
+    // a commit that lowers QUIET in a count ends it at the next edge
+    core = $urandom_range(NUM_CORES - 1);
+    dv_watch = core;
+    dv_margin(core, 10, change);
+    wait_cycles(20);
+    dv_margin(core, 63, change);
+    wait_cycles(200);
+    dv_droop_ctrl(30, 20, 1, ctrl);
+    dv_commit_edge(load);
+    wait_cycles(10);
+    edge_count = dv_skip_edge(load, 1'b0);
+    tb_check(edge_count == 2, $sformatf("skip low %0d edges after the commit that lowered QUIET, not 2", edge_count));
+    u_droop.set_all(63);
+    wait_cycles(DV_DWELL + 40);
+    sb_finish("droop_quiet");
+  endtask
+
+  // DROOP_LIGHT_HEAVY
+  // Light to heavy and heavy to light with no quiet gap. A light droop skips
+  // without a cap, and a heavy state stays until the quiet release.
+  task automatic droop_light_heavy();
+    int ctrl, core, edge_count;
+    longint unsigned change;
+    bit value;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 24, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+    reg_write(REG_STATUS, 32'h1 << STS_DROOP_HEAVY);
+    dv_log_mark();
+
+    for (int t = 0; t < 3; t++) begin
+      longint unsigned light_at, heavy_at;
+      core = $urandom_range(NUM_CORES - 1);
+      dv_watch = core;
+
+      // light only, at HEAVY itself
+      dv_margin(core, (t == 0) ? 20 : 20 + $urandom_range(9), light_at);
+      wait_cycles(200);
+      tb_check(dv_skip_edge(light_at, 1'b1) == 3, $sformatf("core %0d light droop: skip not from edge 3", core));
+      tb_check(dv_ratio_edge(light_at, 255) == 0, $sformatf("core %0d light droop moved the ratio", core));
+      dv_status(STS_DROOP_HEAVY, 1'b0, value);
+      tb_check(!value, "DROOP_HEAVY set by a light droop");
+
+      // light to heavy
+      dv_margin(core, $urandom_range(19), heavy_at);
+      wait_cycles(20);
+      edge_count = dv_ratio_edge(heavy_at, 40);
+      tb_measure("light to heavy droop, margin to the core's ratio", edge_count, 5);
+      tb_check(edge_count == 5, $sformatf("core %0d light to heavy capped at edge %0d, not 5", core, edge_count));
+      tb_check(dv_skip_edge(light_at, 1'b1) == 3, $sformatf("core %0d skip dropped between light and heavy", core));
+      dv_status(STS_DROOP_HEAVY, 1'b1, value);
+      tb_check(value, "DROOP_HEAVY not set by light to heavy");
+      dv_check_droop_events(core, 1, "light to heavy");
+
+      // heavy to light stays heavy, and heavy again is no new rise
+      dv_margin(core, 20 + $urandom_range(9), change);
+      wait_cycles(100);
+      tb_check(dv_ratio_edge(heavy_at, 40) == 5, $sformatf("core %0d left the droop cap in a light droop", core));
+      tb_check(dv_skip_edge(light_at, 1'b1) == 3, $sformatf("core %0d skip dropped in a light droop", core));
+      dv_margin(core, $urandom_range(19), change);
+      wait_cycles(30);
+      dv_margin(core, 25, change);
+      wait_cycles(10);
+      tb_check(dv_ratio_edge(heavy_at, 40) == 5, $sformatf("core %0d left the droop cap before the release", core));
+      dv_status(STS_DROOP_HEAVY, 1'b0, value);
+      tb_check(!value, "DROOP_HEAVY set again while the heavy state held");
+      dv_check_droop_events(core, 0, "heavy again before the release");
+
+      // release at LIGHT: both states at once
+      dv_margin(core, 30, change);
+      wait_cycles(24 + 8);
+      tb_check(dv_skip_edge(change, 1'b0) == 26, $sformatf("core %0d skip not released at edge QUIET + 2", core));
+      tb_check(dv_ratio_edge(heavy_at, 40) == 5, $sformatf("core %0d droop cap released before the skip", core));
+      wait_cycles(DV_DWELL + 20);
+      tb_check(dv_core_ratio(core) == 255, $sformatf("core %0d not back at 255 after the release", core));
+    end
+
+    // HEAVY above LIGHT: a code between them is a heavy droop
+    dv_droop_ctrl(10, 20, 24, ctrl);
+    dv_commit();
+    core = $urandom_range(NUM_CORES - 1);
+    dv_watch = core;
+    dv_margin(core, 15, change);
+    wait_cycles(20);
+    tb_check(dv_skip_edge(change, 1'b1) == 3, "code between LIGHT and HEAVY gave no skip");
+    tb_check(dv_ratio_edge(change, 40) == 5, "code between LIGHT and HEAVY gave no droop cap at edge 5");
+    dv_check_droop_events(core, 1, "HEAVY above LIGHT");
+    u_droop.set_all(63);
+    wait_cycles(24 + DV_DWELL + 40);
+    sb_finish("droop_light_heavy");
+  endtask
+
+  // DROOP_SOLE_WINNER
+  // The droop cap alone sets the ratio, with the other sources inactive and
+  // then active above it. Inside the droop only the droop slot of the core's
+  // residency counters may count, and with an equal software cap both count.
+  task automatic dv_read_slots(input int core, output longint unsigned values[9], output longint unsigned edges[9]);
+    for (int k = 0; k < 9; k++) begin
+      bit [31:0] low_word, high_word;
+      reg_read(reg_residency(core, k), low_word);
+      edges[k] = apb_drv.last_access_edge;
+      reg_read(reg_residency(core, k) + 16'd4, high_word);
+      values[k] = {high_word[15:0], low_word};
+    end
+  endtask
+
+  task automatic dv_sole_window(input int core, input bit [8:0] counting, input string why);
+    longint unsigned counts_before[9], counts_after[9], edges_before[9], edges_after[9];
+    dv_read_slots(core, counts_before, edges_before);
+    wait_cycles(300);
+    dv_read_slots(core, counts_after, edges_after);
+    for (int k = 0; k < 9; k++) begin
+      longint unsigned span, delta;
+      span = edges_after[k] - edges_before[k];
+      delta = counts_after[k] - counts_before[k];
+      if (counting[k])
+        tb_check(delta + 2 >= span && delta <= span + 2,
+                 $sformatf("%s: core %0d slot %0d counted %0d in %0d cycles", why, core, k, delta, span));
+      else
+        tb_check(delta == 0, $sformatf("%s: core %0d slot %0d counted %0d cycles", why, core, k, delta));
+    end
+    tlm_read_core(core);
+  endtask
+
+  task automatic droop_sole_winner();
+    int ctrl, core, edge_count;
+    longint unsigned change;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 16, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+
+    // every other source inactive
+    core = $urandom_range(NUM_CORES - 1);
+    dv_watch = core;
+    dv_margin(core, 5, change);
+    wait_cycles(20);
+    edge_count = dv_ratio_edge(change, 40);
+    tb_check(edge_count == 5, $sformatf("sole droop capped core %0d at edge %0d, not 5", core, edge_count));
+    dv_sole_window(core, 9'h001, "droop alone");
+    tb_check(dv_ratio_edge(change, 40) == 5, "sole droop cap left the core during the window");
+    dv_margin(core, 63, change);
+    wait_cycles(16 + DV_DWELL + 20);
+    dv_sole_window(core, 9'h100, "after the droop");
+
+    // software, PROCHOT and VRHOT active above the droop cap
+    core = $urandom_range(NUM_CORES - 1);
+    dv_watch = core;
+    dv_sw_caps(0, NUM_CORES, 200);
+    reg_write(REG_CAP_PROCHOT, {18'd0, 6'd32, 8'd150});
+    reg_write(REG_CAP_VRHOT, {18'd0, 6'd32, 8'd120});
+    dv_commit();
+    u_prochot.other_drive(1'b1);
+    u_vr.set_vrhot(core / DV_CPP, 1'b1);
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(4000, "VRHOT lowering");
+    tb_check(dv_core_ratio(core) == 120, $sformatf("core %0d at %0d under VRHOT", core, dv_core_ratio(core)));
+    dv_sole_window(core, 9'h004, "VRHOT below the others");
+    dv_margin(core, $urandom_range(19), change);
+    wait_cycles(20);
+    edge_count = dv_ratio_edge(change, 40);
+    tb_check(edge_count == 5, $sformatf("droop below active sources capped core %0d at edge %0d, not 5", core,
+                                        edge_count));
+    dv_sole_window(core, 9'h001, "droop below the active sources");
+
+    // software cap tied with the droop cap
+    reg_write(reg_sw_cap(core), {18'd0, 6'd32, 8'd40});
+    dv_commit();
+    wait_cycles(10);
+    dv_sole_window(core, 9'h021, "software tied with the droop");
+    tb_check(dv_core_ratio(core) == 40, "tied caps moved the ratio");
+
+    u_droop.set_all(63);
+    u_prochot.other_drive(1'b0);
+    u_vr.set_vrhot(core / DV_CPP, 1'b0);
+    wait_cycles(200);
+    sb_finish("droop_sole_winner");
+  endtask
+
+  // DROOP_PLANE
+  // Every core of one plane droops in the same cycle. Each skips at edge 3
+  // and is capped at edge 5, no other core moves, and the plane's voltage
+  // stays, because the need comes from the no-droop desired ratios.
+  task automatic droop_plane();
+    int ctrl;
+    bit stray;
+    bit [31:0] state_before, state_after;
+    dv_begin();
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 40, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+    reg_write(REG_STATUS, 32'h1 << STS_DROOP_HEAVY);
+
+    for (int t = 0; t < 2; t++) begin
+      int z, first;
+      int skip_edge[NUM_CORES];
+      int ratio_edge[NUM_CORES];
+      bit value;
+      z = (t == 0) ? NUM_PLANES - 1 : $urandom_range(NUM_PLANES - 1);
+      first = z * DV_CPP;
+      dv_read_plane(z, state_before);
+      dv_log_mark();
+      for (int c = 0; c < NUM_CORES; c++) begin
+        skip_edge[c] = 0;
+        ratio_edge[c] = 0;
+      end
+
+      @(posedge clk);
+      for (int c = first; c < first + DV_CPP; c++) u_droop.set_margin(c, (t == 0) ? 5 : $urandom_range(19));
+      stray = 1'b0;
+      for (int n = 1; n <= DV_TICK * DV_HOLD * 4; n++) begin
+        @(posedge clk);
+        @(negedge clk);
+        if (m_vr_req[z] === 1'b1) stray = 1'b1;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          bit in_plane;
+          in_plane = (c >= first && c < first + DV_CPP);
+          if (core_skip[c] !== in_plane) skip_edge[c] = n + 1;
+          if (dv_core_ratio(c) != (in_plane ? 40 : 255)) ratio_edge[c] = n + 1;
+        end
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        bit in_plane;
+        in_plane = (c >= first && c < first + DV_CPP);
+        tb_check(skip_edge[c] == (in_plane ? 3 : 0), $sformatf("plane %0d droop: core %0d skip settled at edge %0d",
+                                                            z, c, skip_edge[c]));
+        tb_check(ratio_edge[c] == (in_plane ? 5 : 0), $sformatf("plane %0d droop: core %0d ratio settled at edge %0d",
+                                                             z, c, ratio_edge[c]));
+      end
+      tb_check(!stray, $sformatf("plane %0d request during the droop of every core", z));
+      dv_read_plane(z, state_after);
+      tb_check(state_after == state_before, $sformatf("plane %0d PLANE_STATE 0x%08h, was 0x%08h", z, state_after,
+                                                      state_before));
+      dv_status(STS_DROOP_HEAVY, 1'b1, value);
+      tb_check(value, "DROOP_HEAVY not set by the plane droop");
+      dv_check_droop_events(first, DV_CPP, "plane droop");
+
+      @(posedge clk);
+      for (int c = first; c < first + DV_CPP; c++) u_droop.set_margin(c, 63);
+      wait_cycles(40 + 4);
+      tb_check(core_skip === '0, "a skip still up after the plane's quiet release");
+      dv_wait_ratio(first, DV_CPP, 255, DV_DWELL + 20, "plane after the droop");
+      dv_check_plane(z, "after the plane droop");
+    end
+
+    // a plane droop during a lowering of that plane
+    dv_sw_caps(0, DV_CPP, 100);
+    dv_commit();
+    wait_cycles(DV_TICK * (DV_HOLD - 1));
+    @(posedge clk);
+    for (int c = 0; c < DV_CPP; c++) u_droop.set_margin(c, 5);
+    wait_cycles(DV_TICK * 4);
+    tb_check(dv_ratios_at_most(0, DV_CPP, 40), "plane 0 above the droop ratio during the lowering");
+    u_droop.set_all(63);
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(4000, "lowering with a plane droop");
+    tb_check(u_vr.vid_of(0) == dv_need_of(100), $sformatf("rail at 0x%02h after the lowering, need 0x%02h",
+                                                          u_vr.vid_of(0), dv_need_of(100)));
+    dv_wait_ratio(0, DV_CPP, 100, 200, "plane 0 after the droop in the lowering");
+    dv_check_plane(0, "lowering with a plane droop");
+    sb_finish("droop_plane");
   endtask
 
   // DVFS_BOOT
@@ -914,6 +1411,11 @@
       "droop_latency": droop_latency();
       "droop_heavy": droop_heavy();
       "droop_enable": droop_enable();
+      "droop_enable_mid": droop_enable_mid();
+      "droop_quiet": droop_quiet();
+      "droop_light_heavy": droop_light_heavy();
+      "droop_sole_winner": droop_sole_winner();
+      "droop_plane": droop_plane();
       "dvfs_boot": dvfs_boot();
       "dvfs_raise_lower": dvfs_raise_lower();
       "dvfs_timeout": dvfs_timeout();
