@@ -976,6 +976,102 @@
     sb_finish("dvfs_raise_lower");
   endtask
 
+  // DVFS_ABANDON
+  // A slow core holds a lowering in its clamp. A need that rises above the
+  // target abandons it before any request, and a need that rises only to the
+  // target does not.
+  task automatic dvfs_abandon();
+    int top_vid, low_vid, mid_vid, step_vid, waited, rise;
+    longint unsigned load;
+    bit [31:0] word;
+    bit done, stray_req, stray_vid;
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(40);
+    mid_vid = dv_need_of(120);
+
+    // need above the target
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    u_clkgen.set_settle(3000);
+    dv_sw_caps(1, 1, 24);
+    dv_commit();
+    done = 1'b0;
+    stray_req = 1'b0;
+    stray_vid = 1'b0;
+    fork
+      begin
+        dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), "lowering held by a slow core");
+        dv_read_plane(0, word);
+        tb_check(word[7:0] == top_vid && word[15:8] == low_vid && word[23:16] == dv_ceiling_of(low_vid),
+                 $sformatf("PLANE_STATE 0x%08h in the clamp", word));
+        dv_check_plane(0, "clamp before the abandon");
+        dv_sw_caps(0, 1, 120);
+        dv_commit_edge(load);
+        dv_wait_ratio(0, 1, 120, DV_DWELL + 40, "core 0 above the clamp's ceiling after the abandon");
+        rise = int'(cycle - load);
+        tb_info($sformatf("abandon: core 0 at ratio 120 %0d cycles after the commit, DWELL %0d", rise, DV_DWELL));
+        tb_check(rise >= DV_DWELL + 4 && rise <= DV_DWELL + 14,
+                 $sformatf("core 0 raised %0d cycles after the commit, outside DWELL + 4 to DWELL + 14", rise));
+        dv_read_plane(0, word);
+        tb_check(word[27:24] == DV_IDLE && word[15:8] == top_vid && word[7:0] == top_vid &&
+                 word[23:16] == dv_ceiling_of(top_vid),
+                 $sformatf("PLANE_STATE 0x%08h after the abandon", word));
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          @(negedge clk);
+          if (m_vr_req[0] === 1'b1) stray_req = 1'b1;
+          if (m_vr_vid[7:0] !== 8'(top_vid)) stray_vid = 1'b1;
+        end
+      end
+    join
+    tb_check(!stray_req, "plane 0 request during the abandoned lowering");
+    tb_check(!stray_vid, "abandoned lowering target put on m_vr_vid");
+    tb_check(u_vr.vid_of(0) == top_vid, "rail moved in the abandoned lowering");
+
+    // the next lowering goes out once the slow core settles
+    u_clkgen.set_settle(3);
+    wait_cycles(DV_TICK * (DV_HOLD + 2));
+    dv_wait_idle(4000, "lowering after the abandon");
+    tb_check(u_vr.vid_of(0) == mid_vid, $sformatf("rail at 0x%02h after the abandon, not 0x%02h", u_vr.vid_of(0),
+                                                  mid_vid));
+    dv_check_plane(0, "lowering after the abandon");
+
+    // need up to the target only
+    dv_raise_all();
+    step_vid = dv_need_of(20);
+    tb_check(dv_need_of(24) == step_vid, "table gives ratios 20 and 24 different needs");
+    dv_sw_caps(0, NUM_CORES, 20);
+    dv_commit();
+    u_clkgen.set_settle(3000);
+    dv_sw_caps(1, 1, 10);
+    dv_commit();
+    dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), "second lowering held by a slow core");
+    dv_sw_caps(0, 1, 24);
+    dv_commit();
+    stray_req = 1'b0;
+    repeat (DV_DWELL + 100) begin
+      @(negedge clk);
+      if (m_vr_req[0] === 1'b1) stray_req = 1'b1;
+    end
+    tb_check(!stray_req, "lowering request before the slow core settled");
+    tb_check(dv_core_ratio(0) == 24, $sformatf("core 0 at %0d in the clamp, cap 24", dv_core_ratio(0)));
+    dv_read_plane(0, word);
+    tb_check(word[27:24] == DV_CLAMP && word[15:8] == step_vid,
+             $sformatf("PLANE_STATE 0x%08h after the need rose to the target", word));
+    u_clkgen.set_settle(3);
+    dv_wait_req(0, 1'b1, 200, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == step_vid,
+             $sformatf("no lowering request to 0x%02h after the slow core settled", step_vid));
+    dv_wait_idle(4000, "lowering with the need at the target");
+    tb_check(u_vr.vid_of(0) == step_vid, $sformatf("rail at 0x%02h, not 0x%02h", u_vr.vid_of(0), step_vid));
+    dv_check_plane(0, "lowering with the need at the target");
+    sb_finish("dvfs_abandon");
+  endtask
+
   // DVFS_TIMEOUT
   task automatic dvfs_timeout();
     int waited, low_vid;
@@ -1418,6 +1514,7 @@
       "droop_plane": droop_plane();
       "dvfs_boot": dvfs_boot();
       "dvfs_raise_lower": dvfs_raise_lower();
+      "dvfs_abandon": dvfs_abandon();
       "dvfs_timeout": dvfs_timeout();
       "dvfs_reset_load": dvfs_reset_load();
       "dvfs_dwell_lowering": dvfs_dwell_lowering();
