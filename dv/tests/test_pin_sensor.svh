@@ -583,6 +583,125 @@
     ps_wait_steady();
   endtask
 
+  // PROCHOT_N OFF MODE
+  // With both directions disabled the line, driven by the other socket, caps
+  // nothing, and neither PROCHOT_FORCE nor a hot chip drives it. The
+  // scoreboard runs, so commits are seen through COMMIT_DONE.
+  task automatic ps_sb_commit();
+    reg_commit();
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  bit ps_off_watch = 1'b0;
+  int ps_off_bad = 0;
+  int ps_off_low = 0;
+  int ps_off_drive = 0;
+
+  always @(negedge clk) begin
+    if (ps_off_watch) begin
+      if (prochot_n_i === 1'b0) ps_off_low++;
+      if (prochot_n_oe !== 1'b0) ps_off_drive++;
+      for (int c = 0; c < NUM_CORES; c++)
+        if (ps_ratio(c) != ps_base_ratio[c] || core_clk_en[c] !== 1'b1) ps_off_bad++;
+    end
+  end
+
+  task automatic ps_off_pulses(input string what);
+    int lengths[$];
+    bit [31:0] data;
+    lengths = {1, 2, 3, 1 + $urandom_range(10), 40, 400, 3000};
+    ps_off_bad = 0;
+    ps_off_low = 0;
+    ps_off_drive = 0;
+    ps_off_watch = 1'b1;
+    foreach (lengths[i]) begin
+      @(posedge clk);
+      u_prochot.other_drive(1'b1);
+      wait_cycles(lengths[i] / 2);
+      reg_read(REG_HW_STATE, data);
+      if (lengths[i] > 8)
+        tb_check(!data[2] && !data[3], $sformatf("%s: HW_STATE 0x%08h with the line held low", what, data));
+      wait_cycles(lengths[i] - lengths[i] / 2);
+      @(posedge clk);
+      u_prochot.other_drive(1'b0);
+      wait_cycles(5 + $urandom_range(30));
+    end
+    ps_off_watch = 1'b0;
+    tb_check(ps_off_low >= 3400, $sformatf("%s: line low in only %0d samples", what, ps_off_low));
+    tb_check(ps_off_drive == 0, $sformatf("%s: prochot_n_oe high in %0d samples", what, ps_off_drive));
+    tb_check(ps_off_bad == 0, $sformatf("%s: %0d core samples left the unthrottled ratio or enable", what,
+                                        ps_off_bad));
+  endtask
+
+  task automatic pin_prochot_off();
+    bit [31:0] data;
+    longint load;
+    sb_start();
+    u_prochot.set_rise_cycles(0);
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, ps_pair(PS_TICK, 1));
+    reg_write(REG_RESOLVE_CTRL, ps_pair(1, 1));
+    reg_write(REG_PROCHOT_FILTER, ps_pair(1, 1));
+    reg_write(REG_CAP_PROCHOT, ps_cap(4, 8));
+    reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b0, 1'b0, 1'b0));
+    ps_sb_commit();
+    ps_wait_steady();
+    ps_sensors_start(300);
+    tb_check(ps_min_base() > 4, $sformatf("steady ratio %0d leaves no room for the PROCHOT cap", ps_min_base()));
+
+    // line toggled by the other socket
+    ps_off_pulses("off mode");
+
+    // PROCHOT_FORCE and a hot chip
+    reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b0, 1'b0, 1'b1));
+    ps_sb_commit();
+    ps_sensors_start(420);
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[1], "chip not hot at code 420");
+    ps_off_pulses("off mode with PROCHOT_FORCE and a hot chip");
+    reg_read(REG_STATUS, data);
+    tb_check(!data[STS_PROCHOT_DRIVE], "STATUS.PROCHOT_DRIVE set in off mode");
+    ps_sensors_start(300);
+    wait_cycles(100);
+
+    // from a drive to off mode: the caps end with the drive, with no window
+    reg_write(REG_PROCHOT_SETTLE, 2000);
+    reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b1, 1'b1, 1'b1));
+    ps_sb_commit();
+    ps_wait_cap(4, 60, "drive in bidirectional mode");
+    tb_check(prochot_n_oe === 1'b1, "PROCHOT_FORCE in bidirectional mode did not drive");
+    // The specification gives no latency for a commit that clears
+    // PROCHOT_IN_EN, and the model releases one cycle ahead of the design, so
+    // comparisons pause over this commit and the release is bounded here.
+    reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b0, 1'b0, 1'b0));
+    sb.stop();
+    ps_timed_commit(load);
+    reg_write(REG_STATUS, 32'h1);
+    while (ps_ratio(0) == 4 && cycle < load + 40) @(negedge clk);
+    tb_check(ps_ratio(0) != 4 && cycle <= load + 8,
+             $sformatf("PROCHOT caps held %0d cycles after the commit to off mode", cycle - load));
+    tb_check(prochot_n_oe === 1'b0, "drive kept after the change to off mode");
+    wait_cycles(8);
+    sb_start();
+    ps_wait_steady(200);
+    tb_check(ps_min_base() > 4, "PROCHOT caps held after the change to off mode");
+    ps_off_pulses("off mode inside the window after the drive");
+    reg_write(REG_PROCHOT_SETTLE, 64);
+    ps_sb_commit();
+
+    // the same line in input-only mode caps the cores
+    reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b1, 1'b0, 1'b0));
+    ps_sb_commit();
+    ps_wait_steady();
+    @(posedge clk);
+    u_prochot.other_drive(1'b1);
+    ps_wait_cap(4, 20, "input-only mode after off mode");
+    @(posedge clk);
+    u_prochot.other_drive(1'b0);
+    ps_wait_steady();
+    sb_finish("pin_prochot_off");
+  endtask
+
   // WIDTH AND SETTLE COMMITS
   // The commit edge is found from irq on COMMIT_DONE: the status bit shows
   // after the loading edge and irq one edge later.
@@ -1260,6 +1379,7 @@
       "pin_vrhot_latency": pin_vrhot_latency();
       "pin_filter_pulses": pin_filter_pulses();
       "pin_blanking": pin_blanking();
+      "pin_prochot_off": pin_prochot_off();
       "pin_width_commit": pin_width_commit();
       "sensor_drive_latency": sensor_drive_latency();
       "sensor_range": sensor_range();
