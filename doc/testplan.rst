@@ -59,6 +59,7 @@ PROCHOT_N latency, both input modes      ``pin_prochot_latency``, ``res_prochot_
 VRHOT_N latency per plane                ``pin_vrhot_latency``
 deglitch filter widths                   ``pin_filter_pulses``
 release blanking and own drive           ``pin_blanking``
+PROCHOT_N with both directions off       ``pin_prochot_off``
 limit lowered mid-count                  ``pin_width_commit``
 crossing to PROCHOT_N and THERMTRIP_N    ``sensor_drive_latency``
 range clamp and low sensors              ``sensor_range``
@@ -74,8 +75,14 @@ reset with sources active                ``res_reset_traffic``
 duty frame, spread, stagger              ``duty_frame``
 droop to skip in three cycles            ``droop_latency``
 heavy droop cap and quiet release        ``droop_heavy``, ``droop_enable``
+DROOP_EN cleared and set in a droop      ``droop_enable_mid``
+QUIET of 0, 1 and 65,535                 ``droop_quiet``
+light to heavy and back, no quiet gap    ``droop_light_heavy``
+droop cap alone setting the ratio        ``droop_sole_winner``
+droop on every core of a plane           ``droop_plane``
 boot handshake                           ``dvfs_boot``
 voltage and frequency order              ``dvfs_raise_lower``
+abandoned lowering                       ``dvfs_raise_lower``, ``dvfs_abandon``
 regulator timeout and fault              ``dvfs_timeout``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
@@ -100,7 +107,9 @@ Case                                                   Test
 =====================================================  =========================
 external assertion inside the release-blanking window  ``pin_blanking``
 pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
-droop during a frequency step                          ``dvfs_droop_leading``
+droop during a frequency step                          ``dvfs_droop_leading``, ``droop_plane``
+need that rises to a lowering's target, not above it   ``dvfs_abandon``
+single low sample in a QUIET count of 65,535           ``droop_quiet``
 table write while a transition is in flight            ``dvfs_table_in_flight``
 power limit below the lowest operating point           ``pwr_floor``
 =====================================================  =========================
@@ -119,19 +128,22 @@ reports which rows are hit (see the coverage notes).
 ============================================================  ==========================================
 Cover point                                                   Test
 ============================================================  ==========================================
-each mode (input-only, output-only, bidirectional, off)       ``pin_prochot_latency``, ``pin_blanking``
+each mode (input-only, output-only, bidirectional, off)       ``pin_prochot_latency``, ``pin_blanking``,
+                                                              ``pin_prochot_off``
 filter width 1 and a width above 1,000                        ``pin_prochot_latency``
 external assertion while driving, in the window, after it     ``pin_blanking``
 every lock group locked                                       ``reg_lock``
 W1C and hardware set in one cycle                             ``reg_status_race``
 write and COMMIT in the commit cycle                          ``reg_commit``
-each source the sole winner, and two sources tied             ``res_overlap_random``
+each source the sole winner, and two sources tied             ``res_overlap_random``, ``droop_sole_winner``
 raise refused by hysteresis, raise after dwell                ``res_dwell``
 every duty from 0 to 32, slot length 1 and 32                 ``duty_frame``
 sensor low, high, stale, never sampled                        ``sensor_range``, ``sensor_stale_boot``
 trip by two sensors, by zone loss                             ``sensor_trip_two``, ``sensor_stale_zone``
-droop light only, heavy, masked                               ``droop_heavy``, ``droop_enable``
-every sequencer state, abandoned lowering, fault and clear    ``dvfs_random``, ``dvfs_timeout``
+droop light only, heavy, masked                               ``droop_heavy``, ``droop_enable``,
+                                                              ``droop_light_heavy``, ``droop_enable_mid``
+every sequencer state, abandoned lowering, fault and clear    ``dvfs_random``, ``dvfs_timeout``,
+                                                              ``dvfs_abandon``
 each loop selected, tracking by budget and by applied sum     ``pwr_windup``, ``pwr_sustained_settle``
 allocation with every class fitting, and one water-filled     ``alloc_classes``
 allocator overrun                                             ``alloc_commit``
