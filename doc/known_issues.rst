@@ -52,3 +52,16 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* The reference model drops the PROCHOT external state in the step after a
+  commit that clears ``PROCHOT_IN_EN``, one cycle ahead of the design, and it
+  holds the PROCHOT_N filter released while the input is disabled, where the
+  interface specification says the filter keeps tracking the line. The
+  specification gives no latency for a ``PIN_CTRL`` commit. ``pin_prochot_off``
+  therefore pauses the scoreboard over its one commit that clears the input
+  enable and bounds that release itself, and no scoreboard test enables the
+  input on a line that is already held low.
+* The interface specification says when a cleared ``DROOP_EN`` bit takes
+  effect (the edge after the commit loads the active copy) but not when a set
+  one does. ``droop_enable_mid`` expects the same edge for both, as the
+  reference model does, so the skip request rises two edges and the droop cap
+  four edges after that load.
