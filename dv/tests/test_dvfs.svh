@@ -331,17 +331,29 @@
 
   // DROOP HISTORY
   // Skip and ratio of one watched core, sampled between edges. The entry of
-  // cycle k holds the outputs after edge k.
+  // cycle k holds the outputs after edge k. The sampler is started by the
+  // tests that read it, not by an always block, because a new static process
+  // would reseed the processes declared after it and change the stimulus of
+  // the random tests.
   localparam int DV_RING = 4096;
 
-  int dv_watch = 0;
+  int dv_watch;
+  bit dv_ring_on;
   bit dv_skip_ring[DV_RING];
   int dv_ratio_ring[DV_RING];
 
-  always @(negedge clk) begin
-    dv_skip_ring[cycle%DV_RING] = core_skip[dv_watch];
-    dv_ratio_ring[cycle%DV_RING] = dv_core_ratio(dv_watch);
-  end
+  task automatic dv_ring_start(input int core);
+    dv_watch = core;
+    if (dv_ring_on) return;
+    dv_ring_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        dv_skip_ring[cycle%DV_RING] = core_skip[dv_watch];
+        dv_ratio_ring[cycle%DV_RING] = dv_core_ratio(dv_watch);
+      end
+    join_none
+  endtask
 
   // Edges after from at which the watched skip took value and kept it to the
   // cycle before now, or -1 when it does not hold it then.
@@ -446,6 +458,7 @@
     int ctrl;
     bit value;
     dv_begin();
+    dv_ring_start(0);
     dv_raise_all();
     dv_droop_ctrl(30, 20, 12, ctrl);
     reg_write(REG_DROOP_CAP, 40);
@@ -542,6 +555,7 @@
     int ctrl, core, edge_count;
     longint unsigned change, load;
     dv_begin();
+    dv_ring_start(0);
     dv_raise_all();
     reg_write(REG_DROOP_CAP, 40);
     for (int q = 0; q < 4; q++) begin
@@ -583,6 +597,7 @@
     longint unsigned change;
     bit value;
     dv_begin();
+    dv_ring_start(0);
     dv_raise_all();
     dv_droop_ctrl(30, 20, 24, ctrl);
     reg_write(REG_DROOP_CAP, 40);
@@ -688,6 +703,7 @@
     int ctrl, core, edge_count;
     longint unsigned change;
     dv_begin();
+    dv_ring_start(0);
     dv_raise_all();
     dv_droop_ctrl(30, 20, 16, ctrl);
     reg_write(REG_DROOP_CAP, 40);
@@ -749,6 +765,7 @@
     bit stray;
     bit [31:0] state_before, state_after;
     dv_begin();
+    dv_ring_start(0);
     dv_raise_all();
     dv_droop_ctrl(30, 20, 40, ctrl);
     reg_write(REG_DROOP_CAP, 40);

@@ -592,45 +592,46 @@
     reg_write(REG_STATUS, 32'h1);
   endtask
 
-  bit ps_off_watch = 1'b0;
-  int ps_off_bad = 0;
-  int ps_off_low = 0;
-  int ps_off_drive = 0;
-
-  always @(negedge clk) begin
-    if (ps_off_watch) begin
-      if (prochot_n_i === 1'b0) ps_off_low++;
-      if (prochot_n_oe !== 1'b0) ps_off_drive++;
-      for (int c = 0; c < NUM_CORES; c++)
-        if (ps_ratio(c) != ps_base_ratio[c] || core_clk_en[c] !== 1'b1) ps_off_bad++;
-    end
-  end
-
+  // The watch runs as a branch of this task rather than an always block,
+  // because a new static process would reseed the processes declared after
+  // it and change the stimulus of the random tests.
   task automatic ps_off_pulses(input string what);
     int lengths[$];
-    bit [31:0] data;
+    int bad, low, drive;
+    bit done;
     lengths = {1, 2, 3, 1 + $urandom_range(10), 40, 400, 3000};
-    ps_off_bad = 0;
-    ps_off_low = 0;
-    ps_off_drive = 0;
-    ps_off_watch = 1'b1;
-    foreach (lengths[i]) begin
-      @(posedge clk);
-      u_prochot.other_drive(1'b1);
-      wait_cycles(lengths[i] / 2);
-      reg_read(REG_HW_STATE, data);
-      if (lengths[i] > 8)
-        tb_check(!data[2] && !data[3], $sformatf("%s: HW_STATE 0x%08h with the line held low", what, data));
-      wait_cycles(lengths[i] - lengths[i] / 2);
-      @(posedge clk);
-      u_prochot.other_drive(1'b0);
-      wait_cycles(5 + $urandom_range(30));
-    end
-    ps_off_watch = 1'b0;
-    tb_check(ps_off_low >= 3400, $sformatf("%s: line low in only %0d samples", what, ps_off_low));
-    tb_check(ps_off_drive == 0, $sformatf("%s: prochot_n_oe high in %0d samples", what, ps_off_drive));
-    tb_check(ps_off_bad == 0, $sformatf("%s: %0d core samples left the unthrottled ratio or enable", what,
-                                        ps_off_bad));
+    bad = 0;
+    low = 0;
+    drive = 0;
+    done = 1'b0;
+    fork
+      begin
+        foreach (lengths[i]) begin
+          bit [31:0] data;
+          @(posedge clk);
+          u_prochot.other_drive(1'b1);
+          wait_cycles(lengths[i] / 2);
+          reg_read(REG_HW_STATE, data);
+          if (lengths[i] > 8)
+            tb_check(!data[2] && !data[3], $sformatf("%s: HW_STATE 0x%08h with the line held low", what, data));
+          wait_cycles(lengths[i] - lengths[i] / 2);
+          @(posedge clk);
+          u_prochot.other_drive(1'b0);
+          wait_cycles(5 + $urandom_range(30));
+        end
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (prochot_n_i === 1'b0) low++;
+        if (prochot_n_oe !== 1'b0) drive++;
+        for (int c = 0; c < NUM_CORES; c++)
+          if (ps_ratio(c) != ps_base_ratio[c] || core_clk_en[c] !== 1'b1) bad++;
+      end
+    join
+    tb_check(low >= 3400, $sformatf("%s: line low in only %0d samples", what, low));
+    tb_check(drive == 0, $sformatf("%s: prochot_n_oe high in %0d samples", what, drive));
+    tb_check(bad == 0, $sformatf("%s: %0d core samples left the unthrottled ratio or enable", what, bad));
   endtask
 
   task automatic pin_prochot_off();
