@@ -37,6 +37,12 @@ Missed targets
   its branches covered, but the droop unit only 69.7% and 60.0%, and four
   cover-point rows of the test plan are missed (off mode, droop as sole
   winner, the droop states, an abandoned lowering). See ``doc/coverage.rst``.
+  ``make coverage TEST=pin_prochot_off`` passes that test in Verilator on both
+  builds and hits the off mode point. The droop tests and ``dvfs_abandon``
+  need the plant model changes described in the coverage notes before they count in
+  Verilator, so the other three rows stay missed there. In the simulator, the
+  same conditions as the cover properties were counted over these tests, and
+  each was seen.
 
 Weaknesses
 ----------
@@ -60,6 +66,16 @@ Weaknesses
   therefore pauses the scoreboard over its one commit that clears the input
   enable and bounds that release itself, and no scoreboard test enables the
   input on a line that is already held low.
+* The stimulus of the random tests depends on the order of the static
+  processes in the testbench, because each process is seeded in declaration
+  order. Two always blocks added ahead of the test groups changed the stimulus
+  of ``dvfs_random``, and its large run (seed 324) then stopped on two
+  sequencer rule checks of the reference model, with no port mismatch: at
+  cycle 11702 plane 1 raised to VID 0x45 while the model's need was 0x58, and
+  at cycle 35486 plane 6 requested VID 0x5D from idle with acknowledged VID
+  0x64 and need 0x45. Whether the design or the model is wrong there was not
+  found. The blocks were replaced by forked processes, and the listed seeds
+  run their original stimulus and pass.
 * The interface specification says when a cleared ``DROOP_EN`` bit takes
   effect (the edge after the commit loads the active copy) but not when a set
   one does. ``droop_enable_mid`` expects the same edge for both, as the
