@@ -39,10 +39,10 @@ Missed targets
   winner, the droop states, an abandoned lowering). See ``doc/coverage.rst``.
   ``make coverage TEST=pin_prochot_off`` passes that test in Verilator on both
   builds and hits the off mode point. The droop tests and ``dvfs_abandon``
-  need the plant model changes described in the coverage notes before they count in
-  Verilator, so the other three rows stay missed there. In the simulator, the
-  same conditions as the cover properties were counted over these tests, and
-  each was seen.
+  need the plant model changes described in the coverage notes before they
+  count in Verilator, so the other three rows stay missed there. In the
+  simulator, the same conditions as the cover properties were counted over
+  these tests, and each was seen.
 
 Weaknesses
 ----------
