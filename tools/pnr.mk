@@ -15,8 +15,8 @@ PNR_EXE = $(shell command -v laypnr)
 
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links,
-# so it runs in $(1) with everything copied into $(1)/in. The reference
-# keeps an out-of-range read as x (see doc/layout.rst), so x is a don't-care.
+# so it runs in $(1) with everything copied into $(1)/in. An x of the
+# reference is not taken as a don't-care.
 # arguments: working folder, parameters, file list, routed netlist, stages
 PNR_EQ_LIBS = $(filter %_SS_nldm_220123.lib %_SS_nldm_211120.lib.gz %_SS_nldm_220122.lib.gz \
   %/fakeregfile_64x64.lib,$(SYN_LIBS))
@@ -32,7 +32,7 @@ verilog_design1_top: 'kpu_top'
 verilog_design2_top: 'kpu_top'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(PNR_EQ_LIBS),'$(l)'))]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
