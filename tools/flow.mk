@@ -19,6 +19,12 @@ export KPU_SIM_SMALL_DEFINE := $(SIM_SMALL_DEFINE)
 export KPU_SIM_ERROR_RE := $(SIM_ERROR_RE)
 export KPU_SIM_BUILD_ERROR_RE := $(SIM_BUILD_ERROR_RE)
 
+# GATE-LEVEL SIMULATION
+# Four states from unknown values, with the cells' timing left out. There is
+# no random two-state start here: every register starts as x.
+# arguments: top, files and plusargs, defines, seed
+GATE_SIM_CMD = poppy sim --top $(1) -nospecify $(addprefix +define+,$(3)) --seed $(4) $(2)
+
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets.
 # The arguments are the parameter settings (NAME=VALUE) and the file list.
