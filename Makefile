@@ -13,6 +13,7 @@ include tools/flow.mk
 include mk/formal.mk
 include mk/coverage.mk
 include mk/pnr.mk
+include mk/gatesim.mk
 
 # SHIPPED BUILDS
 BUILDS := large small
@@ -25,7 +26,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
-.PHONY: ci lint test elab synth mutants formal pnr coverage clean
+.PHONY: ci lint test elab synth mutants formal pnr gatesim coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 ci: lint test elab formal mutants

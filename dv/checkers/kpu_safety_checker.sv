@@ -168,8 +168,10 @@ module kpu_safety_checker #(
 
 endmodule
 
+// The size comes from a port width, so the checker also binds to a
+// synthesized netlist, which has no parameters.
 bind kpu_top kpu_safety_checker #(
-    .NUM_SENSORS(NUM_SENSORS)
+    .NUM_SENSORS($bits(sensor_toggle))
 ) u_safety_checker (
     .clk          (clk),
     .rst_n        (rst_n),

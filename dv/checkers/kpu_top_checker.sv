@@ -163,8 +163,10 @@ module kpu_top_checker #(
 
 endmodule
 
+// Sizes come from the port widths, so the checker also binds to a
+// synthesized netlist, which has no parameters.
 bind kpu_top kpu_top_checker #(
-    .NUM_CORES  (NUM_CORES),
-    .NUM_PLANES (NUM_PLANES),
-    .NUM_SENSORS(NUM_SENSORS)
+    .NUM_CORES  ($bits(core_skip)),
+    .NUM_PLANES ($bits(m_vr_req)),
+    .NUM_SENSORS($bits(sensor_toggle))
 ) u_top_checker (.*);

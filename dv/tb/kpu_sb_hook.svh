@@ -64,9 +64,14 @@
     s.m_vr_ack[NUM_PLANES-1:0] = m_vr_ack;
     for (int z = 0; z < KPU_MAX_PLANES; z++) s.rail_vid[z] = (z < NUM_PLANES) ? u_vr.vid_of(z) : 0;
     // The allocator output gives only the cycle of a cap switch; the values
-    // checked come from the model's expectation.
+    // checked come from the model's expectation. A netlist has no such net,
+    // and an unknown value turns the model's timing check of the switch off.
+`ifdef KPU_NETLIST
+    s.power_ratio = 'x;
+`else
     s.power_ratio = '1;
     s.power_ratio[NUM_CORES*8-1:0] = dut.power_ratio;
+`endif
     sb.sample(s, cycle);
   end
 

@@ -45,11 +45,16 @@ module tb_top;
   wire [NUM_CORES-1:0]      core_skip;
 
   // DUT
+  // A synthesized netlist has its build fixed and takes no parameters.
+`ifdef KPU_NETLIST
+  kpu_top dut (
+`else
   kpu_top #(
       .NUM_CORES  (NUM_CORES),
       .NUM_PLANES (NUM_PLANES),
       .NUM_SENSORS(NUM_SENSORS)
   ) dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_apb_psel   (apb.psel),
