@@ -19,7 +19,8 @@ The target fails when any net is left unrouted, the router reports a DRC
 violation, the worst setup or hold slack is negative at either corner, the
 proof does not end in a pass, or any figure is missing from the summary. It
 also fails at once when a tool or ``$FLOW_HOME`` is missing. The tools that
-run each step are listed in ``tools/README.rst``.
+run each step are listed in ``tools/README.rst``. Gate-level simulation of
+the synthesized netlist is a target of its own, ``make gatesim`` (see below).
 
 Settings
 --------
@@ -54,7 +55,7 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr`` on eight cores shared with other jobs. The
+Measured with ``make pnr JOBS=4`` on eight cores shared with other jobs. The
 synthesized netlist has 106,757 cells, 23,436 of them registers.
 
 ======================================  =================
@@ -70,9 +71,13 @@ worst hold slack, WC                    +43.2 ps
 worst setup slack, BC                   +714.2 ps
 worst hold slack, BC                    +13.3 ps
 equivalence with the RTL                proved
-runtime, synthesis and layout           4.1 min
-runtime, equivalence                    1.9 min
+runtime, synthesis and layout           6.3 min
+runtime, equivalence                    3.1 min
 ======================================  =================
+
+The whole target took 9 min 26 s of wall-clock time. The figures are the
+same as those of the earlier run on eight cores, which took 4.1 and 1.9
+minutes.
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
@@ -96,13 +101,102 @@ read. Registers are matched freely rather than one to one, both designs
 start from one clock cycle with ``rst_n`` low, and the two RAM macros are
 compared at their pins.
 
-In the small build the read of ``droop_en_shadow`` in ``kpu_reg_apb`` (the
-droop enable words of the register read multiplexer) has a 2-bit word index
-into a single word. The address range check rules the out-of-range indexes
-out, but the reference still holds an x there. The proof therefore treats an
-x of the reference as a don't-care, which is a weaker claim than full
-equality. Sizing the index to the number of words in the RTL would remove
-the x and allow the stricter proof.
+An x of the reference is not taken as a don't-care. The droop enable word
+index of the register read multiplexer (``kpu_reg_apb``) is sized to the
+build, so the small build's reference holds no x there, and the proof passes
+without that relaxation. The checker's verdict still names what the claim
+rests on: registers matched freely, a start from one reset cycle, a
+reference that powers up in whatever state serves, the reference's controls
+read as word-level cells, and the two macros compared at their pins. The
+block has one clock, so the checker's best-effort guard on clock crossings
+leaves nothing unchecked.
+
+Synthesis of the large build
+----------------------------
+
+``make synth`` synthesizes the large build at the slow corner with the same
+libraries, exclusions and constraints, and is not laid out. Measured with
+``make synth JOBS=2`` on the same RTL:
+
+======================================  =================
+Figure                                  Large build
+======================================  =================
+cells                                   351,459
+registers                               66,487
+cell area                               50,842 um2
+worst setup slack, WC                   +97.1 ps
+total negative slack                    0
+runtime                                 1.7 min
+======================================  =================
+
+The worst setup paths run from ``integ_less_floor_reg`` into the outputs of
+the PI loops (``u_loop.u_pi``). Synthesis also gives its own estimate of the
+timing after layout, with 27 ps to spare, which is not a sign-off figure.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` simulates the small build's synthesized netlist, as
+``make pnr`` leaves it in ``build/pnr/synth``, with the platform's ASAP7
+cell models and the RAM models of ``rtl/macros``. It is a target of its own,
+outside CI, and fails at once when the netlist or the cell models are
+missing. Every register starts as x (four states, no random two-state
+start), and the cells' timing is left out, since timing is signed off by the
+layout's analysis.
+
+The reset check (``dv/tb/tb_reset.sv``) holds ``rst_n`` low for 8 cycles
+from time 0 with quiet inputs and an idle bus. Every output is driven from a
+register with a synchronous reset, so from the first rising edge with
+``rst_n`` low the check expects the reset values of the interface
+specification (Ports and Reset):
+
+=================  ====================
+Output             Reset value
+=================  ====================
+``prochot_n_oe``   0
+``thermtrip_n``    1
+``m_vr_req``       0 on every plane
+``m_vr_vid``       0x40 on every plane
+``m_clk_ratio``    8 on every core
+``core_clk_en``    1 on every core
+``core_skip``      0 on every core
+``irq``            0
+``s_apb_pready``   0
+``s_apb_pslverr``  0
+=================  ====================
+
+After the release it checks for 2,000 cycles, over two APB reads, that each
+of these outputs stays known. The check runs on the RTL first and then on
+the netlist. It failed, as it should, on two copies of the netlist with a
+planted fault (``prochot_n_oe`` inverted, and the D input of the
+``thermtrip_n`` register tied to x).
+
+Then twelve top-level tests of the small build run on the netlist, one seed
+each, with the testbench self-checking through the scoreboard at the ports:
+``res_prochot_path``, ``res_thermtrip``, ``res_overlap_random``,
+``duty_frame``, ``pin_prochot_latency``, ``sensor_rc_random``,
+``dvfs_raise_lower``, ``dvfs_random``, ``droop_latency``, ``pwr_estimate``,
+``telem_log`` and ``reg_access``. A copy of the netlist with one bit of a
+core's ratio stuck at 0 failed ``res_prochot_path`` on a scoreboard
+mismatch.
+
+The define ``KPU_NETLIST`` adapts the testbench to a flat netlist:
+
+* The DUT is instantiated without parameters, because the netlist's build is
+  fixed.
+* The checkers bound into internal modules (``kpu_reg``, ``kpu_pin``,
+  ``kpu_sensor``, ``kpu_resolve_slice``, ``kpu_duty``, ``kpu_droop``,
+  ``kpu_dvfs``, ``kpu_power``, ``kpu_loop``, ``kpu_alloc`` and
+  ``kpu_telem``) are left out, because those modules and their nets are
+  gone. The three checkers bound at the ports of ``kpu_top`` (top, safety
+  and APB) stay, and take their sizes from the port widths.
+* The scoreboard's sample of the allocator output (``power_ratio``) is an
+  internal net, so it is set to x. The model then skips its check of the
+  cycle at which the power caps switch, and keeps its caps at the reset
+  value. A test in which the allocator caps a core therefore fails on the
+  netlist by a mismatch rather than passing unchecked.
+
+``make gatesim`` took 2.4 min, the tests running one after another.
 
 Not run
 -------
@@ -110,4 +204,7 @@ Not run
 * The large build.
 * A sign-off DRC or LVS of the GDS. The PDK has no deck for them beyond the
   router's own checks.
-* The typical corner, and gate-level simulation of the routed netlist.
+* The typical corner.
+* Gate-level simulation of the routed netlist, and any gate-level simulation
+  with cell delays. The routed netlist is proved equal to the RTL instead.
+* Gate-level simulation of the large build.
