@@ -52,3 +52,7 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* On the synthesized netlist (``make gatesim``) the scoreboard cannot see the
+  allocator output, so the cycle at which the power caps switch is not
+  checked there, and only the checkers bound at the ports of ``kpu_top``
+  run. The netlist runs without cell delays.
