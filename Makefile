@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 LIST ?=
 TEST ?=
 
-OPEN_TOOLS := verilator slang python3 shuf
+OPEN_TOOLS := verilator slang python3 shuf yosys cmp
 include tools/flow.mk
 include mk/formal.mk
 include mk/coverage.mk
@@ -67,7 +67,7 @@ synth: tools-check syn-libs-check
 
 # MUTATION TESTS
 mutants: tools-check
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs $(JOBS) $(foreach b,$(BUILDS),--build '$(PARAMS_$(b))')
 
 clean:
 	rm -rf $(BUILD)

@@ -9,6 +9,18 @@ mutant that does not compile is not built, and a wall-clock time-out is not
 a kill. A surviving mutant either needs a better test or a waiver that says
 why the change cannot be seen at the ports.
 
+``make mutants`` runs every row and passes when each named test passes on the
+design itself, every row builds, and every surviving row has a waiver. A
+waiver that begins with "Equivalent:" names the module on which
+``mutants.py same`` gives the same netlist, as Yosys reads it, with and
+without the change. The run repeats that comparison in both builds, with the
+parameters that the module takes, and fails the row when the netlists differ
+or the comparison cannot run. At most two rows may be waived for any other
+reason ("Waived:").
+
+The last run, ``make mutants JOBS=2`` on eight shared cores, gave 24 killed,
+4 equivalent and 2 waived rows in 43 minutes.
+
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
 each line is drawn with ``shuf`` from the operators that apply to it. A line

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run the mutation tests listed in doc/mutants.rst."""
+"""Draw, run and prove the mutation rows of doc/mutants.rst."""
 
 import argparse
 import concurrent.futures
@@ -10,89 +10,54 @@ import re
 import shutil
 import subprocess
 import sys
-import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "doc" / "mutants.rst"
-COLUMNS = ("ID", "Unit", "Location", "Old text", "New text", "Test", "Result",
-           "Waiver")
-SURVIVORS_ALLOWED = 2
-
-INTRO = """\
-Mutation tests
-==============
-
-Each row below is a deliberate bug, a one-line change to the RTL of one unit.
-The change is applied only to a copy of the design in the build folder, and
-the named test is run against that copy. A mutant is killed when the test
-fails through an assertion, a mismatch or the testbench's cycle watchdog. A
-mutant that does not compile is not built, and a wall-clock time-out is not
-a kill. A surviving mutant either needs a better test or a waiver that says
-why the change cannot be seen at the ports.
-
-Lines are drawn with ``shuf``, half from control logic (states, counters,
-enables and compares) and half from the rest of the unit, and the fault of
-each line is drawn with ``shuf`` from the operators that apply to it. A line
-is drawn once: later draws only add rows.
-
-Draws
------
-
-"""
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ("ID", "Unit", "Location", "Old text", "New text", "Test", "Result", "Waiver")
+WAIVERS_ALLOWED = 2
 
 # CANDIDATE LINES
-
 SKIP_LINE = re.compile(
     r"^\s*(//|/\*|\*|`|module\b|endmodule\b|input\b|output\b|inout\b|"
     r"parameter\b|localparam\b|genvar\b|integer\b|wire\s*(\[[^\]]*\])?\s*\w+\s*;|"
     r"reg\s*(\[[^\]]*\])?\s*\w+\s*;|begin\b|end\b|endcase\b|endgenerate\b|"
-    r"generate\b|always\b|else\s*$|default\s*:|\)\s*;|\.\w+\s*\()"
-)
+    r"generate\b|always\b|else\s*$|default\s*:|\)\s*;|\.\w+\s*\()")
 CONTROL_WORDS = re.compile(
     r"\b\w*(state|count|counter|cnt|timer|_en|enable|valid|ready|req|ack|"
-    r"pending|busy|done)\w*\b"
-)
+    r"pending|busy|done)\w*\b")
 NONBLOCKING = re.compile(r"^(\s*[\w.]+(\[[^\]]*\])*\s*)<=")
+COMPARE = re.compile(r"==|!=|>=|<=|[^<>=]<[^<=]|[^<>=-]>[^>=]")
+OPERAND = r"[A-Za-z_][\w\[\]:+*-]*"
+MIN_MAX = re.compile(r"\(?\s*(" + OPERAND + r")\s*[<>]=?\s*(" + OPERAND + r")\s*\)?\s*\?"
+                     r"\s*(" + OPERAND + r")\s*:\s*(" + OPERAND + r")")
 
 
 def split_assignment(text):
-    """Return (target, expression) where the first <= is an assignment."""
     match = NONBLOCKING.match(text)
-    if match:
-        return text[:match.end()], text[match.end():]
-    return "", text
-
-
-def has_compare(text):
-    _, expression = split_assignment(text)
-    return bool(re.search(r"==|!=|>=|<=|[^<>=]<[^<=]|[^<>=-]>[^>=]", expression))
+    return (text[:match.end()], text[match.end():]) if match else ("", text)
 
 
 def is_control(text):
-    return bool(CONTROL_WORDS.search(text)) or has_compare(text)
+    return bool(CONTROL_WORDS.search(text) or COMPARE.search(split_assignment(text)[1]))
 
 
 # FAULT OPERATORS
-# Each takes the line and returns the changed line, or None where it does not
-# apply.
-
-def op_invert_condition(text):
+# Each returns the changed line, or None where it does not apply.
+def invert_condition(text):
     match = re.search(r"\bif\s*\((.*)\)", text)
-    if not match:
-        return None
-    return text[:match.start(1)] + "!(" + match.group(1) + ")" + text[match.end(1):]
+    return match and text[:match.start(1)] + "!(" + match.group(1) + ")" + text[match.end(1):]
 
 
-def op_swap_and_or(text):
-    if "&&" in text:
-        return text.replace("&&", "||", 1)
-    if "||" in text:
-        return text.replace("||", "&&", 1)
+def swap_and_or(text):
+    for old, new in (("&&", "||"), ("||", "&&")):
+        if old in text:
+            return text.replace(old, new, 1)
     return None
 
 
-def op_relax_compare(text):
+def relax_compare(text):
     target, expression = split_assignment(text)
     for old, new in ((">=", ">"), ("<=", "<")):
         if old in expression:
@@ -100,373 +65,265 @@ def op_relax_compare(text):
     return None
 
 
-def op_constant_plus_one(text):
+def constant_plus_one(text):
     target, expression = split_assignment(text)
     outside = re.sub(r"\[[^\]]*\]", lambda m: " " * len(m.group(0)), expression)
     match = re.search(r"(\d+'d)?\b(\d+)\b(?!')", outside)
-    if not match:
-        return None
-    value = int(match.group(2)) + 1
-    return (target + expression[:match.start(2)] + str(value)
-            + expression[match.end(2):])
+    return match and (target + expression[:match.start(2)] + str(int(match.group(2)) + 1)
+                      + expression[match.end(2):])
 
 
-def op_swap_mux(text):
+def swap_mux(text):
     match = re.search(r"\?\s*([^:?;]+?)\s*:\s*([^:?;]+?)\s*(;|\)\s*;)", text)
-    if not match:
-        return None
-    return (text[:match.start(1)] + match.group(2) + " : " + match.group(1)
-            + text[match.end(2):])
+    return match and (text[:match.start(1)] + match.group(2) + " : " + match.group(1)
+                      + text[match.end(2):])
 
 
-def stuck_bit(text, value):
-    target, expression = split_assignment(text)
-    match = re.search(r"\b[A-Za-z_]\w*\[[A-Za-z_0-9]+\]", expression)
-    if not match:
-        return None
-    return target + expression[:match.start()] + value + expression[match.end():]
+def stuck_bit(value):
+    def operator(text):
+        target, expression = split_assignment(text)
+        match = re.search(r"\b[A-Za-z_]\w*\[[A-Za-z_0-9]+\]", expression)
+        return match and target + expression[:match.start()] + value + expression[match.end():]
+    return operator
 
 
-def op_stuck_zero(text):
-    return stuck_bit(text, "1'b0")
-
-
-def op_stuck_one(text):
-    return stuck_bit(text, "1'b1")
-
-
-def op_drop_min_max_term(text):
-    operand = r"[A-Za-z_][\w\[\]:+*-]*"
-    pattern = (r"\(?\s*(" + operand + r")\s*[<>]=?\s*(" + operand + r")\s*\)?\s*\?"
-               r"\s*(" + operand + r")\s*:\s*(" + operand + r")")
-    match = re.search(pattern, text)
+def drop_min_max_term(text):
+    match = MIN_MAX.search(text)
     if not match or {match.group(3), match.group(4)} != {match.group(1), match.group(2)}:
         return None
     return text[:match.start()] + match.group(4) + text[match.end():]
 
 
 OPERATORS = {
-    "invert condition": op_invert_condition,
-    "swap && and ||": op_swap_and_or,
-    "relax compare": op_relax_compare,
-    "constant plus one": op_constant_plus_one,
-    "swap mux arms": op_swap_mux,
-    "stuck at 0": op_stuck_zero,
-    "stuck at 1": op_stuck_one,
-    "drop min/max term": op_drop_min_max_term,
+    "invert condition": invert_condition,
+    "swap && and ||": swap_and_or,
+    "relax compare": relax_compare,
+    "constant plus one": constant_plus_one,
+    "swap mux arms": swap_mux,
+    "stuck at 0": stuck_bit("1'b0"),
+    "stuck at 1": stuck_bit("1'b1"),
+    "drop min/max term": drop_min_max_term,
 }
 
 
-def applicable(text):
-    faults = {}
-    for name, operator in OPERATORS.items():
-        changed = operator(text)
-        if changed is not None and changed != text:
-            faults[name] = changed
-    return faults
+def faults_of(text):
+    changed = {name: operator(text) for name, operator in OPERATORS.items()}
+    return {name: line for name, line in changed.items() if line and line != text}
 
 
 # TABLE
-
-def literal(text):
-    return f"``{text}``" if text else ""
-
-
-def unliteral(cell):
-    cell = cell.strip()
-    if cell.startswith("``") and cell.endswith("``") and len(cell) >= 4:
-        return cell[2:-2]
-    return cell
-
-
+# Only the draw list and the row table are rewritten; the prose stays as written.
 def read_table():
-    """Return (draw lines, rows); rows are dicts keyed by COLUMNS."""
-    if not TABLE.exists():
-        return [], []
-    lines = TABLE.read_text().splitlines()
+    lines = TABLE.read_text().split("\n")
     draws = [line for line in lines if line.startswith("* ``shuf")]
-    borders = [index for index, line in enumerate(lines)
-               if line.startswith("=") and " " in line.strip()]
-    if len(borders) < 3:
-        return draws, []
-    top, header_end, bottom = borders[0], borders[1], borders[2]
-    spans = [(m.start(), m.end()) for m in re.finditer(r"=+", lines[top])]
+    borders = [i for i, line in enumerate(lines) if re.fullmatch(r"=+( +=+)+ *", line)]
+    spans = [m.span() for m in re.finditer(r"=+", lines[borders[0]])]
     rows = []
-    for line in lines[header_end + 1:bottom]:
-        if not line.strip():
-            continue
-        cells = []
-        for number, (start, end) in enumerate(spans):
-            last = number == len(spans) - 1
-            cells.append(line[start:] if last else line[start:end])
-        row = dict(zip(COLUMNS, (cell.strip() for cell in cells)))
-        row["Old text"] = unliteral(row["Old text"])
-        row["New text"] = unliteral(row["New text"])
+    for line in lines[borders[1] + 1:borders[2]]:
+        cells = [line[start:end if n < len(spans) - 1 else None].strip()
+                 for n, (start, end) in enumerate(spans)]
+        row = dict(zip(COLUMNS, cells))
+        for key in ("Old text", "New text"):
+            row[key] = row[key][2:-2] if row[key].startswith("``") else row[key]
         rows.append(row)
-    return draws, rows
+    return lines, draws, rows
 
 
-def write_table(draws, rows):
-    cells = [list(COLUMNS)]
-    for row in rows:
-        values = dict(row)
-        values["Old text"] = literal(row["Old text"])
-        values["New text"] = literal(row["New text"])
-        cells.append([values.get(column, "") for column in COLUMNS])
-    widths = [max(len(line[index]) for line in cells) for index in range(len(COLUMNS))]
+def write_table(lines, draws, rows):
+    cells = [list(COLUMNS)] + [
+        [f"``{row[key]}``" if key in ("Old text", "New text") else row[key] for key in COLUMNS]
+        for row in rows]
+    widths = [max(len(line[n]) for line in cells) for n in range(len(COLUMNS))]
     border = "  ".join("=" * width for width in widths)
-
-    def format_line(values):
-        return "  ".join(value.ljust(width)
-                         for value, width in zip(values, widths)).rstrip()
-
-    text = INTRO
-    text += "\n".join(draws) + "\n\n" if draws else "No draws yet.\n\n"
-    text += "Rows\n----\n\n"
-    if rows:
-        text += border + "\n" + format_line(cells[0]) + "\n" + border + "\n"
-        text += "\n".join(format_line(line) for line in cells[1:]) + "\n"
-        text += border + "\n"
-    else:
-        text += "No rows yet.\n"
-    TABLE.write_text(text)
+    table = ["  ".join(c.ljust(w) for c, w in zip(line, widths)).rstrip() for line in cells]
+    table = [border, table[0], border] + table[1:] + [border]
+    borders = [i for i, line in enumerate(lines) if re.fullmatch(r"=+( +=+)+ *", line)]
+    drawn = [i for i, line in enumerate(lines) if line.startswith("* ``shuf")]
+    lines = (lines[:drawn[0]] + draws + lines[drawn[-1] + 1:borders[0]] + table
+             + lines[borders[2] + 1:])
+    TABLE.write_text("\n".join(lines))
 
 
 # DRAW
-
-def shuf(lines, count):
-    """Draw up to count lines with shuf, which takes no seed."""
-    if count <= 0 or not lines:
+def shuf(items, count):
+    if count <= 0 or not items:
         return []
-    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as handle:
-        handle.write("\n".join(lines) + "\n")
-        name = handle.name
-    try:
-        output = subprocess.run(["shuf", "-n", str(count), name], check=True,
-                                capture_output=True, text=True).stdout
-    finally:
-        os.unlink(name)
-    return [line for line in output.splitlines() if line]
-
-
-def default_test(unit):
-    path = ROOT / "dv" / "tests" / f"{unit}.list"
-    if not path.exists():
-        return ""
-    for raw in path.read_text().splitlines():
-        line = raw.split("#", 1)[0].split()
-        if line:
-            return line[0]
-    return ""
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
 
 
 def draw(args):
-    unit_dir = ROOT / "rtl" / args.unit
-    files = sorted(unit_dir.glob("*.v"))
-    if not files:
-        sys.exit(f"error: no RTL files in {unit_dir.relative_to(ROOT)}")
-    draws, rows = read_table()
+    lines, draws, rows = read_table()
     taken = {row["Location"] for row in rows}
-
     control, other = [], []
-    for path in files:
-        relative = path.relative_to(ROOT)
+    for path in sorted((ROOT / "rtl" / args.unit).glob("*.v")):
         for number, line in enumerate(path.read_text().splitlines(), 1):
-            text = line.strip()
-            location = f"{relative}:{number}"
-            if not text or SKIP_LINE.match(line) or location in taken:
-                continue
-            if not applicable(text):
-                continue
-            (control if is_control(text) else other).append(location)
+            location = f"{path.relative_to(ROOT)}:{number}"
+            if line.strip() and not SKIP_LINE.match(line) and location not in taken \
+                    and faults_of(line.strip()):
+                (control if is_control(line.strip()) else other).append(location)
 
     control_count = math.ceil(args.count / 2)
     picked = shuf(control, control_count)
     picked += shuf(other, args.count - len(picked))
-    if len(picked) < args.count:
-        rest = [location for location in control if location not in picked]
-        picked += shuf(rest, args.count - len(picked))
-
+    picked += shuf([loc for loc in control if loc not in picked], args.count - len(picked))
     if not picked:
-        print(f"error: no candidate lines left in {args.unit}", file=sys.stderr)
-        return 1
+        sys.exit(f"error: no candidate lines left in rtl/{args.unit}")
 
-    test = args.test or default_test(args.unit)
-    next_id = 1 + max((int(row["ID"][1:]) for row in rows
-                       if re.fullmatch(r"M\d+", row["ID"])), default=0)
+    test_list = ROOT / "dv" / "tests" / f"{args.unit}.list"
+    first = test_list.exists() and re.search(r"^\s*([^#\s]+)", test_list.read_text(), re.M)
+    test = args.test or (first.group(1) if first else "")
+    next_id = 1 + max((int(row["ID"][1:]) for row in rows), default=0)
     for location in picked:
-        path_text, number = location.rsplit(":", 1)
-        text = (ROOT / path_text).read_text().splitlines()[int(number) - 1].strip()
-        faults = applicable(text)
-        fault = shuf(sorted(faults), 1)[0]
-        rows.append({
-            "ID": f"M{next_id:03d}",
-            "Unit": args.unit,
-            "Location": location,
-            "Old text": text,
-            "New text": faults[fault],
-            "Test": test,
-            "Result": "",
-            "Waiver": "",
-        })
+        path, number = location.rsplit(":", 1)
+        line = (ROOT / path).read_text().splitlines()[int(number) - 1].strip()
+        faults = faults_of(line)
+        rows.append(dict(zip(COLUMNS, (f"M{next_id:03d}", args.unit, location, line,
+                                       faults[shuf(sorted(faults), 1)[0]], test, "", ""))))
         next_id += 1
-
-    draws.append(f"* ``shuf -n {control_count} CONTROL_LINES`` and "
-                 f"``shuf -n {args.count - control_count} OTHER_LINES`` for unit "
-                 f"{args.unit}, then ``shuf -n 1 OPERATORS`` per line "
-                 f"({len(picked)} rows)")
-    write_table(draws, rows)
-    print(f"drew {len(picked)} rows for {args.unit} into {TABLE.relative_to(ROOT)}")
-    return 0
+    draws.append(f"* ``shuf -n {control_count} CONTROL_LINES`` and ``shuf -n "
+                 f"{args.count - control_count} OTHER_LINES`` for unit {args.unit}, then "
+                 f"``shuf -n 1 OPERATORS`` per line ({len(picked)} rows)")
+    write_table(lines, draws, rows)
+    print(f"drew {len(picked)} rows for {args.unit}")
 
 
-# RUN
-
-def apply_mutant(row, copy_root):
-    path_text, number = row["Location"].rsplit(":", 1)
-    relative = Path(path_text).relative_to("rtl")
-    target = copy_root / relative
-    if not target.is_file():
-        return f"{path_text} not found"
+# APPLY AND RUN
+def apply_row(row, copy):
+    """Copy rtl/ to copy and change the row's line there; return a problem or ''."""
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", copy)
+    path, number = row["Location"].rsplit(":", 1)
+    target = copy / Path(path).relative_to("rtl")
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
+    # A row stays valid when edits above it have moved its line.
     if index >= len(lines) or lines[index].strip() != row["Old text"]:
         matches = [i for i, line in enumerate(lines) if line.strip() == row["Old text"]]
         if len(matches) != 1:
-            return "old text not found once in the file; redraw the row"
+            return "old text not found once in the file"
         index = matches[0]
     line = lines[index]
-    indent = line[:len(line) - len(line.lstrip())]
-    ending = "\n" if line.endswith("\n") else ""
-    lines[index] = indent + row["New text"] + ending
+    lines[index] = line[:len(line) - len(line.lstrip())] + row["New text"] + "\n"
     target.write_text("".join(lines))
     return ""
 
 
-def run_tests(rtl_dir, test, out_dir, jobs):
-    result_file = out_dir / "results.json"
-    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"),
-               "--rtl", str(rtl_dir), "--test", test, "--out", str(out_dir),
-               "--json", str(result_file), "--jobs", str(jobs),
-               "--known", str(out_dir / "no_known_issues.rst")]
-    completed = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if not result_file.exists():
-        return None, completed.stdout + completed.stderr
-    return json.loads(result_file.read_text()), ""
+def run_test(rtl, test, out):
+    """Run every entry of a test; return the set of their statuses."""
+    results = out / "results.json"
+    results.unlink(missing_ok=True)
+    subprocess.run([sys.executable, "dv/run_tests.py", "--rtl", str(rtl), "--test", test,
+                    "--out", str(out), "--json", str(results), "--jobs", "1",
+                    "--known", os.devnull], cwd=ROOT, capture_output=True)
+    if not results.exists():
+        return {"build"}
+    return {result["status"] for result in json.loads(results.read_text())}
 
 
-def judge(results):
-    statuses = {result["status"] for result in results}
+def judge(row):
+    work = WORK / row["ID"]
+    if not row["Test"]:
+        return "not built (no test named)"
+    problem = apply_row(row, work / "rtl")
+    if problem:
+        return f"not built ({problem})"
+    statuses = run_test(work / "rtl", row["Test"], work / "log")
+    # A build error or a wall-clock time-out is never a kill.
     if "build" in statuses:
         return "not built"
     if "fail" in statuses:
         return "killed"
-    if "timeout" in statuses:
-        return "survived (time-out)"
-    return "survived"
-
-
-def run_row(row, build_dir, jobs):
-    work = build_dir / row["ID"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    if not row["Test"]:
-        return "not built (no test named)"
-    copy_root = work / "rtl"
-    shutil.copytree(ROOT / "rtl", copy_root)
-    problem = apply_mutant(row, copy_root)
-    if problem:
-        return f"not built ({problem})"
-    results, error = run_tests(copy_root, row["Test"], work / "log", jobs)
-    if results is None:
-        return "not built (runner: " + error.strip().splitlines()[-1] + ")"
-    return judge(results)
+    return "survived (time-out)" if "timeout" in statuses else "survived"
 
 
 def run(args):
-    draws, rows = read_table()
-    if args.id:
-        rows_to_run = [row for row in rows if row["ID"] in args.id]
-    else:
-        rows_to_run = rows
-    if not rows_to_run:
-        print("error: no mutant rows to run in doc/mutants.rst", file=sys.stderr)
-        return 1
-    build_dir = ROOT / "build" / "mutants"
+    lines, draws, rows = read_table()
+    chosen = [row for row in rows if not args.id or row["ID"] in args.id]
+    if not chosen:
+        sys.exit("error: no mutation rows to run")
 
-    # The clean design must pass each named test, or a kill proves nothing.
-    clean = {}
-    for test in sorted({row["Test"] for row in rows_to_run if row["Test"]}):
-        results, error = run_tests(ROOT / "rtl", test, build_dir / "clean" / test,
-                                   args.jobs)
-        clean[test] = bool(results) and all(r["status"] == "pass" for r in results)
-        if not clean[test]:
-            print(f"error: test {test} does not pass on the design itself",
-                  file=sys.stderr)
-
+    # A kill proves nothing unless the test passes on the design itself.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for row in rows_to_run:
-            if row["Test"] and not clean.get(row["Test"]):
+        tests = sorted({row["Test"] for row in chosen if row["Test"]})
+        clean = dict(zip(tests, pool.map(
+            lambda test: run_test(ROOT / "rtl", test, WORK / "clean" / test) == {"pass"}, tests)))
+        for test in tests:
+            if not clean[test]:
+                print(f"error: test {test} does not pass on the design itself", file=sys.stderr)
+        runnable = [row for row in chosen if clean.get(row["Test"], True)]
+        for row in chosen:
+            if row not in runnable:
                 row["Result"] = "not run (test fails on the design)"
-                continue
-            futures[pool.submit(run_row, row, build_dir, 1)] = row
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            row["Result"] = future.result()
-            print(f"{row['ID']} {row['Location']}: {row['Result']}", flush=True)
-    write_table(draws, rows)
+        for row, result in zip(runnable, pool.map(judge, runnable)):
+            row["Result"] = result
+            print(f"{row['ID']} {row['Location']}: {result}", flush=True)
+    write_table(lines, draws, rows)
 
-    killed = [row for row in rows_to_run if row["Result"] == "killed"]
-    survived = [row for row in rows_to_run
-                if row["Result"].startswith("survived") and not row["Waiver"]]
-    broken = [row for row in rows_to_run
-              if row["Result"].startswith("not") and not row["Waiver"]]
-    print(f"{len(killed)} killed, {len(survived)} survived without a waiver, "
-          f"{len(broken)} not built or not run without a waiver")
-    if len(survived) > SURVIVORS_ALLOWED or broken:
+    survivors = [row for row in chosen if row["Result"].startswith("survived")]
+    equivalent = [row for row in survivors if row["Waiver"].startswith("Equivalent:")]
+    waived = [row for row in survivors if row["Waiver"].startswith("Waived:")]
+    bare = [row for row in survivors if row not in equivalent + waived]
+    broken = [row for row in chosen if row["Result"].startswith("not")]
+    killed = [row for row in chosen if row["Result"] == "killed"]
+    unproved = [row for row in equivalent if not prove(row, args.build)]
+    for row in unproved:
+        print(f"error: {row['ID']} is not shown equivalent in every build", file=sys.stderr)
+    print(f"{len(killed)} killed, {len(equivalent) - len(unproved)} equivalent, "
+          f"{len(waived)} waived, {len(bare) + len(unproved)} survived without a proof or "
+          f"waiver, {len(broken)} not built or not run")
+    if bare or unproved or broken or len(waived) > WAIVERS_ALLOWED:
         return 1
     return 0
 
 
-def same(args):
-    """Show that a row leaves the synthesized netlist of one module unchanged."""
-    _, rows = read_table()
-    matches = [row for row in rows if row["ID"] == args.id]
-    if len(matches) != 1:
-        print(f"error: no row {args.id} in doc/mutants.rst", file=sys.stderr)
-        return 1
-    row = matches[0]
-    work = ROOT / "build" / "mutants" / "same" / row["ID"]
-    if work.exists():
-        shutil.rmtree(work)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    error = apply_mutant(row, work / "rtl")
-    if error:
-        print(f"error: {error}", file=sys.stderr)
-        return 1
-    if shutil.which("yosys") is None:
-        print("error: yosys not on PATH", file=sys.stderr)
-        return 1
+# SAME NETLIST
+def same_netlist(row, top, params, files, work):
+    """Return True when the row leaves the netlist of top unchanged, None on an error."""
+    if apply_row(row, work / "rtl"):
+        return None
     netlists = []
-    for side, root in (("original", ROOT / "rtl"), ("changed", work / "rtl")):
-        files = " ".join(str(root / name) for name in args.files)
-        params = " ".join(f"-G {value}" for value in args.param)
+    for side, rtl in (("original", ROOT / "rtl"), ("changed", work / "rtl")):
         netlist = work / f"{side}.v"
-        script = (f"read_slang -I {root / 'include'} {params} --top {args.top} {files}; "
-                  f"hierarchy -top {args.top}; proc; flatten; opt_clean; "
-                  f"rename -enumerate; write_verilog -noattr {netlist}")
-        result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
-        if result.returncode != 0:
-            print(f"error: synthesis of the {side} RTL failed", file=sys.stderr)
-            print(result.stderr[-2000:], file=sys.stderr)
-            return 1
-        netlists.append(netlist.read_text())
-    if netlists[0] == netlists[1]:
-        print(f"{row['ID']}: {args.top} {' '.join(args.param)} gives the same netlist")
-        return 0
-    print(f"{row['ID']}: {args.top} {' '.join(args.param)} gives a different netlist")
-    return 1
+        script = (f"read_slang -I {rtl / 'include'} {' '.join('-G ' + p for p in params)} "
+                  f"--top {top} {' '.join(str(rtl / f) for f in files)}; "
+                  f"hierarchy -top {top}; proc; flatten; opt_clean; rename -enumerate; "
+                  f"write_verilog -noattr {netlist}")
+        if subprocess.run(["yosys", "-q", "-p", script], capture_output=True).returncode != 0:
+            return None
+        netlists.append(str(netlist))
+    return subprocess.run(["cmp", "-s", *netlists]).returncode == 0
+
+
+def prove(row, builds):
+    """Repeat the same-netlist proof that an Equivalent waiver names, in every build."""
+    match = re.search(r"``mutants.py same`` on (\w+)", row["Waiver"])
+    if not match:
+        return False
+    top = match.group(1)
+    files = [str(p.relative_to(ROOT / "rtl")) for folder in (row["Unit"], "common", "macros")
+             for p in sorted((ROOT / "rtl" / folder).glob("*.v"))]
+    header = re.search(rf"^module {top}\s*#\((.*?)\)\s*\(",
+                       "".join((ROOT / "rtl" / f).read_text() for f in files), re.S | re.M)
+    names = re.findall(r"parameter\s+(?:integer\s+)?(\w+)", header.group(1)) if header else []
+    for number, build in enumerate(builds):
+        params = [p for p in build.split() if p.split("=")[0] in names]
+        if not same_netlist(row, top, params, files, WORK / "same" / row["ID"] / str(number)):
+            return False
+    return True
+
+
+def same(args):
+    rows = [row for row in read_table()[2] if row["ID"] == args.id]
+    if len(rows) != 1:
+        sys.exit(f"error: no row {args.id}")
+    result = same_netlist(rows[0], args.top, args.param, args.files, WORK / "same" / args.id)
+    if result is None:
+        sys.exit(f"error: {args.id} could not be applied or read")
+    verdict = "the same" if result else "a different"
+    print(f"{args.id}: {args.top} {' '.join(args.param)} gives {verdict} netlist")
+    return 0 if result else 1
 
 
 def main():
@@ -476,22 +333,19 @@ def main():
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", help="test that should catch the rows")
-    run_parser = commands.add_parser("run", help="run every row")
-    run_parser.add_argument("--id", nargs="*", help="run only these rows")
+    run_parser = commands.add_parser("run", help="run every row, or the rows named")
+    run_parser.add_argument("--id", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    same_parser = commands.add_parser(
-        "same", help="show that a row leaves one module's netlist unchanged")
+    run_parser.add_argument("--build", action="append", required=True,
+                            help="parameters of one build as NAME=VALUE words, repeated")
+    same_parser = commands.add_parser("same", help="compare one module's netlist with and "
+                                      "without a row")
     same_parser.add_argument("--id", required=True)
     same_parser.add_argument("--top", required=True)
-    same_parser.add_argument("--param", action="append", default=[],
-                             help="parameter as NAME=VALUE, repeated")
+    same_parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     same_parser.add_argument("files", nargs="+", help="RTL files relative to rtl/")
     args = parser.parse_args()
-    if args.command == "draw":
-        return draw(args)
-    if args.command == "same":
-        return same(args)
-    return run(args)
+    return {"draw": draw, "run": run, "same": same}[args.command](args)
 
 
 if __name__ == "__main__":
