@@ -106,10 +106,11 @@ index of the register read multiplexer (``kpu_reg_apb``) is sized to the
 build, so the small build's reference holds no x there, and the proof passes
 without that relaxation. The checker's verdict still names what the claim
 rests on: registers matched freely, a start from one reset cycle, a
-reference that powers up in whatever state serves, the reference's controls
-read as word-level cells, and the two macros compared at their pins. The
-block has one clock, so the checker's best-effort guard on clock crossings
-leaves nothing unchecked.
+reference that powers up in whatever state serves, the form of the
+reference's control logic not examined, and the two macros compared at their
+pins. Its guard against pulses on clocks and clears is best-effort only. The
+block has one clock and no clock gates, so there is no clock crossing to sign
+off.
 
 Synthesis of the large build
 ----------------------------
