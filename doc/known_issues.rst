@@ -89,3 +89,7 @@ Weaknesses
   one does. ``droop_enable_mid`` expects the same edge for both, as the
   reference model does, so the skip request rises two edges and the droop cap
   four edges after that load.
+* On the synthesized netlist (``make gatesim``) the scoreboard cannot see the
+  allocator output, so the cycle at which the power caps switch is not
+  checked there, and only the checkers bound at the ports of ``kpu_top``
+  run. The netlist runs without cell delays.
