@@ -770,12 +770,8 @@ class kpu_refmodel;
         blank_count++;
       end
     end
-    // The filter is held released while the input is off, so enabling the
-    // input never finds a stale asserted state.
-    if (!prochot_in_en) begin
-      p_filt = 1'b0;
-      p_count = 0;
-    end
+    // The filter keeps tracking the line while the input is disabled, so
+    // enabling the input with the line asserted applies the caps at once.
     oe = oe_next;
     p_sync2 = p_sync1;
     p_sync1 = s.prochot_n_i;
