@@ -1327,7 +1327,9 @@ class kpu_refmodel;
           end
         end
         DV_IDLE: begin
-          if (need_l > ack_vid[z]) begin
+          // An acknowledge that is high with no request holds a request back
+          // without limit, so nothing is due while it is seen high.
+          if (need_l > ack_vid[z] && !ack_s2[z]) begin
             due_steps[z]++;
             if (due_steps[z] == DUE_LIMIT)
               model_error($sformatf("%s raise to 0x%02h not started %0d cycles after it was due", where,
@@ -1379,10 +1381,12 @@ class kpu_refmodel;
             hold_count[z] = 0;
             due_steps[z] = 0;
             ceiling_event(z, step_no, step_no + 16);
-          end else if (cores_settled(z, ceil_value(z))) begin
+          end else if (cores_settled(z, ceil_value(z)) && !ack_s2[z]) begin
             due_steps[z]++;
             if (due_steps[z] == DUE_LIMIT + tick_cycles)
               model_error($sformatf("%s lowering request not started after the cores settled", where));
+          end else if (ack_s2[z]) begin
+            due_steps[z] = 0;
           end
         end
         default: ;
