@@ -103,6 +103,8 @@ class kpu_refmodel;
   int old_vid[16], old_ratio[16];  // table before the last accepted commit
   longint unsigned table_step;
   int hold_ticks, timeout_ticks;
+  int prev_timeout_ticks;        // limit before the last commit that changed it
+  longint unsigned timeout_step; // step of that commit
 
   // TIMEBASE
   int tick_count;
@@ -436,6 +438,10 @@ class kpu_refmodel;
     end
     trip_ratio = vf_ratio[0];
     hold_ticks = at_least_one(active[REG_DVFS_HOLD][15:0]);
+    if (at_reset || at_least_one(active[REG_DVFS_TIMEOUT][15:0]) != timeout_ticks) begin
+      prev_timeout_ticks = at_reset ? at_least_one(active[REG_DVFS_TIMEOUT][15:0]) : timeout_ticks;
+      timeout_step = step_no;
+    end
     timeout_ticks = at_least_one(active[REG_DVFS_TIMEOUT][15:0]);
     r = active[REG_DROOP_CTRL];
     light = r[5:0];
@@ -1255,7 +1261,16 @@ class kpu_refmodel;
             // exact: ceiling register two cycles after the synchronized acknowledge
             ceiling_event(z, ack_step[z] + 4, ack_step[z] + 3);
           end else begin
-            if (wait_ticks[z] + 1 < timeout_ticks || wait_ticks[z] > timeout_ticks + 1)
+            // A timeout that ran out at a commit's tick used the limit of that
+            // cycle, which the commit has replaced since.
+            int low, high;
+            low = timeout_ticks;
+            high = timeout_ticks;
+            if (step_no - timeout_step <= 2) begin
+              low = min2(timeout_ticks, prev_timeout_ticks);
+              high = max2(timeout_ticks, prev_timeout_ticks);
+            end
+            if (wait_ticks[z] + 1 < low || wait_ticks[z] > high + 1)
               model_error($sformatf("%s request dropped without an acknowledge after %0d ticks, timeout %0d",
                                     where, wait_ticks[z], timeout_ticks));
             enter_fault(z);
