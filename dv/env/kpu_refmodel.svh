@@ -90,6 +90,7 @@ class kpu_refmodel;
   int settle;
   bit trip_en, loss_trip_en;
   int t0, h0, t1, h1, trip_level, range_low, range_high, stale_ticks;
+  int cmp_t0, cmp_h0, cmp_t1, cmp_h1, cmp_trip;  // thresholds as the compare stage holds them
   int trim[];
   int cap_prochot_ratio, cap_prochot_duty;
   int cap_vrhot_ratio, cap_vrhot_duty;
@@ -455,9 +456,18 @@ class kpu_refmodel;
     end
   endfunction
 
+  function void load_compare_thresholds();
+    cmp_t0 = t0;
+    cmp_h0 = h0;
+    cmp_t1 = t1;
+    cmp_h1 = h1;
+    cmp_trip = trip_level;
+  endfunction
+
   // RESET
   function void reset_state();
     reset_config();
+    load_compare_thresholds();
     tick_count = 0;
 
     p_sync1 = 1'b1;
@@ -796,8 +806,8 @@ class kpu_refmodel;
       int rel0, rel1;
       any_t1 = 1'b0;
       any_h1 = 1'b0;
-      rel0 = (t0 > h0) ? t0 - h0 : 0;
-      rel1 = (t1 > h1) ? t1 - h1 : 0;
+      rel0 = (cmp_t0 > cmp_h0) ? cmp_t0 - cmp_h0 : 0;
+      rel1 = (cmp_t1 > cmp_h1) ? cmp_t1 - cmp_h1 : 0;
       for (int z = 0; z < num_planes; z++) begin
         bit any_t0, any_h0, none_valid;
         any_t0 = 1'b0;
@@ -808,11 +818,11 @@ class kpu_refmodel;
           i = z * sensors_per_zone + k;
           if (valid[i]) begin
             none_valid = 1'b0;
-            if (value[i] >= t0) any_t0 = 1'b1;
+            if (value[i] >= cmp_t0) any_t0 = 1'b1;
             if (value[i] >= rel0) any_h0 = 1'b1;
-            if (value[i] >= t1) any_t1 = 1'b1;
+            if (value[i] >= cmp_t1) any_t1 = 1'b1;
             if (value[i] >= rel1) any_h1 = 1'b1;
-            if (value[i] >= trip_level) hot_count++;
+            if (value[i] >= cmp_trip) hot_count++;
           end
         end
         zone_warm[z] = zone_warm[z] ? any_h0 : any_t0;
@@ -821,6 +831,11 @@ class kpu_refmodel;
       hot = hot ? any_h1 : any_t1;
       if (trip_en && hot_count >= 2) trip = 1'b1;
     end
+
+    // The design compares the trimmed values with the thresholds in the
+    // stage ahead of the zone and chip states, so a committed threshold
+    // reaches those states one cycle after a committed trim would.
+    load_compare_thresholds();
 
     // SENSOR VALUES FROM THE CAPTURED CODES
     for (int i = 0; i < num_sensors; i++) begin
