@@ -111,6 +111,7 @@ class kpu_refmodel;
   int tick_count;
 
   // PROCHOT_N
+  bit in_en_q;  // PROCHOT_IN_EN as the external state register holds it
   bit p_sync1, p_sync2, p_filt;
   int p_count;
   bit blank_on;
@@ -470,6 +471,7 @@ class kpu_refmodel;
     load_compare_thresholds();
     tick_count = 0;
 
+    in_en_q = prochot_in_en;
     p_sync1 = 1'b1;
     p_sync2 = 1'b1;
     p_filt = 1'b0;
@@ -651,7 +653,7 @@ class kpu_refmodel;
     tick_count = tick ? 0 : tick_count + 1;
 
     // SOURCE STATES OF THIS CYCLE
-    ext = prochot_in_en && (p_filt || blank_on || oe);
+    ext = in_en_q && (p_filt || blank_on || oe);
     for (int z = 0; z < num_planes; z++) begin
       vr_active[z] = v_filt[z] && vrhot_en[z];
       thermal[z] = zone_warm[z] || hot;
@@ -875,6 +877,9 @@ class kpu_refmodel;
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
       if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[15:0]) | (data[15:0] & mask[15:0]);
     end
+    // The pin unit registers the external state with the input enable, so a
+    // committed mode reaches the resolver one cycle after a committed cap.
+    in_en_q = prochot_in_en;
     if (commit_now) begin
       active = shadow;
       decode_active(1'b0);
