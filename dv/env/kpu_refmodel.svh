@@ -112,6 +112,7 @@ class kpu_refmodel;
 
   // PROCHOT_N
   bit in_en_q;  // PROCHOT_IN_EN as the external state register holds it
+  bit [KPU_MAX_PLANES-1:0] vrhot_en_q;  // VRHOT_EN as the plane state registers hold it
   bit p_sync1, p_sync2, p_filt;
   int p_count;
   bit blank_on;
@@ -472,6 +473,7 @@ class kpu_refmodel;
     tick_count = 0;
 
     in_en_q = prochot_in_en;
+    vrhot_en_q = vrhot_en;
     p_sync1 = 1'b1;
     p_sync2 = 1'b1;
     p_filt = 1'b0;
@@ -655,7 +657,7 @@ class kpu_refmodel;
     // SOURCE STATES OF THIS CYCLE
     ext = in_en_q && (p_filt || blank_on || oe);
     for (int z = 0; z < num_planes; z++) begin
-      vr_active[z] = v_filt[z] && vrhot_en[z];
+      vr_active[z] = v_filt[z] && vrhot_en_q[z];
       thermal[z] = zone_warm[z] || hot;
     end
 
@@ -877,9 +879,11 @@ class kpu_refmodel;
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
       if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[15:0]) | (data[15:0] & mask[15:0]);
     end
-    // The pin unit registers the external state with the input enable, so a
-    // committed mode reaches the resolver one cycle after a committed cap.
+    // The pin unit registers the external and VRHOT states with their
+    // enables, so a committed mode or VRHOT_EN reaches the resolver one
+    // cycle after a committed cap.
     in_en_q = prochot_in_en;
+    vrhot_en_q = vrhot_en;
     if (commit_now) begin
       active = shadow;
       decode_active(1'b0);
