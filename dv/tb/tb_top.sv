@@ -175,6 +175,7 @@ module tb_top;
 `include "test_dvfs.svh"
 `include "test_power.svh"
 `include "test_telem.svh"
+`include "test_chip.svh"
 
   // WATCHDOG
   longint unsigned max_cycles = 2_000_000;
@@ -194,7 +195,7 @@ module tb_top;
   string test_name;
   bit dispatch_armed = 1'b0;
   int dispatch_done = 0;
-  bit [5:0] dispatch_found = '0;
+  bit [6:0] dispatch_found = '0;
 
 `define KPU_TB_GROUP(index, dispatch_task) \
   initial begin \
@@ -211,6 +212,7 @@ module tb_top;
   `KPU_TB_GROUP(3, dispatch_dvfs)
   `KPU_TB_GROUP(4, dispatch_power)
   `KPU_TB_GROUP(5, dispatch_telem)
+  `KPU_TB_GROUP(6, dispatch_chip)
 
 `undef KPU_TB_GROUP
 
@@ -229,7 +231,7 @@ module tb_top;
     do_reset(8);
     dispatch_armed = 1'b1;
 
-    wait (dispatch_done == 6);
+    wait (dispatch_done == 7);
     if (dispatch_found == '0) tb_fail($sformatf("unknown test %s", test_name));
     else if (!$onehot(dispatch_found)) tb_fail($sformatf("test %s is in two groups", test_name));
 
