@@ -90,6 +90,7 @@ residency counters                       ``telem_residency``, ``telem_read_race`
 event log, order and drops               ``telem_log``, ``telem_drop_saturate``
 window access timing                     ``telem_windows``
 telemetry under random traffic           ``telem_random``
+every source at once, resets in traffic  ``chip_random``
 =======================================  =============================================
 
 Corner cases of the requirements
@@ -100,10 +101,118 @@ Case                                                   Test
 =====================================================  =========================
 external assertion inside the release-blanking window  ``pin_blanking``
 pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
-droop during a frequency step                          ``dvfs_droop_leading``
-table write while a transition is in flight            ``dvfs_table_in_flight``
+droop during a frequency step                          ``dvfs_droop_leading``, ``chip_random``
+table write while a transition is in flight            ``dvfs_table_in_flight``, ``chip_random``
 power limit below the lowest operating point           ``pwr_floor``
 =====================================================  =========================
+
+Whole-chip random test
+----------------------
+
+``chip_random`` drives every source at once on both builds, from the seed
+alone, in four segments separated by resets. Each reset falls in the access
+phase of an APB write, which must be dropped, and the first cycle after it is
+the setup phase of the next access. Each segment commits a random base
+configuration, then the power configuration, and runs random software actions
+against plant processes until its share of the run is spent.
+
+===============================  ==================================================
+Part                             Stimulus
+===============================  ==================================================
+second socket                    long assertions and pulses one cycle either side
+                                 of the filter width
+PROCHOT_N mode                   every mode once per run at a segment start, and
+                                 random mode and PROCHOT_FORCE commits
+VRHOT_N                          random assertions per plane
+thermal RC die                   zone powers and jumps across both thresholds; in
+                                 runs with ``+CHIP_TRIP`` one zone above TRIP
+droop                            light and heavy margins on random cores, half of
+                                 them when a core's ratio moves or its plane's
+                                 request rises
+workload                         idle, heavy and random demand steps, with the
+                                 activity following each core's ratio and enable
+software                         software caps, random writes with random strobes,
+                                 shadow readbacks, PIN_CTRL modes, V-F tables
+                                 committed while a request is up (one in four not
+                                 monotone), VR_TIMEOUT clears, power readbacks
+regulator and clock generator    slow slews (late acknowledges, some past the
+                                 timeout), lost and stuck acknowledges, random
+                                 acknowledge drop and clock settle times
+===============================  ==================================================
+
+Some settings stay fixed so that the models stay exact. ``LOOP_MARGIN`` is
+65,535, above every ceiling budget, because the applied sum that the loops
+sample at a tick is not tied to a port cycle and every source moves the
+ratios at random; tracking by the applied sum is left to ``pwr_windup``. The
+leakage table depends on temperature only, so the VID at a tick does not
+move the estimate, and the sensors report halfway between ticks. TIMEBASE,
+the trims, the leakage grid and table stay as set up in each segment. The
+weights and the average shifts keep their reset values in ``chip_random``,
+and ``chip_random_estimator`` commits them at random as well. The large
+build uses a tick of 425 cycles, so that a commit's allocator run and the
+overrun run after it both end within the tick.
+
+Two variants share the test. ``chip_random_first_tick`` commits the power
+configuration alone at the first tick after each reset, and
+``chip_random_estimator`` also commits new weights and average shifts.
+
+Every run prints lines ``SUMMARY`` with the count of each stimulus kind, each
+cause bit (rises and cycles, from the reference model's cause vector), each
+source's bound, the threshold crossings, trips, drives, DVFS handshakes and
+timeouts, and the loop ticks and allocator cap switches. A run fails when it
+exercised too little. For a run of 80,000 cycles it needs at least 15
+commits, one table commit during a transition, one refused table, five
+software cap commits, ten random writes, three power readbacks, five
+second-socket and five VRHOT_N assertions, ten heavy droops, three droops in
+a frequency step, five workload steps, three external PROCHOT assertions,
+ten raises, five lowerings and ten allocator switches, and these counts
+scale with the run's length (at least one each). Every run also needs a reset between segments, every
+PROCHOT_N mode committed, a crossing of both thresholds, a regulator
+timeout, control intervals for at least half of its ticks, every cause bit
+(THERMTRIP only in a trip run), a trip in a trip run and a core-cycle with
+two sources in force.
+
+The list runs three seeds of the small build and two of the large, one of
+each with a trip. The large build runs 28,000 cycles against 60,000 because
+its cycles cost several times as much simulation time.
+``chip_trip_table`` is a directed companion: it commits a table with a lower
+point 0 while a trip holds every core, and measures the commit to the new
+trip ratio against the commit bound of 4 cycles.
+
+The three safety properties of the requirements are checked throughout.
+
+=====================================================  ==================================================
+Property                                               Checks
+=====================================================  ==================================================
+the chip never drives PROCHOT_N because of an          safety checker ``a_drive_has_cause`` (a rising
+external assertion                                     ``prochot_n_oe`` needs a possibly hot sample or
+                                                       PROCHOT_FORCE); the scoreboard compares
+                                                       ``prochot_n_oe`` every cycle with the model,
+                                                       whose drive reads only the chip-hot state,
+                                                       PROCHOT_FORCE and the mode
+no core above the frequency of its plane's present     the reference model's rail check, every cycle:
+voltage, during transitions too                        each ratio against the accepted table at the
+                                                       lower of the rail's VID and the VID it last
+                                                       settled at while a request is up
+every active source caps within its bound, and the     the bound monitor of ``chip_random`` (below),
+most restrictive source wins                           and the scoreboard's per-cycle comparison of
+                                                       every core's ratio, enable and skip, whose
+                                                       model takes the lowest cap with the design's
+                                                       latencies; the power source's window of 24 plus
+                                                       384 cycles is the scoreboard's cap switch check
+=====================================================  ==================================================
+
+The bound monitor does not use the reference model. From the ports and the
+committed configuration it finds each source that must be in force: the
+software cap, a droop margin below HEAVY for more than 5 cycles, PROCHOT_N or
+a plane's VRHOT_N low for more than the filter width plus 8 cycles with the
+input enabled, a sensor sample at or above T0 (the zone) or T1 (every core)
+more than 10 cycles old, ``thermtrip_n`` low for more than 3 cycles (point
+0 of the accepted table), and the allocator output held for more than 4
+cycles. Between a COMMIT write and a few cycles after PENDING reads clear,
+it takes the looser of the old and the new configuration. Every core's ratio
+must be at or below the lowest cap in force. The monitor checks ratios only,
+so duty caps are checked by the scoreboard alone.
 
 Design review findings
 ----------------------
