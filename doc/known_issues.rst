@@ -12,6 +12,38 @@ runner reads. A listed test still runs, and its failure is reported as known.
   against the 5% target. The model's range predicted the bound would hold
   there. The design holds it for steps up to 1.06 times ``PL_BURST``.
 
+* ``chip_trip_table`` (small): while a thermal trip holds every core at the
+  ratio of accepted point 0, a commit of a monotone table with a lower point
+  0 reaches the cores in 5 cycles, against the bound of 4 for a commit that
+  lowers a source cap (the interface specification, Latency bounds). The
+  reference model takes the new trip ratio at the commit plus 4.
+
+* ``chip_random`` (small): seed 402, a trip run, shows every core one cycle
+  late at the new ratio after a V-F table commit during the trip (cycle
+  36719: expected 14, seen 8; cycle 43802: expected 13, seen 14), the case
+  of ``chip_trip_table``.
+
+* ``chip_random`` (large): seed 404, a trip run, shows the same at cycle
+  27721 (expected 13, seen 8).
+
+* ``chip_random_first_tick`` (small): the loops and the allocator enabled by
+  a commit at the first tick after reset start from the floor budget. A
+  disabled loop holds ``I = C << 8`` (the interface specification, Control
+  loops), so the first runs should give the ceiling budget, but
+  ``CHIP_BUDGET`` reads near the floor budget (seed 411: expected 2050 after
+  the tick at cycle 1370, seen 352) and the allocator gives every core its
+  floor from cycle 523. A loop enabled at any later tick starts at the
+  ceiling, as in ``chip_random``.
+
+* ``chip_random_estimator`` (small): after a commit of new ``PWR_WEIGHT`` or
+  average shifts, ``PWR_SHORT`` and ``PWR_LONG`` differ from the power model
+  (seed 421: after the tick at cycle 2481 ``PWR_SHORT`` expected 3831, seen
+  3825, ``PWR_LONG`` expected 1278, seen 1258). The power model applies a
+  commit at a tick to the window that tick closes. Whether the model or the
+  design is wrong is not yet found; see the weakness on the shift timing.
+  The same run also meets the model's DVFS timeout check of a lowered limit
+  below (cycle 4017).
+
 Missing features
 ----------------
 
@@ -52,3 +84,37 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* The interface specification says that the averages use the shifts active
+  in the cycle of the tick that closes a window, so that a commit at a tick
+  applies to the next window. The design, and the power model with it, use
+  the shifts that the commit loads for the window that the tick closes. A
+  power model that follows the text fails ``pwr_estimate`` (small, seed 301:
+  ``PWR_SHORT`` after the tick at cycle 522 expected 235, seen 279). The
+  specification or the design must change.
+* The interface specification gives no latency for a commit of
+  ``PIN_CTRL`` (PROCHOT_N mode or ``VRHOT_EN``) or of a thermal threshold.
+  The design applies a mode or ``VRHOT_EN`` commit one cycle after a cap
+  commit (a probe that enabled the input with the line held low saw the
+  PROCHOT cap at the commit plus 5 cycles, where a lower cap takes 4), and a
+  threshold commit one cycle later than a trim, as its sensor pipeline does.
+  The reference model follows the design here, so no test bounds these.
+* The specification requires both that ``m_vr_vid`` changes only one cycle
+  before ``m_vr_req`` rises and that a request is made only while the
+  synchronized acknowledge is low. An acknowledge that rises spuriously in
+  the cycle between the two cannot satisfy both, and one that rises within
+  the synchronizer delay before a request is taken as the acknowledge of it,
+  so the ceiling rises with the rail still low. ``chip_random`` therefore
+  holds an acknowledge high only after a handshake has raised it. Seen in
+  development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
+  core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
+* When a commit lowers ``DVFS_TIMEOUT`` below the count of a wait in
+  progress, the design times out in the next cycle, but the reference model
+  reports a missing timeout at that tick already.
+* ``kpu_safety_checker`` (``a_drive_has_cause``) fired once in a development
+  run of ``chip_random_estimator`` while the scoreboard agreed with the
+  model's drive. The final list does not reproduce it and it is not yet
+  analysed, so a gap in the checker's view of the hot state is as possible
+  as a drive with no cause.
+* ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
+  tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
+  monitor checks ratios, not duties, against the caps in force.
