@@ -1330,7 +1330,10 @@ class kpu_refmodel;
           end
           if (tick && !ack_seen[z]) begin
             wait_ticks[z]++;
-            if (req && wait_ticks[z] > timeout_ticks + 1 && !req_reported[z]) begin
+            // A commit that lowers the limit below the count times out in the
+            // next cycle, so a tick right after it is not judged.
+            if (req && wait_ticks[z] > timeout_ticks + 1 && step_no - timeout_step > 2 &&
+                !req_reported[z]) begin
               req_reported[z] = 1'b1;
               model_error($sformatf("%s no timeout after %0d ticks", where, wait_ticks[z]));
             end
