@@ -175,7 +175,6 @@ module tb_top;
 `include "test_dvfs.svh"
 `include "test_power.svh"
 `include "test_telem.svh"
-`include "test_chip.svh"
 
   // WATCHDOG
   longint unsigned max_cycles = 2_000_000;
@@ -239,5 +238,9 @@ module tb_top;
     tb_summary(test_name);
     $finish;
   end
+
+  // The chip group comes last, so that its processes leave the random seeds
+  // of the other groups' processes as they were.
+`include "test_chip.svh"
 
 endmodule

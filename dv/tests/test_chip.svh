@@ -566,8 +566,8 @@
         cr_note(CR_K_MODE);
         if (force_on) cr_note(CR_K_FORCE);
       end
-      7, 8, 9: cr_table_in_flight();
-      10: begin
+      7, 8: cr_table_in_flight();
+      9, 10: begin
         bit [31:0] data;
         reg_read(REG_STATUS, data);
         if (data[STS_VR_TIMEOUT]) begin
@@ -768,9 +768,9 @@
     while (cr_running && !(cr_segment == cr_trip_segment && cr_segment_half())) @(posedge clk);
     if (!cr_running) return;
     z = $urandom_range(NUM_PLANES - 1);
-    u_sensors.rc_set_temp(z, 118.0);
+    u_sensors.rc_set_temp(z, 125.0);
     cr_note(CR_K_TRIP);
-    cr_wait(600);
+    cr_wait(2 * CR_TICK);
     u_sensors.rc_set_temp(z, 95.0);
   endtask
 
@@ -852,12 +852,21 @@
   // Slow slews make acknowledges late, some past DVFS_TIMEOUT. A lost
   // acknowledge never rises until a timeout, and a stuck one never falls.
   task automatic cr_regulator();
+    int segment_seen;
+    segment_seen = -1;
     while (cr_running) begin
       int z;
+      int pick;
       cr_wait(300 + $urandom_range(3000));
       if (!cr_running) break;
       z = $urandom_range(NUM_PLANES - 1);
-      case ($urandom_range(5))
+      pick = $urandom_range(5);
+      // every segment loses at least one acknowledge
+      if (cr_segment != segment_seen) begin
+        segment_seen = cr_segment;
+        pick = 1;
+      end
+      case (pick)
         0: begin
           u_vr.set_slew(10 + $urandom_range(30));
           cr_note(CR_K_ACK_LATE);
@@ -865,8 +874,22 @@
           u_vr.set_slew(1 + $urandom_range(2));
         end
         1: begin
+          // the acknowledge of a request that is up, and not yet
+          // acknowledged, is lost
           int timeouts_then;
           int waited;
+          bit found;
+          waited = 0;
+          found = 1'b0;
+          while (cr_running && !found && waited < 8000) begin
+            @(posedge clk);
+            waited++;
+            for (int k = 0; k < NUM_PLANES; k++)
+              if (m_vr_req[k] === 1'b1 && m_vr_ack[k] === 1'b0) begin
+                z = k;
+                found = 1'b1;
+              end
+          end
           timeouts_then = sb.model.timeouts[z];
           u_vr.set_ack_stuck(z, 2);
           cr_log($sformatf("plane %0d acknowledge lost", z));
