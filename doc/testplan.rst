@@ -133,11 +133,16 @@ workload                         idle, heavy and random demand steps, with the
                                  activity following each core's ratio and enable
 software                         software caps, random writes with random strobes,
                                  shadow readbacks, PIN_CTRL modes, V-F tables
-                                 committed while a request is up (one in four not
-                                 monotone), VR_TIMEOUT clears, power readbacks
+                                 committed while a request is up (the first and
+                                 every third not monotone), VR_TIMEOUT clears,
+                                 power readbacks; every segment starts with
+                                 software caps, random writes, a power readback
+                                 and a table commit
 regulator and clock generator    slow slews (late acknowledges, some past the
-                                 timeout), lost and stuck acknowledges, random
-                                 acknowledge drop and clock settle times
+                                 timeout), the acknowledge of a request lost
+                                 until it times out (at least once a segment),
+                                 an acknowledge stuck high after a handshake,
+                                 random acknowledge drop and clock settle times
 ===============================  ==================================================
 
 Some settings stay fixed so that the models stay exact. ``LOOP_MARGIN`` is
