@@ -90,6 +90,7 @@ class kpu_refmodel;
   int settle;
   bit trip_en, loss_trip_en;
   int t0, h0, t1, h1, trip_level, range_low, range_high, stale_ticks;
+  int cmp_t0, cmp_h0, cmp_t1, cmp_h1, cmp_trip;  // thresholds as the compare stage holds them
   int trim[];
   int cap_prochot_ratio, cap_prochot_duty;
   int cap_vrhot_ratio, cap_vrhot_duty;
@@ -103,11 +104,15 @@ class kpu_refmodel;
   int old_vid[16], old_ratio[16];  // table before the last accepted commit
   longint unsigned table_step;
   int hold_ticks, timeout_ticks;
+  int prev_timeout_ticks;        // limit before the last commit that changed it
+  longint unsigned timeout_step; // step of that commit
 
   // TIMEBASE
   int tick_count;
 
   // PROCHOT_N
+  bit in_en_q;  // PROCHOT_IN_EN as the external state register holds it
+  bit [KPU_MAX_PLANES-1:0] vrhot_en_q;  // VRHOT_EN as the plane state registers hold it
   bit p_sync1, p_sync2, p_filt;
   int p_count;
   bit blank_on;
@@ -436,6 +441,10 @@ class kpu_refmodel;
     end
     trip_ratio = vf_ratio[0];
     hold_ticks = at_least_one(active[REG_DVFS_HOLD][15:0]);
+    if (at_reset || at_least_one(active[REG_DVFS_TIMEOUT][15:0]) != timeout_ticks) begin
+      prev_timeout_ticks = at_reset ? at_least_one(active[REG_DVFS_TIMEOUT][15:0]) : timeout_ticks;
+      timeout_step = step_no;
+    end
     timeout_ticks = at_least_one(active[REG_DVFS_TIMEOUT][15:0]);
     r = active[REG_DROOP_CTRL];
     light = r[5:0];
@@ -449,11 +458,22 @@ class kpu_refmodel;
     end
   endfunction
 
+  function void load_compare_thresholds();
+    cmp_t0 = t0;
+    cmp_h0 = h0;
+    cmp_t1 = t1;
+    cmp_h1 = h1;
+    cmp_trip = trip_level;
+  endfunction
+
   // RESET
   function void reset_state();
     reset_config();
+    load_compare_thresholds();
     tick_count = 0;
 
+    in_en_q = prochot_in_en;
+    vrhot_en_q = vrhot_en;
     p_sync1 = 1'b1;
     p_sync2 = 1'b1;
     p_filt = 1'b0;
@@ -635,9 +655,9 @@ class kpu_refmodel;
     tick_count = tick ? 0 : tick_count + 1;
 
     // SOURCE STATES OF THIS CYCLE
-    ext = prochot_in_en && (p_filt || blank_on || oe);
+    ext = in_en_q && (p_filt || blank_on || oe);
     for (int z = 0; z < num_planes; z++) begin
-      vr_active[z] = v_filt[z] && vrhot_en[z];
+      vr_active[z] = v_filt[z] && vrhot_en_q[z];
       thermal[z] = zone_warm[z] || hot;
     end
 
@@ -770,12 +790,8 @@ class kpu_refmodel;
         blank_count++;
       end
     end
-    // The filter is held released while the input is off, so enabling the
-    // input never finds a stale asserted state.
-    if (!prochot_in_en) begin
-      p_filt = 1'b0;
-      p_count = 0;
-    end
+    // The filter keeps tracking the line while the input is disabled, so
+    // enabling the input with the line asserted applies the caps at once.
     oe = oe_next;
     p_sync2 = p_sync1;
     p_sync1 = s.prochot_n_i;
@@ -794,8 +810,8 @@ class kpu_refmodel;
       int rel0, rel1;
       any_t1 = 1'b0;
       any_h1 = 1'b0;
-      rel0 = (t0 > h0) ? t0 - h0 : 0;
-      rel1 = (t1 > h1) ? t1 - h1 : 0;
+      rel0 = (cmp_t0 > cmp_h0) ? cmp_t0 - cmp_h0 : 0;
+      rel1 = (cmp_t1 > cmp_h1) ? cmp_t1 - cmp_h1 : 0;
       for (int z = 0; z < num_planes; z++) begin
         bit any_t0, any_h0, none_valid;
         any_t0 = 1'b0;
@@ -806,11 +822,11 @@ class kpu_refmodel;
           i = z * sensors_per_zone + k;
           if (valid[i]) begin
             none_valid = 1'b0;
-            if (value[i] >= t0) any_t0 = 1'b1;
+            if (value[i] >= cmp_t0) any_t0 = 1'b1;
             if (value[i] >= rel0) any_h0 = 1'b1;
-            if (value[i] >= t1) any_t1 = 1'b1;
+            if (value[i] >= cmp_t1) any_t1 = 1'b1;
             if (value[i] >= rel1) any_h1 = 1'b1;
-            if (value[i] >= trip_level) hot_count++;
+            if (value[i] >= cmp_trip) hot_count++;
           end
         end
         zone_warm[z] = zone_warm[z] ? any_h0 : any_t0;
@@ -819,6 +835,11 @@ class kpu_refmodel;
       hot = hot ? any_h1 : any_t1;
       if (trip_en && hot_count >= 2) trip = 1'b1;
     end
+
+    // The design compares the trimmed values with the thresholds in the
+    // stage ahead of the zone and chip states, so a committed threshold
+    // reaches those states one cycle after a committed trim would.
+    load_compare_thresholds();
 
     // SENSOR VALUES FROM THE CAPTURED CODES
     for (int i = 0; i < num_sensors; i++) begin
@@ -858,6 +879,11 @@ class kpu_refmodel;
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
       if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[15:0]) | (data[15:0] & mask[15:0]);
     end
+    // The pin unit registers the external and VRHOT states with their
+    // enables, so a committed mode or VRHOT_EN reaches the resolver one
+    // cycle after a committed cap.
+    in_en_q = prochot_in_en;
+    vrhot_en_q = vrhot_en;
     if (commit_now) begin
       active = shadow;
       decode_active(1'b0);
@@ -1259,7 +1285,16 @@ class kpu_refmodel;
             // exact: ceiling register two cycles after the synchronized acknowledge
             ceiling_event(z, ack_step[z] + 4, ack_step[z] + 3);
           end else begin
-            if (wait_ticks[z] + 1 < timeout_ticks || wait_ticks[z] > timeout_ticks + 1)
+            // A timeout that ran out at a commit's tick used the limit of that
+            // cycle, which the commit has replaced since.
+            int low, high;
+            low = timeout_ticks;
+            high = timeout_ticks;
+            if (step_no - timeout_step <= 2) begin
+              low = min2(timeout_ticks, prev_timeout_ticks);
+              high = max2(timeout_ticks, prev_timeout_ticks);
+            end
+            if (wait_ticks[z] + 1 < low || wait_ticks[z] > high + 1)
               model_error($sformatf("%s request dropped without an acknowledge after %0d ticks, timeout %0d",
                                     where, wait_ticks[z], timeout_ticks));
             enter_fault(z);
@@ -1295,7 +1330,10 @@ class kpu_refmodel;
           end
           if (tick && !ack_seen[z]) begin
             wait_ticks[z]++;
-            if (req && wait_ticks[z] > timeout_ticks + 1 && !req_reported[z]) begin
+            // A commit that lowers the limit below the count times out in the
+            // next cycle, so a tick right after it is not judged.
+            if (req && wait_ticks[z] > timeout_ticks + 1 && step_no - timeout_step > 2 &&
+                !req_reported[z]) begin
               req_reported[z] = 1'b1;
               model_error($sformatf("%s no timeout after %0d ticks", where, wait_ticks[z]));
             end
@@ -1331,7 +1369,9 @@ class kpu_refmodel;
           end
         end
         DV_IDLE: begin
-          if (need_l > ack_vid[z]) begin
+          // An acknowledge that is high with no request holds a request back
+          // without limit, so nothing is due while it is seen high.
+          if (need_l > ack_vid[z] && !ack_s2[z]) begin
             due_steps[z]++;
             if (due_steps[z] == DUE_LIMIT)
               model_error($sformatf("%s raise to 0x%02h not started %0d cycles after it was due", where,
@@ -1383,10 +1423,12 @@ class kpu_refmodel;
             hold_count[z] = 0;
             due_steps[z] = 0;
             ceiling_event(z, step_no, step_no + 16);
-          end else if (cores_settled(z, ceil_value(z))) begin
+          end else if (cores_settled(z, ceil_value(z)) && !ack_s2[z]) begin
             due_steps[z]++;
             if (due_steps[z] == DUE_LIMIT + tick_cycles)
               model_error($sformatf("%s lowering request not started after the cores settled", where));
+          end else if (ack_s2[z]) begin
+            due_steps[z] = 0;
           end
         end
         default: ;

@@ -199,7 +199,7 @@ module tb_top;
   string test_name;
   bit dispatch_armed = 1'b0;
   int dispatch_done = 0;
-  bit [5:0] dispatch_found = '0;
+  bit [6:0] dispatch_found = '0;
 
 `define KPU_TB_GROUP(index, dispatch_task) \
   initial begin \
@@ -216,6 +216,7 @@ module tb_top;
   `KPU_TB_GROUP(3, dispatch_dvfs)
   `KPU_TB_GROUP(4, dispatch_power)
   `KPU_TB_GROUP(5, dispatch_telem)
+  `KPU_TB_GROUP(6, dispatch_chip)
 
 `undef KPU_TB_GROUP
 
@@ -234,7 +235,7 @@ module tb_top;
     do_reset(8);
     dispatch_armed = 1'b1;
 
-    wait (dispatch_done == 6);
+    wait (dispatch_done == 7);
     if (dispatch_found == '0) tb_fail($sformatf("unknown test %s", test_name));
     else if (!$onehot(dispatch_found)) tb_fail($sformatf("test %s is in two groups", test_name));
 
@@ -242,5 +243,9 @@ module tb_top;
     tb_summary(test_name);
     $finish;
   end
+
+  // The chip group comes last, so that its processes leave the random seeds
+  // of the other groups' processes as they were.
+`include "test_chip.svh"
 
 endmodule
