@@ -104,8 +104,14 @@ module kpu_dvfs_checker #(
   assert property (floor_ratio == table_ratio[7:0])
   else $error("floor_ratio %0d, accepted point 0 ratio %0d", floor_ratio, table_ratio[7:0]);
 
+  // PER-PLANE SIGNALS IN TEMPORAL CHECKS
+  // $past, $rose, $stable, $changed and |=> only read ports and signals at
+  // module scope. Verilator 5.052 takes wrong sampled values of a signal
+  // declared inside a generate block for every iteration after the first.
+  logic [NUM_PLANES-1:0] ack_seen_low;
+
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
-    logic req, ack, booted, ack_seen_low;
+    logic req, ack, booted;
     logic [7:0] vid, ceiling, ack_vid, safe_vid, ack_model, volt_floor, limit;
     logic [3:0] state;
     logic fault;
@@ -127,20 +133,20 @@ module kpu_dvfs_checker #(
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        req_prev       <= 1'b0;
-        ack_prev       <= 1'b1;
-        vid_prev       <= BootVid;
-        booted_prev    <= 1'b0;
-        ack_model_prev <= 8'h00;
-        ack_seen_low   <= 1'b0;
+        req_prev            <= 1'b0;
+        ack_prev            <= 1'b1;
+        vid_prev            <= BootVid;
+        booted_prev         <= 1'b0;
+        ack_model_prev      <= 8'h00;
+        ack_seen_low[plane] <= 1'b0;
       end else begin
         req_prev       <= req;
         ack_prev       <= ack;
         vid_prev       <= vid;
         booted_prev    <= booted;
         ack_model_prev <= ack_model;
-        if (req) ack_seen_low <= 1'b0;
-        else if (!ack) ack_seen_low <= 1'b1;
+        if (req) ack_seen_low[plane] <= 1'b0;
+        else if (!ack) ack_seen_low[plane] <= 1'b1;
       end
     end
 
@@ -204,25 +210,37 @@ module kpu_dvfs_checker #(
 
     // REGULATOR HANDSHAKE
     a_vid_stable :
-    assert property (req |=> !req || $stable(vid))
+    assert property (m_vr_req[plane] |=> !m_vr_req[plane] || $stable(m_vr_vid[8*plane+:8]))
     else $error("plane %0d: m_vr_vid changed while m_vr_req was high", plane);
 
     // The VID goes out one cycle ahead of the request, which follows once the
     // synchronized acknowledge is low.
     a_vid_setup :
-    assert property ($rose(req) |-> $stable(vid) && $past(!req))
+    assert property ($rose(
+        m_vr_req[plane]
+    ) |-> $stable(
+        m_vr_vid[8*plane+:8]
+    ) && $past(
+        !m_vr_req[plane]
+    ))
     else $error("plane %0d: m_vr_vid did not lead m_vr_req by a cycle", plane);
 
     a_vid_with_request :
-    assert property (rst_n && run >= 1 && $changed(vid) |-> !req ##1 ($rose(req) || $past(ack)))
+    assert property (rst_n && run >= 1 && $changed(
+        m_vr_vid[8*plane+:8]
+    ) |-> !m_vr_req[plane] ##1 ($rose(
+        m_vr_req[plane]
+    ) || $past(
+        vr_ack[plane]
+    )))
     else $error("plane %0d: m_vr_vid changed without a request in the next cycle", plane);
 
     a_request_ack_low :
-    assert property (rst_n && run >= 2 && $rose(req) |-> $past(!ack))
+    assert property (rst_n && run >= 2 && $rose(m_vr_req[plane]) |-> $past(!vr_ack[plane]))
     else $error("plane %0d: request decided with the acknowledge high", plane);
 
     a_request_after_release :
-    assert property ($rose(req) |-> $past(ack_seen_low || !ack))
+    assert property ($rose(m_vr_req[plane]) |-> $past(ack_seen_low[plane] || !vr_ack[plane]))
     else $error("plane %0d: request before the acknowledge was seen low", plane);
 
     // A lowering is decided, with its target on m_vr_vid, only once the
@@ -246,7 +264,9 @@ module kpu_dvfs_checker #(
     else $error("plane %0d: lowering request while the ceiling was moving", plane);
 
     a_done_events :
-    assert property (evt_dvfs_raised[plane] || evt_dvfs_lowered[plane] |-> $past(req && ack))
+    assert property (evt_dvfs_raised[plane] || evt_dvfs_lowered[plane] |-> $past(
+        m_vr_req[plane] && vr_ack[plane]
+    ))
     else $error("plane %0d: raise or lowering event without a handshake", plane);
 
     a_timeout_event :
