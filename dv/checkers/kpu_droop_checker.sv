@@ -37,12 +37,24 @@ module kpu_droop_checker #(
 
   assign quiet_limit = (cfg_droop_quiet == '0) ? 17'd1 : {1'b0, cfg_droop_quiet};
 
+  // PER-CORE SIGNALS
+  // The temporal checks read only signals at module scope. Verilator 5.052
+  // takes wrong sampled values for $past, ##1 and |=> of a signal declared
+  // inside a generate block, for every iteration after the first.
+  logic [NUM_CORES-1:0] enabled, skip, heavy, event_pulse;
+  logic [NUM_CORES-1:0] below_heavy, quiet, quiet_long;
+
+  assign enabled     = cfg_droop_en;
+  assign skip        = droop_skip;
+  assign heavy       = droop_heavy;
+  assign event_pulse = evt_droop_heavy;
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
 
     // SAMPLE AT THE STATE STAGE
     // sample is the margin one cycle after the port, as the state stage sees it.
     logic [5:0] sample;
-    logic below_light, below_heavy, quiet;
+    logic below_light;
     logic [16:0] quiet_run_prev, quiet_run;
 
     always_ff @(posedge clk) begin
@@ -51,68 +63,64 @@ module kpu_droop_checker #(
     end
 
     assign below_light = sample < cfg_droop_light;
-    assign below_heavy = sample < cfg_droop_heavy;
-    assign quiet = !below_light && !below_heavy;
+    assign below_heavy[core] = sample < cfg_droop_heavy;
+    assign quiet[core] = !below_light && !below_heavy[core];
 
     // Consecutive quiet samples up to and including this one.
-    assign quiet_run = !quiet ? '0 : (quiet_run_prev == '1) ? quiet_run_prev : quiet_run_prev + 1'b1;
+    assign quiet_run = !quiet[core] ? '0 : (quiet_run_prev == '1) ? quiet_run_prev : quiet_run_prev + 1'b1;
 
     always_ff @(posedge clk) begin
       if (!rst_n) quiet_run_prev <= '0;
       else quiet_run_prev <= quiet_run;
     end
 
-    logic enabled, skip, heavy, event_pulse, quiet_long;
-
-    assign enabled = cfg_droop_en[core];
-    assign skip = droop_skip[core];
-    assign heavy = droop_heavy[core];
-    assign event_pulse = evt_droop_heavy[core];
-    assign quiet_long = quiet_run >= quiet_limit;
+    assign quiet_long[core] = quiet_run >= quiet_limit;
 
     // ASSERT
     a_skip_on_droop :
-    assert property (armed && enabled && !quiet |=> skip)
+    assert property (armed && enabled[core] && !quiet[core] |=> skip[core])
     else $error("core %0d: margin below LIGHT or HEAVY gave no skip", core);
 
     a_heavy_on_heavy :
-    assert property (armed && enabled && below_heavy |=> heavy)
+    assert property (armed && enabled[core] && below_heavy[core] |=> heavy[core])
     else $error("core %0d: margin below HEAVY gave no heavy state", core);
 
     a_heavy_with_skip :
-    assert property (heavy |-> skip)
+    assert property (heavy[core] |-> skip[core])
     else $error("core %0d: heavy state without skip", core);
 
     // DISABLE
     a_off_when_disabled :
-    assert property (armed && !enabled |=> !skip && !heavy)
+    assert property (armed && !enabled[core] |=> !skip[core] && !heavy[core])
     else $error("core %0d: droop state while DROOP_EN is clear", core);
 
     // RISE ONLY ON A DROOP SAMPLE
     a_skip_rise_cause :
-    assert property (armed && !skip ##1 skip |-> $past(enabled && !quiet))
+    assert property (armed && !skip[core] ##1 skip[core] |-> $past(enabled[core] && !quiet[core]))
     else $error("core %0d: skip rose with no droop sample", core);
 
     a_heavy_rise_cause :
-    assert property (armed && !heavy ##1 heavy |-> $past(enabled && below_heavy))
+    assert property (armed && !heavy[core] ##1 heavy[core] |-> $past(
+        enabled[core] && below_heavy[core]
+    ))
     else $error("core %0d: heavy rose with no sample below HEAVY", core);
 
     // HOLD AND RELEASE
     a_skip_holds :
-    assert property (armed && enabled && skip && !quiet_long |=> skip)
+    assert property (armed && enabled[core] && skip[core] && !quiet_long[core] |=> skip[core])
     else $error("core %0d: skip released before QUIET quiet samples", core);
 
     a_heavy_holds :
-    assert property (armed && enabled && heavy && !quiet_long |=> heavy)
+    assert property (armed && enabled[core] && heavy[core] && !quiet_long[core] |=> heavy[core])
     else $error("core %0d: heavy released before QUIET quiet samples", core);
 
     a_release_after_quiet :
-    assert property (armed && skip && quiet_long |=> !skip && !heavy)
+    assert property (armed && skip[core] && quiet_long[core] |=> !skip[core] && !heavy[core])
     else $error("core %0d: no release after QUIET quiet samples", core);
 
     // EVENT
     a_heavy_event :
-    assert property (armed |-> event_pulse == (heavy && !$past(heavy)))
+    assert property (armed |-> event_pulse[core] == (heavy[core] && !$past(heavy[core])))
     else $error("core %0d: heavy event does not match the heavy rise", core);
   end
 
