@@ -64,11 +64,6 @@ module kpu_loop_checker #(
   assert property (tick_taken |-> ##[1:PowerBound] pwr_valid)
   else $error("no pwr_valid within %0d cycles of the tick", PowerBound);
 
-  // FLOOR EVENT
-  a_floor_with_budget :
-  assert property (evt_power_floor |-> budget_valid && chip_budget == floor_sum)
-  else $error("floor event with budget %0d, floor %0d", chip_budget, floor_sum);
-
   // BUDGET LIMITS
   // Outputs kept from an earlier interval may predate a change of the limits,
   // so the range is checked when every enabled loop ran at this tick.
@@ -82,6 +77,12 @@ module kpu_loop_checker #(
   assert property (budget_valid && all_ran
       |-> chip_budget >= floor_sum && chip_budget <= ceiling_sum)
   else $error("budget %0d outside %0d to %0d", chip_budget, floor_sum, ceiling_sum);
+
+  // A loop that did not run at this tick keeps the output and the below flag
+  // of its last run, which may have been clamped to an earlier F.
+  a_floor_with_budget :
+  assert property (evt_power_floor |-> budget_valid && (!all_ran || chip_budget == floor_sum))
+  else $error("floor event with budget %0d, floor %0d", chip_budget, floor_sum);
 
   a_budget_no_loop :
   assert property (budget_valid && loop_en == 3'b000 |-> chip_budget == ceiling_sum)
