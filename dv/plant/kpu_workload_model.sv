@@ -18,25 +18,36 @@ module kpu_workload_model #(
   bit speed_en[NUM_CORES];
   longint unsigned emitted[NUM_CORES];  // activity increments put out since clear
 
+  // ACTIVITY PINS
+  // Each core and class has a nibble of its own behind the port. Verilator
+  // 5.052 loses all but a few of the updates to a wide vector that takes
+  // indexed non-blocking writes from this clocked loop and from the tasks
+  // below, which left the large build's cores nearly idle.
+  logic [3:0] nibble[NUM_CORES*4];
+
+  for (genvar g = 0; g < NUM_CORES * 4; g++) begin : g_nibble
+    assign activity[g*4+:4] = nibble[g];
+  end
+
   initial begin
-    activity = '0;
+    for (int i = 0; i < NUM_CORES * 4; i++) nibble[i] = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       speed_ratio[c] = 255;
       speed_en[c] = 1'b1;
       emitted[c] = 0;
       for (int k = 0; k < 4; k++) begin
-        demand[c][k] = 0;
+        demand[c][k]  = 0;
         residue[c][k] = 0;
       end
     end
   end
 
   task automatic set_activity(input int core, input int class_index, input int value);
-    activity[core*16+class_index*4+:4] <= value[3:0];
+    nibble[core*4+class_index] <= value[3:0];
   endtask
 
   task automatic set_all(input int value);
-    activity <= {(NUM_CORES * 4) {value[3:0]}};
+    for (int i = 0; i < NUM_CORES * 4; i++) nibble[i] <= value[3:0];
   endtask
 
   // STEPPED WORKLOADS
@@ -50,7 +61,7 @@ module kpu_workload_model #(
 
   task automatic set_scaling(input bit on);
     scaling = on;
-    if (!on) activity <= '0;
+    if (!on) for (int i = 0; i < NUM_CORES * 4; i++) nibble[i] <= '0;
   endtask
 
   // Ratio and enable of every core in the cycle that ends at the next edge.
@@ -83,7 +94,7 @@ module kpu_workload_model #(
           end
           if (value > 15) value = 15;
           emitted[c] += value;
-          activity[c*16+k*4+:4] <= value[3:0];
+          nibble[c*4+k] <= value[3:0];
         end
       end
     end
