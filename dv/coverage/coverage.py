@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Measure line, branch and cover-point coverage of the RTL in Verilator.
 
-Builds the testbench once per build, runs the test lists, merges the runs and
-checks the results against the coverage goal. Run it through `make coverage`.
+Builds the testbench for each build, runs the test lists, lets
+verilator_coverage merge and annotate the runs, and checks its totals against
+the goal and the waivers. Run it through `make coverage`.
 """
 
 import argparse
@@ -29,7 +30,6 @@ BUILDS = ("small", "large")
 PASS_MARK = "TEST PASSED"
 ERROR_RE = re.compile(r"%Error|^ERROR:|^FATAL:|TEST FAILED", re.MULTILINE)
 
-# VERILATOR
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
@@ -45,6 +45,7 @@ RUN_PLUSARGS = ["+verilator+rand+reset+0"]
 # COVER POINTS
 # Each row of the test plan's cover point table and the labels that stand
 # for it. A row is hit when every label matching one of its patterns is hit.
+COVER_SOURCE = HERE / "kpu_cover.sv"
 COVER_ROWS = [
     ("each mode (input-only, output-only, bidirectional, off)", ["cp_mode_*"]),
     ("filter width 1 and a width above 1,000", ["cp_filter_width_*"]),
@@ -68,8 +69,6 @@ COVER_ROWS = [
     ("event dropped while pending, ring wrap", ["cp_log_*"]),
     ("residency read during a fold", ["cp_residency_*"]),
 ]
-COVER_PAGE = "v_user/kpu_cover"
-EXPECTED_LABELS = 4 + 2 + 3 + 8 + 1 + 2 + 9 + 2 + 35 + 4 + 2 + 3 + 10 + 5 + 2 + 1 + 2 + 1
 
 
 class CoverageError(Exception):
@@ -94,57 +93,34 @@ def run(words, cwd, log_path, timeout=None):
             return None
 
 
-# TOOLS
-def check_tools():
-    missing = [tool for tool in ("verilator", "verilator_coverage", "cc", "make")
-               if shutil.which(tool) is None]
-    if missing:
-        fail("not on PATH: " + " ".join(missing))
-    version = subprocess.run(["verilator", "--version"], capture_output=True,
-                             text=True).stdout.strip()
-    if not version.startswith("Verilator 5."):
-        fail(f"Verilator 5 is needed, found '{version}'")
-    return version
-
-
 # BUILD
-def c_sources(list_path):
-    """C files named in a file list, which Verilator would compile as C++."""
-    sources = []
-    for raw in list_path.read_text().splitlines():
-        word = raw.split("//", 1)[0].strip()
-        if word.endswith(".c"):
-            sources.append((list_path.parent / word).resolve())
-    return sources
-
-
 def build_model(build, rtl_dir, out_dir, jobs):
     model_dir = out_dir / build
     model_dir.mkdir(parents=True, exist_ok=True)
     log_path = out_dir / f"build-{build}.log"
     log_path.write_text("")
-    checkers = sorted(str(path) for path in (ROOT / "dv" / "checkers").glob("*.sv"))
+    checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     words = ["verilator", *VERILATOR_FLAGS, "--Mdir", model_dir,
              *(["-DKPU_SMALL"] if build == "small" else []),
              HERE / "coverage.vlt",
              "-F", rtl_dir / "macros" / "macros_sim.f", "-F", rtl_dir / "kpu.f",
-             *checkers, HERE / "kpu_cover.sv", "-F", ROOT / "dv" / "tb" / "tb.f"]
+             *checkers, COVER_SOURCE, "-F", ROOT / "dv" / "tb" / "tb.f"]
     if run(words, ROOT, log_path) != 0:
         fail(f"{build} build: Verilator failed, see {log_path}")
 
-    # C files are compiled as C, so their functions keep C linkage for DPI.
-    for source in c_sources(ROOT / "dv" / "tb" / "tb.f"):
-        target = model_dir / (source.stem + ".o")
-        if not target.exists() or target.stat().st_mtime < source.stat().st_mtime:
+    # The file list's C files are compiled as C, so their DPI functions keep
+    # C linkage, and the makefile then finds their objects up to date.
+    for raw in (ROOT / "dv" / "tb" / "tb.f").read_text().splitlines():
+        word = raw.split("//", 1)[0].strip()
+        if word.endswith(".c"):
+            source = (ROOT / "dv" / "tb" / word).resolve()
+            target = model_dir / (source.stem + ".o")
             if run(["cc", "-c", "-o", target, source], model_dir, log_path) != 0:
                 fail(f"{build} build: cc failed on {source.name}, see {log_path}")
 
     if run(["make", "-f", "Vtb_top.mk", "-j", str(jobs)], model_dir, log_path) != 0:
         fail(f"{build} build: C++ compile failed, see {log_path}")
-    binary = model_dir / "Vtb_top"
-    if not binary.exists():
-        fail(f"{build} build: no Vtb_top in {model_dir}")
-    return binary
+    return model_dir / "Vtb_top"
 
 
 # TESTS
@@ -152,16 +128,15 @@ def select(entries, subset_path, only_list, only_test):
     if subset_path:
         wanted = set()
         for raw in Path(subset_path).read_text().splitlines():
-            line = raw.split("#", 1)[0].split()
-            if not line:
+            words = raw.split("#", 1)[0].split()
+            if not words:
                 continue
-            if len(line) != 3:
+            if len(words) != 3 or not words[2].isdigit():
                 fail(f"{subset_path}: expected '<test> <build> <seed>' in '{raw}'")
-            wanted.add((line[0], line[1], int(line[2])))
+            wanted.add((words[0], words[1], int(words[2])))
         present = {(entry["name"], entry["build"], entry["seed"]) for entry in entries}
-        absent = sorted(wanted - present)
-        if absent:
-            fail(f"{subset_path}: not in any test list: {absent}")
+        if wanted - present:
+            fail(f"{subset_path}: not in any test list: {sorted(wanted - present)}")
         entries = [entry for entry in entries
                    if (entry["name"], entry["build"], entry["seed"]) in wanted]
     if only_list:
@@ -206,96 +181,115 @@ def run_test(entry, binary, out_dir, timeout):
                 seconds=seconds, data=str(data_path), log=str(log_path))
 
 
-def sim_failed(log_dir, run_id):
-    log_path = log_dir / f"{run_id}.log"
-    if not log_path.is_file():
-        return False
-    return PASS_MARK not in log_path.read_text(errors="replace")
+# A known issue counts as known here only if the simulator fails it as well,
+# on the same build and seed.
+def fails_in_simulator(entry, rtl_dir, out_dir, timeout):
+    log_dir = out_dir / "simulator"
+    log_dir.mkdir(exist_ok=True)
+    result = run_tests.run_one(entry, run_tests.simulator_settings(), rtl_dir,
+                               ROOT / "dv", log_dir, timeout)
+    return result["status"] == "fail", result["log"]
 
 
 # COVERAGE DATA
-def parse_points(path):
-    """Yield the attribute dictionary and count of each point."""
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if number == 1 and line.startswith("# SystemC::Coverage"):
-            continue
-        match = pattern.match(line)
-        if not match:
-            fail(f"{path}:{number}: unparsed line")
-        fields = {}
-        for item in match.group(1).split("\x01")[1:]:
-            key, _, value = item.partition("\x02")
-            fields[key] = value
-        yield fields, int(match.group(2))
+def merge(data, out_dir):
+    log_path = out_dir / "merge.log"
+    log_path.write_text("")
+    merged = out_dir / "merged.dat"
+    annotated = out_dir / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    for step in (["--write", merged, *data],
+                 ["--annotate", annotated, "--annotate-all", "--annotate-min", "1", merged]):
+        if run(["verilator_coverage", *step], out_dir, log_path) != 0:
+            fail(f"verilator_coverage {step[0]} failed, see {log_path}")
+    return merged, annotated
 
 
-def source_lines(spec, default):
-    lines = set()
-    for part in (spec or str(default)).split(","):
-        first, _, last = part.partition("-")
-        if not first.isdigit():
+def read_lines(annotated, rtl_dir):
+    """Line verdicts of the annotated RTL, as {(file, line): covered}.
+    verilator_coverage marks a line whose points, over every instance and
+    run, were all entered with a blank, and any other line with % or ~."""
+    files = {}
+    for path in rtl_dir.rglob("*.v"):
+        files.setdefault(path.name, []).append(str(path.relative_to(rtl_dir.parent)))
+    lines = {}
+    for path in sorted(annotated.iterdir()):
+        if path.name not in files:
             continue
-        for line in range(int(first), int(last or first) + 1):
-            lines.add(line)
+        if len(files[path.name]) > 1:
+            fail(f"two RTL files are named {path.name}")
+        header, *text = path.read_text().splitlines()
+        if "verilator_coverage annotation" not in header:
+            fail(f"{path}: no annotation header")
+        for number, raw in enumerate(text, 1):
+            match = re.match(r"([ %~])\d{6,} ", raw)
+            if match:
+                lines[(files[path.name][0], number)] = match.group(1) == " "
+            elif raw[:8].strip():
+                fail(f"{path}:{number}: unparsed line")
+    if not lines:
+        fail(f"no RTL file in {annotated}")
     return lines
 
 
-def collect(merged, rtl_dir):
-    """Aggregate the merged points over instances and builds."""
-    rtl_prefix = str(rtl_dir.resolve()) + os.sep
-    lines = {}      # (file, line) -> {block: count}
-    branches = {}   # (file, line, column, kind) -> count
-    covers = {}     # label -> count
-    for fields, count in parse_points(merged):
-        kind = fields.get("t")
-        if kind == "user":
-            if not fields.get("page", "").startswith(COVER_PAGE):
-                continue
-            label = fields.get("o", "")
-            covers[label] = covers.get(label, 0) + count
+def read_points(merged, rtl_dir):
+    """Branch arms of the RTL, summed over instances and builds, and the
+    test plan's cover points."""
+    arms, covers = {}, {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for number, raw in enumerate(merged.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and raw.startswith("# SystemC::Coverage"):
             continue
-        path = str(Path(fields.get("f", "")).resolve()) if fields.get("f") else ""
-        if not path.startswith(rtl_prefix):
-            continue
-        relative = os.path.relpath(path, rtl_dir.resolve().parent)
-        line = int(fields.get("l", "0"))
-        if kind not in ("line", "branch"):
-            fail(f"unknown coverage point type '{kind}' in {merged}")
-        # A line counts as covered when every block and branch body that
-        # holds it was entered.
-        block = (line, fields.get("n"), fields.get("o"))
-        for number in source_lines(fields.get("S"), line):
-            blocks = lines.setdefault((relative, number), {})
-            blocks[block] = blocks.get(block, 0) + count
-        if kind == "branch":
-            key = (relative, line, fields.get("n"), fields.get("o"))
-            branches[key] = branches.get(key, 0) + count
-    line_hits = {key: min(blocks.values()) for key, blocks in lines.items()}
-    return line_hits, branches, covers
+        match = pattern.match(raw)
+        if not match:
+            fail(f"{merged}:{number}: unparsed line")
+        fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:])
+        source = Path(fields.get("f", "")).resolve()
+        count = int(match.group(2))
+        if fields.get("t") == "branch" and source.is_relative_to(rtl_dir):
+            key = (str(source.relative_to(rtl_dir.parent)), int(fields["l"]), fields["n"],
+                   fields["o"])
+            arms[key] = arms.get(key, 0) + count
+        elif fields.get("t") == "user" and source == COVER_SOURCE:
+            covers[fields["o"]] = covers.get(fields["o"], 0) + count
+    if not arms:
+        fail(f"no branch of the RTL in {merged}")
+    return arms, covers
+
+
+def cover_rows(points):
+    source = COVER_SOURCE.read_text()
+    declared = set(re.findall(r"^\s*(cp_\w+)\s*:\s*cover property", source, re.MULTILINE))
+    declared |= set(re.findall(r"`KPU_COVER_BIT\(\s*(cp_\w+)", source))
+    if declared - set(points):
+        fail(f"cover points missing from the data: {sorted(declared - set(points))}")
+    rows, claimed = [], set()
+    for row, patterns in COVER_ROWS:
+        labels = sorted(label for label in points
+                        if any(fnmatch.fnmatchcase(label, pattern) for pattern in patterns))
+        if not labels:
+            fail(f"no cover point stands for '{row}'")
+        claimed.update(labels)
+        rows.append((row, {label: points[label] for label in labels}))
+    if set(points) - claimed:
+        fail(f"cover points in no plan row: {sorted(set(points) - claimed)}")
+    return rows
 
 
 # WAIVERS
 def read_waivers(path, rtl_dir):
-    """Each line: path[:first[-last]] | line, branch or all | text of the
-    first line | reason."""
+    """path[:first[-last]] | line, branch or all | text of the first line | reason"""
     waivers = []
-    if not path.exists():
-        fail(f"no waiver file {path}")
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         if not raw.strip() or raw.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in raw.split("|")]
         where = f"{path.name}:{number}"
-        if len(fields) != 4:
-            fail(f"{where}: expected four fields separated by '|'")
-        place, kind, text, reason = fields
-        if kind not in ("line", "branch", "all"):
-            fail(f"{where}: kind must be line, branch or all")
-        if not reason:
-            fail(f"{where}: a waiver needs a reason")
+        fields = [field.strip() for field in raw.split("|")]
+        if len(fields) != 4 or fields[1] not in ("line", "branch", "all") or not fields[3]:
+            fail(f"{where}: expected 'place | line, branch or all | text | reason'")
+        place, kind, text, _ = fields
         file_name, _, span = place.partition(":")
-        source = rtl_dir.resolve().parent / file_name
+        source = rtl_dir.parent / file_name
         if not source.is_file():
             fail(f"{where}: no file {file_name}")
         first = last = None
@@ -303,131 +297,68 @@ def read_waivers(path, rtl_dir):
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
             if not match:
                 fail(f"{where}: bad line range {span}")
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
+            first, last = int(match.group(1)), int(match.group(2) or match.group(1))
             content = source.read_text().splitlines()
             if last < first or last > len(content) or text not in content[first - 1]:
                 fail(f"{where}: stale waiver, line {first} of {file_name} no longer "
                      f"holds '{text}'")
         waivers.append(dict(file=file_name, first=first, last=last, kind=kind,
-                            reason=reason, where=where, used=0))
+                            where=where, used=0))
     return waivers
 
 
 def waiver_for(waivers, file_name, line, kind, count):
-    """A waiver of a whole file excludes every point of it, one of a line
-    only a point left uncovered."""
+    """A file waiver takes every point of the file, a range waiver only the
+    points left uncovered."""
     for waiver in waivers:
         if waiver["file"] != file_name or waiver["kind"] not in (kind, "all"):
             continue
-        if waiver["first"] is None:
-            return waiver
-        if waiver["first"] <= line <= waiver["last"] and count == 0:
+        if waiver["first"] is None or (waiver["first"] <= line <= waiver["last"] and not count):
+            waiver["used"] += 1
             return waiver
     return None
 
 
-# REPORT
-def unit_of(file_name):
-    parts = Path(file_name).parts
-    return parts[1] if len(parts) > 2 else "top"
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-def summarize(line_hits, branches, waivers):
-    units = {}
-    missed = []
-
-    def tally(unit, kind, hit, excluded):
-        row = units.setdefault(unit, {"line": [0, 0, 0], "branch": [0, 0, 0]})
-        if excluded:
-            row[kind][2] += 1
-        else:
+# TOTALS
+def tally(lines, arms, waivers):
+    units, missed = {}, []
+    for kind, points in (("line", lines), ("branch", arms)):
+        for key, count in sorted(points.items()):
+            file_name, line = key[0], key[1]
+            parts = Path(file_name).parts
+            unit = parts[1] if len(parts) > 2 else "top"
+            row = units.setdefault(unit, {"line": [0, 0, 0], "branch": [0, 0, 0]})
+            if waiver_for(waivers, file_name, line, kind, count):
+                row[kind][2] += 1
+                continue
             row[kind][1] += 1
-            row[kind][0] += 1 if hit else 0
-
-    for (file_name, line), count in sorted(line_hits.items()):
-        waiver = waiver_for(waivers, file_name, line, "line", count)
-        if waiver:
-            waiver["used"] += 1
-        elif count == 0:
-            missed.append(f"line    {file_name}:{line}")
-        tally(unit_of(file_name), "line", count > 0, waiver is not None)
-    for (file_name, line, column, kind), count in sorted(branches.items()):
-        waiver = waiver_for(waivers, file_name, line, "branch", count)
-        if waiver:
-            waiver["used"] += 1
-        elif count == 0:
-            missed.append(f"branch  {file_name}:{line}:{column} {kind}")
-        tally(unit_of(file_name), "branch", count > 0, waiver is not None)
-    return units, missed
+            row[kind][0] += count > 0
+            if not count:
+                missed.append(f"{kind:<7} {file_name}:{line}" + "".join(
+                    f" {part}" for part in key[2:]))
+    total = {kind: [sum(row[kind][i] for row in units.values()) for i in range(3)]
+             for kind in ("line", "branch")}
+    return units, total, missed
 
 
-def cover_rows(covers):
-    if len(covers) != EXPECTED_LABELS:
-        fail(f"found {len(covers)} cover points in the merged data, expected "
-             f"{EXPECTED_LABELS}")
-    rows = []
-    claimed = set()
-    for row, patterns in COVER_ROWS:
-        labels = sorted(label for label in covers
-                        if any(fnmatch.fnmatchcase(label, pattern) for pattern in patterns))
-        if not labels:
-            fail(f"no cover point stands for '{row}'")
-        claimed.update(labels)
-        rows.append((row, [(label, covers[label]) for label in labels]))
-    unclaimed = sorted(set(covers) - claimed)
-    if unclaimed:
-        fail(f"cover points in no plan row: {unclaimed}")
-    return rows
+def percent(hit, found):
+    return 100.0 * hit / found if found else 100.0
 
 
-def report(results, units, missed, rows, waivers, version, out_dir):
-    lines = [f"coverage with {version}", ""]
-    lines.append(f"{'unit':<10} {'lines':>15} {'%':>6} {'excl':>5}   "
-                 f"{'branches':>15} {'%':>6} {'excl':>5}")
-    total = {"line": [0, 0, 0], "branch": [0, 0, 0]}
-    for unit in sorted(units):
-        row = units[unit]
-        for kind in total:
-            for index in range(3):
-                total[kind][index] += row[kind][index]
+def report(units, total, rows, version, out_dir):
+    text = [f"coverage with {version}", "",
+            f"{'unit':<10} {'lines':>15} {'%':>6} {'excl':>5}   "
+            f"{'branches':>15} {'%':>6} {'excl':>5}"]
     for unit, row in sorted(units.items()) + [("total", total)]:
         line, branch = row["line"], row["branch"]
-        lines.append(f"{unit:<10} {line[0]:>7}/{line[1]:<7} {percent(line[0], line[1]):6.1f} "
-                     f"{line[2]:>5}   {branch[0]:>7}/{branch[1]:<7} "
-                     f"{percent(branch[0], branch[1]):6.1f} {branch[2]:>5}")
-    lines.append("")
-    lines.append("cover points")
+        text.append(f"{unit:<10} {line[0]:>7}/{line[1]:<7} {percent(*line[:2]):6.1f} "
+                    f"{line[2]:>5}   {branch[0]:>7}/{branch[1]:<7} "
+                    f"{percent(*branch[:2]):6.1f} {branch[2]:>5}")
+    text += ["", "cover points"]
     for row, labels in rows:
-        state = "hit" if all(count for _, count in labels) else "MISSED"
-        lines.append(f"  {state:<6} {row}")
-        for label, count in labels:
-            if count == 0:
-                lines.append(f"         missed {label}")
-    lines.append("")
-    lines.append(f"{len(missed)} uncovered lines and branches without a waiver "
-                 "(listed in missed.txt)")
-    for waiver in waivers:
-        if waiver["used"] == 0:
-            lines.append(f"note: waiver {waiver['where']} matches nothing uncovered")
-    text = "\n".join(lines) + "\n"
-    (out_dir / "report.txt").write_text(text)
-    (out_dir / "missed.txt").write_text("\n".join(missed) + "\n")
-    summary = {
-        "tool": version,
-        "goal": GOAL,
-        "units": units,
-        "total": total,
-        "cover": {row: dict(labels) for row, labels in rows},
-        "runs": [{key: result[key] for key in ("id", "passed", "reason", "seconds")}
-                 for result in results],
-    }
-    (out_dir / "summary.json").write_text(json.dumps(summary, indent=2) + "\n")
-    return text, total
+        text.append(f"  {'hit' if all(labels.values()) else 'MISSED':<6} {row}")
+        text += [f"         missed {label}" for label, count in labels.items() if not count]
+    return "\n".join(text) + "\n"
 
 
 # MAIN
@@ -444,8 +375,6 @@ def main():
     parser.add_argument("--timeout", type=int, default=600,
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--known", default="doc/known_issues.rst")
-    parser.add_argument("--sim-logs", default="build/tests",
-                        help="logs of `make test`, which a known issue must fail in too")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -454,8 +383,15 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     if not (rtl_dir / "kpu.f").is_file():
         fail(f"no kpu.f in {rtl_dir}")
+    missing = [tool for tool in ("verilator", "verilator_coverage", "cc", "make")
+               if shutil.which(tool) is None]
+    if missing:
+        fail("not on PATH: " + " ".join(missing))
+    version = subprocess.run(["verilator", "--version"], capture_output=True,
+                             text=True).stdout.strip()
+    if not version.startswith("Verilator 5."):
+        fail(f"Verilator 5 is needed, found '{version}'")
 
-    version = check_tools()
     waivers = read_waivers(HERE / "waivers.txt", rtl_dir)
     try:
         entries = run_tests.read_lists(ROOT / "dv" / "tests")
@@ -464,7 +400,7 @@ def main():
     entries = select(entries, args.subset, args.list, args.test)
     known = run_tests.read_known_issues(ROOT / args.known)
 
-    # Both builds compile at once, each with half of the jobs.
+    # Both builds compile at once, each with its share of the jobs.
     needed = [build for build in BUILDS if any(entry["build"] == build for entry in entries)]
     share = max(1, args.jobs // len(needed))
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed)) as pool:
@@ -473,7 +409,7 @@ def main():
         binaries = {build: future.result() for build, future in futures.items()}
     print(f"built {', '.join(needed)} in {time.monotonic() - started:.0f} s", flush=True)
 
-    # Longest first, large build ahead of small.
+    # Large build first, since its runs are the longest.
     entries.sort(key=lambda entry: entry["build"] != "large")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -482,62 +418,55 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results.append(result)
-            label = "PASS" if result["passed"] else "FAIL"
-            print(f"{label} {result['name']} {result['build']} seed={result['seed']} "
-                  f"({result['seconds']} s)", flush=True)
+            print(f"{'PASS' if result['passed'] else 'FAIL'} {result['name']} "
+                  f"{result['build']} seed={result['seed']} ({result['seconds']} s)", flush=True)
     results.sort(key=lambda result: result["id"])
 
-    # A known issue may fail here only where `make test` saw it fail too.
-    sim_logs = (ROOT / args.sim_logs).resolve()
     new_failures = []
-    for result in results:
-        if not result["passed"]:
-            known_issue = (result["name"], result["build"]) in known
-            if known_issue and not sim_failed(sim_logs, result["id"]):
-                known_issue = False
-                result["reason"] += "; listed as a known issue, but no failing simulator log"
-            tag = "known" if known_issue else "FAILED"
-            print(f"  {tag} {result['id']}: {result['reason']} ({result['log']})")
-            if not known_issue:
-                new_failures.append(result["id"])
+    for result in (result for result in results if not result["passed"]):
+        tag = "FAILED"
+        if (result["name"], result["build"]) in known:
+            failed_there, sim_log = fails_in_simulator(result, rtl_dir, out_dir, args.timeout)
+            if failed_there:
+                tag = "known"
+            else:
+                result["reason"] += f"; listed as a known issue, but passes in {sim_log}"
+        print(f"  {tag} {result['id']}: {result['reason']} ({result['log']})")
+        if tag == "FAILED":
+            new_failures.append(result["id"])
 
     data = [result["data"] for result in results if result["passed"]]
     if not data:
         fail("no run passed, nothing to merge")
-    merged = out_dir / "merged.dat"
-    merge_log = out_dir / "merge.log"
-    merge_log.write_text("")
-    if run(["verilator_coverage", "--write", merged, *data], out_dir, merge_log) != 0:
-        fail(f"verilator_coverage could not merge the runs, see {merge_log}")
-    annotated = out_dir / "annotated"
-    shutil.rmtree(annotated, ignore_errors=True)
-    if run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
-           out_dir, merge_log) != 0:
-        fail(f"verilator_coverage could not annotate, see {merge_log}")
-
-    line_hits, branches, covers = collect(merged, rtl_dir)
-    if not line_hits or not branches:
-        fail("the merged data holds no line or branch points of the RTL")
-    units, missed = summarize(line_hits, branches, waivers)
+    merged, annotated = merge(data, out_dir)
+    arms, covers = read_points(merged, rtl_dir)
+    units, total, missed = tally(read_lines(annotated, rtl_dir), arms, waivers)
     rows = cover_rows(covers)
-    text, total = report(results, units, missed, rows, waivers, version, out_dir)
+    text = report(units, total, rows, version, out_dir)
     print(text, end="")
+    (out_dir / "report.txt").write_text(text)
+    (out_dir / "missed.txt").write_text("".join(entry + "\n" for entry in missed))
+    (out_dir / "summary.json").write_text(json.dumps({
+        "tool": version, "goal": GOAL, "units": units, "total": total,
+        "cover": dict(rows),
+        "runs": [{key: result[key] for key in ("id", "passed", "reason", "seconds")}
+                 for result in results]}, indent=2) + "\n")
 
-    problems = []
-    if new_failures:
-        problems.append(f"{len(new_failures)} runs failed")
-    for kind, name in (("line", "line"), ("branch", "branch")):
-        value = percent(total[kind][0], total[kind][1])
-        if value < GOAL:
-            problems.append(f"{name} coverage {value:.1f}% is below {GOAL:.0f}%")
-    missed_rows = [row for row, labels in rows if not all(count for _, count in labels)]
-    if missed_rows:
-        problems.append(f"{len(missed_rows)} cover point rows not hit")
+    problems = [f"{len(new_failures)} runs failed"] if new_failures else []
+    for unit, row in sorted(units.items()) + [("total", total)]:
+        for kind in ("line", "branch"):
+            value = percent(*row[kind][:2])
+            if value < GOAL:
+                problems.append(f"{unit}: {kind} coverage {value:.1f}% is below {GOAL:.0f}%")
+    problems += [f"stale waiver {waiver['where']}: it matches nothing uncovered"
+                 for waiver in waivers if not waiver["used"]]
+    problems += [f"cover point row not hit: {row}"
+                 for row, labels in rows if not all(labels.values())]
+    print(f"{len(missed)} uncovered lines and branches without a waiver (missed.txt)")
     print(f"coverage took {time.monotonic() - started:.0f} s")
     for problem in problems:
         print(f"error: {problem}")
     return 1 if problems else 0
-
 
 
 if __name__ == "__main__":
