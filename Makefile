@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 LIST ?=
 TEST ?=
 
-OPEN_TOOLS := verilator slang python3 shuf
+OPEN_TOOLS := verilator verilator_coverage slang python3 shuf cc c++
 include tools/flow.mk
 include mk/formal.mk
 include mk/coverage.mk
@@ -28,7 +28,7 @@ SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
 .PHONY: ci lint test elab synth mutants formal pnr coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 lint: $(addprefix lint-,$(BUILDS))
 
