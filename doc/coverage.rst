@@ -8,53 +8,69 @@ test lists and seeds. Only the RTL under ``rtl/`` is counted. The testbench,
 the plant models and the checkers are built without coverage.
 
 The goal of the requirements is 90% of the RTL's lines and 90% of its
-branches, with a written reason for every exclusion, and every cover point of
-the test plan hit.
+branches over both builds, every unit at 90% or its missed points excluded
+one by one with a written reason, and every cover point of the test plan hit.
 
 Running it
 ----------
 
 ``make coverage`` builds the testbench twice (small and large build) with
 ``--coverage-line --coverage-user``, runs every line of ``dv/tests/*.list``
-on its build and seed, merges the runs with ``verilator_coverage`` and checks
-the result. The target fails when a run fails, when the line or branch total
-is below 90%, or when a cover point is not hit. A test listed in the known
-issues may fail only if its log from ``make test`` in ``build/tests`` shows it
-failing in the simulator too. A missing tool, an unparsed line in the coverage data, a
-stale exclusion or a missing cover point also fails it.
+on its build and seed, and lets ``verilator_coverage`` merge the runs and
+annotate the sources. ``dv/coverage/coverage.py`` then reads the annotated RTL
+and the merged branch points, applies the exclusions and checks the limits.
+``make ci`` runs it last.
+
+The target fails when:
+
+* a run fails, unless the test is listed in the known issues and the
+  simulator fails it too on the same build and seed (the script runs the
+  simulator on such a test again to see this),
+* the line or branch total, or that of any unit, is below 90%,
+* a cover point row of the test plan is not hit, or a cover point of
+  ``dv/coverage/kpu_cover.sv`` is missing from the data,
+* an exclusion is stale (its first line no longer holds the quoted text, or it
+  excludes nothing),
+* a tool is missing, or a line of the annotation or of the merged data cannot
+  be read.
 
 Its results are placed in ``build/coverage``:
 
 ==================  ==========================================================
 File                Contents
 ==================  ==========================================================
-``report.txt``      the table below and the cover point rows
+``report.txt``      the unit table and the cover point rows
 ``missed.txt``      every line and branch left uncovered and not excluded
 ``summary.json``    the same figures, with the result of every run
 ``merged.dat``      merged coverage data
 ``annotated/``      the sources annotated by ``verilator_coverage``
 ``runs/``           log and coverage data of every run
+``simulator/``      simulator logs of known issues that failed here
 ==================  ==========================================================
 
 ``COVERAGE_SUBSET`` may name a file of ``<test> <build> <seed>`` lines to run
 in place of the whole lists, and ``LIST`` and ``TEST`` select as for
-``make test``.
+``make test``. A partial run will normally miss the limits.
 
 How points are counted
 ----------------------
 
-* A branch is one arm of an ``if``, a ``case`` item or one side of a
-  conditional operator, as Verilator instruments it. It is covered when it
-  was taken in at least one passing run.
-* A line is covered when every block and branch arm that holds it was entered.
-* Points are summed over instances and over both builds, so a line of a
-  per-core module counts once.
+* A line is covered when ``verilator_coverage --annotate`` marks it covered,
+  that is when every point on it was entered in some passing run, over every
+  instance and both builds. An ``if`` line whose arm was never taken is
+  marked partly covered and counts as missed.
+* A branch is one arm of an ``if`` (an implied ``else`` included) or one side
+  of a conditional operator, as Verilator instruments it. Arms of one source
+  location are summed over instances and builds, so an arm of a per-core
+  module counts once. Case items are line points.
 * Runs that fail add nothing, because Verilator writes no data for a run
   that stops on an error.
 * Every run starts from a zero state. Verilator would also randomize the
   testbench and the checkers, whose arming registers must start at 0, so the
   random two-state start of ``kpu_top`` used by ``make test`` is not
   reproduced here.
+* Verilator draws its own random numbers, so a seed gives other stimulus
+  than in the simulator.
 
 Exclusions
 ----------
@@ -62,51 +78,69 @@ Exclusions
 Exclusions are listed in ``dv/coverage/waivers.txt``. Each names a file, or a
 line range whose first line must still hold the quoted text, and a reason.
 A file exclusion removes every point of the file. A range exclusion removes
-only points left uncovered, and one that matches nothing is reported.
+only points left uncovered.
 
-=====================================  ===========================================
-Excluded                               Reason
-=====================================  ===========================================
-``rtl/macros/fakeregfile_64x64.v``,    behavioural models of the RAM macros,
-``rtl/macros/fakeregfile_128x64.v``    which synthesis replaces by the macros
-``index_width`` in ``kpu_reg_apb``,    constant functions, run only at
-``field_mask`` in ``kpu_reg_file``     elaboration
-and ``kpu_reg_table``, ``leaf_count``
-in ``kpu_sensor_max`` and
-``kpu_sensor_vote``
-carry into ``USEC_HI`` in              needs 2^32 microsecond ticks, over an
-``kpu_timebase``                       hour of simulated time
-=====================================  ===========================================
+=========================================  =======================================
+Excluded                                   Reason
+=========================================  =======================================
+``rtl/macros/fakeregfile_64x64.v``,        behavioural models of the RAM macros,
+``rtl/macros/fakeregfile_128x64.v``        which synthesis replaces by the macros
+``index_width`` in ``kpu_reg_apb``,        constant functions, run only at
+``field_mask`` in ``kpu_reg_file`` and     elaboration
+``kpu_reg_table``, ``leaf_count`` in
+``kpu_sensor_max`` and ``kpu_sensor_vote``,
+``sum_stages`` in ``kpu_loop``,
+``count_after``, ``stage_total`` and
+``width_after`` in ``kpu_loop_sum``
+carry into ``USEC_HI`` in                  needs 2^32 microsecond ticks, over an
+``kpu_timebase``                           hour of simulated time
+=========================================  =======================================
 
 Results
 -------
 
-The figures below were measured on a copy of the tree that also holds the
-regulator model change described under "Plant models in Verilator". Of the 141
-runs, 117 passed in Verilator, ``pwr_burst_overshoot`` (small) failed as in
-the simulator, and 23 failed (see below). Only passing runs are counted.
+No run of ``make coverage`` over both builds has finished with the fixes
+below, because the C++ compile of the large build did not end in the time we
+had on the shared machine (see "Run time"). This release therefore has no
+measured coverage figure for the whole tree, and the target has not been
+seen to pass.
+
+The last figures we have come from the ``make coverage JOBS=2`` run that was
+stopped, before the checker and plant model fixes. Its 42 large-build runs
+that had passed, evaluated with the script's own functions and the present
+exclusions, gave the table below. It holds no small-build run and none of the
+runs that failed then (the droop and most DVFS tests), so the droop and DVFS
+rows are low.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
 alloc     225 / 225        100.0   0         60 / 60          100.0   0
-common    16 / 16          100.0   0         8 / 8            100.0   0
+common    11 / 11          100.0   0         4 / 4            100.0   0
 droop     23 / 33          69.7    0         6 / 10           60.0    0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      158 / 173        91.3    0         47 / 54          87.0    0
-loop      149 / 172        86.6    0         69 / 72          95.8    0
+loop      149 / 150        99.3    22        69 / 70          98.6    2
 macros    0 / 0            100.0   18        0 / 0            100.0   12
 pin       58 / 58          100.0   0         16 / 16          100.0   0
-power     183 / 184        99.5    0         41 / 42          97.6    0
-reg       316 / 316        100.0   19        67 / 67          100.0   7
-resolve   124 / 125        99.2    0         55 / 56          98.2    0
-sensor    91 / 92          98.9    8         29 / 30          96.7    0
-telem     247 / 249        99.2    0         62 / 62          100.0   0
-total     1603 / 1656      96.8    45        470 / 487        96.5    19
+power     182 / 183        99.5    0         41 / 42          97.6    0
+reg       314 / 316        99.4    19        66 / 67          98.5    7
+resolve   119 / 120        99.2    0         53 / 54          98.1    0
+sensor    90 / 92          97.8    8         28 / 30          93.3    0
+telem     246 / 249        98.8    0         61 / 62          98.4    0
+total     1588 / 1623      97.8    67        461 / 479        96.2    21
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
+
+The DVFS points missed there are the abandoned lowering, the release-wait
+timeout, a stray acknowledge in a setup cycle, the retry of a boot handshake
+that timed out, and the saturation of the tick counter. The first two are
+what ``dvfs_raise_lower`` and ``dvfs_timeout`` drive, and both failed in that
+run. The droop points missed are the release after the quiet time, which the
+droop tests drive, and the saturation of the quiet counter, which needs a
+QUIET of 65,535 that no test sets.
 
 Cover points
 ------------
@@ -119,85 +153,138 @@ drive in the PROCHOT_N plant model, because the line alone cannot tell it from
 the chip's own drive. A sequencer state, a loop or a droop state counts when
 any plane or core shows it.
 
-==============================================================  =======  ======================================
-Cover point                                                     Result   Missed
-==============================================================  =======  ======================================
-each mode (input-only, output-only, bidirectional, off)         missed   off (no test drives the line with
-                                                                         both directions disabled)
-filter width 1 and a width above 1,000                          hit
-external assertion while driving, in the window, after it       hit
-every lock group locked                                         hit
-W1C and hardware set in one cycle                               hit
-write and COMMIT in the commit cycle                            hit
-each source the sole winner, and two sources tied               missed   droop as sole winner
-raise refused by hysteresis, raise after dwell                  hit
-every duty from 0 to 32, slot length 1 and 32                   hit
-sensor low, high, stale, never sampled                          hit
-trip by two sensors, by zone loss                               hit
-droop light only, heavy, masked                                 missed   all three (the droop tests fail)
-every sequencer state, abandoned lowering, fault and clear      missed   abandoned lowering
-each loop selected, tracking by budget and by applied sum       hit
-allocation with every class fitting, and one water-filled       hit
-allocator overrun                                               hit
-event dropped while pending, ring wrap                          hit
-residency read during a fold                                    hit
-==============================================================  =======  ======================================
+The last complete measurement, made before this release's fixes on a tree
+that also failed the droop tests in Verilator, missed four rows: PROCHOT_N off
+mode and droop as the sole winner, which no test drives, and the droop states
+and the abandoned lowering, whose tests failed in Verilator then. The rows
+have not been measured since.
 
-Plant models in Verilator
--------------------------
+==============================================================  ======================================
+Cover point                                                     Test
+==============================================================  ======================================
+each mode (input-only, output-only, bidirectional, off)         ``pin_prochot_latency``,
+                                                                ``pin_blanking`` (off: none)
+filter width 1 and a width above 1,000                          ``pin_prochot_latency``
+external assertion while driving, in the window, after it       ``pin_blanking``
+every lock group locked                                         ``reg_lock``
+W1C and hardware set in one cycle                               ``reg_status_race``
+write and COMMIT in the commit cycle                            ``reg_commit``
+each source the sole winner, and two sources tied               ``res_overlap_random`` (droop: none)
+raise refused by hysteresis, raise after dwell                  ``res_dwell``
+every duty from 0 to 32, slot length 1 and 32                   ``duty_frame``
+sensor low, high, stale, never sampled                          ``sensor_range``, ``sensor_stale_boot``
+trip by two sensors, by zone loss                               ``sensor_trip_two``, ``sensor_stale_zone``
+droop light only, heavy, masked                                 ``droop_heavy``, ``droop_enable``
+every sequencer state, abandoned lowering, fault and clear      ``dvfs_random``, ``dvfs_timeout``,
+                                                                ``dvfs_raise_lower``
+each loop selected, tracking by budget and by applied sum       ``pwr_windup``, ``pwr_sustained_settle``
+allocation with every class fitting, and one water-filled       ``alloc_classes``
+allocator overrun                                               ``alloc_commit``
+event dropped while pending, ring wrap                          ``telem_log``
+residency read during a fold                                    ``telem_read_race``
+==============================================================  ======================================
 
-Verilator 5.052 keeps a single pending update for an intra-assignment delay
-(``x[i] <= #d value``) inside a task. When the task is called for several
-indices in one time step, only the last call's update takes effect. The sensor
-model launched every sensor of a zone or of the chip in one step this way, so
-all but one sensor kept code 0 and never toggled. Its pins are now driven by
-one process per sensor, which waits out the code and toggle offsets itself.
-The change is neutral in the simulator.
+Verilator failures
+------------------
 
-The regulator model (``dv/plant/kpu_vr_model.sv``) drives ``m_vr_ack`` and
-``vrhot_n_i`` with the same construct. In Verilator every plane's acknowledge
-lands on the last plane, so ``a_vid_stable`` of the DVFS checker fires in that
-plane's boot handshake, and every test that needs the boot handshake fails.
-The same change (one process per plane and pin) is needed there. With it,
-``make test`` still passes in the simulator, apart from the known issue.
+Twenty-three runs that pass in the simulator failed in Verilator before this
+release. Their causes are below.
 
-With both changes these runs still fail in Verilator and pass in the
-simulator, and their causes are open:
+Generate-block signals in temporal checks (21 runs)
+   Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
+   ``$stable``, ``$changed`` and the next-cycle implication ``|=>`` of a
+   signal declared inside a generate block, for every iteration of the block
+   after the first. The first iteration is right. A small case outside the
+   project shows it: a checker with a generate loop over two planes, whose
+   ``$rose(req) |-> $stable(vid)`` holds for plane 0 and fails for plane 1 on
+   identical traffic, and passes for both once it reads the port bits
+   (``$rose(m_req[p])``) or a vector declared at module scope. Same-cycle
+   checks of such signals, and ``##1`` sequences, were right.
 
-* The droop tests, ``dvfs_droop_leading`` and ``dvfs_random`` stop on the
-  droop checker (``a_off_when_disabled``, ``a_skip_rise_cause``,
-  ``a_skip_on_droop``). The droop model sets margins with a non-blocking
-  assignment to an indexed part-select inside a task, the construct that
-  fails above, but without a delay.
-* ``dvfs_raise_lower``, ``dvfs_dwell_lowering`` and ``dvfs_cap_between`` stop
-  on ``a_vid_setup`` or ``a_vid_with_request`` of plane 1, and
-  ``dvfs_timeout`` on ``a_done_events``.
-* ``pwr_sustained_settle`` (large) does not settle within 2%, and
-  ``reg_random`` (small, seed 19) stops on ``a_floor_with_budget`` of the loop
-  checker.
+   The DVFS checker kept the plane's request, acknowledge and VID in
+   generate-block nets, so ``a_vid_setup``, ``a_vid_with_request`` and
+   ``a_done_events`` of plane 1 failed on handshakes that are correct. This
+   stopped ``dvfs_raise_lower``, ``dvfs_dwell_lowering``,
+   ``dvfs_cap_between`` and ``dvfs_timeout`` (both builds). The droop
+   checker did the same with every per-core signal, which stopped the three
+   droop tests, ``dvfs_droop_leading`` and ``dvfs_random`` (13 runs) on
+   ``a_skip_rise_cause``, ``a_skip_on_droop`` and ``a_off_when_disabled`` of
+   a core other than 0. Both checkers now read only ports and module-scope
+   vectors in these checks, with the same meaning. The design was not at
+   fault. The droop source model, which the earlier notes suspected, sets
+   its margins correctly in Verilator and is unchanged.
+
+Floor event with an older output (``reg_random``, small, seed 19)
+   ``a_floor_with_budget`` of the loop checker required the budget of a floor
+   event to equal the present floor budget F. A loop that does not run at a
+   tick keeps the output and below flag of its last run, and the budget is
+   the lowest latest output (the interface specification, Control loops), so
+   after a commit that raises F between two interval ticks the event carries
+   the earlier F. The reference model does the same. The checker was at
+   fault and now checks the value only when every enabled loop ran at the
+   tick, as ``a_budget_in_limits`` does. Verilator's random numbers gave this
+   commit timing, the simulator's did not.
+
+Activity vector of the workload model (``pwr_sustained_settle``, large)
+   The workload model wrote the 2,048-bit ``activity`` vector of the large
+   build with indexed non-blocking writes, both from its clocked loop and
+   from the test tasks. Verilator 5.052 then keeps only a few of the loop's
+   writes per cycle, so the cores emitted about one percent of their demand
+   while they ran at ratio 255. The power readback still matched the power
+   model, which sees the same pins, but the long average stayed about 90%
+   below the sustained limit and never settled. A separate testbench with
+   the model alone loses the writes at 128 cores and not at 16, which is why
+   the small build passed. Each activity nibble is now a variable of its own
+   behind the port, and that testbench then sees the full demand.
+
+Margin vector of the droop source
+   The droop source set margins the same way, from tasks only, and Verilator
+   loses writes when several calls fall in one time step, at any core count
+   (a separate testbench with random margins saw lost writes at 4, 16 and 128
+   cores). Each margin is now a variable of its own as well. No run was seen
+   to fail for this alone, because the droop checker stopped those runs
+   first.
+
+The regulator and sensor models already drive each plane's and sensor's
+pins from a process of their own, because Verilator keeps only the last of
+several intra-assignment delays on one vector in a time step.
+
+Every model change is neutral in the simulator: ``make test LIST=dvfs`` and
+``make test LIST=power`` pass as before, with ``pwr_burst_overshoot`` (small)
+failing as listed in the known issues.
 
 Run time
 --------
 
-On 8 cores shared with other jobs, the two builds took 10.5 minutes and the
-141 runs about 2 minutes, 12.5 minutes in all. With every test in one
-process, the builds had taken 18 to 19 minutes.
+We measured the target on 8 cores shared with other engineers' builds, at a
+load average between 45 and 70, so the times below are far above what a
+quiet machine gives.
 
-Almost all of it is the C++ compile of the testbench's test processes.
-Verilator inlines every task into the process that calls it, and it cannot
-keep a task out of line. The testbench therefore runs each test group's
-dispatch in a process of its own, so the compiler sees six smaller functions
-that build in parallel. The largest, for the PROCHOT_N and sensor group,
-remains the longest single compile. A rebuild with unchanged sources is
-skipped.
+===========================================================  ============================
+Run                                                          Time
+===========================================================  ============================
+``make coverage JOBS=2``, both builds with one compile job   small 16 min, large 53 min;
+each, started at a load of 0.2 rising to 50                  stopped 11 min later, after
+                                                             51 of the 141 runs
+``make coverage JOBS=8``, started at a load of 59            stopped after 21 minutes,
+                                                             with 74 of the large build's
+                                                             94 C++ files still to compile
+===========================================================  ============================
+
+The complete ``make coverage JOBS=8`` was not run to its end, so we have no
+figure for it.
+
+Almost all of it is the C++ compile of the testbench. Verilator inlines every
+task into the process that calls it, so the testbench runs each test group's
+dispatch in a process of its own, which gives six smaller functions that
+build in parallel. A rebuild with unchanged sources is skipped.
 
 Weaknesses
 ----------
 
 * Only passing runs count, so a run that fails in Verilator adds nothing.
-* The runs start from zeros, not from a random state. Verilator would also
-  randomize the testbench and the checkers.
-* A known issue is judged against the last ``make test`` logs, which may be
-  older than the tree.
+* The runs start from zeros, not from a random state.
 * A generate loop's cover points are merged in Verilator's data, so each cover
   point that must be seen on its own is written out on a line of its own.
+* Checkers must keep signals of temporal checks out of generate blocks while
+  Verilator samples them wrongly there.

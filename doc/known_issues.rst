@@ -29,14 +29,13 @@ Missed targets
   between the floor and the ceiling when it acts alone (``make test``,
   ``pwr_burst_overshoot``).
 
-* Coverage: ``make coverage`` does not pass, so it is not part of ``make ci``.
-  Twenty-three runs that pass in the simulator fail in Verilator, from plant
-  model and checker constructs that Verilator treats differently (the droop
-  source's indexed updates, and DVFS checker assertions whose cause is not yet
-  found). Over the runs that pass, the RTL has 96.8% of its lines and 96.5% of
-  its branches covered, but the droop unit only 69.7% and 60.0%, and four
-  cover-point rows of the test plan are missed (off mode, droop as sole
-  winner, the droop states, an abandoned lowering). See ``doc/coverage.rst``.
+* Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
+  seen to pass. The twenty-three runs that failed only in Verilator have
+  known causes, in checkers and plant models (see ``doc/coverage.rst``), and
+  are fixed, but the full run of both builds was not completed with the
+  fixes. The droop unit lacks tests for a QUIET of 65,535 and for DROOP_EN
+  cleared in a droop, and two cover-point rows of the test plan are not hit
+  by any test (PROCHOT_N off mode, droop as sole winner).
 
 Weaknesses
 ----------
@@ -52,3 +51,11 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
+  ``$stable``, ``$changed`` and ``|=>`` of a signal declared inside a generate
+  block, after the block's first iteration. A checker written that way passes
+  in the simulator and fails, or could miss a fault, in Verilator. The bound
+  checkers now keep such signals at module scope.
+* Verilator 5.052 loses indexed non-blocking writes to one wide vector from
+  several calls in a time step, or from a clocked loop and a task together.
+  The plant models drive every core's pins from variables of their own.
