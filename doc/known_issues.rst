@@ -33,9 +33,9 @@ Missed targets
   seen to pass. The twenty-three runs that failed only in Verilator have
   known causes, in checkers and plant models (see ``doc/coverage.rst``), and
   are fixed, but the full run of both builds was not completed with the
-  fixes. The droop unit lacks tests for a QUIET of 65,535 and for DROOP_EN
-  cleared in a droop, and two cover-point rows of the test plan are not hit
-  by any test (PROCHOT_N off mode, droop as sole winner).
+  fixes. No test sets a QUIET of 65,535, which the saturation of the droop
+  unit's quiet counter needs, and no test drives two cover-point rows of the
+  test plan (PROCHOT_N off mode, droop as the sole winner).
 
 Weaknesses
 ----------
