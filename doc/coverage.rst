@@ -101,46 +101,47 @@ Results
 
 No run of ``make coverage`` over both builds has finished with the fixes
 below, because the C++ compile of the large build did not end in the time we
-had on the shared machine (see "Run time"). This release therefore has no
-measured coverage figure for the whole tree, and the target has not been
-seen to pass.
+had on the shared machine (see "Run time"), so the target has not been seen
+to pass. We ran the small build's half of it with all fixes in place::
 
-The last figures we have come from the ``make coverage JOBS=2`` run that was
-stopped, before the checker and plant model fixes. Its 42 large-build runs
-that had passed, evaluated with the script's own functions and the present
-exclusions, gave the table below. It holds no small-build run and none of the
-runs that failed then (the droop and most DVFS tests), so the droop and DVFS
-rows are low.
+   make coverage JOBS=6 COVERAGE_SUBSET=<file of every small line of the lists>
+
+Of its 87 runs, 85 passed, ``pwr_burst_overshoot`` failed as it does in the
+simulator, and ``dvfs_random`` (seed 323) failed (see "Open failure" below).
+The table is that run's ``report.txt``. The large build adds its own runs to
+every row, so these figures are a lower bound for the whole target, apart
+from the exclusion of ``fakeregfile_128x64.v``, which only the large build
+uses and which that run therefore reported as stale.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
 alloc     225 / 225        100.0   0         60 / 60          100.0   0
-common    11 / 11          100.0   0         4 / 4            100.0   0
-droop     23 / 33          69.7    0         6 / 10           60.0    0
+common    16 / 16          100.0   0         8 / 8            100.0   0
+droop     32 / 33          97.0    0         9 / 10           90.0    0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
-dvfs      158 / 173        91.3    0         47 / 54          87.0    0
-loop      149 / 150        99.3    22        69 / 70          98.6    2
-macros    0 / 0            100.0   18        0 / 0            100.0   12
+dvfs      167 / 173        96.5    0         48 / 54          88.9    0
+loop      148 / 150        98.7    22        69 / 70          98.6    2
+macros    0 / 0            100.0   9         0 / 0            100.0   6
 pin       58 / 58          100.0   0         16 / 16          100.0   0
-power     182 / 183        99.5    0         41 / 42          97.6    0
-reg       314 / 316        99.4    19        66 / 67          98.5    7
-resolve   119 / 120        99.2    0         53 / 54          98.1    0
-sensor    90 / 92          97.8    8         28 / 30          93.3    0
-telem     246 / 249        98.8    0         61 / 62          98.4    0
-total     1588 / 1623      97.8    67        461 / 479        96.2    21
+power     183 / 184        99.5    0         41 / 42          97.6    0
+reg       315 / 316        99.7    19        66 / 67          98.5    7
+resolve   118 / 118        100.0   0         54 / 54          100.0   0
+sensor    91 / 92          98.9    8         29 / 30          96.7    0
+telem     247 / 249        99.2    0         62 / 62          100.0   0
+total     1613 / 1627      99.1    58        472 / 483        97.7    15
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
 
-The DVFS points missed there are the abandoned lowering, the release-wait
-timeout, a stray acknowledge in a setup cycle, the retry of a boot handshake
-that timed out, and the saturation of the tick counter. The first two are
-what ``dvfs_raise_lower`` and ``dvfs_timeout`` drive, and both failed in that
-run. The droop points missed are the release after the quiet time, which the
-droop tests drive, and the saturation of the quiet counter, which needs a
-QUIET of 65,535 that no test sets.
+The DVFS unit misses the 90% branch limit in this run by one arm. Its six
+missed arms are an acknowledge that is high in the cycle a request is decided
+or set up, in each of the four states that make requests, the retry of a boot
+handshake that timed out, and the saturation of the tick counter. No test
+raises a stray acknowledge at those moments. The droop unit misses only the
+saturation of its quiet counter, which needs a QUIET of 65,535 that no test
+sets.
 
 Cover points
 ------------
@@ -153,23 +154,19 @@ drive in the PROCHOT_N plant model, because the line alone cannot tell it from
 the chip's own drive. A sequencer state, a loop or a droop state counts when
 any plane or core shows it.
 
-The last complete measurement, made before this release's fixes on a tree
-that also failed the droop tests in Verilator, missed four rows: PROCHOT_N off
-mode and droop as the sole winner, which no test drives, and the droop states
-and the abandoned lowering, whose tests failed in Verilator then. The rows
-have not been measured since.
+Every row was hit in the small-build run above.
 
 ==============================================================  ======================================
 Cover point                                                     Test
 ==============================================================  ======================================
 each mode (input-only, output-only, bidirectional, off)         ``pin_prochot_latency``,
-                                                                ``pin_blanking`` (off: none)
+                                                                ``pin_blanking``
 filter width 1 and a width above 1,000                          ``pin_prochot_latency``
 external assertion while driving, in the window, after it       ``pin_blanking``
 every lock group locked                                         ``reg_lock``
 W1C and hardware set in one cycle                               ``reg_status_race``
 write and COMMIT in the commit cycle                            ``reg_commit``
-each source the sole winner, and two sources tied               ``res_overlap_random`` (droop: none)
+each source the sole winner, and two sources tied               ``res_overlap_random``
 raise refused by hysteresis, raise after dwell                  ``res_dwell``
 every duty from 0 to 32, slot length 1 and 32                   ``duty_frame``
 sensor low, high, stale, never sampled                          ``sensor_range``, ``sensor_stale_boot``
@@ -188,7 +185,10 @@ Verilator failures
 ------------------
 
 Twenty-three runs that pass in the simulator failed in Verilator before this
-release. Their causes are below.
+release. Their causes are below. The fixes were checked on the small build in
+the run above and in separate testbenches. No large-build run was repeated
+with the fixes, so the fix for ``pwr_sustained_settle`` (large) rests on the
+separate testbench alone.
 
 Generate-block signals in temporal checks (21 runs)
    Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
@@ -253,6 +253,18 @@ Every model change is neutral in the simulator: ``make test LIST=dvfs`` and
 ``make test LIST=power`` pass as before, with ``pwr_burst_overshoot`` (small)
 failing as listed in the known issues.
 
+Open failure
+------------
+
+``dvfs_random`` (small, seed 323) stops in Verilator on the reference model's
+sequencer rule check: "plane 1 raise to VID 0x62, need is 0x7e" at cycle
+10,038. The model accepts a raise only to a need seen in the last eight
+cycles. The run passes in the simulator, whose random numbers differ, and it
+failed on the droop checker in Verilator before, so this check was not
+reached there. Its cause is not yet known. It may be a raise whose setup an
+acknowledge held back while the need moved on, which the interface
+specification allows, or a fault of the design or the model.
+
 Run time
 --------
 
@@ -269,6 +281,10 @@ each, started at a load of 0.2 rising to 50                  stopped 11 min late
 ``make coverage JOBS=8``, started at a load of 59            stopped after 21 minutes,
                                                              with 74 of the large build's
                                                              94 C++ files still to compile
+small build only (see "Results"), ``JOBS=6``, started at a   31 min: 26 min to build,
+load of 48 rising to 70                                      5 min for 87 runs and the
+                                                             simulator rerun of the known
+                                                             issue
 ===========================================================  ============================
 
 The complete ``make coverage JOBS=8`` was not run to its end, so we have no

@@ -31,11 +31,15 @@ Missed targets
 
 * Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
   seen to pass. The twenty-three runs that failed only in Verilator have
-  known causes, in checkers and plant models (see ``doc/coverage.rst``), and
-  are fixed, but the full run of both builds was not completed with the
-  fixes. No test sets a QUIET of 65,535, which the saturation of the droop
-  unit's quiet counter needs, and no test drives two cover-point rows of the
-  test plan (PROCHOT_N off mode, droop as the sole winner).
+  known causes, in checkers and plant models, and are fixed, but no run of
+  both builds was completed with the fixes. The small build's half gave 99.1%
+  of lines and 97.7% of branches with every cover-point row hit, but the DVFS
+  unit at 88.9% of its branches (no test raises a stray acknowledge while a
+  request is decided), and ``dvfs_random`` (small, seed 323) now fails in
+  Verilator on the reference model's raise check, for a cause not yet found.
+  It passes in the simulator. No test sets a QUIET of 65,535, which the
+  saturation of the droop unit's quiet counter needs. See
+  ``doc/coverage.rst``.
 
 Weaknesses
 ----------
