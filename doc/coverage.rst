@@ -101,7 +101,7 @@ Results
 
 No run of ``make coverage`` over both builds has finished with the fixes
 below, because the C++ compile of the large build did not end in the time we
-had on the shared machine (see "Run time"), so the target has not been seen
+had on the loaded machine (see "Run time"), so the target has not been seen
 to pass. We ran the small build's half of it with all fixes in place::
 
    make coverage JOBS=6 COVERAGE_SUBSET=<file of every small line of the lists>
@@ -268,7 +268,7 @@ specification allows, or a fault of the design or the model.
 Run time
 --------
 
-We measured the target on 8 cores shared with other engineers' builds, at a
+We measured the target on 8 cores shared with other jobs, at a
 load average between 45 and 70, so the times below are far above what a
 quiet machine gives.
 
