@@ -63,20 +63,17 @@ Missed targets
   between the floor and the ceiling when it acts alone (``make test``,
   ``pwr_burst_overshoot``).
 
-* Coverage: ``make coverage`` does not pass, so it is not part of ``make ci``.
-  Twenty-three runs that pass in the simulator fail in Verilator, from plant
-  model and checker constructs that Verilator treats differently (the droop
-  source's indexed updates, and DVFS checker assertions whose cause is not yet
-  found). Over the runs that pass, the RTL has 96.8% of its lines and 96.5% of
-  its branches covered, but the droop unit only 69.7% and 60.0%, and four
-  cover-point rows of the test plan are missed (off mode, droop as sole
-  winner, the droop states, an abandoned lowering). See ``doc/coverage.rst``.
-  ``make coverage TEST=pin_prochot_off`` passes that test in Verilator on both
-  builds and hits the off mode point. The droop tests and ``dvfs_abandon``
-  need the plant model changes described in the coverage notes before they
-  count in Verilator, so the other three rows stay missed there. In the
-  simulator, the same conditions as the cover properties were counted over
-  these tests, and each was seen.
+* Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
+  seen to pass. The twenty-three runs that failed only in Verilator have
+  known causes, in checkers and plant models, and are fixed, but no run of
+  both builds was completed with the fixes. The small build's half gave 99.1%
+  of lines and 97.7% of branches with every cover-point row hit, but the DVFS
+  unit at 88.9% of its branches (no test raises a stray acknowledge while a
+  request is decided), and ``dvfs_random`` (small, seed 323) now fails in
+  Verilator on the reference model's raise check, for a cause not yet found.
+  It passes in the simulator. No test sets a QUIET of 65,535, which the
+  saturation of the droop unit's quiet counter needs. See
+  ``doc/coverage.rst``.
 
 Weaknesses
 ----------
@@ -164,3 +161,11 @@ Weaknesses
 * ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
   tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
   monitor checks ratios, not duties, against the caps in force.
+* Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
+  ``$stable``, ``$changed`` and ``|=>`` of a signal declared inside a generate
+  block, after the block's first iteration. A checker written that way passes
+  in the simulator and fails, or could miss a fault, in Verilator. The bound
+  checkers now keep such signals at module scope.
+* Verilator 5.052 loses indexed non-blocking writes to one wide vector from
+  several calls in a time step, or from a clocked loop and a task together.
+  The plant models drive every core's pins from variables of their own.
