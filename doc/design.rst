@@ -142,8 +142,15 @@ three stages and show 10 cycles after the tick.
 Control loops
 ~~~~~~~~~~~~~
 
-The loops run in fixed phases from the sixteenth cycle after the tick and
-report the budget 22 cycles after it. The KP and KI products each take two
+The headroom limit of the burst loop is computed first. An adder tree sums
+the enabled cores' ratios every cycle, and the sum is accumulated over the
+window with a count of its cycles, both aligned to the power estimate's
+window by delaying the boundary. From the averages, 10 cycles after the tick,
+the allowance takes two stages, the products ``E * Q`` and ``P * N`` two
+stages each from 16 by 16 partial products, and a radix-2 divider gives the
+15 quotient bits in one step per cycle, with a saturation check ahead of it.
+The loops then run in fixed phases from the thirty-fourth cycle after the
+tick and report the budget 40 cycles after it. The KP and KI products each take two
 stages (four 16 by 8 partial products, then one add), and the integrator update
 is split into the sum, the tracking choice and the clamp. The applied sum and
 the floor and ceiling budgets come from pipelined adder trees of eight inputs
@@ -178,7 +185,7 @@ enable
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
-burst loop and allocator per tick          loop at most 24, allocator at most 384    408        425
+burst loop and allocator per tick          loop 40, allocator at most 384            424        425
 =========================================  ========================================  =========  =========
 
 The measured values are printed by ``make test`` (lines starting with
@@ -253,6 +260,19 @@ Power estimator, loops and allocator
 
 * The burst loop runs every tick on the short average predicted one loop
   latency ahead. The sustained and temperature loops run at each interval.
+* The burst loop's output is capped by a headroom limit, the budget at which
+  the next window lands the short average on ``PL_BURST`` at the power per
+  enabled ratio unit that the last window showed. A PI loop on a one-tick
+  prediction reacts too slowly to hold the short average after a large step,
+  and a gain high enough to do so makes the loop swing between the floor and
+  the ceiling when it acts alone. The headroom limit lands the average in one
+  step, so the PI loop, with its anti-windup and saturation, only trims below
+  it. The power per unit comes from the enabled ratios summed over the whole
+  window, not from the ratios at the tick, because a budget applied in the
+  middle of a window makes the ratios at the tick unlike those the window's
+  power was drawn at, and an estimate taken from them made the limit swing.
+  The divide needs no divide operator: a radix-2 divider uses the spare
+  cycles between the averages and the loop run.
 * The loops share one datapath with a KP and a KI multiplier, both
   pipelined. The architecture had a single multiplier, but a 16 by 16
   multiply with its operand select did not fit one cycle at the slow corner,

@@ -704,7 +704,7 @@ counted twice.
   to the next window. The first window starts in the first cycle after reset.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
   outside the specified range of the power path, and the control loops need
-  at least 23 cycles between ticks, so a tick that comes during a loop run is
+  at least 41 cycles between ticks, so a tick that comes during a loop run is
   dropped.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
@@ -722,8 +722,8 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 
 * The burst loop runs at every tick, the sustained and temperature loops at
   every tick that is also an interval boundary. All run on the averages of the
-  window that the tick closes, and finish within 24 cycles of the tick. The
-  budget is reported 22 cycles after the tick.
+  window that the tick closes, and finish within 42 cycles of the tick. The
+  budget is reported 40 cycles after the tick.
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst ``PL_BURST - Sp`` and
   temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is valid). Sp is
@@ -733,6 +733,10 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   (signed, 8 fraction bits) computes ``p = KP * e`` and the output
   ``u = clamp((I + p) >>> 8, F, C)``, then ``I = clamp(I + KI * e, F << 8,
   C << 8)``.
+* The burst loop's output is the lower of its PI output u and the headroom
+  limit H, defined below. Everywhere else in this section the burst loop's
+  "output" for tracking is u, before the headroom limit, and its unclamped
+  output is the lower of ``(I + p) >>> 8`` and the unclamped headroom ``Hq``.
 * The chip budget B is the lowest output of the enabled loops (``LOOP_EN``
   bit 0 sustained, 1 burst, 2 temperature), using each loop's latest output,
   or C when no loop is enabled.
@@ -757,11 +761,87 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   applied sum A is below F (for example while PROCHOT_N holds every core at a
   low ratio) keeps B at F plus its proportional term, above A plus the
   margin. The integrator still does not wind up.
-* The burst limit holds to 5% for workload steps from a steady idle of up to
-  1.06 times ``PL_BURST`` with ``SHORT_SHIFT`` from 1 to 3 and ``LONG_SHIFT``
-  of 4, with the burst gains KP 240 and KI 16. ``SHORT_SHIFT`` of 0 does not
-  hold it. The loop acts one tick after the average it corrects, and the
-  allocation takes up to 384 cycles more, which sets that range.
+
+Headroom limit
+~~~~~~~~~~~~~~
+
+At every tick the burst loop also computes the budget at which the next
+window's power brings the short average to ``PL_BURST``, from the power per
+unit of enabled ratio in the window that the tick closes. The PI loop then
+trims below it. The window is that of the power estimate.
+
+* ``E`` is the sum, over the cycles of the window, of the ``m_clk_ratio`` of
+  every core whose ``core_clk_en`` is high in that cycle, and ``N`` is the
+  number of cycles in the window.
+* The allowance is ``Q = min(2^25 - 1, max(0, S + ((PL_BURST - S) <<
+  SHORT_SHIFT)))``, where S is ``PWR_SHORT`` after the tick. It is the window
+  power that lands the next short average on ``PL_BURST``.
+* The unclamped headroom is ``Hq = floor((E * Q) / (P * N))``, with P the chip
+  power of the window, and ``H = min(C, max(F, Hq))``. When P or E is 0, Hq
+  and H are C.
+* ``SHORT_SHIFT`` and ``PL_BURST`` are those the loops use (active after the
+  tick). H is computed at every tick, and applies only while the burst loop is
+  enabled.
+
+With only the burst loop enabled and a constant workload whose unconstrained
+power is above ``PL_BURST``, the budget settles. From 16 times
+``2^SHORT_SHIFT`` ticks after the last workload step, two consecutive budgets
+differ by at most 2% of C, and every budget is above F and below C.
+
+Burst limit
+~~~~~~~~~~~
+
+The short average exceeds ``PL_BURST`` only by what the cores draw before the
+budget reaches them. From the tick that closes a window, the budget is
+reported after 40 cycles, the allocator run that starts in the next cycle
+takes 187 cycles in the large build and 89 in the small build, and the new
+power caps reach ``m_clk_ratio`` 3 cycles later. The cores therefore keep
+their old ratios for the first L cycles of every window, with L = 231 (large)
+and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window (0.54 and
+0.31 at 425 cycles).
+
+With a = ``2^SHORT_SHIFT``, the unconstrained power Pu of the step and
+``PL_BURST`` taken as 1, two terms bound the overshoot:
+
+* The window in which a step comes is not controlled. From a steady short
+  average S0 it leaves ``S0 + (Pu - S0) / a`` at the tick that closes it. From
+  idle (S0 taken as 0) this exceeds the limit by ``max(0, Pu / a - 1)``, and
+  from the limit (S0 = 1) by ``(Pu - 1) / a``.
+* Once the headroom limit binds, every window still starts at the previous
+  budget for the fraction f, which adds at most ``f (Pu - 1) / a``.
+
+Their sum is the predicted overshoot, in percent of ``PL_BURST``:
+
+===============  ==  ============================  ============================  ============  ============
+``SHORT_SHIFT``  a   idle to 1.25, 1.5, 2 (large)  idle to 1.25, 1.5, 2 (small)  +25% (large)  +25% (small)
+===============  ==  ============================  ============================  ============  ============
+1                2   6.8, 13.6, 27.2               3.9, 7.8, 15.6                19.3          16.4
+2                4   3.4, 6.8, 13.6                2.0, 3.9, 7.8                 9.6           8.2
+3                8   1.7, 3.4, 6.8                 1.0, 2.0, 3.9                 4.8           4.1
+4                16  0.8, 1.7, 3.4                 0.5, 1.0, 2.0                 2.4           2.1
+5                32  0.4, 0.8, 1.7                 0.2, 0.5, 1.0                 1.2           1.0
+6                64  0.2, 0.4, 0.8                 0.1, 0.2, 0.5                 0.6           0.5
+===============  ==  ============================  ============================  ============  ============
+
+The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
+(windows of 16 to 64 ticks), under these conditions on both builds:
+
+* From a steady idle (every core's activity 0 for at least ``4 * a`` ticks),
+  a step to every core busy at its maximum ratio, with unconstrained power of
+  1.25, 1.5 and 2 times ``PL_BURST``.
+* While the burst loop holds the short average at the limit, an activity
+  step that raises every core's power by 25%.
+* ``LONG_SHIFT`` of ``SHORT_SHIFT + 3``, only the burst loop enabled, with
+  KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
+  no other source throttling, and the overshoot taken from the step until
+  ``32 * a`` ticks after it.
+
+Shorter windows cannot hold every step. From the limit, one uncontrolled
+window at 1.25 times it raises a 2-tick average by 12.5% and a 4-tick average
+by 6.25%, and a 2-times step from idle reaches the limit of a 2-tick average
+in its first window. For ``SHORT_SHIFT`` of 1 to 3 the table gives the
+expected overshoot, and the bound is not specified. ``SHORT_SHIFT`` of 0
+follows the window power itself and has no burst bound.
 
 Budget allocation
 ~~~~~~~~~~~~~~~~~
