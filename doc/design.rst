@@ -145,14 +145,26 @@ Control loops
 The headroom limit of the burst loop is computed first. An adder tree sums
 the enabled cores' ratios every cycle, and the sum is accumulated over the
 window with a count of its cycles, both aligned to the power estimate's
-window by delaying the boundary. From the averages, 10 cycles after the tick,
-the allowance takes two stages, the products ``E * Q`` and ``P * N`` two
-stages each from 16 by 16 partial products, and a radix-2 divider gives the
-15 quotient bits in one step per cycle, with a saturation check ahead of it.
-The loops then run in fixed phases from the thirty-fourth cycle after the
-tick and report the budget 40 cycles after it. The KP and KI products each take two
-stages (four 16 by 8 partial products, then one add), and the integrator update
-is split into the sum, the tracking choice and the clamp. The applied sum and
+window by delaying the boundary. The power estimate hands over the window's
+dynamic term and leakage sum with the averages. The loops then run in fixed
+phases and report the budget 40 cycles after the tick. The plan of the
+cycles after the tick is:
+
+=======  ==================================================================
+Cycle    Step
+=======  ==================================================================
+10       averages, dynamic term, leakage sum, E and N registered
+11 - 13  allowance Q (difference, shift and saturation, less the leakage)
+         and the partial products of ``Pd * N``
+14 - 15  ``E * (Q - Lk)`` from 16 by 16 partial products, then their sum
+16       saturation check of the quotient against ``2^15``
+17 - 31  radix-2 divider, one quotient bit per cycle
+32       H clamped to F and C
+34 - 40  loop run, budget reported at 40
+=======  ==================================================================
+
+The KP and KI products of the loop run each take two stages (four 16 by 8
+partial products, then one add), and the integrator update is split into the sum, the tracking choice and the clamp. The applied sum and
 the floor and ceiling budgets come from pipelined adder trees of eight inputs
 per stage.
 
@@ -261,8 +273,10 @@ Power estimator, loops and allocator
 * The burst loop runs every tick on the short average predicted one loop
   latency ahead. The sustained and temperature loops run at each interval.
 * The burst loop's output is capped by a headroom limit, the budget at which
-  the next window lands the short average on ``PL_BURST`` at the power per
-  enabled ratio unit that the last window showed. A PI loop on a one-tick
+  the next window lands the short average on ``PL_BURST`` at the dynamic
+  power per enabled ratio unit that the last window showed. Leakage does not
+  follow the ratio, so it is taken out of the allowance and of the window's
+  power, or the limit cuts too little on a leaky die. A PI loop on a one-tick
   prediction reacts too slowly to hold the short average after a large step,
   and a gain high enough to do so makes the loop swing between the floor and
   the ceiling when it acts alone. The headroom limit lands the average in one

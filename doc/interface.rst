@@ -703,9 +703,8 @@ counted twice.
   active in the cycle of the tick that closes it, so a commit at a tick applies
   to the next window. The first window starts in the first cycle after reset.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
-  outside the specified range of the power path, and the control loops need
-  at least 41 cycles between ticks, so a tick that comes during a loop run is
-  dropped.
+  outside the specified range of the power path. The control loops drop a
+  tick that comes 40 or fewer cycles after the last tick they took.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
   ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated 10
@@ -722,21 +721,24 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 
 * The burst loop runs at every tick, the sustained and temperature loops at
   every tick that is also an interval boundary. All run on the averages of the
-  window that the tick closes, and finish within 42 cycles of the tick. The
-  budget is reported 40 cycles after the tick.
+  window that the tick closes. The budget is reported 40 cycles after the
+  tick, and the integrators are updated by cycle 42.
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst ``PL_BURST - Sp`` and
   temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is valid). Sp is
   the short average predicted one tick ahead, ``max(0, 2*PWR_SHORT -
-  previous PWR_SHORT)``.
+  previous PWR_SHORT)``, where the previous value is that of the power
+  estimate's previous tick, whether the loops took that tick or not.
 * A loop with gains KP and KI (unsigned, 8 fraction bits) and integrator I
   (signed, 8 fraction bits) computes ``p = KP * e`` and the output
   ``u = clamp((I + p) >>> 8, F, C)``, then ``I = clamp(I + KI * e, F << 8,
   C << 8)``.
-* The burst loop's output is the lower of its PI output u and the headroom
-  limit H, defined below. Everywhere else in this section the burst loop's
-  "output" for tracking is u, before the headroom limit, and its unclamped
-  output is the lower of ``(I + p) >>> 8`` and the unclamped headroom ``Hq``.
+* The burst loop's output is ``Ob = min(u, H)``, with H the headroom limit
+  defined below. Ob is the output that forms B and that is compared with B
+  for the floor rule. Only the tracking rule compares u, the PI output before
+  the headroom limit, with B. The unclamped output of the burst loop is its
+  PI value ``(I + p) >>> 8``, so a headroom limit below F alone raises no
+  floor flag.
 * The chip budget B is the lowest output of the enabled loops (``LOOP_EN``
   bit 0 sustained, 1 burst, 2 temperature), using each loop's latest output,
   or C when no loop is enabled.
@@ -772,21 +774,31 @@ trims below it. The window is that of the power estimate.
 
 * ``E`` is the sum, over the cycles of the window, of the ``m_clk_ratio`` of
   every core whose ``core_clk_en`` is high in that cycle, and ``N`` is the
-  number of cycles in the window.
+  number of cycles in the window. Both restart at every tick of the power
+  estimate, including a tick that the loops drop.
+* Leakage does not scale with the ratio, so it is taken out of both sides.
+  ``Pd = min(2^24 - 1, D >> 8)`` is the window's dynamic term and ``Lk`` the
+  sum of its leakage over the planes, as in the power estimate.
 * The allowance is ``Q = min(2^25 - 1, max(0, S + ((PL_BURST - S) <<
   SHORT_SHIFT)))``, where S is ``PWR_SHORT`` after the tick. It is the window
   power that lands the next short average on ``PL_BURST``.
-* The unclamped headroom is ``Hq = floor((E * Q) / (P * N))``, with P the chip
-  power of the window, and ``H = min(C, max(F, Hq))``. When P or E is 0, Hq
-  and H are C.
+* The unclamped headroom is ``Hq = floor((E * max(0, Q - Lk)) / (Pd * N))``
+  and ``H = min(C, max(F, Hq))``. When Pd or E is 0, H is C.
 * ``SHORT_SHIFT`` and ``PL_BURST`` are those the loops use (active after the
   tick). H is computed at every tick, and applies only while the burst loop is
-  enabled.
+  enabled. F and C change only in the first few cycles after a commit at a
+  tick, when the accepted table is replaced, so every clamp of a run, that of
+  H included, uses the same F and C.
+* The next window's leakage is taken to equal that of the window that
+  closes. A change of leakage between the two adds at most its size divided
+  by ``2^SHORT_SHIFT`` to the next short average.
 
-With only the burst loop enabled and a constant workload whose unconstrained
-power is above ``PL_BURST``, the budget settles. From 16 times
-``2^SHORT_SHIFT`` ticks after the last workload step, two consecutive budgets
-differ by at most 2% of C, and every budget is above F and below C.
+With only the burst loop enabled, ``TICK_CYCLES`` of 425, the burst gains at
+most KP 240 and KI 16, ``PL_BURST`` from 8,000 to 30,000, and a constant
+workload whose unconstrained power is above ``PL_BURST``, the budget settles.
+From 16 times ``2^SHORT_SHIFT`` ticks after the last workload step, two
+consecutive budgets differ by at most 2% of C. While ``PL_BURST`` is above
+the power of the floor budget, every budget is also above F and below C.
 
 Burst limit
 ~~~~~~~~~~~
@@ -798,29 +810,36 @@ takes 187 cycles in the large build and 89 in the small build, and the new
 power caps reach ``m_clk_ratio`` 3 cycles later. The cores therefore keep
 their old ratios for the first L cycles of every window, with L = 231 (large)
 and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window (0.54 and
-0.31 at 425 cycles).
+0.31 at 425 cycles). The headroom limit and the burst bound are specified
+only for ``TICK_CYCLES`` above L, because a budget that lands after the next
+window has begun leaves the limit no stable point.
 
 With a = ``2^SHORT_SHIFT``, the unconstrained power Pu of the step and
 ``PL_BURST`` taken as 1, two terms bound the overshoot:
 
 * The window in which a step comes is not controlled. From a steady short
   average S0 it leaves ``S0 + (Pu - S0) / a`` at the tick that closes it. From
-  idle (S0 taken as 0) this exceeds the limit by ``max(0, Pu / a - 1)``, and
-  from the limit (S0 = 1) by ``(Pu - 1) / a``.
-* Once the headroom limit binds, every window still starts at the previous
-  budget for the fraction f, which adds at most ``f (Pu - 1) / a``.
+  idle (S0 taken as 0) this exceeds the limit by ``max(0, Pu / a - 1)``, which
+  is 0 for every step below, and from the limit (S0 = 1) by ``(Pu - 1) / a``.
+* Every later window still starts at the previous budget for the fraction f.
+  From idle the headroom limit binds first with the average below the limit,
+  so the allowance is at least 1 and the next window exceeds it by at most
+  ``f (Pu - 1) / a``. From the limit the first window has already overshot,
+  the allowance drops to ``1 - (a - 1)(Pu - 1) / a``, and the next average
+  exceeds the limit by ``f (2 - 1/a)(Pu - 1) / a``.
 
-Their sum is the predicted overshoot, in percent of ``PL_BURST``:
+The predicted overshoot is the larger of the two, in percent of
+``PL_BURST``, with leakage the same in every window:
 
 ===============  ==  ============================  ============================  ============  ============
 ``SHORT_SHIFT``  a   idle to 1.25, 1.5, 2 (large)  idle to 1.25, 1.5, 2 (small)  +25% (large)  +25% (small)
 ===============  ==  ============================  ============================  ============  ============
-1                2   6.8, 13.6, 27.2               3.9, 7.8, 15.6                19.3          16.4
-2                4   3.4, 6.8, 13.6                2.0, 3.9, 7.8                 9.6           8.2
-3                8   1.7, 3.4, 6.8                 1.0, 2.0, 3.9                 4.8           4.1
-4                16  0.8, 1.7, 3.4                 0.5, 1.0, 2.0                 2.4           2.1
-5                32  0.4, 0.8, 1.7                 0.2, 0.5, 1.0                 1.2           1.0
-6                64  0.2, 0.4, 0.8                 0.1, 0.2, 0.5                 0.6           0.5
+1                2   6.8, 13.6, 27.2               3.9, 7.8, 15.6                12.5          12.5
+2                4   3.4, 6.8, 13.6                2.0, 3.9, 7.8                 6.3           6.3
+3                8   1.7, 3.4, 6.8                 1.0, 2.0, 3.9                 3.2           3.1
+4                16  0.8, 1.7, 3.4                 0.5, 1.0, 2.0                 1.6           1.6
+5                32  0.4, 0.8, 1.7                 0.2, 0.5, 1.0                 0.8           0.8
+6                64  0.2, 0.4, 0.8                 0.1, 0.2, 0.5                 0.4           0.4
 ===============  ==  ============================  ============================  ============  ============
 
 The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
@@ -831,10 +850,14 @@ The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
   1.25, 1.5 and 2 times ``PL_BURST``.
 * While the burst loop holds the short average at the limit, an activity
   step that raises every core's power by 25%.
+* The step at the limit comes once the budget has settled, 16 times a ticks
+  after a step from idle to 1.5 times ``PL_BURST``.
 * ``LONG_SHIFT`` of ``SHORT_SHIFT + 3``, only the burst loop enabled, with
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
-  no other source throttling, and the overshoot taken from the step until
-  ``32 * a`` ticks after it.
+  ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry
+  equal) whose chip leakage is at most half of ``PL_BURST``, no other source
+  throttling, and the overshoot taken from the step until ``32 * a`` ticks
+  after it.
 
 Shorter windows cannot hold every step. From the limit, one uncontrolled
 window at 1.25 times it raises a 2-tick average by 12.5% and a 4-tick average
