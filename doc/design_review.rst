@@ -5,6 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each finding below was shown with
 a concrete failing case, and the fix is now part of the design notes and the
 interface specification. A second reading of the plan added DR-13 to DR-18.
+The headroom limit of the burst loop was reviewed the same way, from the
+requirements and its own design notes, before its RTL was written, and gave
+DR-19 to DR-28.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -166,3 +169,81 @@ listed as failing in the known issues list is named there as well.
      - An allocator run also starts after every commit, and a run that a
        commit interrupts is discarded.
      - ``alloc_commit``
+   * - DR-19
+     - high
+     - The headroom limit took the window's whole power as proportional to the
+       enabled ratio sum. On a die whose leakage is 0.9 times the burst limit,
+       a step from idle to twice the limit (large build, SHORT_SHIFT 4) let
+       the short average reach 6.2% over the limit in a model of the stated
+       formulas, because the limit cut too little.
+     - The leakage sum is taken out of the allowance and the dynamic term alone
+       gives the power per unit. The bound's conditions state a flat leakage
+       of at most half of the limit.
+     - ``pwr_burst_leak``, ``pwr_burst_overshoot``
+   * - DR-20
+     - high
+     - The settling claim had no tick, gain or scale condition. With
+       TICK_CYCLES 150 in the small build the PI loop swung the budget across
+       97% of C, because the lag fraction reached 0.89.
+     - The claim is stated for TICK_CYCLES 425, the stated gains and a PL_BURST
+       of 8,000 to 30,000, and the limit is specified only for ticks longer
+       than the budget's latency.
+     - ``pwr_burst_alone``
+   * - DR-21
+     - medium
+     - A headroom limit below F for a few ticks after a step raised
+       POWER_FLOOR, although the limit was above the lowest operating point.
+     - The floor flag looks only at the PI value of the burst loop.
+     - ``pwr_burst_floor``
+   * - DR-22
+     - medium
+     - The burst loop's output was defined two ways, so with H at F and u
+       above it, B could be read as either.
+     - The burst output is min(u, H) for B and the floor rule, and u only for
+       tracking.
+     - ``pwr_burst_floor``
+   * - DR-23
+     - medium
+     - A commit at a tick starts an allocator run with the previous budget, so
+       the tick's new budget waits one run and sets ALLOC_OVERRUN.
+     - None. This is the allocator's specified behaviour, unchanged by the
+       headroom limit, and commits come only at interval boundaries. It is
+       listed as a weakness in the known issues.
+     - none
+   * - DR-24
+     - medium
+     - F and C could move while the headroom was computed, so H and the PI
+       clamps could use different floors.
+     - None needed. The accepted table changes only in the first cycles after a
+       commit at a tick, before the headroom clamp. The specification says
+       so.
+     - none
+   * - DR-25
+     - medium
+     - The run's timing rules disagreed (finish within 42, 41 cycles between
+       ticks) and left the tick at cycle 41 open.
+     - The budget is reported at cycle 40, the integrators are updated by 42,
+       and a tick 40 or fewer cycles after the last taken tick is dropped. The
+       design notes give the cycle plan.
+     - ``a_budget_timing`` (loop checker), ``pwr_burst_first_tick``
+   * - DR-26
+     - medium
+     - E, N and the previous short average at a tick that the loops drop
+       were not specified.
+     - E and N restart at every estimator tick and the previous short average
+       is that of the estimator's previous tick.
+     - ``pwr_burst_dropped``
+   * - DR-27
+     - low
+     - The lag term of the step at the limit was derived as f(Pu - 1)/a; after
+       an overshooting window it is f(2 - 1/a)(Pu - 1)/a.
+     - The table takes the larger of the two terms with the corrected lag
+       term.
+     - ``pwr_burst_overshoot``
+   * - DR-28
+     - low
+     - The conditions of the bound gave no PL_BURST, leakage or settle point
+       for the step at the limit.
+     - They are stated in the interface specification's burst limit
+       section.
+     - ``pwr_burst_overshoot``
