@@ -27,7 +27,9 @@ module kpu_power_checker #(
     plane_value,
     pwr_short,
     pwr_long,
-    pwr_valid
+    pwr_valid,
+    pwr_dynamic,
+    pwr_leak
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +71,8 @@ module kpu_power_checker #(
   input wire [POWER_W-1:0] pwr_short;
   input wire [POWER_W-1:0] pwr_long;
   input wire pwr_valid;
+  input wire [POWER_W-1:0] pwr_dynamic;
+  input wire [POWER_W-1:0] pwr_leak;
 
   // BUILD LIMITS
   // The second adder stage sums at most eight groups of sixteen cores, and
@@ -269,6 +273,12 @@ module kpu_power_checker #(
           a_long :
           assert (longint'(pwr_long) == expected.long_int)
           else $error("pwr_long %0d, expected %0d", pwr_long, expected.long_int);
+          a_window_dynamic :
+          assert (longint'(pwr_dynamic) == (expected.dynamic_total >> 8))
+          else $error("pwr_dynamic %0d, expected %0d", pwr_dynamic, expected.dynamic_total >> 8);
+          a_window_leak_held :
+          assert (longint'(pwr_leak) == expected.leak)
+          else $error("pwr_leak %0d, expected %0d", pwr_leak, expected.leak);
         end
       end
     end
@@ -337,5 +347,7 @@ bind kpu_power kpu_power_checker #(
     .plane_value        (u_leak.plane_value),
     .pwr_short          (pwr_short),
     .pwr_long           (pwr_long),
-    .pwr_valid          (pwr_valid)
+    .pwr_valid          (pwr_valid),
+    .pwr_dynamic        (pwr_dynamic),
+    .pwr_leak           (pwr_leak)
 );

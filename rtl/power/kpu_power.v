@@ -28,7 +28,11 @@ module kpu_power #(
     // averages
     output wire [23:0] pwr_short,
     output wire [23:0] pwr_long,
-    output wire        pwr_valid
+    output wire        pwr_valid,
+
+    // dynamic term and leakage of the window, valid with the averages
+    output wire [23:0] pwr_dynamic,
+    output wire [23:0] pwr_leak
 );
 
   `include "kpu_defs.vh"
@@ -107,6 +111,17 @@ module kpu_power #(
 
   wire power_overflow = {1'b0, dynamic_power} >= headroom_reg;
 
+  // WINDOW TERMS
+  // The leakage pass of the next window starts at the same tick, so the
+  // window's leakage is kept here for the loops.
+  reg [POWER_W-1:0] window_leak_reg;
+
+  always @(posedge clk) begin
+    if (window_valid) begin
+      window_leak_reg <= leak_power;
+    end
+  end
+
   // AVERAGES
   kpu_power_ewma u_short (
       .clk           (clk),
@@ -143,5 +158,7 @@ module kpu_power #(
   end
 
   assign pwr_valid = update_reg[2];
+  assign pwr_dynamic = dynamic_power;
+  assign pwr_leak = window_leak_reg;
 
 endmodule
