@@ -47,7 +47,7 @@ module kpu_top #(
     output wire [  NUM_CORES-1:0] core_skip
 );
 
-`include "kpu_defs.vh"
+  `include "kpu_defs.vh"
 
   genvar core;
 
@@ -178,6 +178,8 @@ module kpu_top #(
   wire [STATUS_W-1:0] sts_value;
   wire [POWER_W-1:0] pwr_short;
   wire [POWER_W-1:0] pwr_long;
+  wire [POWER_W-1:0] pwr_dynamic;
+  wire [POWER_W-1:0] pwr_leak;
   wire pwr_valid;
   wire [31:0] log_status;
   wire [15:0] log_dropped;
@@ -528,7 +530,9 @@ module kpu_top #(
       .plane_vid          (plane_vid),
       .pwr_short          (pwr_short),
       .pwr_long           (pwr_long),
-      .pwr_valid          (pwr_valid)
+      .pwr_valid          (pwr_valid),
+      .pwr_dynamic        (pwr_dynamic),
+      .pwr_leak           (pwr_leak)
   );
 
   // TELEMETRY
@@ -586,12 +590,16 @@ module kpu_top #(
       .pwr_valid       (pwr_valid),
       .pwr_short       (pwr_short),
       .pwr_long        (pwr_long),
+      .pwr_dynamic     (pwr_dynamic),
+      .pwr_leak        (pwr_leak),
       .chip_max        (chip_max),
       .chip_max_valid  (chip_max_valid),
       .m_clk_ratio     (m_clk_ratio),
+      .core_clk_en     (core_clk_en),
       .cfg_loop_en     (cfg_loop_en),
       .cfg_pl_sustained(cfg_pl_sustained),
       .cfg_pl_burst    (cfg_pl_burst),
+      .cfg_short_shift (cfg_short_shift),
       .cfg_temp_target (cfg_temp_target),
       .cfg_kp          (cfg_kp),
       .cfg_ki          (cfg_ki),

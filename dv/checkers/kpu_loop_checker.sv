@@ -4,12 +4,19 @@ module kpu_loop_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   tick,
     input logic                   tick_taken,
     input logic                   interval_reg,
     input logic                   run_active,
     input logic [            2:0] run_phase,
     input logic                   pwr_valid,
     input logic [NUM_CORES*8-1:0] m_clk_ratio,
+    input logic [  NUM_CORES-1:0] core_clk_en,
+    input logic [           23:0] pwr_short,
+    input logic [           23:0] pwr_dynamic,
+    input logic [           23:0] pwr_leak,
+    input logic [           23:0] cfg_pl_burst,
+    input logic [            3:0] cfg_short_shift,
     input logic [            2:0] loop_en,
     input logic [NUM_CORES*8-1:0] cfg_core_min,
     input logic [NUM_CORES*8-1:0] cfg_core_max,
@@ -19,12 +26,24 @@ module kpu_loop_checker #(
     input logic [           15:0] applied_reg,
     input logic [       3*24-1:0] integ_bus,
     input logic [       3*16-1:0] output_bus,
+    input logic [           15:0] burst_limited,
+    input logic                   headroom_start,
+    input logic [            4:0] headroom_phase,
+    input logic [           49:0] dividend,
+    input logic [           33:0] divisor,
+    input logic [           14:0] quotient,
+    input logic                   saturated,
+    input logic                   empty,
+    input logic [           15:0] headroom,
     input logic [           15:0] chip_budget,
     input logic                   budget_valid,
     input logic                   evt_power_floor
 );
 
-  localparam int BudgetLatency = 22;  // design value, the interface bound is 24
+  localparam int BudgetLatency = 40;
+  localparam int TickGap = 41;  // a tick this far after the last taken one is taken
+  localparam int HeadroomLatency = 32;  // tick to the new H, the design plan
+  localparam int PhaseClamp = 22;  // headroom phase in which H is written
   localparam int PowerBound = 16;
   localparam int SettleCycles = 8;  // longer than any sum pipeline
   localparam int LoopBurst = 1;
@@ -63,6 +82,23 @@ module kpu_loop_checker #(
   a_power_in_time :
   assert property (tick_taken |-> ##[1:PowerBound] pwr_valid)
   else $error("no pwr_valid within %0d cycles of the tick", PowerBound);
+
+  // TICKS TAKEN
+  int since_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_taken <= TickGap;
+    else if (tick_taken) since_taken <= 1;
+    else if (since_taken < TickGap) since_taken <= since_taken + 1;
+  end
+
+  a_tick_taken :
+  assert property (tick && since_taken >= TickGap |-> tick_taken)
+  else $error("a tick %0d cycles after the last taken one was dropped", since_taken);
+
+  a_tick_dropped :
+  assert property (tick_taken |-> since_taken >= TickGap)
+  else $error("a tick %0d cycles after the last taken one was taken", since_taken);
 
   // FLOOR EVENT
   a_floor_with_budget :
@@ -135,6 +171,116 @@ module kpu_loop_checker #(
   assert property (run_active && run_phase == 3'd0 |-> applied_reg == applied_at_tick)
   else $error("applied sum %0d, %0d at the tick", applied_reg, applied_at_tick);
 
+  // HEADROOM LIMIT
+  // E and N are summed here without a pipeline, and H is formed from them
+  // and from the inputs the headroom computation took at its start.
+  localparam longint AllowMax = (longint'(1) << 25) - 1;
+
+  longint enabled_ref, energy_acc, energy_ref;
+  int count_acc, count_ref;
+
+  always_comb begin
+    enabled_ref = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (core_clk_en[core]) enabled_ref += m_clk_ratio[8*core+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      energy_acc <= 0;
+      count_acc  <= 0;
+    end else if (tick) begin
+      energy_ref <= energy_acc + enabled_ref;
+      count_ref  <= count_acc + 1;
+      energy_acc <= 0;
+      count_acc  <= 0;
+    end else begin
+      energy_acc <= energy_acc + enabled_ref;
+      count_acc  <= count_acc + 1;
+    end
+  end
+
+  longint start_energy, start_short, start_dynamic, start_leak, start_limit;
+  int start_count, start_shift;
+
+  always_ff @(posedge clk) begin
+    if (headroom_start) begin
+      start_energy  <= energy_ref;
+      start_count   <= count_ref;
+      start_short   <= pwr_short;
+      start_dynamic <= pwr_dynamic;
+      start_leak    <= pwr_leak;
+      start_limit   <= cfg_pl_burst;
+      start_shift   <= cfg_short_shift;
+    end
+  end
+
+  function automatic longint headroom_ref(input longint floor_budget, input longint ceiling_budget);
+    longint allowance, net, quotient_ref;
+    allowance = start_short + (start_limit - start_short) * (longint'(1) << start_shift);
+    if (allowance < 0) allowance = 0;
+    if (allowance > AllowMax) allowance = AllowMax;
+    net = allowance - start_leak;
+    if (net < 0) net = 0;
+    if (start_dynamic == 0 || start_energy == 0) return ceiling_budget;
+    quotient_ref = (start_energy * net) / (start_dynamic * start_count);
+    if (quotient_ref < floor_budget) quotient_ref = floor_budget;
+    if (quotient_ref > ceiling_budget) quotient_ref = ceiling_budget;
+    return quotient_ref;
+  endfunction
+
+  logic headroom_written;
+
+  always_ff @(posedge clk) begin
+    headroom_written <= rst_n && headroom_phase == PhaseClamp;
+  end
+
+  a_headroom_in_time :
+  assert property (tick_taken |-> ##HeadroomLatency headroom_written)
+  else $error("no headroom limit %0d cycles after a tick", HeadroomLatency);
+
+  a_headroom_in_limits :
+  assert property (headroom_written |-> headroom >= floor_sum && headroom <= ceiling_sum)
+  else $error("headroom %0d outside %0d to %0d", headroom, floor_sum, ceiling_sum);
+
+  a_headroom_value :
+  assert property (headroom_written |-> longint'(headroom) == headroom_ref(floor_sum, ceiling_sum))
+  else
+    $error(
+        "headroom %0d, expected %0d (E %0d, N %0d, S %0d, Pd %0d, Lk %0d)",
+        headroom,
+        headroom_ref(
+            floor_sum, ceiling_sum
+        ),
+        start_energy,
+        start_count,
+        start_short,
+        start_dynamic,
+        start_leak
+    );
+
+  // The divider has taken every quotient bit in the clamp phase.
+  a_quotient_saturation :
+  assert property (headroom_phase == PhaseClamp
+      |-> saturated == ((longint'(dividend) >> 15) >= longint'(divisor)))
+  else $error("saturation %0d for dividend %0d and divisor %0d", saturated, dividend, divisor);
+
+  a_quotient :
+  assert property (headroom_phase == PhaseClamp && !saturated && !empty
+      |-> longint'(quotient) == longint'(dividend) / longint'(divisor))
+  else $error("quotient %0d of %0d / %0d", quotient, dividend, divisor);
+
+  a_burst_limited :
+  assert property (budget_valid && loop_en[LoopBurst]
+      |-> burst_limited == ((output_bus[16*LoopBurst+:16] < headroom) ?
+      output_bus[16*LoopBurst+:16] : headroom))
+  else $error("burst output %0d, u %0d, H %0d", burst_limited, output_bus[16+:16], headroom);
+
+  a_budget_under_headroom :
+  assert property (budget_valid && loop_en[LoopBurst] |-> chip_budget <= headroom)
+  else $error("budget %0d above the headroom limit %0d", chip_budget, headroom);
+
   // LOOP STATE AFTER A RUN
   // The integrators are written in the cycle after the run, when the next
   // tick may already have replaced interval_reg, so the run's own copy is
@@ -176,24 +322,40 @@ endmodule
 bind kpu_loop kpu_loop_checker #(
     .NUM_CORES(NUM_CORES)
 ) u_loop_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .tick_taken     (tick_taken),
-    .interval_reg   (interval_reg),
-    .run_active     (run_active),
-    .run_phase      (run_phase),
-    .pwr_valid      (pwr_valid),
-    .m_clk_ratio    (m_clk_ratio),
-    .loop_en        (loop_en_reg),
-    .cfg_core_min   (cfg_core_min),
-    .cfg_core_max   (cfg_core_max),
-    .floor_ratio    (floor_ratio),
-    .floor_sum      (floor_sum),
-    .ceiling_sum    (ceiling_sum),
-    .applied_reg    (applied_reg),
-    .integ_bus      (u_pi.integ_bus),
-    .output_bus     (u_pi.output_bus),
-    .chip_budget    (chip_budget),
-    .budget_valid   (budget_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .tick(tick),
+    .tick_taken(tick_taken),
+    .interval_reg(interval_reg),
+    .run_active(run_active),
+    .run_phase(run_phase),
+    .pwr_valid(pwr_valid),
+    .m_clk_ratio(m_clk_ratio),
+    .core_clk_en(core_clk_en),
+    .pwr_short(pwr_short),
+    .pwr_dynamic(pwr_dynamic),
+    .pwr_leak(pwr_leak),
+    .cfg_pl_burst(cfg_pl_burst),
+    .cfg_short_shift(cfg_short_shift),
+    .loop_en(loop_en_reg),
+    .cfg_core_min(cfg_core_min),
+    .cfg_core_max(cfg_core_max),
+    .floor_ratio(floor_ratio),
+    .floor_sum(floor_sum),
+    .ceiling_sum(ceiling_sum),
+    .applied_reg(applied_reg),
+    .integ_bus(u_pi.integ_bus),
+    .output_bus({u_pi.g_loop[2].output_reg, u_pi.g_loop[1].output_reg, u_pi.g_loop[0].output_reg}),
+    .burst_limited(u_pi.g_loop[1].g_limited.limited_reg),
+    .headroom_start(headroom_start),
+    .headroom_phase(u_headroom.phase_reg),
+    .dividend(u_headroom.dividend_reg),
+    .divisor(u_headroom.divisor_reg),
+    .quotient(u_headroom.quotient_reg),
+    .saturated(u_headroom.saturated_reg),
+    .empty(u_headroom.empty_reg),
+    .headroom(headroom),
+    .chip_budget(chip_budget),
+    .budget_valid(budget_valid),
     .evt_power_floor(evt_power_floor)
 );

@@ -9,12 +9,16 @@ module kpu_loop #(
     pwr_valid,
     pwr_short,
     pwr_long,
+    pwr_dynamic,
+    pwr_leak,
     chip_max,
     chip_max_valid,
     m_clk_ratio,
+    core_clk_en,
     cfg_loop_en,
     cfg_pl_sustained,
     cfg_pl_burst,
+    cfg_short_shift,
     cfg_temp_target,
     cfg_kp,
     cfg_ki,
@@ -40,13 +44,13 @@ module kpu_loop #(
   localparam integer PHASE_W = 3;
 
   // SEQUENCE
-  // A run starts 16 cycles after its tick, the latest cycle in which the
-  // averages of the window may arrive, and ends after seven phases. A tick
-  // that comes while a run is under way is not taken.
-  localparam integer STEP_W = 5;
-  localparam [STEP_W-1:0] STEP_RUN = 5'd16;
+  // A run starts 34 cycles after its tick, once the headroom limit of the
+  // window is ready, and ends after seven phases. A tick that comes while a
+  // run is under way is not taken.
+  localparam integer STEP_W = 6;
+  localparam [STEP_W-1:0] STEP_RUN = 6'd34;
   localparam [STEP_W-1:0] STEP_SETUP = STEP_RUN - 1'b1;  // settings of the run are taken
-  localparam [STEP_W-1:0] STEP_LAST = STEP_RUN + 5'd6;
+  localparam [STEP_W-1:0] STEP_LAST = STEP_RUN + 6'd6;
   localparam [PHASE_W-1:0] PHASE_BURST_ERROR = 3'd1;  // burst error from the predicted average
 
   localparam [TEMP_W-1:0] TEMP_NO_SENSOR = {TEMP_W{1'b1}};
@@ -79,18 +83,22 @@ module kpu_loop #(
   input wire pwr_valid;
   input wire [POWER_W-1:0] pwr_short;
   input wire [POWER_W-1:0] pwr_long;
+  input wire [POWER_W-1:0] pwr_dynamic;  // Pd of the window
+  input wire [POWER_W-1:0] pwr_leak;  // Lk of the window
 
   // chip temperature
   input wire [TEMP_W-1:0] chip_max;
   input wire chip_max_valid;
 
-  // applied ratios
+  // applied ratios and clock enables
   input wire [NUM_CORES*RATIO_W-1:0] m_clk_ratio;
+  input wire [NUM_CORES-1:0] core_clk_en;
 
   // active configuration
   input wire [LOOPS-1:0] cfg_loop_en;
   input wire [POWER_W-1:0] cfg_pl_sustained;
   input wire [POWER_W-1:0] cfg_pl_burst;
+  input wire [3:0] cfg_short_shift;
   input wire [TEMP_W-1:0] cfg_temp_target;
   input wire [LOOPS*GAIN_W-1:0] cfg_kp;
   input wire [LOOPS*GAIN_W-1:0] cfg_ki;
@@ -185,7 +193,7 @@ module kpu_loop #(
     if (!rst_n) begin
       step_reg <= {STEP_W{1'b0}};
     end else if (tick_taken) begin
-      step_reg <= 5'd1;
+      step_reg <= 6'd1;
     end else if (step_reg == STEP_LAST) begin
       step_reg <= {STEP_W{1'b0}};
     end else if (step_reg != {STEP_W{1'b0}}) begin
@@ -280,6 +288,35 @@ module kpu_loop #(
   assign loop_due[LOOP_BURST] = 1'b1;
   assign loop_due[LOOP_TEMP] = interval_reg;
 
+  // HEADROOM LIMIT
+  // The averages of a taken tick start the headroom computation. It takes
+  // 23 cycles, and averages later than STEP_HEADROOM_LAST could not finish
+  // before the burst output of the run.
+  localparam [STEP_W-1:0] STEP_HEADROOM_LAST = 6'd14;
+
+  wire headroom_start = pwr_valid && (step_reg != {STEP_W{1'b0}}) &&
+      (step_reg <= STEP_HEADROOM_LAST);
+  wire [BUDGET_W-1:0] headroom;
+
+  kpu_loop_headroom #(
+      .NUM_CORES(NUM_CORES)
+  ) u_headroom (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick           (tick),
+      .m_clk_ratio    (m_clk_ratio),
+      .core_clk_en    (core_clk_en),
+      .start          (headroom_start),
+      .pwr_short      (pwr_short),
+      .pwr_dynamic    (pwr_dynamic),
+      .pwr_leak       (pwr_leak),
+      .cfg_pl_burst   (cfg_pl_burst),
+      .cfg_short_shift(cfg_short_shift),
+      .floor_sum      (floor_sum),
+      .ceiling_sum    (ceiling_sum),
+      .headroom       (headroom)
+  );
+
   // PI DATAPATH
   kpu_loop_pi u_pi (
       .clk            (clk),
@@ -296,6 +333,7 @@ module kpu_loop #(
       .ceiling_sum    (ceiling_sum),
       .applied        (applied_reg),
       .applied_margin (applied_margin_reg),
+      .headroom       (headroom),
       .chip_budget    (chip_budget),
       .budget_valid   (budget_valid),
       .evt_power_floor(evt_power_floor)

@@ -14,6 +14,7 @@ module kpu_loop_pi (
     ceiling_sum,
     applied,
     applied_margin,
+    headroom,
     chip_budget,
     budget_valid,
     evt_power_floor
@@ -74,6 +75,7 @@ module kpu_loop_pi (
   input wire [BUDGET_W-1:0] ceiling_sum;
   input wire [BUDGET_W-1:0] applied;  // applied sum at the tick
   input wire [BUDGET_W:0] applied_margin;  // applied sum plus LOOP_MARGIN
+  input wire [BUDGET_W-1:0] headroom;  // H, between F and C
 
   output wire [BUDGET_W-1:0] chip_budget;
   output wire budget_valid;
@@ -83,8 +85,11 @@ module kpu_loop_pi (
   genvar other;
 
   // LOOP STATE BUSES
+  // A loop's output register holds its PI output u, which tracking compares
+  // with the budget. The limited output forms the budget, and differs from u
+  // only in the burst loop, where it is min(u, H).
   wire [LOOPS*INTEG_W-1:0] integ_bus;
-  wire [LOOPS*BUDGET_W-1:0] output_bus;
+  wire [LOOPS*BUDGET_W-1:0] limited_bus;
   wire [LOOPS-1:0] below_bus;  // unclamped output under the floor budget
 
   reg [BUDGET_W-1:0] budget_reg;
@@ -216,11 +221,18 @@ module kpu_loop_pi (
   reg [INTEG_W-1:0] out_integ_reg;
   reg signed [WIDE_W-1:0] integ_less_floor_reg;
   reg signed [WIDE_W-1:0] integ_less_ceiling_reg;
+  reg signed [WIDE_W-1:0] integ_less_headroom_reg;  // burst integrator less H << 8
+
+  wire signed [WIDE_W-1:0] burst_integ_wide = {
+    {(WIDE_W - INTEG_W) {1'b0}}, integ_bus[LOOP_BURST*INTEG_W+:INTEG_W]
+  };
+  wire signed [WIDE_W-1:0] headroom_fixed = {{(WIDE_W - INTEG_W) {1'b0}}, headroom, {FRAC_W{1'b0}}};
 
   always @(posedge clk) begin
-    out_integ_reg          <= next_integ;
-    integ_less_floor_reg   <= next_integ_wide - floor_fixed;
-    integ_less_ceiling_reg <= next_integ_wide - ceiling_fixed;
+    out_integ_reg           <= next_integ;
+    integ_less_floor_reg    <= next_integ_wide - floor_fixed;
+    integ_less_ceiling_reg  <= next_integ_wide - ceiling_fixed;
+    integ_less_headroom_reg <= burst_integ_wide - headroom_fixed;
   end
 
   // OUTPUT STAGE
@@ -255,6 +267,14 @@ module kpu_loop_pi (
                                   out_above ? ceiling_sum :
                                   out_sum[FRAC_W+:BUDGET_W];
 
+  // H lies between F and C, so min(u, H) is (I + p) >>> 8 clamped to F and
+  // H, and the compare with H runs beside those with the limits.
+  wire signed [WIDE_W-1:0] out_to_headroom = integ_less_headroom_reg + kp_wide;
+  wire out_over_headroom = !out_to_headroom[WIDE_W-1] && (|out_to_headroom[WIDE_W-2:FRAC_W]);
+  wire [BUDGET_W-1:0] out_limited = out_below ? floor_sum :
+                                    out_over_headroom ? headroom :
+                                    out_sum[FRAC_W+:BUDGET_W];
+
   // The plain integrator update is prepared here, before the budget is
   // known.
   wire signed [WIDE_W-1:0] out_integ_sum = out_integ_wide + ki_wide;
@@ -276,11 +296,11 @@ module kpu_loop_pi (
       wire [LOOPS-1:0] at_or_below;
 
       assign candidate[loop*BUDGET_W+:BUDGET_W] =
-          loop_en[loop] ? output_bus[loop*BUDGET_W+:BUDGET_W] : {BUDGET_W{1'b1}};
+          loop_en[loop] ? limited_bus[loop*BUDGET_W+:BUDGET_W] : {BUDGET_W{1'b1}};
 
       for (other = 0; other < LOOPS; other = other + 1) begin : g_other
         assign at_or_below[other] =
-            output_bus[loop*BUDGET_W+:BUDGET_W] <= candidate[other*BUDGET_W+:BUDGET_W];
+            limited_bus[loop*BUDGET_W+:BUDGET_W] <= candidate[other*BUDGET_W+:BUDGET_W];
       end
 
       assign selected_below[loop] = loop_en[loop] && below_bus[loop] && (&at_or_below);
@@ -297,7 +317,7 @@ module kpu_loop_pi (
   generate
     for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_applied
       assign applied_below[loop] = !loop_en[loop] ||
-          (applied_margin < {1'b0, output_bus[loop*BUDGET_W+:BUDGET_W]});
+          (applied_margin < {1'b0, limited_bus[loop*BUDGET_W+:BUDGET_W]});
     end
   endgenerate
 
@@ -391,8 +411,26 @@ module kpu_loop_pi (
         end
       end
 
+      // LIMITED OUTPUT
+      if (loop == LOOP_BURST) begin : g_limited
+        reg [BUDGET_W-1:0] limited_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            limited_reg <= {BUDGET_W{1'b0}};
+          end else if (clamp_reg && disabled_reg) begin
+            limited_reg <= ceiling_sum;
+          end else if (run_active && out_active && out_loop == loop && loop_ran[loop]) begin
+            limited_reg <= out_limited;
+          end
+        end
+
+        assign limited_bus[loop*BUDGET_W+:BUDGET_W] = limited_reg;
+      end else begin : g_unlimited
+        assign limited_bus[loop*BUDGET_W+:BUDGET_W] = output_reg;
+      end
+
       assign integ_bus[loop*INTEG_W+:INTEG_W] = integ_reg;
-      assign output_bus[loop*BUDGET_W+:BUDGET_W] = output_reg;
       assign below_bus[loop] = below_reg;
     end
   endgenerate

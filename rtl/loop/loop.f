@@ -1,3 +1,4 @@
 kpu_loop_sum.v
 kpu_loop_pi.v
+kpu_loop_headroom.v
 kpu_loop.v
