@@ -13,6 +13,7 @@ typedef struct {
   logic [3:0]                   pstrb;
   logic [KPU_MAX_CORES*16-1:0]  activity;
   logic [KPU_MAX_CORES*8-1:0]   m_clk_ratio;
+  logic [KPU_MAX_CORES-1:0]     core_clk_en;
   logic [KPU_MAX_PLANES*8-1:0]  m_vr_vid;
   logic [KPU_MAX_PLANES-1:0]    m_vr_req;
   logic [KPU_MAX_PLANES-1:0]    m_vr_ack;
@@ -29,6 +30,10 @@ typedef struct {
   int              long_avg;
   int              budget;
   bit              floor_hit;
+  bit              ran;        // the loops ran, the tick was not dropped
+  longint          ratio_sum;  // E of the window
+  longint          cycles;     // N of the window
+  longint          headroom;   // H, or -1 when the loops did not run
   bit              uncertain;  // an input moved next to the tick, see note_change
 } kpu_power_tick;
 
@@ -46,17 +51,16 @@ class kpu_power_model;
   localparam int LOOP_BURST = 1;
   localparam int LOOP_TEMP = 2;
   localparam int ALLOC_BOUND = 384;
-  localparam int BUDGET_BOUND = 24;
+  localparam int BUDGET_BOUND = 42;
+  localparam int BUDGET_LATENCY = 40;  // tick to CHIP_BUDGET
+  localparam int LOOP_GAP = 41;        // closest tick after a loop run that runs the loops
+  localparam longint ALLOWANCE_MAX = (64'd1 << 25) - 1;
   localparam int GUARD = 6;  // cycles around a tick in which an input change is ambiguous
   localparam longint POWER_MAX = (64'd1 << 24) - 1;
 
   int num_cores;
   int num_planes;
   int cores_per_plane;
-
-  // A tick's computation uses the configuration that a commit in the same
-  // cycle loads, because the unit computes in the cycles after the tick.
-  bit cfg_after_tick = 1'b1;
 
   bit synced;
 
@@ -92,9 +96,24 @@ class kpu_power_model;
   longint short_acc, long_acc;  // 8 fraction bits
   int     pwr_short, pwr_long, prev_short;
 
+  // HEADROOM
+  longint ratio_acc;       // E of the open window
+  longint cycle_acc;       // N of the open window
+  longint window_e, window_n;  // E and N of the window the latest tick closed
+  longint last_power;      // P of that window
+  real    last_power_real;
+  real    window_e_real;   // E for the double-precision copy
+  longint hq;              // unclamped headroom of the latest run
+  int     headroom;        // H of the latest run
+  real    headroom_real;
+  longint unsigned last_run_cycle;
+  bit     run_seen;        // a loop run since reset
+  int unsigned dropped_ticks;
+
   // LOOPS
   longint integ[3];
   int     out[3];
+  int     pi_out[3];    // u, the output before the headroom limit
   longint raw[3];   // unclamped output of the latest run
   int     budget;
   bit     floor_flag;
@@ -104,11 +123,21 @@ class kpu_power_model;
   int     last_run_budget;
   bit     last_run_valid;
   bit     overrun_seen;
+  // Cycles of an allocator run in the build. While set, a run that starts
+  // after a budget with no run in flight must switch the caps in exactly
+  // one cycle; 0 keeps the window of the allocator bound.
+  int     alloc_cycles = 0;
+  // The hook sees a switch of the allocator output one cycle before the
+  // interface count gives it (taken from the 22-cycle budget of the previous
+  // loop design, whose allocator was the same).
+  int     cap_offset = -1;
+  longint unsigned alloc_free_at;  // first cycle after the run in flight
 
   // DOUBLE-PRECISION COPY
   real    short_real, long_real, prev_short_real;
   real    integ_real[3];
   real    out_real[3];
+  real    pi_out_real[3];
   real    budget_real;
   real    worst_budget_diff, worst_long_diff;  // relative, in percent
   bit     compare_real;   // accumulate the worst differences
@@ -256,10 +285,25 @@ class kpu_power_model;
     for (int l = 0; l < 3; l++) begin
       integ[l] = longint'(ceiling_budget()) << 8;
       out[l] = ceiling_budget();
+      pi_out[l] = ceiling_budget();
       raw[l] = ceiling_budget();
       integ_real[l] = real'(ceiling_budget());
       out_real[l] = real'(ceiling_budget());
+      pi_out_real[l] = real'(ceiling_budget());
     end
+    ratio_acc = 0;
+    cycle_acc = 0;
+    window_e = 0;
+    window_n = 0;
+    window_e_real = 0.0;
+    last_power = 0;
+    last_power_real = 0.0;
+    hq = ceiling_budget();
+    headroom = ceiling_budget();
+    headroom_real = real'(ceiling_budget());
+    last_run_cycle = 0;
+    run_seen = 1'b0;
+    alloc_free_at = 0;
     budget = ceiling_budget();
     budget_real = real'(budget);
     floor_flag = 1'b0;
@@ -408,7 +452,36 @@ class kpu_power_model;
     prev_short_real = short_real;
     short_real = short_real + (p_real - short_real) / real'(longint'(1) << short_shift);
     long_real = long_real + (p_real - long_real) / real'(longint'(1) << long_shift);
+    last_power = p;
+    last_power_real = p_real;
     return p;
+  endfunction
+
+  // Sets E and N of the window just closed, for runs of the model without
+  // ports. The double-precision copy takes its own E.
+  function void set_window(longint ratio_sum, longint cycles, real ratio_sum_real);
+    window_e = ratio_sum;
+    window_n = cycles;
+    window_e_real = ratio_sum_real;
+  endfunction
+
+  // HEADROOM LIMIT
+  // From E, N and P of the window just closed and PWR_SHORT after the tick,
+  // with the configuration the loops use.
+  function void compute_headroom(longint f, longint c);
+    longint q;
+    real q_real;
+    q = longint'(pwr_short) + ((pl_burst - longint'(pwr_short)) <<< short_shift);
+    q = clamp(q, 0, ALLOWANCE_MAX);
+    if (last_power == 0 || window_e == 0) hq = c;
+    else hq = (window_e * q) / (last_power * window_n);
+    headroom = int'(clamp(hq, f, c));
+
+    q_real = short_real + (real'(pl_burst) - short_real) * real'(longint'(1) << short_shift);
+    q_real = clamp_real(q_real, 0.0, real'(ALLOWANCE_MAX));
+    if (last_power_real <= 0.0 || window_e_real <= 0.0) headroom_real = real'(c);
+    else headroom_real = clamp_real(window_e_real * q_real / (last_power_real * real'(window_n)),
+                                    real'(f), real'(c));
   endfunction
 
   // LOOPS
@@ -442,6 +515,7 @@ class kpu_power_model;
     ran[LOOP_SUSTAINED] = at_interval;
     ran[LOOP_BURST] = 1'b1;
     ran[LOOP_TEMP] = at_interval;
+    compute_headroom(f, c);
 
     for (int l = 0; l < 3; l++) begin
       p[l] = 0;
@@ -450,18 +524,27 @@ class kpu_power_model;
         ran[l] = 1'b0;
         integ[l] = c <<< 8;
         out[l] = int'(c);
+        pi_out[l] = int'(c);
         raw[l] = c;
         integ_real[l] = real'(c);
         out_real[l] = real'(c);
+        pi_out_real[l] = real'(c);
       end else if (ran[l]) begin
         p[l] = kp[l] * e[l];
         raw[l] = (integ[l] + p[l]) >>> 8;
-        out[l] = int'(clamp(raw[l], f, c));
+        pi_out[l] = int'(clamp(raw[l], f, c));
+        out[l] = pi_out[l];
         integ[l] = clamp(integ[l] + ki[l] * e[l], f <<< 8, c <<< 8);
         p_real[l] = real'(kp[l]) / 256.0 * e_real[l];
-        out_real[l] = clamp_real(integ_real[l] + p_real[l], real'(f), real'(c));
+        pi_out_real[l] = clamp_real(integ_real[l] + p_real[l], real'(f), real'(c));
+        out_real[l] = pi_out_real[l];
         integ_real[l] = clamp_real(integ_real[l] + real'(ki[l]) / 256.0 * e_real[l], real'(f),
                                    real'(c));
+        if (l == LOOP_BURST) begin
+          if (hq < raw[l]) raw[l] = hq;
+          if (headroom < out[l]) out[l] = headroom;
+          if (headroom_real < out_real[l]) out_real[l] = headroom_real;
+        end
       end
     end
 
@@ -483,14 +566,14 @@ class kpu_power_model;
       bit above, starved;
       longint x;
       if (!ran[l]) continue;
-      above = out[l] > budget;
+      above = pi_out[l] > budget;
       starved = longint'(a_sum) + loop_margin < budget;
       if (above || starved) begin
         x = (above && starved) ? ((a_sum < budget) ? a_sum : budget) :
             above ? budget : a_sum;
         integ[l] = clamp(((x + loop_margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
       end
-      above = out_real[l] > budget_real;
+      above = pi_out_real[l] > budget_real;
       starved = real'(a_sum + loop_margin) < budget_real;
       if (above || starved) begin
         real xr;
@@ -525,7 +608,9 @@ class kpu_power_model;
     for (int l = 0; l < 3; l++) begin
       integ_real[l] = real'(integ[l]) / 256.0;
       out_real[l] = real'(out[l]);
+      pi_out_real[l] = real'(pi_out[l]);
     end
+    headroom_real = real'(headroom);
     budget_real = real'(budget);
     worst_budget_diff = 0.0;
     worst_long_diff = 0.0;
@@ -649,7 +734,7 @@ class kpu_power_model;
     bit tick, at_interval, commit_now;
     bit [15:0] addr;
     bit [31:0] data, mask;
-    longint sum;
+    longint sum, p;
     int temps[], vids[];
 
     if (s.rst_n !== 1'b1) begin
@@ -687,29 +772,57 @@ class kpu_power_model;
 
     last_seen_cycle = now;
 
-    // ACTIVITY OF THIS CYCLE
-    for (int n = 0; n < num_cores; n++) dyn_acc += weighted(s.activity[16*n+:16]);
-
-    if (commit_now && cfg_after_tick) load_active();
+    // ACTIVITY AND ENABLED RATIOS OF THIS CYCLE
+    for (int n = 0; n < num_cores; n++) begin
+      dyn_acc += weighted(s.activity[16*n+:16]);
+      if (s.core_clk_en[n] === 1'b1) ratio_acc += s.m_clk_ratio[8*n+:8];
+    end
+    cycle_acc++;
 
     // TICK
+    // The window closes on the shifts active in the tick's cycle. A commit at
+    // the tick loads at the end of that cycle, and the leakage pass and the
+    // loops after the tick use the new configuration.
+    if (tick) begin
+      p = close_window(dyn_acc);
+      window_e = ratio_acc;
+      window_n = cycle_acc;
+      window_e_real = real'(ratio_acc);
+      dyn_acc = 0;
+      ratio_acc = 0;
+      cycle_acc = 0;
+    end
+
+    if (commit_now) load_active();
+
     if (tick) begin
       kpu_power_tick t;
-      longint p;
       int budget_before;
+      bit ran;
       budget_before = budget;
-      p = close_window(dyn_acc);
-      dyn_acc = 0;
       open_window(temps, vids);
       applied_sum = int'(sum);
-      run_loops(at_interval, applied_sum, s.chip_max);
+
+      // A tick inside a loop run is dropped, and the loops keep their outputs.
+      ran = !run_seen || (now - last_run_cycle >= LOOP_GAP);
+      if (ran) begin
+        run_loops(at_interval, applied_sum, s.chip_max);
+        last_run_cycle = now;
+        run_seen = 1'b1;
+      end else begin
+        dropped_ticks++;
+      end
       t.cycle = now;
       t.interval = at_interval;
       t.power = p;
       t.short_avg = pwr_short;
       t.long_avg = pwr_long;
       t.budget = budget;
-      t.floor_hit = floor_flag;
+      t.floor_hit = ran && floor_flag;
+      t.ran = ran;
+      t.ratio_sum = window_e;
+      t.cycles = window_n;
+      t.headroom = ran ? headroom : -1;
       t.uncertain = (now - input_change_cycle <= GUARD);
       if (t.uncertain) uncertain_ticks++;
       ticks.push_back(t);
@@ -720,16 +833,25 @@ class kpu_power_model;
       // previous tick, and a new budget then waits for the next run.
       if (commit_now) begin
         start_run(budget_before, now + 1, now + ALLOC_BOUND);
-        if (budget != budget_before) begin
+        alloc_free_at = now + 1 + alloc_cycles + GUARD;
+        if (ran && budget != budget_before) begin
           overrun_seen = 1'b1;
           start_run(budget, now + 1, now + BUDGET_BOUND + 2 * ALLOC_BOUND);
+          alloc_free_at += alloc_cycles;
         end
-      end else if (!last_run_valid || budget != last_run_budget) begin
-        start_run(budget, now + 1, now + BUDGET_BOUND + ALLOC_BOUND);
+      end else if (ran && (!last_run_valid || budget != last_run_budget)) begin
+        longint unsigned start;
+        start = now + BUDGET_LATENCY + 1;
+        if (alloc_cycles > 0 && start >= alloc_free_at) begin
+          start_run(budget, start + alloc_cycles + longint'(cap_offset),
+                    start + alloc_cycles + longint'(cap_offset));
+          alloc_free_at = start + alloc_cycles;
+        end else begin
+          start_run(budget, now + 1, now + BUDGET_BOUND + ALLOC_BOUND);
+          alloc_free_at = ((start > alloc_free_at) ? start : alloc_free_at) + alloc_cycles + GUARD;
+        end
       end
     end
-
-    if (commit_now && !cfg_after_tick) load_active();
 
     // REGULATOR ACKNOWLEDGE
     for (int z = 0; z < num_planes; z++) begin

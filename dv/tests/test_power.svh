@@ -2,6 +2,8 @@
 
   // POWER MODEL HOOK
   kpu_power_model pwr_model = new(NUM_CORES, NUM_PLANES);
+  localparam int PWR_ALLOC_CYCLES = (NUM_CORES > 16) ? 187 : 89;
+  initial pwr_model.alloc_cycles = PWR_ALLOC_CYCLES;
   bit pwr_scaled = 1'b0;  // workload follows the applied ratios
   bit pwr_forward_caps = 1'b1;
 
@@ -21,6 +23,8 @@
     s.activity[NUM_CORES*16-1:0] = activity;
     s.m_clk_ratio = '0;
     s.m_clk_ratio[NUM_CORES*8-1:0] = m_clk_ratio;
+    s.core_clk_en = '0;
+    s.core_clk_en[NUM_CORES-1:0] = core_clk_en;
     s.m_vr_vid = '0;
     s.m_vr_vid[NUM_PLANES*8-1:0] = m_vr_vid;
     s.m_vr_req = '0;
@@ -69,7 +73,9 @@
   bit pwr_lost;  // an uncertain tick was met, so later ticks are not compared
   bit pwr_lost_any;
 
-  localparam int PWR_READ_DELAY = 26;  // cycles after a tick before its values are read
+  // Cycles after a tick before its averages and its budget are read
+  localparam int PWR_AVG_DELAY = 14;
+  localparam int PWR_BUDGET_DELAY = kpu_power_model::BUDGET_LATENCY + 2;
 
   task automatic pwr_read_at(input bit [15:0] addr, output int value, output longint unsigned at);
     bit [31:0] data;
@@ -83,7 +89,7 @@
     kpu_power_tick t;
     int expected;
     if (pwr_lost) return;
-    if (!pwr_model.tick_before(at - PWR_READ_DELAY, t)) return;
+    if (!pwr_model.tick_before(at - ((field == 2) ? PWR_BUDGET_DELAY : PWR_AVG_DELAY), t)) return;
     if (pwr_model.last_tick_cycle > t.cycle && pwr_model.last_tick_cycle < at) return;
     if (t.uncertain) begin
       pwr_lost = 1'b1;
@@ -110,15 +116,22 @@
       pwr_reading r;
       t = pwr_model.last_tick_cycle;
       while (pwr_model.last_tick_cycle == t) @(posedge clk);
-      wait_cycles(PWR_READ_DELAY);
+      t = pwr_model.last_tick_cycle;
+      wait_cycles(PWR_AVG_DELAY);
       pwr_read_at(REG_PWR_SHORT, r.short_avg, at);
       pwr_compare("PWR_SHORT", r.short_avg, at, 0);
       pwr_read_at(REG_PWR_LONG, r.long_avg, at);
       pwr_compare("PWR_LONG", r.long_avg, at, 1);
+      while (cycle < t + PWR_BUDGET_DELAY) @(posedge clk);
       pwr_read_at(REG_CHIP_BUDGET, r.budget, at);
       pwr_compare("CHIP_BUDGET", r.budget, at, 2);
-      r.cycle = pwr_model.last_tick_cycle;
+      r.cycle = t;
       r.applied = pwr_model.applied_sum;
+      if ($test$plusargs("PWR_TRACE")) begin
+        kpu_power_tick k;
+        void'(pwr_model.tick_before(t, k));
+        $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
+      end
       pwr_log.push_back(r);
     end
   endtask
@@ -376,145 +389,393 @@
     pwr_watch_report(1'b1);
   endtask
 
-  // BURST RANGE ON THE MODEL
-  // A second model runs alone, tick by tick, on a plant in which power
-  // follows the allocation, to find the short windows and step sizes for
-  // which the burst overshoot stays within 5 %. The caps of a tick apply
-  // `late` cycles into the next window.
-  function automatic real pwr_model_step_overshoot(input int short_shift, input real scale,
-                                                   input int late);
+  // BURST LIMIT
+  // The conditions of the burst bound: only the burst loop, KP 240 and KI 16,
+  // LONG_SHIFT of SHORT_SHIFT + 3, ALLOC_EN set, LOOP_MARGIN 0, TICK_CYCLES
+  // 425. Every other register keeps its reset value, except the V-F table
+  // that lets the cores reach ratio 255 and the power weights. The leakage
+  // table stays 0, so a steady idle draws no power.
+  localparam int BURST_KP = 240;
+  localparam int BURST_KI = 16;
+  localparam real BURST_BOUND = 5.0;
+  localparam int BURST_LATE = (NUM_CORES > 16) ? 231 : 133;  // L of the burst limit
+  int burst_mix[4] = '{8, 8, 4, 4};  // demand per class at ratio 255; 1.25 times it is whole
+  real burst_steps[3] = '{1.25, 1.5, 2.0};
+
+  task automatic burst_demand(input real scale);
+    for (int k = 0; k < 4; k++) u_workload.set_demand_all(k, $rtoi(burst_mix[k] * scale + 0.5));
+  endtask
+
+  // Window power of every core busy at ratio 255 with `scale` times the mix,
+  // from the reference model's estimator. The workload puts out exactly its
+  // demand in every cycle at that ratio.
+  function automatic longint burst_unconstrained(input real scale);
     kpu_power_model m;
-    int caps[];
-    int applied, prev_applied;
-    real worst, per_ratio;
+    logic [15:0] word;
     m = new(NUM_CORES, NUM_PLANES);
     m.reset_state();
-    for (int i = 0; i < 16; i++)
-      m.set_active(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
-    m.set_active(REG_PWR_CTRL, pwr_ctrl(short_shift, PWR_LONG_SHIFT, 3, 1'b1));
-    m.set_active(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
-    m.set_active(REG_PL_BURST, PWR_PL_BURST);
-    m.set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
-    m.set_active(REG_GAIN_BURST, pwr_gain(pwr_kp_burst, pwr_ki_burst));
-    m.set_active(REG_LOOP_MARGIN, PWR_MARGIN);
-    m.set_active(REG_LEAK_GRID, {4'd0, 4'd5, 8'd0, 2'd0, 4'd6, 10'd160});
-    for (int i = 0; i < 64; i++)
-      m.set_active(reg_leak_table(i), 2 * NUM_CORES / NUM_PLANES * (4 + 3 * (i % 8) + i / 8));
-    per_ratio = pwr_full_power(scale) / (255.0 * NUM_CORES);
-    applied = m.ceiling_budget();
-    prev_applied = applied;
+    m.set_active(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    for (int k = 0; k < 4; k++) word[4*k+:4] = 4'($rtoi(burst_mix[k] * scale + 0.5));
+    return m.close_window(longint'(PWR_TICK) * NUM_CORES * m.weighted(word));
+  endfunction
+
+  // The specification's predicted overshoot in percent. Pu is the power of
+  // the step over PL_BURST, from idle or from the limit.
+  function automatic real burst_predicted(input int short_shift, input real pu, input bit from_limit);
+    real a, f, first;
+    a = real'(1 << short_shift);
+    f = real'(BURST_LATE) / PWR_TICK;
+    first = from_limit ? (pu - 1.0) / a : ((pu / a > 1.0) ? pu / a - 1.0 : 0.0);
+    return 100.0 * (first + f * (pu - 1.0) / a);
+  endfunction
+
+  function automatic real burst_overshoot(input int from, input int count, input longint limit);
+    real worst;
     worst = -100.0;
-    for (int n = 0; n < 200; n++) begin
-      real dyn;
-      real over;
-      int temps[], vids[];
-      temps = new[NUM_PLANES];
-      vids = new[NUM_PLANES];
-      foreach (temps[z]) begin
-        temps[z] = 240;
-        vids[z] = 'h40;
-      end
-      dyn = (n < 20) ? 0.0 :
-          per_ratio * (prev_applied * real'(late) + applied * real'(PWR_TICK - late)) / PWR_TICK;
-      void'(m.close_window(longint'(dyn * 256.0)));
-      m.open_window(temps, vids);
-      m.run_loops(1'b1, applied, 240);
-      m.allocate(m.budget, caps);
-      prev_applied = applied;
-      applied = 0;
-      foreach (caps[c]) applied += caps[c];
-      over = 100.0 * (real'(m.pwr_short) - PWR_PL_BURST) / PWR_PL_BURST;
-      if (over > worst) worst = over;
+    for (int i = from; i < from + count && i < pwr_log.size(); i++) begin
+      real o;
+      o = 100.0 * (real'(pwr_log[i].short_avg) - real'(limit)) / real'(limit);
+      if (o > worst) worst = o;
     end
     return worst;
   endfunction
 
-  // Loop run, allocator run of the build and the cap's path to the ratio
-  localparam int PWR_CAP_LATE = 24 + ((NUM_CORES > 16) ? 187 : 89) + 4;
-  localparam int PWR_CAP_LATE_BOUND = 24 + kpu_power_model::ALLOC_BOUND;
+  // The commit comes after the first tick, because the budget that a run
+  // started by a commit takes before any loop run is not specified.
+  task automatic burst_setup(input int short_shift, input longint limit);
+    if (pwr_model.ticks.size() == 0) pwr_after_tick(0);
+    reg_write(REG_IRQ_EN, 32'h1);
+    for (int i = 0; i < 16; i++)
+      reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_shift + 3, 2, 1'b1));
+    reg_write(REG_PL_BURST, 32'(limit));
+    reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
+    reg_write(REG_LOOP_MARGIN, 0);
+    burst_commit();
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+  endtask
 
-  // Largest step of `steps` up to which the model keeps the burst bound.
-  function automatic real pwr_burst_range(input int short_shift, input int late,
-                                          input real steps[]);
-    string row;
-    real largest;
-    bit broken;
-    row = "";
-    largest = 0.0;
-    broken = 1'b0;
-    foreach (steps[i]) begin
-      real o;
-      o = pwr_model_step_overshoot(short_shift, steps[i], late);
-      row = {row, $sformatf(" %0.1f", o)};
-      if (o <= 5.0 && !broken) largest = steps[i];
-      else broken = 1'b1;
+  // The scoreboard sees a commit only through the COMMIT_DONE interrupt, so
+  // the bit is cleared after each one.
+  task automatic burst_commit();
+    pwr_commit();
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  // A commit at the next tick, whose averages and budget are read back.
+  task automatic burst_commit_watched();
+    int commits_before;
+    commits_before = pwr_model.commits;
+    reg_write(REG_COMMIT, 32'h1);
+    pwr_watch(1);
+    tb_check(pwr_model.commits == commits_before + 1 && pwr_model.last_commit_cycle == pwr_log[$].cycle,
+             $sformatf("the commit did not land at the tick at cycle %0d", pwr_log[$].cycle));
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  task automatic burst_restart();
+    pwr_closed_loop_stop();
+    burst_demand(0.0);
+    sb.stop();
+    do_reset(8);
+    @(posedge clk);
+    pwr_lost = 1'b0;
+    sb_start();
+  endtask
+
+  // Parses a comma-separated plusarg into numbers.
+  function automatic void burst_list(input string name, input string fallback, output int values[$]);
+    string text, item;
+    values.delete();
+    if (!$value$plusargs({name, "=%s"}, text)) text = fallback;
+    item = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (item.len() > 0) values.push_back(item.atoi());
+        item = "";
+      end else begin
+        item = {item, text[i]};
+      end
     end
-    $display("MEASURE burst bound, caps %0d cycles into the window: SHORT_SHIFT %0d holds up to %0.2f x PL_BURST, overshoot %% by step%s (make test)",
-             late, short_shift, pwr_full_power(largest) / PWR_PL_BURST, row);
-    return largest;
   endfunction
 
-  // PWR_BURST_OVERSHOOT
-  task automatic pwr_burst_overshoot();
-    real steps[] = '{0.6, 0.65, 0.7, 0.8, 1.0, 1.25, 1.5, 2.0};
-    int edge_shift[2];
-    real edge_scale[2];
-    int lowest_ok;
-    real worst;
+  // One step condition. Step 0 to 2 go from a steady idle to burst_steps[].
+  // Step 3 raises every core's power by 25% while the loop holds the limit
+  // after a step to 1.25 times it, which is taken as PWR_SHORT within 1% of
+  // PL_BURST at 2a consecutive ticks, inside the 16a ticks of the settling
+  // rule.
+  task automatic burst_condition(input int short_shift, input int step, output real overshoot,
+                                 output real predicted, output string label);
+    int a, from;
+    longint full, limit;
+    real pu;
+    a = 1 << short_shift;
+    full = burst_unconstrained(1.0);
+    pu = (step < 3) ? burst_steps[step] : 1.25;
+    limit = longint'(real'(full) / pu + 0.5);
+    burst_setup(short_shift, limit);
 
-    // The range again with the caps as late as the allocator bound allows
-    for (int ss = PWR_LONG_SHIFT - 1; ss >= 0; ss--)
-      void'(pwr_burst_range(ss, PWR_CAP_LATE_BOUND, steps));
-
-    // Range of SHORT_SHIFT and step size on the model
-    lowest_ok = -1;
-    edge_scale[0] = 0.0;
-    edge_scale[1] = 0.0;
-    for (int ss = PWR_LONG_SHIFT - 1; ss >= 0; ss--) begin
-      real largest;
-      largest = pwr_burst_range(ss, PWR_CAP_LATE, steps);
-      if (largest > 0.0) begin
-        if (lowest_ok < 0) begin
-          edge_shift[1] = ss;
-          edge_scale[1] = largest;
-        end
-        lowest_ok = ss;
-        edge_shift[0] = ss;
-        edge_scale[0] = largest;
+    // Steady idle, then the step at the start of a window
+    burst_demand(0.0);
+    if (step < 3) pwr_watch(4 * a);
+    pwr_after_tick(0);
+    burst_demand(1.0);
+    from = pwr_log.size();
+    if (step == 3) begin
+      int held, waited;
+      held = 0;
+      waited = 0;
+      while (waited < 16 * a && held < 2 * a) begin
+        pwr_watch(1);
+        waited++;
+        if (pwr_log[$].short_avg * 100 >= limit * 99 && pwr_log[$].short_avg * 100 <= limit * 101)
+          held++;
+        else
+          held = 0;
       end
-    end
-    tb_check(lowest_ok >= 0, "the model found no short window that keeps the burst bound");
-    if (lowest_ok < 0) return;
-    $display("MEASURE burst bound range: SHORT_SHIFT %0d step %0.2f x PL_BURST to SHORT_SHIFT %0d step %0.2f x PL_BURST (make test)",
-             edge_shift[0], pwr_full_power(edge_scale[0]) / PWR_PL_BURST, edge_shift[1],
-             pwr_full_power(edge_scale[1]) / PWR_PL_BURST);
-
-    // The edges on the design, from idle
-    worst = -100.0;
-    for (int e = 0; e < 2; e++) begin
-      int from;
-      if (e == 1 && edge_shift[1] == edge_shift[0]) break;
-      do_reset(8);
-      @(posedge clk);
-      pwr_lost = 1'b0;
-      pwr_closed_loop_setup(edge_shift[e], 3);
-      pwr_demand(0.0);
-      pwr_watch(PWR_IDLE_TICKS);
-      pwr_after_tick(100);
+      tb_info($sformatf("SHORT_SHIFT %0d held at PWR_SHORT %0d, limit %0d, budget %0d, %0d ticks after the step",
+                        short_shift, pwr_log[$].short_avg, limit, pwr_log[$].budget, waited));
+      tb_check(held >= 2 * a, $sformatf("PWR_SHORT was not held within 1%% of the limit %0d for %0d ticks",
+                                        limit, 2 * a));
+      pwr_after_tick(0);
+      burst_demand(1.25);
       from = pwr_log.size();
-      pwr_demand(edge_scale[e]);
-      pwr_watch(40);
-      pwr_closed_loop_stop();
-      begin
-        real o;
-        o = pwr_worst_overshoot(from);
-        tb_info($sformatf("design: SHORT_SHIFT %0d step %0.2f, overshoot %0.2f %%", edge_shift[e],
-                          edge_scale[e], o));
-        if (o > worst) worst = o;
+    end
+    pwr_watch(32 * a);
+    overshoot = burst_overshoot(from, 32 * a, limit);
+    predicted = burst_predicted(short_shift, pu, step == 3);
+    label = (step < 3) ? $sformatf("idle to %0.2f x PL_BURST", pu) : "+25% at the limit";
+    tb_info($sformatf("SHORT_SHIFT %0d, %s: unconstrained %0d, PL_BURST %0d, overshoot %0.2f %%, predicted %0.1f %%",
+                      short_shift, label, (step < 3) ? full : full * 5 / 4, limit, overshoot,
+                      predicted));
+  endtask
+
+  // PWR_BURST_OVERSHOOT
+  // +BURST_SHIFT and +BURST_STEP take lists. The bound applies from
+  // SHORT_SHIFT 4; below it the figure is printed next to the prediction.
+  task automatic pwr_burst_overshoot();
+    int shifts[$], steps[$];
+    burst_list("BURST_SHIFT", "4", shifts);
+    burst_list("BURST_STEP", "0,1,2,3", steps);
+    tb_check(shifts.size() > 0 && steps.size() > 0, "no SHORT_SHIFT or step selected");
+    sb_start();
+    foreach (shifts[i]) begin
+      foreach (steps[j]) begin
+        real overshoot, predicted;
+        string label, name;
+        if (i + j > 0) burst_restart();
+        burst_condition(shifts[i], steps[j], overshoot, predicted, label);
+        name = $sformatf("burst overshoot, SHORT_SHIFT %0d, %s", shifts[i], label);
+        if (shifts[i] >= 4) begin
+          pwr_measure_pct(name, overshoot, BURST_BOUND);
+        end else begin
+          tb_checks++;
+          $display("MEASURE %s = %0.2f %% (predicted %0.1f %%, no bound) (make test)", name,
+                   overshoot, predicted);
+        end
       end
     end
-    pwr_measure_pct("burst overshoot of PWR_SHORT over PL_BURST", worst, 5.0);
+    pwr_closed_loop_stop();
     pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_overshoot");
+  endtask
+
+  // PWR_BURST_ALONE
+  // A constant overload of 1.5 times PL_BURST from idle. From 16 * 2^SHORT_SHIFT
+  // ticks after the step, over the next 64 ticks, consecutive budgets differ
+  // by at most 2% of C and every budget lies strictly between F and C.
+  task automatic pwr_burst_alone();
+    int shifts[$];
+    burst_list("BURST_SHIFT", "3", shifts);
+    sb_start();
+    foreach (shifts[i]) begin
+      int a, from, lowest, highest;
+      longint limit, f, c;
+      real worst_step;
+      if (i > 0) burst_restart();
+      a = 1 << shifts[i];
+      limit = longint'(real'(burst_unconstrained(1.0)) / 1.5 + 0.5);
+      burst_setup(shifts[i], limit);
+      burst_demand(0.0);
+      pwr_watch(4);
+      pwr_after_tick(0);
+      burst_demand(1.0);
+      pwr_watch(16 * a);
+      from = pwr_log.size();
+      pwr_watch(64);
+      f = pwr_model.floor_budget();
+      c = pwr_model.ceiling_budget();
+      worst_step = 0.0;
+      lowest = int'(c);
+      highest = int'(f);
+      for (int n = from; n < pwr_log.size(); n++) begin
+        real d;
+        d = 100.0 * real'(pwr_log[n].budget - pwr_log[n-1].budget) / real'(c);
+        if (d < 0.0) d = -d;
+        if (d > worst_step) worst_step = d;
+        if (pwr_log[n].budget < lowest) lowest = pwr_log[n].budget;
+        if (pwr_log[n].budget > highest) highest = pwr_log[n].budget;
+      end
+      pwr_measure_pct($sformatf("burst loop alone, SHORT_SHIFT %0d, largest budget step in %% of C",
+                                shifts[i]), worst_step, 2.0);
+      tb_info($sformatf("SHORT_SHIFT %0d: budgets %0d to %0d, F %0d, C %0d", shifts[i], lowest,
+                        highest, f, c));
+      tb_check(lowest > f && highest < c,
+               $sformatf("SHORT_SHIFT %0d: budgets %0d to %0d leave the open range from F %0d to C %0d",
+                         shifts[i], lowest, highest, f, c));
+    end
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_alone");
+  endtask
+
+  // PWR_BURST_FIRST_TICK
+  // The burst loop is committed at the first tick after reset, so its first
+  // run predicts from the reset value of the previous short average. Every
+  // readback and every core's outputs are compared from that run on.
+  task automatic pwr_burst_first_tick();
+    longint limit;
+    sb_start();
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+    burst_demand(1.0);
+    limit = burst_unconstrained(1.0) / 4;
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(1, 4, 2, 1'b1));
+    reg_write(REG_PL_BURST, 32'(limit));
+    reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
+    for (int i = 0; i < 16; i++)
+      reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+    tb_check(pwr_model.ticks.size() == 0, "the configuration was not written before the first tick");
+    burst_commit_watched();
+    tb_check(pwr_model.ticks[0].cycle == pwr_log[$].cycle, "the commit did not land at the first tick");
+    tb_check(pwr_model.ticks[0].ran && pwr_model.loop_en[kpu_power_model::LOOP_BURST],
+             "the burst loop did not run at the first tick");
+    pwr_watch(11);
+    burst_demand(0.5);
+    pwr_watch(12);
+    burst_demand(1.25);
+    pwr_watch(12);
+    pwr_closed_loop_stop();
+    tb_check(pwr_compared >= 3 * 36, $sformatf("only %0d readbacks compared", pwr_compared));
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_first_tick");
+  endtask
+
+  // PWR_BURST_HEADROOM
+  localparam int PWR_EV_FLOOR = 8'h30;
+  // Corners of the headroom limit, chosen by +HEADROOM=floor|zero|commit.
+  function automatic bit burst_log_has(input bit [31:0] entries[$], input int code);
+    foreach (entries[i]) if (entries[i][7:0] == code) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic burst_read_log(output bit [31:0] codes[$]);
+    bit [31:0] status, word;
+    int count;
+    codes.delete();
+    reg_read(REG_LOG_STATUS, status);
+    count = status[8] ? 64 : int'(status[5:0]);
+    for (int e = 0; e < count; e++) begin
+      reg_read(REG_EVENT_LOG_BASE + 16'(16 * e + 8), word);
+      codes.push_back(word);
+    end
+  endtask
+
+  task automatic pwr_burst_headroom();
+    string corner;
+    longint full, f, c;
+    if (!$value$plusargs("HEADROOM=%s", corner)) corner = "floor";
+    full = burst_unconstrained(1.0);
+    sb_start();
+    case (corner)
+      // PL_BURST below the power of every core at its floor ratio
+      "floor": begin
+        bit [31:0] status, codes[$];
+        burst_setup(3, 20);
+        burst_demand(1.0);
+        pwr_watch(12);
+        f = pwr_model.floor_budget();
+        reg_write(REG_STATUS, 32'hFFFF);
+        pwr_watch(6);
+        reg_read(REG_STATUS, status);
+        foreach (pwr_log[i])
+          if (i >= pwr_log.size() - 6)
+            tb_check(pwr_log[i].budget == f, $sformatf("budget %0d after the tick at %0d, F %0d",
+                                                       pwr_log[i].budget, pwr_log[i].cycle, f));
+        tb_check(pwr_model.headroom == f && pwr_model.floor_flag,
+                 $sformatf("the model's headroom %0d, F %0d, floor flag %0b", pwr_model.headroom, f,
+                           pwr_model.floor_flag));
+        tb_check(status[STS_POWER_FLOOR], "POWER_FLOOR not set with the budget at F");
+        burst_read_log(codes);
+        tb_check(burst_log_has(codes, PWR_EV_FLOOR), "no power floor event in the log");
+      end
+
+      // P of 0 (no activity after a busy spell) and E of 0 (every clock
+      // gated by a duty cap of 0, activity held at the port)
+      "zero": begin
+        int zero_power, zero_ratio;
+        burst_setup(2, full / 2);
+        burst_demand(1.0);
+        pwr_watch(24);
+        burst_demand(0.0);
+        zero_power = 0;
+        repeat (6) begin
+          pwr_watch(1);
+          if (pwr_log[$].budget < pwr_model.ceiling_budget() && pwr_model.ticks[$].power == 0) begin
+            tb_check(pwr_model.ticks[$].headroom == pwr_model.ceiling_budget(),
+                     "the model's headroom is not C for a window with P of 0");
+            zero_power++;
+          end
+        end
+        tb_info($sformatf("%0d ticks with P of 0 and the PI output below C", zero_power));
+        tb_check(zero_power > 0, "no tick had P of 0 with the PI output below C");
+
+        pwr_closed_loop_stop();
+        for (int n = 0; n < NUM_CORES; n++) reg_write(reg_sw_cap(n), {18'd0, 6'd0, 8'd255});
+        burst_commit();
+        u_workload.set_all(15);
+        zero_ratio = 0;
+        repeat (8) begin
+          pwr_watch(1);
+          if (pwr_model.ticks[$].ratio_sum == 0 && pwr_model.ticks[$].power > 0) begin
+            tb_check(pwr_model.ticks[$].headroom == pwr_model.ceiling_budget(),
+                     "the model's headroom is not C for a window with E of 0");
+            zero_ratio++;
+          end
+        end
+        tb_info($sformatf("%0d ticks with E of 0 and P above 0, last budget %0d", zero_ratio,
+                          pwr_log[$].budget));
+        tb_check(zero_ratio > 0, "no tick had E of 0 with P above 0");
+        u_workload.set_all(0);
+      end
+
+      // SHORT_SHIFT and PL_BURST change by commits at ticks while the loop
+      // holds the limit
+      "commit": begin
+        burst_setup(4, full * 2 / 3);
+        burst_demand(1.0);
+        pwr_watch(40);
+        reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b1));
+        burst_commit_watched();
+        pwr_watch(12);
+        reg_write(REG_PL_BURST, 32'(full / 2));
+        burst_commit_watched();
+        pwr_watch(12);
+        reg_write(REG_PWR_CTRL, pwr_ctrl(5, 8, 2, 1'b1));
+        reg_write(REG_PL_BURST, 32'(full * 3 / 4));
+        burst_commit_watched();
+        pwr_watch(12);
+        tb_check(pwr_model.commits == 4, $sformatf("%0d commits, expected 4", pwr_model.commits));
+      end
+      default: tb_fail($sformatf("unknown +HEADROOM=%s", corner));
+    endcase
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_headroom");
   endtask
 
   // Error of a loop at reading i, from the readback averages.
@@ -687,6 +948,7 @@
 
         // Fixed point on its own allocation
         void'(fixed_loop.close_window(longint'(per_ratio * applied * 256.0)));
+        fixed_loop.set_window(longint'(applied) * PWR_TICK, PWR_TICK, real'(applied) * PWR_TICK);
         fixed_loop.open_window(temps, vids);
         fixed_loop.run_loops(1'b1, applied, 300);
         fixed_loop.allocate(fixed_loop.budget, caps);
@@ -695,6 +957,7 @@
 
         // Double precision on its own budget
         void'(real_loop.close_window(longint'(per_ratio * applied_real * 256.0)));
+        real_loop.set_window(longint'(applied_real * PWR_TICK), PWR_TICK, applied_real * PWR_TICK);
         real_loop.open_window(temps, vids);
         real_loop.run_loops(1'b1, $rtoi(applied_real), 300);
         applied_real = real_loop.budget_real;
@@ -891,6 +1154,9 @@
       "pwr_estimate": pwr_estimate();
       "pwr_sustained_settle": pwr_sustained_settle();
       "pwr_burst_overshoot": pwr_burst_overshoot();
+      "pwr_burst_alone": pwr_burst_alone();
+      "pwr_burst_first_tick": pwr_burst_first_tick();
+      "pwr_burst_headroom": pwr_burst_headroom();
       "pwr_windup": pwr_windup();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
