@@ -34,6 +34,7 @@ typedef struct {
   longint          ratio_sum;  // E of the window
   longint          cycles;     // N of the window
   longint          headroom;   // H, or -1 when the loops did not run
+  longint          headroom_unclamped;  // Hq
   bit              uncertain;  // an input moved next to the tick, see note_change
 } kpu_power_tick;
 
@@ -100,8 +101,10 @@ class kpu_power_model;
   longint ratio_acc;       // E of the open window
   longint cycle_acc;       // N of the open window
   longint window_e, window_n;  // E and N of the window the latest tick closed
-  longint last_power;      // P of that window
-  real    last_power_real;
+  longint last_dynamic;    // Pd of that window
+  longint last_leak;       // Lk of that window
+  real    last_dynamic_real;
+  real    last_leak_real;
   real    window_e_real;   // E for the double-precision copy
   longint hq;              // unclamped headroom of the latest run
   int     headroom;        // H of the latest run
@@ -296,8 +299,10 @@ class kpu_power_model;
     window_e = 0;
     window_n = 0;
     window_e_real = 0.0;
-    last_power = 0;
-    last_power_real = 0.0;
+    last_dynamic = 0;
+    last_leak = 0;
+    last_dynamic_real = 0.0;
+    last_leak_real = 0.0;
     hq = ceiling_budget();
     headroom = ceiling_budget();
     headroom_real = real'(ceiling_budget());
@@ -452,8 +457,12 @@ class kpu_power_model;
     prev_short_real = short_real;
     short_real = short_real + (p_real - short_real) / real'(longint'(1) << short_shift);
     long_real = long_real + (p_real - long_real) / real'(longint'(1) << long_shift);
-    last_power = p;
-    last_power_real = p_real;
+    last_dynamic = dyn_sum >>> 8;
+    if (last_dynamic > POWER_MAX) last_dynamic = POWER_MAX;
+    last_leak = leak_fixed;
+    last_dynamic_real = real'(dyn_sum) / 256.0;
+    if (last_dynamic_real > real'(POWER_MAX)) last_dynamic_real = real'(POWER_MAX);
+    last_leak_real = leak_real;
     return p;
   endfunction
 
@@ -466,22 +475,24 @@ class kpu_power_model;
   endfunction
 
   // HEADROOM LIMIT
-  // From E, N and P of the window just closed and PWR_SHORT after the tick,
-  // with the configuration the loops use.
+  // From E, N, Pd and Lk of the window just closed and PWR_SHORT after the
+  // tick, with the configuration the loops use.
   function void compute_headroom(longint f, longint c);
-    longint q;
-    real q_real;
+    longint q, room;
+    real q_real, room_real;
     q = longint'(pwr_short) + ((pl_burst - longint'(pwr_short)) <<< short_shift);
     q = clamp(q, 0, ALLOWANCE_MAX);
-    if (last_power == 0 || window_e == 0) hq = c;
-    else hq = (window_e * q) / (last_power * window_n);
+    room = (q > last_leak) ? q - last_leak : 0;
+    if (last_dynamic == 0 || window_e == 0) hq = c;
+    else hq = (window_e * room) / (last_dynamic * window_n);
     headroom = int'(clamp(hq, f, c));
 
     q_real = short_real + (real'(pl_burst) - short_real) * real'(longint'(1) << short_shift);
     q_real = clamp_real(q_real, 0.0, real'(ALLOWANCE_MAX));
-    if (last_power_real <= 0.0 || window_e_real <= 0.0) headroom_real = real'(c);
-    else headroom_real = clamp_real(window_e_real * q_real / (last_power_real * real'(window_n)),
-                                    real'(f), real'(c));
+    room_real = (q_real > last_leak_real) ? q_real - last_leak_real : 0.0;
+    if (last_dynamic_real <= 0.0 || window_e_real <= 0.0) headroom_real = real'(c);
+    else headroom_real = clamp_real(window_e_real * room_real /
+                                    (last_dynamic_real * real'(window_n)), real'(f), real'(c));
   endfunction
 
   // LOOPS
@@ -541,7 +552,6 @@ class kpu_power_model;
         integ_real[l] = clamp_real(integ_real[l] + real'(ki[l]) / 256.0 * e_real[l], real'(f),
                                    real'(c));
         if (l == LOOP_BURST) begin
-          if (hq < raw[l]) raw[l] = hq;
           if (headroom < out[l]) out[l] = headroom;
           if (headroom_real < out_real[l]) out_real[l] = headroom_real;
         end
@@ -765,9 +775,10 @@ class kpu_power_model;
     end
     if (s.chip_max != last_chip_view) note_change(now);
     last_chip_view = s.chip_max;
+    // The applied sum only matters while it can trigger tracking.
     sum = 0;
     for (int n = 0; n < num_cores; n++) sum += s.m_clk_ratio[8*n+:8];
-    if (sum != last_sum) note_change(now);
+    if (sum != last_sum && longint'(sum) + loop_margin < ceiling_budget()) note_change(now);
     last_sum = sum;
 
     last_seen_cycle = now;
@@ -823,6 +834,7 @@ class kpu_power_model;
       t.ratio_sum = window_e;
       t.cycles = window_n;
       t.headroom = ran ? headroom : -1;
+      t.headroom_unclamped = hq;
       t.uncertain = (now - input_change_cycle <= GUARD);
       if (t.uncertain) uncertain_ticks++;
       ticks.push_back(t);

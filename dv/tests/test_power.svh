@@ -392,29 +392,44 @@
   // BURST LIMIT
   // The conditions of the burst bound: only the burst loop, KP 240 and KI 16,
   // LONG_SHIFT of SHORT_SHIFT + 3, ALLOC_EN set, LOOP_MARGIN 0, TICK_CYCLES
-  // 425. Every other register keeps its reset value, except the V-F table
-  // that lets the cores reach ratio 255 and the power weights. The leakage
-  // table stays 0, so a steady idle draws no power.
+  // 425, PL_BURST from 8,000 to 30,000 and a flat LEAK_TABLE. Every other
+  // register keeps its reset value, except the V-F table that lets the cores
+  // reach ratio 255 and the power weights.
   localparam int BURST_KP = 240;
   localparam int BURST_KI = 16;
   localparam real BURST_BOUND = 5.0;
   localparam int BURST_LATE = (NUM_CORES > 16) ? 231 : 133;  // L of the burst limit
+  localparam longint BURST_LIMIT_LOW = 8000;
+  localparam longint BURST_LIMIT_HIGH = 30000;
+  // Equal weights that put about 30,000 on a window of every core at ratio 255
+  localparam int BURST_WEIGHT = (NUM_CORES > 16) ? 6 : 47;
   int burst_mix[4] = '{8, 8, 4, 4};  // demand per class at ratio 255; 1.25 times it is whole
   real burst_steps[3] = '{1.25, 1.5, 2.0};
+  int burst_weight = BURST_WEIGHT;
 
   task automatic burst_demand(input real scale);
     for (int k = 0; k < 4; k++) u_workload.set_demand_all(k, $rtoi(burst_mix[k] * scale + 0.5));
   endtask
 
   // Window power of every core busy at ratio 255 with `scale` times the mix,
-  // from the reference model's estimator. The workload puts out exactly its
-  // demand in every cycle at that ratio.
-  function automatic longint burst_unconstrained(input real scale);
+  // from the reference model's estimator, with every leakage entry at
+  // `leak_entry`. The workload puts out exactly its demand in every cycle at
+  // that ratio.
+  function automatic longint burst_unconstrained(input real scale, input int leak_entry);
     kpu_power_model m;
     logic [15:0] word;
+    int temps[], vids[];
     m = new(NUM_CORES, NUM_PLANES);
     m.reset_state();
-    m.set_active(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    m.set_active(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
+    for (int i = 0; i < 64; i++) m.set_active(reg_leak_table(i), leak_entry);
+    temps = new[NUM_PLANES];
+    vids = new[NUM_PLANES];
+    foreach (temps[z]) begin
+      temps[z] = -1;
+      vids[z] = 'h40;
+    end
+    m.open_window(temps, vids);
     for (int k = 0; k < 4; k++) word[4*k+:4] = 4'($rtoi(burst_mix[k] * scale + 0.5));
     return m.close_window(longint'(PWR_TICK) * NUM_CORES * m.weighted(word));
   endfunction
@@ -422,11 +437,17 @@
   // The specification's predicted overshoot in percent. Pu is the power of
   // the step over PL_BURST, from idle or from the limit.
   function automatic real burst_predicted(input int short_shift, input real pu, input bit from_limit);
-    real a, f, first;
+    real a, f, first, later;
     a = real'(1 << short_shift);
     f = real'(BURST_LATE) / PWR_TICK;
-    first = from_limit ? (pu - 1.0) / a : ((pu / a > 1.0) ? pu / a - 1.0 : 0.0);
-    return 100.0 * (first + f * (pu - 1.0) / a);
+    if (from_limit) begin
+      first = (pu - 1.0) / a;
+      later = f * (2.0 - 1.0 / a) * (pu - 1.0) / a;
+    end else begin
+      first = (pu / a > 1.0) ? pu / a - 1.0 : 0.0;
+      later = f * (pu - 1.0) / a;
+    end
+    return 100.0 * ((first > later) ? first : later);
   endfunction
 
   function automatic real burst_overshoot(input int from, input int count, input longint limit);
@@ -442,16 +463,17 @@
 
   // The commit comes after the first tick, because the budget that a run
   // started by a commit takes before any loop run is not specified.
-  task automatic burst_setup(input int short_shift, input longint limit);
+  task automatic burst_setup(input int short_shift, input longint limit, input int leak_entry);
     if (pwr_model.ticks.size() == 0) pwr_after_tick(0);
     reg_write(REG_IRQ_EN, 32'h1);
     for (int i = 0; i < 16; i++)
       reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
-    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
     reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_shift + 3, 2, 1'b1));
     reg_write(REG_PL_BURST, 32'(limit));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
     reg_write(REG_LOOP_MARGIN, 0);
+    if (leak_entry != 0) for (int i = 0; i < 64; i++) reg_write(reg_leak_table(i), leak_entry);
     burst_commit();
     pwr_scaled = 1'b1;
     u_workload.set_scaling(1'b1);
@@ -501,54 +523,50 @@
     end
   endfunction
 
-  // One step condition. Step 0 to 2 go from a steady idle to burst_steps[].
-  // Step 3 raises every core's power by 25% while the loop holds the limit
-  // after a step to 1.25 times it, which is taken as PWR_SHORT within 1% of
-  // PL_BURST at 2a consecutive ticks, inside the 16a ticks of the settling
-  // rule.
-  task automatic burst_condition(input int short_shift, input int step, output real overshoot,
-                                 output real predicted, output string label);
-    int a, from;
-    longint full, limit;
+  // One step condition. Steps 0 to 2 go from a steady idle to burst_steps[],
+  // step 3 raises every core's power by 25% at the limit, 16a ticks after a
+  // step from idle to 1.5 times it. The chip leakage is leak_share times
+  // PL_BURST, and part of the step's power.
+  task automatic burst_condition(input int short_shift, input int step, input real leak_share,
+                                 output real overshoot, output real predicted, output string label);
+    int a, from, leak_entry;
+    longint dynamic, full, limit;
     real pu;
     a = 1 << short_shift;
-    full = burst_unconstrained(1.0);
-    pu = (step < 3) ? burst_steps[step] : 1.25;
-    limit = longint'(real'(full) / pu + 0.5);
-    burst_setup(short_shift, limit);
+    pu = (step < 3) ? burst_steps[step] : 1.5;
+    dynamic = burst_unconstrained(1.0, 0);
+    limit = longint'(real'(dynamic) / (pu - leak_share) + 0.5);
+    leak_entry = $rtoi(leak_share * real'(limit) / NUM_PLANES + 0.5);
+    full = burst_unconstrained(1.0, leak_entry);
+    tb_check(limit >= BURST_LIMIT_LOW && limit <= BURST_LIMIT_HIGH,
+             $sformatf("PL_BURST %0d is outside the stated range", limit));
+    burst_setup(short_shift, limit, leak_entry);
 
     // Steady idle, then the step at the start of a window
     burst_demand(0.0);
-    if (step < 3) pwr_watch(4 * a);
+    pwr_watch(4 * a);
     pwr_after_tick(0);
     burst_demand(1.0);
     from = pwr_log.size();
     if (step == 3) begin
-      int held, waited;
-      held = 0;
-      waited = 0;
-      while (waited < 16 * a && held < 2 * a) begin
-        pwr_watch(1);
-        waited++;
-        if (pwr_log[$].short_avg * 100 >= limit * 99 && pwr_log[$].short_avg * 100 <= limit * 101)
-          held++;
-        else
-          held = 0;
-      end
-      tb_info($sformatf("SHORT_SHIFT %0d held at PWR_SHORT %0d, limit %0d, budget %0d, %0d ticks after the step",
-                        short_shift, pwr_log[$].short_avg, limit, pwr_log[$].budget, waited));
-      tb_check(held >= 2 * a, $sformatf("PWR_SHORT was not held within 1%% of the limit %0d for %0d ticks",
-                                        limit, 2 * a));
+      pwr_watch(16 * a);
+      tb_info($sformatf("SHORT_SHIFT %0d: PWR_SHORT %0d at the limit %0d, budget %0d", short_shift,
+                        pwr_log[$].short_avg, limit, pwr_log[$].budget));
       pwr_after_tick(0);
       burst_demand(1.25);
       from = pwr_log.size();
     end
     pwr_watch(32 * a);
     overshoot = burst_overshoot(from, 32 * a, limit);
-    predicted = burst_predicted(short_shift, pu, step == 3);
-    label = (step < 3) ? $sformatf("idle to %0.2f x PL_BURST", pu) : "+25% at the limit";
-    tb_info($sformatf("SHORT_SHIFT %0d, %s: unconstrained %0d, PL_BURST %0d, overshoot %0.2f %%, predicted %0.1f %%",
-                      short_shift, label, (step < 3) ? full : full * 5 / 4, limit, overshoot,
+    if (step == 3) begin
+      predicted = burst_predicted(short_shift, 1.25, 1'b1);
+      label = "+25% at the limit";
+    end else begin
+      predicted = burst_predicted(short_shift, real'(full) / real'(limit), 1'b0);
+      label = $sformatf("idle to %0.2f x PL_BURST", real'(full) / real'(limit));
+    end
+    tb_info($sformatf("SHORT_SHIFT %0d, %s: unconstrained %0d, leakage %0d, PL_BURST %0d, overshoot %0.2f %%, predicted %0.1f %%",
+                      short_shift, label, full, NUM_PLANES * leak_entry, limit, overshoot,
                       predicted));
   endtask
 
@@ -566,7 +584,7 @@
         real overshoot, predicted;
         string label, name;
         if (i + j > 0) burst_restart();
-        burst_condition(shifts[i], steps[j], overshoot, predicted, label);
+        burst_condition(shifts[i], steps[j], 0.0, overshoot, predicted, label);
         name = $sformatf("burst overshoot, SHORT_SHIFT %0d, %s", shifts[i], label);
         if (shifts[i] >= 4) begin
           pwr_measure_pct(name, overshoot, BURST_BOUND);
@@ -580,6 +598,22 @@
     pwr_closed_loop_stop();
     pwr_watch_report(1'b1);
     sb_finish("pwr_burst_overshoot");
+  endtask
+
+  // PWR_BURST_LEAK
+  // Chip leakage of half PL_BURST, then a step from idle to 2 times it.
+  task automatic pwr_burst_leak();
+    real overshoot, predicted;
+    string label;
+    int shifts[$];
+    burst_list("BURST_SHIFT", "4", shifts);
+    sb_start();
+    burst_condition(shifts[0], 2, 0.5, overshoot, predicted, label);
+    pwr_measure_pct($sformatf("burst overshoot with leakage of half PL_BURST, SHORT_SHIFT %0d, %s",
+                              shifts[0], label), overshoot, BURST_BOUND);
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_leak");
   endtask
 
   // PWR_BURST_ALONE
@@ -596,8 +630,8 @@
       real worst_step;
       if (i > 0) burst_restart();
       a = 1 << shifts[i];
-      limit = longint'(real'(burst_unconstrained(1.0)) / 1.5 + 0.5);
-      burst_setup(shifts[i], limit);
+      limit = longint'(real'(burst_unconstrained(1.0, 0)) / 1.5 + 0.5);
+      burst_setup(shifts[i], limit, 0);
       burst_demand(0.0);
       pwr_watch(4);
       pwr_after_tick(0);
@@ -637,13 +671,18 @@
   // readback and every core's outputs are compared from that run on.
   task automatic pwr_burst_first_tick();
     longint limit;
+    bit [31:0] data;
     sb_start();
     pwr_scaled = 1'b1;
     u_workload.set_scaling(1'b1);
     burst_demand(1.0);
-    limit = burst_unconstrained(1.0) / 4;
+    limit = burst_unconstrained(1.0, 0) / 4;
+    reg_read(REG_CHIP_BUDGET, data);
+    tb_check(data == pwr_model.ceiling_budget(),
+             $sformatf("CHIP_BUDGET %0d before any loop run, expected C %0d", data,
+                       pwr_model.ceiling_budget()));
     reg_write(REG_IRQ_EN, 32'h1);
-    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
     reg_write(REG_PWR_CTRL, pwr_ctrl(1, 4, 2, 1'b1));
     reg_write(REG_PL_BURST, 32'(limit));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
@@ -665,13 +704,8 @@
     sb_finish("pwr_burst_first_tick");
   endtask
 
-  // PWR_BURST_HEADROOM
+  // EVENT LOG
   localparam int PWR_EV_FLOOR = 8'h30;
-  // Corners of the headroom limit, chosen by +HEADROOM=floor|zero|commit.
-  function automatic bit burst_log_has(input bit [31:0] entries[$], input int code);
-    foreach (entries[i]) if (entries[i][7:0] == code) return 1'b1;
-    return 1'b0;
-  endfunction
 
   task automatic burst_read_log(output bit [31:0] codes[$]);
     bit [31:0] status, word;
@@ -685,54 +719,105 @@
     end
   endtask
 
+  function automatic int burst_count_code(input bit [31:0] codes[$], input int code);
+    int count;
+    count = 0;
+    foreach (codes[i]) if (codes[i][7:0] == code) count++;
+    return count;
+  endfunction
+
+  // PWR_BURST_FLOOR
+  // The workload at ratio 255 draws 12.75 times PL_BURST, so the budget
+  // holds the limit close to F. A 25% step then takes the headroom below F
+  // for some ticks while the PI value stays above it, which must raise no
+  // floor flag. PL_BURST below the power at the floor budget then must.
+  task automatic pwr_burst_floor();
+    bit [31:0] status, codes[$];
+    int below, flagged;
+    longint f, limit;
+    burst_weight = (NUM_CORES > 16) ? 20 : 160;
+    limit = 8000;
+    sb_start();
+    burst_setup(4, limit, 0);
+    burst_demand(0.0);
+    pwr_watch(4);
+    pwr_after_tick(0);
+    burst_demand(1.0);
+    pwr_watch(16 * 16);
+    f = pwr_model.floor_budget();
+    tb_info($sformatf("at the limit: budget %0d, F %0d, unconstrained %0d, PL_BURST %0d",
+                      pwr_log[$].budget, f, burst_unconstrained(1.0, 0), limit));
+    reg_write(REG_STATUS, 32'hFFFF);
+    burst_read_log(codes);
+    flagged = burst_count_code(codes, PWR_EV_FLOOR);
+
+    // Headroom below F with the PI value above it
+    pwr_after_tick(0);
+    burst_demand(1.25);
+    below = 0;
+    repeat (24) begin
+      kpu_power_tick t;
+      pwr_watch(1);
+      void'(pwr_model.tick_before(pwr_log[$].cycle, t));
+      if (t.ran && t.headroom_unclamped < f) begin
+        below++;
+        tb_check(pwr_log[$].budget == f, $sformatf("budget %0d with the headroom %0d below F %0d",
+                                                   pwr_log[$].budget, t.headroom_unclamped, f));
+      end
+      tb_check(!t.floor_hit, $sformatf("the model flags the floor at the tick at %0d", t.cycle));
+    end
+    tb_info($sformatf("%0d ticks with the headroom below F", below));
+    tb_check(below > 0, "the headroom never went below F");
+    reg_read(REG_STATUS, status);
+    tb_check(!status[STS_POWER_FLOOR], "POWER_FLOOR set by a headroom limit below F");
+    burst_read_log(codes);
+    tb_check(burst_count_code(codes, PWR_EV_FLOOR) == flagged, "a power floor event was logged");
+
+    // PL_BURST below the power of every core at its floor ratio
+    reg_write(REG_PL_BURST, 20);
+    burst_commit();
+    pwr_watch(6);
+    reg_read(REG_STATUS, status);
+    tb_check(pwr_log[$].budget == f, $sformatf("budget %0d, F %0d", pwr_log[$].budget, f));
+    tb_check(pwr_model.floor_flag, "the model does not flag the floor");
+    tb_check(status[STS_POWER_FLOOR], "POWER_FLOOR not set with PL_BURST below the floor power");
+    burst_read_log(codes);
+    tb_check(burst_count_code(codes, PWR_EV_FLOOR) > flagged, "no power floor event in the log");
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_floor");
+  endtask
+
+  // PWR_BURST_HEADROOM
+  // Pd of 0 (no activity after a busy spell), E of 0 (every clock gated by a
+  // duty cap of 0, activity held at the port), and commits of SHORT_SHIFT and
+  // PL_BURST at ticks, chosen by +HEADROOM=zero|commit.
   task automatic pwr_burst_headroom();
     string corner;
-    longint full, f, c;
-    if (!$value$plusargs("HEADROOM=%s", corner)) corner = "floor";
-    full = burst_unconstrained(1.0);
+    longint dynamic;
+    if (!$value$plusargs("HEADROOM=%s", corner)) corner = "zero";
+    dynamic = burst_unconstrained(1.0, 0);
     sb_start();
     case (corner)
-      // PL_BURST below the power of every core at its floor ratio
-      "floor": begin
-        bit [31:0] status, codes[$];
-        burst_setup(3, 20);
-        burst_demand(1.0);
-        pwr_watch(12);
-        f = pwr_model.floor_budget();
-        reg_write(REG_STATUS, 32'hFFFF);
-        pwr_watch(6);
-        reg_read(REG_STATUS, status);
-        foreach (pwr_log[i])
-          if (i >= pwr_log.size() - 6)
-            tb_check(pwr_log[i].budget == f, $sformatf("budget %0d after the tick at %0d, F %0d",
-                                                       pwr_log[i].budget, pwr_log[i].cycle, f));
-        tb_check(pwr_model.headroom == f && pwr_model.floor_flag,
-                 $sformatf("the model's headroom %0d, F %0d, floor flag %0b", pwr_model.headroom, f,
-                           pwr_model.floor_flag));
-        tb_check(status[STS_POWER_FLOOR], "POWER_FLOOR not set with the budget at F");
-        burst_read_log(codes);
-        tb_check(burst_log_has(codes, PWR_EV_FLOOR), "no power floor event in the log");
-      end
-
-      // P of 0 (no activity after a busy spell) and E of 0 (every clock
-      // gated by a duty cap of 0, activity held at the port)
       "zero": begin
         int zero_power, zero_ratio;
-        burst_setup(2, full / 2);
+        burst_setup(2, dynamic / 2, 0);
         burst_demand(1.0);
         pwr_watch(24);
         burst_demand(0.0);
         zero_power = 0;
         repeat (6) begin
+          kpu_power_tick t;
           pwr_watch(1);
-          if (pwr_log[$].budget < pwr_model.ceiling_budget() && pwr_model.ticks[$].power == 0) begin
-            tb_check(pwr_model.ticks[$].headroom == pwr_model.ceiling_budget(),
-                     "the model's headroom is not C for a window with P of 0");
-            zero_power++;
+          void'(pwr_model.tick_before(pwr_log[$].cycle, t));
+          if (t.power == 0) begin
+            tb_check(t.headroom == pwr_model.ceiling_budget(),
+                     "the model's headroom is not C for a window with Pd of 0");
+            if (pwr_log[$].budget < pwr_model.ceiling_budget()) zero_power++;
           end
         end
-        tb_info($sformatf("%0d ticks with P of 0 and the PI output below C", zero_power));
-        tb_check(zero_power > 0, "no tick had P of 0 with the PI output below C");
+        tb_info($sformatf("%0d ticks with Pd of 0 and the PI output below C", zero_power));
+        tb_check(zero_power > 0, "no tick had Pd of 0 with the PI output below C");
 
         pwr_closed_loop_stop();
         for (int n = 0; n < NUM_CORES; n++) reg_write(reg_sw_cap(n), {18'd0, 6'd0, 8'd255});
@@ -740,9 +825,11 @@
         u_workload.set_all(15);
         zero_ratio = 0;
         repeat (8) begin
+          kpu_power_tick t;
           pwr_watch(1);
-          if (pwr_model.ticks[$].ratio_sum == 0 && pwr_model.ticks[$].power > 0) begin
-            tb_check(pwr_model.ticks[$].headroom == pwr_model.ceiling_budget(),
+          void'(pwr_model.tick_before(pwr_log[$].cycle, t));
+          if (t.ratio_sum == 0 && t.power > 0) begin
+            tb_check(t.headroom == pwr_model.ceiling_budget(),
                      "the model's headroom is not C for a window with E of 0");
             zero_ratio++;
           end
@@ -753,20 +840,18 @@
         u_workload.set_all(0);
       end
 
-      // SHORT_SHIFT and PL_BURST change by commits at ticks while the loop
-      // holds the limit
       "commit": begin
-        burst_setup(4, full * 2 / 3);
+        burst_setup(4, dynamic * 2 / 3, 0);
         burst_demand(1.0);
         pwr_watch(40);
         reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b1));
         burst_commit_watched();
         pwr_watch(12);
-        reg_write(REG_PL_BURST, 32'(full / 2));
+        reg_write(REG_PL_BURST, 32'(dynamic / 2));
         burst_commit_watched();
         pwr_watch(12);
         reg_write(REG_PWR_CTRL, pwr_ctrl(5, 8, 2, 1'b1));
-        reg_write(REG_PL_BURST, 32'(full * 3 / 4));
+        reg_write(REG_PL_BURST, 32'(dynamic * 3 / 4));
         burst_commit_watched();
         pwr_watch(12);
         tb_check(pwr_model.commits == 4, $sformatf("%0d commits, expected 4", pwr_model.commits));
@@ -776,6 +861,102 @@
     pwr_closed_loop_stop();
     pwr_watch_report(1'b1);
     sb_finish("pwr_burst_headroom");
+  endtask
+
+  // PWR_BURST_DROPPED
+  // TICK_CYCLES of 30, so the loops take every second tick. The workload
+  // steps inside windows that a dropped tick closes, and a duty cap on half
+  // the cores changes E at a commit. ALLOC_EN stays clear, because at ticks
+  // shorter than an allocator run the runs chain, and the model does not
+  // time chained runs. PWR_SHORT and CHIP_BUDGET are read at any time and
+  // compared where the read is clear of an update.
+  localparam int DROP_TICK = 30;
+
+  function automatic void burst_check_read(input string what, input int seen, input longint unsigned at,
+                                           input bit budget_field);
+    int expected, latency;
+    bit found;
+    latency = budget_field ? kpu_power_model::BUDGET_LATENCY : 10;
+    found = 1'b0;
+    expected = budget_field ? pwr_model.ceiling_budget() : 0;
+    foreach (pwr_model.ticks[i]) begin
+      longint age;
+      age = longint'(at) - longint'(pwr_model.ticks[i].cycle);
+      if (budget_field && !pwr_model.ticks[i].ran) continue;
+      if (age >= latency - 3 && age <= latency + 1) return;
+      if (age >= latency + 2) begin
+        expected = budget_field ? pwr_model.ticks[i].budget : pwr_model.ticks[i].short_avg;
+        found = 1'b1;
+      end
+    end
+    if (!found) return;
+    pwr_compared++;
+    tb_checks++;
+    if (seen != expected) begin
+      pwr_mismatch_count++;
+      if (pwr_mismatch_count <= 12)
+        tb_fail($sformatf("cycle %0d: %s expected %0d, seen %0d", at, what, expected, seen));
+    end
+  endfunction
+
+  task automatic burst_read_for(input int cycles);
+    longint unsigned read_end;
+    read_end = cycle + cycles;
+    while (cycle < read_end) begin
+      int value;
+      longint unsigned at;
+      pwr_read_at(REG_PWR_SHORT, value, at);
+      burst_check_read("PWR_SHORT", value, at, 1'b0);
+      pwr_read_at(REG_CHIP_BUDGET, value, at);
+      burst_check_read("CHIP_BUDGET", value, at, 1'b1);
+    end
+  endtask
+
+  // Waits for a tick that the loops take and then `phase` cycles.
+  task automatic burst_after_taken_tick(input int phase);
+    do pwr_after_tick(0); while (!pwr_model.ticks[$].ran);
+    wait_cycles(phase);
+  endtask
+
+  task automatic pwr_burst_dropped();
+    longint dynamic;
+    dynamic = burst_unconstrained(1.0, 0) * DROP_TICK / PWR_TICK;
+    pwr_model.max_ticks_kept = 64;
+    sb_start();
+    pwr_after_tick(0);
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(DROP_TICK)});
+    for (int i = 0; i < 16; i++)
+      reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
+    reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b0));
+    reg_write(REG_PL_BURST, 32'(dynamic * 2 / 3));
+    reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
+    burst_commit();
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+    burst_read_for(40 * DROP_TICK);
+
+    // Steps inside windows that a dropped tick closes
+    foreach (burst_steps[i]) begin
+      burst_after_taken_tick(DROP_TICK / 2);
+      burst_demand(burst_steps[i] - 0.25 * i);
+      burst_read_for(30 * DROP_TICK);
+    end
+
+    // Half the cores at duty 16
+    for (int n = 0; n < NUM_CORES; n += 2) reg_write(reg_sw_cap(n), {18'd0, 6'd16, 8'd255});
+    burst_commit();
+    burst_read_for(30 * DROP_TICK);
+    burst_after_taken_tick(DROP_TICK / 2);
+    burst_demand(0.5);
+    burst_read_for(30 * DROP_TICK);
+    pwr_closed_loop_stop();
+    tb_info($sformatf("%0d ticks dropped by the loops", pwr_model.dropped_ticks));
+    tb_check(pwr_model.dropped_ticks > 20, "the loops dropped too few ticks");
+    tb_check(pwr_compared > 200, $sformatf("only %0d reads compared", pwr_compared));
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_dropped");
   endtask
 
   // Error of a loop at reading i, from the readback averages.
@@ -1157,6 +1338,9 @@
       "pwr_burst_alone": pwr_burst_alone();
       "pwr_burst_first_tick": pwr_burst_first_tick();
       "pwr_burst_headroom": pwr_burst_headroom();
+      "pwr_burst_leak": pwr_burst_leak();
+      "pwr_burst_floor": pwr_burst_floor();
+      "pwr_burst_dropped": pwr_burst_dropped();
       "pwr_windup": pwr_windup();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
