@@ -34,8 +34,8 @@ clock generator model         settle time, acknowledge rules, enabled and
 droop source, workload        margin codes, activity per core and class that
                               follows each core's ratio and enable
 reference model, scoreboard   per-cycle prediction and comparison, rail check
-power model                   bit-exact estimator, loops and allocator, and a
-                              double-precision copy
+power model                   bit-exact estimator, headroom limit, loops and
+                              allocator, and a double-precision copy
 bound checkers                unit invariants, APB protocol, PROCHOT_N safety
 ============================  =================================================
 
@@ -80,7 +80,12 @@ regulator timeout and fault              ``dvfs_timeout``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
 sustained limit settling                 ``pwr_sustained_settle``
-burst limit overshoot                    ``pwr_burst_overshoot``
+burst limit overshoot                    ``pwr_burst_overshoot``, ``pwr_burst_leak``
+burst loop settling alone                ``pwr_burst_alone``
+burst loop from the first tick           ``pwr_burst_first_tick``
+headroom at F, floor flag                ``pwr_burst_floor``
+headroom with Pd or E of 0, commits      ``pwr_burst_headroom``
+ticks dropped by the loops               ``pwr_burst_dropped``
 anti-windup                              ``pwr_windup``
 floor budget and flag                    ``pwr_floor``
 quantization against double precision    ``pwr_quantization``
@@ -102,8 +107,49 @@ external assertion inside the release-blanking window  ``pin_blanking``
 pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
 droop during a frequency step                          ``dvfs_droop_leading``
 table write while a transition is in flight            ``dvfs_table_in_flight``
-power limit below the lowest operating point           ``pwr_floor``
+power limit below the lowest operating point           ``pwr_floor``, ``pwr_burst_floor``
+headroom limit below F with the PI value above it      ``pwr_burst_floor``
+window with no dynamic power or no enabled ratio       ``pwr_burst_headroom``
+SHORT_SHIFT and PL_BURST committed at a tick           ``pwr_burst_headroom``
+burst loop enabled at the first tick after reset       ``pwr_burst_first_tick``
 =====================================================  =========================
+
+Burst limit
+-----------
+
+The burst tests set up exactly the conditions of the interface
+specification's burst limit and take nothing from the design. Registers
+that the conditions do not name keep their reset values, except the V-F
+table, whose points all sit at the boot VID so that the cores can reach
+ratio 255, and the power weights.
+
+* Every core's demand is a fixed mix of the four classes. The power weights
+  are equal and put about 30,000 on a window of every core at ratio 255. The
+  reference model's estimator gives that unconstrained power, and PL_BURST
+  is set from it for each step size (1.25, 1.5 and 2 times). Every PL_BURST
+  lies between 8,000 and 30,000.
+* The leakage table stays 0 in ``pwr_burst_overshoot``. ``pwr_burst_leak``
+  uses a flat table with chip leakage of half PL_BURST and the 2-times step,
+  at ``SHORT_SHIFT`` 4.
+* A step from idle follows 4a ticks of zero activity and comes in the first
+  cycles of a window. The step at the limit raises every class's demand by
+  25%, 16a ticks after a step from idle to 1.5 times PL_BURST.
+* The overshoot is the highest ``PWR_SHORT`` read back from the step until
+  32a ticks after it. ``SHORT_SHIFT`` 4 to 6 fail above 5%. ``SHORT_SHIFT``
+  1 to 3 are printed next to the specification's predicted figure, with no
+  bound.
+* Every readback and, through the scoreboard, every core's ratio, enable and
+  skip in every cycle are compared with the models, and the allocator's caps
+  must switch exactly 40 + 1 + the run length cycles after the tick.
+* ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
+  from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
+  build and 1 and 4 on the large build.
+* ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear,
+  because the model does not time allocator runs that chain when ticks are
+  shorter than a run.
+
+The conditions are split over several list entries, one or two an entry, so
+that they run in parallel.
 
 Design review findings
 ----------------------
