@@ -142,31 +142,50 @@ three stages and show 10 cycles after the tick.
 Control loops
 ~~~~~~~~~~~~~
 
-The headroom limit of the burst loop is computed first. An adder tree sums
-the enabled cores' ratios every cycle, and the sum is accumulated over the
-window with a count of its cycles, both aligned to the power estimate's
-window by delaying the boundary. The power estimate hands over the window's
-dynamic term and leakage sum with the averages. The loops then run in fixed
-phases and report the budget 40 cycles after the tick. The plan of the
-cycles after the tick is:
+The headroom limit of the burst loop is computed first, in
+``kpu_loop_headroom``. An adder tree sums the enabled cores' ratios every
+cycle, and the sum is accumulated over the window with a count of its
+cycles, both aligned to the power estimate's window by delaying the tick
+beside the tree. The power estimate hands over the window's dynamic term and
+leakage sum with the averages, which start the computation when they belong
+to a tick the loops took. The loops then run in fixed phases and report the
+budget 40 cycles after the tick. The cycles below are those in which each
+result is first registered, counted from the tick:
 
 =======  ==================================================================
 Cycle    Step
 =======  ==================================================================
-10       averages, dynamic term, leakage sum, E and N registered
-11 - 13  allowance Q (difference, shift and saturation, less the leakage)
+10       averages, dynamic term, leakage sum, E and N taken, and the
+         difference ``PL_BURST - S``
+11       allowance Q (shift, range check, one 27-bit add and saturation),
          and the partial products of ``Pd * N``
-14 - 15  ``E * (Q - Lk)`` from 16 by 16 partial products, then their sum
+12       ``max(0, Q - Lk)`` and ``Pd * N``
+13       four partial products of ``E * (Q - Lk)``, each at most 16 by 16
+14       the two middle partial products added
+15       ``E * (Q - Lk)``, the middle sum added to the outer products
 16       saturation check of the quotient against ``2^15``
 17 - 31  radix-2 divider, one quotient bit per cycle
 32       H clamped to F and C
 34 - 40  loop run, budget reported at 40
+41       integrators clamped and written
 =======  ==================================================================
 
+The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
+for N, 50 bits for the dividend and 34 bits for the divisor. The outer
+products of the dividend sit side by side, so its last stage is a single
+34-bit add. The divider keeps a 34-bit remainder and subtracts the divisor
+from 35 bits in each step, three bits wider than the rule's 32-bit add. A
+quotient of ``2^15`` or more is above any
+C, and the check ahead of the divider sends it to C.
+
 The KP and KI products of the loop run each take two stages (four 16 by 8
-partial products, then one add), and the integrator update is split into the sum, the tracking choice and the clamp. The applied sum and
-the floor and ceiling budgets come from pipelined adder trees of eight inputs
-per stage.
+partial products, then one add), and the integrator update is split into the
+sum, the tracking choice and the clamp. The burst output min(u, H) is formed
+beside the PI output in the burst loop's output phase: the integrator less
+``H << 8`` is registered one phase ahead, so the compare with H is one add
+with the KP product, like the compares with F and C. The applied sum and the
+floor and ceiling budgets come from pipelined adder trees of eight inputs per
+stage.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~
