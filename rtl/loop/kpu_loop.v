@@ -318,7 +318,9 @@ module kpu_loop #(
   );
 
   // PI DATAPATH
-  kpu_loop_pi u_pi (
+  kpu_loop_pi #(
+      .NUM_CORES(NUM_CORES)
+  ) u_pi (
       .clk            (clk),
       .rst_n          (rst_n),
       .run_active     (run_active),

@@ -1,5 +1,7 @@
 // Three PI loops on a pair of pipelined multipliers, chip budget and tracking anti-windup.
-module kpu_loop_pi (
+module kpu_loop_pi #(
+    parameter integer NUM_CORES = 128
+) (
     clk,
     rst_n,
     run_active,
@@ -38,6 +40,11 @@ module kpu_loop_pi (
   localparam integer HALF_W = 8;  // gain bits of one partial product
   localparam integer PART_W = ERROR_W + HALF_W;
   localparam integer PHASE_W = 3;
+
+  // Every loop is disabled after reset, so the loops start at the ceiling
+  // budget of the reset configuration, where every core's MAX is 255.
+  localparam integer RESET_CEILING_SUM = NUM_CORES * RATIO_MAX;
+  localparam [BUDGET_W-1:0] RESET_CEILING = RESET_CEILING_SUM[BUDGET_W-1:0];
 
   // RUN PHASES
   // Each loop enters both multipliers in its own phase, and its products
@@ -394,8 +401,8 @@ module kpu_loop_pi (
       // LOOP STATE
       always @(posedge clk) begin
         if (!rst_n) begin
-          integ_reg  <= {INTEG_W{1'b0}};
-          output_reg <= {BUDGET_W{1'b0}};
+          integ_reg  <= {RESET_CEILING, {FRAC_W{1'b0}}};
+          output_reg <= RESET_CEILING;
           below_reg  <= 1'b0;
         end else if (clamp_reg) begin
           if (disabled_reg) begin
@@ -417,7 +424,7 @@ module kpu_loop_pi (
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            limited_reg <= {BUDGET_W{1'b0}};
+            limited_reg <= RESET_CEILING;
           end else if (clamp_reg && disabled_reg) begin
             limited_reg <= ceiling_sum;
           end else if (run_active && out_active && out_loop == loop && loop_ran[loop]) begin
@@ -438,7 +445,7 @@ module kpu_loop_pi (
   // BUDGET OUTPUT
   always @(posedge clk) begin
     if (!rst_n) begin
-      budget_reg       <= {BUDGET_W{1'b0}};
+      budget_reg       <= RESET_CEILING;
       budget_valid_reg <= 1'b0;
       floor_event_reg  <= 1'b0;
     end else begin
