@@ -290,9 +290,9 @@ module kpu_loop #(
 
   // HEADROOM LIMIT
   // The averages of a taken tick start the headroom computation. It takes
-  // 23 cycles, and averages later than STEP_HEADROOM_LAST could not finish
+  // 26 cycles, and averages later than STEP_HEADROOM_LAST could not finish
   // before the burst output of the run.
-  localparam [STEP_W-1:0] STEP_HEADROOM_LAST = 6'd14;
+  localparam [STEP_W-1:0] STEP_HEADROOM_LAST = 6'd11;
 
   wire headroom_start = pwr_valid && (step_reg != {STEP_W{1'b0}}) &&
       (step_reg <= STEP_HEADROOM_LAST);

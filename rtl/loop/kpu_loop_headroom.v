@@ -28,7 +28,7 @@ module kpu_loop_headroom #(
   localparam integer SHIFTED_W = DIFF_W + 15;
   localparam integer ALLOW_W = 25;
   localparam integer ALLOW_SUM_W = ALLOW_W + 2;
-  localparam integer PART_W = 16;  // low part of every product operand
+  localparam integer PART_W = 13;  // low part of every product operand
   localparam integer DIVIDEND_W = ENERGY_W + ALLOW_W;
   localparam integer DIVISOR_W = POWER_W + COUNT_W;
   localparam integer QUOTIENT_W = 15;  // C is below 2^15
@@ -42,15 +42,17 @@ module kpu_loop_headroom #(
   // Counted from the cycle after the start. Each phase names the result
   // registered at its end.
   localparam [PHASE_W-1:0] PH_IDLE = 5'd0;
-  localparam [PHASE_W-1:0] PH_ALLOWANCE = 5'd1;  // Q, partial products of Pd * N
-  localparam [PHASE_W-1:0] PH_NET = 5'd2;  // max(0, Q - Lk), Pd * N
-  localparam [PHASE_W-1:0] PH_PARTIAL = 5'd3;  // partial products of E * (Q - Lk)
-  localparam [PHASE_W-1:0] PH_MIDDLE = 5'd4;  // middle partial products added
-  localparam [PHASE_W-1:0] PH_PRODUCT = 5'd5;  // E * (Q - Lk)
-  localparam [PHASE_W-1:0] PH_CHECK = 5'd6;  // quotient saturation
-  localparam [PHASE_W-1:0] PH_DIVIDE_FIRST = 5'd7;
-  localparam [PHASE_W-1:0] PH_DIVIDE_LAST = 5'd21;  // fifteen quotient bits
-  localparam [PHASE_W-1:0] PH_CLAMP = 5'd22;
+  localparam [PHASE_W-1:0] PH_SHIFT = 5'd1;  // shifted difference, partial products of Pd * N
+  localparam [PHASE_W-1:0] PH_ALLOWANCE = 5'd2;  // Q, Pd * N
+  localparam [PHASE_W-1:0] PH_NET = 5'd3;  // max(0, Q - Lk)
+  localparam [PHASE_W-1:0] PH_PARTIAL = 5'd5;  // partial products of E * (Q - Lk)
+  localparam [PHASE_W-1:0] PH_MIDDLE = 5'd6;  // middle partial products added
+  localparam [PHASE_W-1:0] PH_LOWER = 5'd7;  // product up to bit 38, and its carry
+  localparam [PHASE_W-1:0] PH_PRODUCT = 5'd8;  // E * (Q - Lk)
+  localparam [PHASE_W-1:0] PH_CHECK = 5'd9;  // quotient saturation
+  localparam [PHASE_W-1:0] PH_DIVIDE_FIRST = 5'd10;
+  localparam [PHASE_W-1:0] PH_DIVIDE_LAST = 5'd24;  // fifteen quotient bits
+  localparam [PHASE_W-1:0] PH_CLAMP = 5'd25;
 
   // pipeline stages of kpu_loop_sum, eight inputs per stage
   function integer sum_stages;
@@ -170,7 +172,7 @@ module kpu_loop_headroom #(
     if (!rst_n) begin
       phase_reg <= PH_IDLE;
     end else if (start) begin
-      phase_reg <= PH_ALLOWANCE;
+      phase_reg <= PH_SHIFT;
     end else if (phase_reg == PH_CLAMP) begin
       phase_reg <= PH_IDLE;
     end else if (phase_reg != PH_IDLE) begin
@@ -200,15 +202,26 @@ module kpu_loop_headroom #(
   end
 
   // ALLOWANCE
-  // The shifted difference is compared with the range of Q before the add,
-  // so the add itself needs only 27 bits.
+  // The shifted difference is compared with the range of Q in its own
+  // stage, so the add that follows needs only 27 bits.
   wire signed [SHIFTED_W-1:0] difference_wide = {
     {(SHIFTED_W - DIFF_W) {difference_reg[DIFF_W-1]}}, difference_reg
   };
   wire signed [SHIFTED_W-1:0] shifted = difference_wide <<< shift_reg;
-  wire shifted_high = !shifted[SHIFTED_W-1] && (|shifted[SHIFTED_W-2:ALLOW_W]);
-  wire shifted_low = shifted[SHIFTED_W-1] && !(&shifted[SHIFTED_W-2:ALLOW_W]);
-  wire signed [ALLOW_SUM_W-1:0] allowance_sum = {shifted[ALLOW_W], shifted[ALLOW_W:0]} +
+
+  reg [ALLOW_W:0] shifted_reg;  // shifted difference within the range of Q
+  reg shifted_high_reg;  // 2^25 or more
+  reg shifted_low_reg;  // below -2^25
+
+  always @(posedge clk) begin
+    if (phase_reg == PH_SHIFT) begin
+      shifted_reg      <= shifted[ALLOW_W:0];
+      shifted_high_reg <= !shifted[SHIFTED_W-1] && (|shifted[SHIFTED_W-2:ALLOW_W]);
+      shifted_low_reg  <= shifted[SHIFTED_W-1] && !(&shifted[SHIFTED_W-2:ALLOW_W]);
+    end
+  end
+
+  wire signed [ALLOW_SUM_W-1:0] allowance_sum = {shifted_reg[ALLOW_W], shifted_reg} +
       {{(ALLOW_SUM_W - POWER_W) {1'b0}}, short_reg};
   wire allowance_negative = allowance_sum[ALLOW_SUM_W-1];
   wire allowance_over = allowance_sum[ALLOW_SUM_W-2];
@@ -217,9 +230,9 @@ module kpu_loop_headroom #(
 
   always @(posedge clk) begin
     if (phase_reg == PH_ALLOWANCE) begin
-      if (shifted_high) begin
+      if (shifted_high_reg) begin
         allowance_reg <= ALLOW_MAX;
-      end else if (shifted_low || allowance_negative) begin
+      end else if (shifted_low_reg || allowance_negative) begin
         allowance_reg <= {ALLOW_W{1'b0}};
       end else if (allowance_over) begin
         allowance_reg <= ALLOW_MAX;
@@ -242,29 +255,33 @@ module kpu_loop_headroom #(
   end
 
   // DIVISOR
-  wire [PART_W+COUNT_W-1:0] divisor_low = dynamic_reg[PART_W-1:0] * count_reg;
-  wire [POWER_W-PART_W+COUNT_W-1:0] divisor_high = dynamic_reg[POWER_W-1:PART_W] * count_reg;
+  localparam integer DIVISOR_LOW_W = PART_W + COUNT_W;
+  localparam integer DIVISOR_HIGH_W = DIVISOR_W - PART_W;
 
-  reg [PART_W+COUNT_W-1:0] divisor_low_reg;
-  reg [POWER_W-PART_W+COUNT_W-1:0] divisor_high_reg;
+  wire [DIVISOR_LOW_W-1:0] divisor_low = dynamic_reg[PART_W-1:0] * count_reg;
+  wire [DIVISOR_HIGH_W-1:0] divisor_high = dynamic_reg[POWER_W-1:PART_W] * count_reg;
+
+  reg [DIVISOR_LOW_W-1:0] divisor_low_reg;
+  reg [DIVISOR_HIGH_W-1:0] divisor_high_reg;
   reg [DIVISOR_W-1:0] divisor_reg;  // Pd * N
 
   always @(posedge clk) begin
-    if (phase_reg == PH_ALLOWANCE) begin
+    if (phase_reg == PH_SHIFT) begin
       divisor_low_reg  <= divisor_low;
       divisor_high_reg <= divisor_high;
     end
-    if (phase_reg == PH_NET) begin
+    if (phase_reg == PH_ALLOWANCE) begin
       divisor_reg <= {
-        divisor_high_reg + {{(POWER_W - PART_W) {1'b0}}, divisor_low_reg[PART_W+:COUNT_W]},
+        divisor_high_reg + {{(DIVISOR_HIGH_W - COUNT_W) {1'b0}}, divisor_low_reg[PART_W+:COUNT_W]},
         divisor_low_reg[PART_W-1:0]
       };
     end
   end
 
   // DIVIDEND
-  // E and the net allowance are split at bit 16. The outer products sit
-  // side by side, so one add of the middle products finishes the sum.
+  // E and the net allowance are split at bit 13. The outer products sit
+  // side by side, and the middle sum is added to them in two stages with a
+  // carry between, so no add is wider than 27 bits.
   localparam integer ENERGY_HIGH_W = ENERGY_W - PART_W;
   localparam integer NET_HIGH_W = ALLOW_W - PART_W;
   localparam integer LOW_LOW_W = 2 * PART_W;
@@ -272,21 +289,40 @@ module kpu_loop_headroom #(
   localparam integer HIGH_LOW_W = ENERGY_HIGH_W + PART_W;
   localparam integer HIGH_HIGH_W = ENERGY_HIGH_W + NET_HIGH_W;
   localparam integer MIDDLE_W = LOW_HIGH_W + 1;
-  localparam integer UPPER_W = DIVIDEND_W - PART_W;
+  localparam integer OUTER_W = HIGH_HIGH_W + LOW_LOW_W;
+  localparam integer LOWER_W = PART_W + MIDDLE_W;  // bits that the middle sum reaches
+  localparam integer UPPER_W = DIVIDEND_W - LOWER_W;
+
+  // Each operand is kept twice, so that every bit drives the rows of one
+  // multiplier only. Synthesis times fan-out before any buffering, and with
+  // one copy the 13 by 13 product missed the cycle. The copies follow their
+  // originals a cycle later, which the phase after PH_NET allows for.
+  reg [ENERGY_W-1:0] energy_copy_reg;
+  reg [ ALLOW_W-1:0] net_copy_reg;
+
+  always @(posedge clk) begin
+    energy_copy_reg <= energy_reg;
+    net_copy_reg    <= net_reg;
+  end
 
   wire [LOW_LOW_W-1:0] low_low = energy_reg[PART_W-1:0] * net_reg[PART_W-1:0];
-  wire [LOW_HIGH_W-1:0] low_high = energy_reg[PART_W-1:0] * net_reg[ALLOW_W-1:PART_W];
-  wire [HIGH_LOW_W-1:0] high_low = energy_reg[ENERGY_W-1:PART_W] * net_reg[PART_W-1:0];
-  wire [HIGH_HIGH_W-1:0] high_high = energy_reg[ENERGY_W-1:PART_W] * net_reg[ALLOW_W-1:PART_W];
+  wire [LOW_HIGH_W-1:0] low_high = energy_copy_reg[PART_W-1:0] * net_reg[ALLOW_W-1:PART_W];
+  wire [HIGH_LOW_W-1:0] high_low = energy_reg[ENERGY_W-1:PART_W] * net_copy_reg[PART_W-1:0];
+  wire [HIGH_HIGH_W-1:0] high_high = energy_copy_reg[ENERGY_W-1:PART_W] *
+      net_copy_reg[ALLOW_W-1:PART_W];
 
   reg [LOW_LOW_W-1:0] low_low_reg;
   reg [LOW_HIGH_W-1:0] low_high_reg;
   reg [HIGH_LOW_W-1:0] high_low_reg;
   reg [HIGH_HIGH_W-1:0] high_high_reg;
   reg [MIDDLE_W-1:0] middle_reg;
-  reg [UPPER_W-1:0] outer_upper_reg;  // outer products above bit 16
-  reg [PART_W-1:0] outer_lower_reg;
+  reg [OUTER_W-1:0] outer_reg;  // outer products side by side
+  reg [LOWER_W-1:0] lower_reg;  // product up to bit 38
+  reg lower_carry_reg;
+  reg [UPPER_W-1:0] upper_reg;  // outer products above bit 38
   reg [DIVIDEND_W-1:0] dividend_reg;  // E * (Q - Lk)
+
+  wire [MIDDLE_W:0] lower_sum = {1'b0, outer_reg[LOWER_W-1:PART_W]} + {1'b0, middle_reg};
 
   always @(posedge clk) begin
     if (phase_reg == PH_PARTIAL) begin
@@ -296,14 +332,16 @@ module kpu_loop_headroom #(
       high_high_reg <= high_high;
     end
     if (phase_reg == PH_MIDDLE) begin
-      middle_reg      <= {1'b0, low_high_reg} + {1'b0, high_low_reg};
-      outer_upper_reg <= {high_high_reg, low_low_reg[LOW_LOW_W-1:PART_W]};
-      outer_lower_reg <= low_low_reg[PART_W-1:0];
+      middle_reg <= {1'b0, low_high_reg} + {1'b0, high_low_reg};
+      outer_reg  <= {high_high_reg, low_low_reg};
+    end
+    if (phase_reg == PH_LOWER) begin
+      lower_reg       <= {lower_sum[MIDDLE_W-1:0], outer_reg[PART_W-1:0]};
+      lower_carry_reg <= lower_sum[MIDDLE_W];
+      upper_reg       <= outer_reg[OUTER_W-1:LOWER_W];
     end
     if (phase_reg == PH_PRODUCT) begin
-      dividend_reg <= {
-        outer_upper_reg + {{(UPPER_W - MIDDLE_W) {1'b0}}, middle_reg}, outer_lower_reg
-      };
+      dividend_reg <= {upper_reg + {{(UPPER_W - 1) {1'b0}}, lower_carry_reg}, lower_reg};
     end
   end
 
@@ -318,11 +356,27 @@ module kpu_loop_headroom #(
   reg [QUOTIENT_W-1:0] quotient_reg;  // dividend bits still to enter, then quotient bits
 
   // DIVIDER
-  // Restoring, one quotient bit per cycle. The trial subtract is 35 bits,
-  // one more than the divisor.
+  // Restoring, one quotient bit per cycle. The 35-bit trial subtract is
+  // split at bit 17, and its upper half is formed for both borrows from the
+  // lower half, because one 35-bit chain and the remainder select do not fit
+  // a cycle at the slow corner.
+  localparam integer TRIAL_LOW_W = 17;
+  localparam integer TRIAL_HIGH_W = DIVISOR_W + 1 - TRIAL_LOW_W;
+
   wire [DIVISOR_W:0] trial = {remainder_reg, quotient_reg[QUOTIENT_W-1]};
-  wire [DIVISOR_W+1:0] trial_difference = {1'b0, trial} - {2'b00, divisor_reg};
-  wire trial_fits = !trial_difference[DIVISOR_W+1];
+  wire [TRIAL_HIGH_W-1:0] trial_high = trial[DIVISOR_W:TRIAL_LOW_W];
+  wire [TRIAL_HIGH_W-1:0] divisor_high_part = {1'b0, divisor_reg[DIVISOR_W-1:TRIAL_LOW_W]};
+  wire [TRIAL_LOW_W:0] trial_low_difference = {1'b0, trial[TRIAL_LOW_W-1:0]} -
+      {1'b0, divisor_reg[TRIAL_LOW_W-1:0]};
+  wire [TRIAL_HIGH_W:0] trial_high_difference = {1'b0, trial_high} - {1'b0, divisor_high_part};
+  wire [TRIAL_HIGH_W:0] trial_high_borrowed = {1'b0, trial_high} + {1'b1, ~divisor_high_part};
+  wire low_borrow = trial_low_difference[TRIAL_LOW_W];
+  wire [TRIAL_HIGH_W:0] trial_high_result = low_borrow ? trial_high_borrowed :
+      trial_high_difference;
+  wire trial_fits = !trial_high_result[TRIAL_HIGH_W];
+  wire [DIVISOR_W-1:0] trial_difference = {
+    trial_high_result[TRIAL_HIGH_W-2:0], trial_low_difference[TRIAL_LOW_W-1:0]
+  };
   wire dividing = (phase_reg >= PH_DIVIDE_FIRST) && (phase_reg <= PH_DIVIDE_LAST);
 
   always @(posedge clk) begin
@@ -332,7 +386,7 @@ module kpu_loop_headroom #(
       remainder_reg <= dividend_top[DIVISOR_W-1:0];
       quotient_reg  <= dividend_reg[QUOTIENT_W-1:0];
     end else if (dividing) begin
-      remainder_reg <= trial_fits ? trial_difference[DIVISOR_W-1:0] : trial[DIVISOR_W-1:0];
+      remainder_reg <= trial_fits ? trial_difference : trial[DIVISOR_W-1:0];
       quotient_reg  <= {quotient_reg[QUOTIENT_W-2:0], trial_fits};
     end
   end
