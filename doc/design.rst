@@ -157,26 +157,35 @@ Cycle    Step
 =======  ==================================================================
 10       averages, dynamic term, leakage sum, E and N taken, and the
          difference ``PL_BURST - S``
-11       allowance Q (shift, range check, one 27-bit add and saturation),
-         and the partial products of ``Pd * N``
-12       ``max(0, Q - Lk)`` and ``Pd * N``
-13       four partial products of ``E * (Q - Lk)``, each at most 16 by 16
-14       the two middle partial products added
-15       ``E * (Q - Lk)``, the middle sum added to the outer products
-16       saturation check of the quotient against ``2^15``
-17 - 31  radix-2 divider, one quotient bit per cycle
-32       H clamped to F and C
-34 - 40  loop run, budget reported at 40
+11       difference shifted by ``SHORT_SHIFT`` with its range flags, and
+         the two partial products of ``Pd * N``
+12       allowance Q (one 27-bit add and saturation), and ``Pd * N``
+13       ``max(0, Q - Lk)``
+14       second copies of E and ``Q - Lk``
+15       four partial products of ``E * (Q - Lk)``, 13 by 13 at most
+16       the two middle partial products added
+17       the middle sum added to the outer products up to bit 38, and the
+         carry out of that add
+18       ``E * (Q - Lk)``, the carry added to the bits above 38
+19       saturation check of the quotient against ``2^15``
+20 - 34  radix-2 divider, one quotient bit per cycle
+35       H clamped to F and C
+34 - 40  loop run, with H first read in cycle 37, budget reported at 40
 41       integrators clamped and written
 =======  ==================================================================
 
 The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
-for N, 50 bits for the dividend and 34 bits for the divisor. The outer
-products of the dividend sit side by side, so its last stage is a single
-34-bit add. The divider keeps a 34-bit remainder and subtracts the divisor
-from 35 bits in each step, three bits wider than the rule's 32-bit add. A
-quotient of ``2^15`` or more is above any
-C, and the check ahead of the divider sends it to C.
+for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
+the partial products are split at bit 13. With 16-bit parts the multipliers
+missed the cycle at the slow corner, because synthesis builds their final
+add as a ripple chain. Each operand is also kept in a second register, so
+every bit drives one multiplier, which removed the rest of the deficit:
+synthesis times fan-out before it buffers. The divider keeps a 34-bit
+remainder and subtracts the divisor from 35 bits in each step. That
+subtract is split at bit 17 with its upper half formed for both borrows (a
+carry-select adder), because one 35-bit chain followed by the remainder
+select missed the cycle. A quotient of ``2^15`` or more is above any C, and
+the check ahead of the divider sends it to C.
 
 The KP and KI products of the loop run each take two stages (four 16 by 8
 partial products, then one add), and the integrator update is split into the
