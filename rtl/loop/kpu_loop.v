@@ -250,8 +250,13 @@ module kpu_loop #(
   wire [ERROR_W-1:0] temp_error = saturate_error(temp_diff);
   wire burst_due = run_active && run_phase == PHASE_BURST_ERROR;
 
+  // The averages of a dropped tick can arrive during a run, so only those
+  // that come before the run, from its own tick, set its errors. The
+  // previous short average still follows every tick of the estimate.
+  wire averages_taken = pwr_valid && (step_reg != {STEP_W{1'b0}}) && (step_reg < STEP_RUN);
+
   assign error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
-      pwr_valid ? sustained_error : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
+      averages_taken ? sustained_error : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
   assign error_next[LOOP_BURST*ERROR_W+:ERROR_W] =
       burst_due ? burst_error : error_reg[LOOP_BURST*ERROR_W+:ERROR_W];
   assign error_next[LOOP_TEMP*ERROR_W+:ERROR_W] =
@@ -267,7 +272,7 @@ module kpu_loop #(
 
   always @(posedge clk) begin
     error_reg <= error_next;
-    if (pwr_valid) begin
+    if (averages_taken) begin
       predict_reg <= predict_diff[DIFF_W-1] ? {PREDICT_W{1'b0}} : predict_diff[PREDICT_W-1:0];
     end
   end
@@ -294,8 +299,7 @@ module kpu_loop #(
   // before the burst output of the run.
   localparam [STEP_W-1:0] STEP_HEADROOM_LAST = 6'd11;
 
-  wire headroom_start = pwr_valid && (step_reg != {STEP_W{1'b0}}) &&
-      (step_reg <= STEP_HEADROOM_LAST);
+  wire headroom_start = averages_taken && (step_reg <= STEP_HEADROOM_LAST);
   wire [BUDGET_W-1:0] headroom;
 
   kpu_loop_headroom #(
