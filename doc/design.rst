@@ -318,7 +318,8 @@ Power estimator, loops and allocator
 * The loops share one datapath with a KP and a KI multiplier, both
   pipelined. The architecture had a single multiplier, but a 16 by 16
   multiply with its operand select did not fit one cycle at the slow corner,
-  and two pipelined multipliers keep the run within its 24-cycle budget.
+  and two pipelined multipliers keep the run within cycles 34 to 41 after
+  the tick.
 * Anti-windup by tracking: a loop that is not the selected minimum, or whose
   budget the cores cannot use, holds its integrator at the applied budget less
   its proportional term plus ``LOOP_MARGIN``.
