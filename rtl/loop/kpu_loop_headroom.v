@@ -255,25 +255,40 @@ module kpu_loop_headroom #(
   end
 
   // DIVISOR
-  localparam integer DIVISOR_LOW_W = PART_W + COUNT_W;
-  localparam integer DIVISOR_HIGH_W = DIVISOR_W - PART_W;
+  // Pd is taken in bytes, and the three products are added in two stages.
+  localparam integer BYTE_W = 8;
+  localparam integer BYTE_PRODUCT_W = BYTE_W + COUNT_W;
+  localparam integer DIVISOR_LOW_W = 2 * BYTE_W + COUNT_W + 1;  // bytes 0 and 1 times N
 
-  wire [DIVISOR_LOW_W-1:0] divisor_low = dynamic_reg[PART_W-1:0] * count_reg;
-  wire [DIVISOR_HIGH_W-1:0] divisor_high = dynamic_reg[POWER_W-1:PART_W] * count_reg;
+  wire [BYTE_PRODUCT_W-1:0] divisor_byte0 = dynamic_reg[0+:BYTE_W] * count_reg;
+  wire [BYTE_PRODUCT_W-1:0] divisor_byte1 = dynamic_reg[BYTE_W+:BYTE_W] * count_reg;
+  wire [BYTE_PRODUCT_W-1:0] divisor_byte2 = dynamic_reg[2*BYTE_W+:BYTE_W] * count_reg;
 
+  reg [BYTE_PRODUCT_W-1:0] divisor_byte0_reg;
+  reg [BYTE_PRODUCT_W-1:0] divisor_byte1_reg;
+  reg [BYTE_PRODUCT_W-1:0] divisor_byte2_reg;
   reg [DIVISOR_LOW_W-1:0] divisor_low_reg;
-  reg [DIVISOR_HIGH_W-1:0] divisor_high_reg;
+  reg [BYTE_PRODUCT_W-1:0] divisor_top_reg;  // byte 2 times N, held
   reg [DIVISOR_W-1:0] divisor_reg;  // Pd * N
 
   always @(posedge clk) begin
     if (phase_reg == PH_SHIFT) begin
-      divisor_low_reg  <= divisor_low;
-      divisor_high_reg <= divisor_high;
+      divisor_byte0_reg <= divisor_byte0;
+      divisor_byte1_reg <= divisor_byte1;
+      divisor_byte2_reg <= divisor_byte2;
     end
     if (phase_reg == PH_ALLOWANCE) begin
+      divisor_low_reg <= {
+        {1'b0, divisor_byte1_reg} + {{(BYTE_W + 1) {1'b0}}, divisor_byte0_reg[BYTE_W+:COUNT_W]},
+        divisor_byte0_reg[BYTE_W-1:0]
+      };
+      divisor_top_reg <= divisor_byte2_reg;
+    end
+    if (phase_reg == PH_NET) begin
       divisor_reg <= {
-        divisor_high_reg + {{(DIVISOR_HIGH_W - COUNT_W) {1'b0}}, divisor_low_reg[PART_W+:COUNT_W]},
-        divisor_low_reg[PART_W-1:0]
+        divisor_top_reg + {{(BYTE_PRODUCT_W - (DIVISOR_LOW_W - 2 * BYTE_W)) {1'b0}},
+                           divisor_low_reg[DIVISOR_LOW_W-1:2*BYTE_W]},
+        divisor_low_reg[2*BYTE_W-1:0]
       };
     end
   end
@@ -305,13 +320,22 @@ module kpu_loop_headroom #(
     net_copy_reg    <= net_reg;
   end
 
-  wire [LOW_LOW_W-1:0] low_low = energy_reg[PART_W-1:0] * net_reg[PART_W-1:0];
+  // The 13 by 13 product is split once more, in halves of the net
+  // allowance's low part, and the halves are added with the middle sum.
+  localparam integer HALF_LOW_W = 7;
+  localparam integer HALF_HIGH_W = PART_W - HALF_LOW_W;
+  localparam integer LOW_HALF_W = PART_W + HALF_LOW_W;
+  localparam integer HIGH_HALF_W = PART_W + HALF_HIGH_W;
+
+  wire [LOW_HALF_W-1:0] low_low_half0 = energy_reg[PART_W-1:0] * net_reg[HALF_LOW_W-1:0];
+  wire [HIGH_HALF_W-1:0] low_low_half1 = energy_reg[PART_W-1:0] * net_reg[PART_W-1:HALF_LOW_W];
   wire [LOW_HIGH_W-1:0] low_high = energy_copy_reg[PART_W-1:0] * net_reg[ALLOW_W-1:PART_W];
   wire [HIGH_LOW_W-1:0] high_low = energy_reg[ENERGY_W-1:PART_W] * net_copy_reg[PART_W-1:0];
   wire [HIGH_HIGH_W-1:0] high_high = energy_copy_reg[ENERGY_W-1:PART_W] *
       net_copy_reg[ALLOW_W-1:PART_W];
 
-  reg [LOW_LOW_W-1:0] low_low_reg;
+  reg [LOW_HALF_W-1:0] low_low_half0_reg;
+  reg [HIGH_HALF_W-1:0] low_low_half1_reg;
   reg [LOW_HIGH_W-1:0] low_high_reg;
   reg [HIGH_LOW_W-1:0] high_low_reg;
   reg [HIGH_HIGH_W-1:0] high_high_reg;
@@ -322,18 +346,21 @@ module kpu_loop_headroom #(
   reg [UPPER_W-1:0] upper_reg;  // outer products above bit 38
   reg [DIVIDEND_W-1:0] dividend_reg;  // E * (Q - Lk)
 
+  wire [LOW_LOW_W-HALF_LOW_W-1:0] low_low_upper = low_low_half1_reg +
+      {{(LOW_LOW_W - LOW_HALF_W) {1'b0}}, low_low_half0_reg[LOW_HALF_W-1:HALF_LOW_W]};
   wire [MIDDLE_W:0] lower_sum = {1'b0, outer_reg[LOWER_W-1:PART_W]} + {1'b0, middle_reg};
 
   always @(posedge clk) begin
     if (phase_reg == PH_PARTIAL) begin
-      low_low_reg   <= low_low;
-      low_high_reg  <= low_high;
-      high_low_reg  <= high_low;
+      low_low_half0_reg <= low_low_half0;
+      low_low_half1_reg <= low_low_half1;
+      low_high_reg <= low_high;
+      high_low_reg <= high_low;
       high_high_reg <= high_high;
     end
     if (phase_reg == PH_MIDDLE) begin
       middle_reg <= {1'b0, low_high_reg} + {1'b0, high_low_reg};
-      outer_reg  <= {high_high_reg, low_low_reg};
+      outer_reg  <= {high_high_reg, low_low_upper, low_low_half0_reg[HALF_LOW_W-1:0]};
     end
     if (phase_reg == PH_LOWER) begin
       lower_reg       <= {lower_sum[MIDDLE_W-1:0], outer_reg[PART_W-1:0]};
