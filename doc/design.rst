@@ -158,12 +158,14 @@ Cycle    Step
 10       averages, dynamic term, leakage sum, E and N taken, and the
          difference ``PL_BURST - S``
 11       difference shifted by ``SHORT_SHIFT`` with its range flags, and
-         the two partial products of ``Pd * N``
-12       allowance Q (one 27-bit add and saturation), and ``Pd * N``
-13       ``max(0, Q - Lk)``
+         the three products of a byte of Pd and N
+12       allowance Q (one 27-bit add and saturation), and the lower two
+         byte products added
+13       ``max(0, Q - Lk)`` and ``Pd * N``
 14       second copies of E and ``Q - Lk``
-15       four partial products of ``E * (Q - Lk)``, 13 by 13 at most
-16       the two middle partial products added
+15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most
+16       the two middle partial products added, and the two halves of the
+         low product
 17       the middle sum added to the outer products up to bit 38, and the
          carry out of that add
 18       ``E * (Q - Lk)``, the carry added to the bits above 38
@@ -176,11 +178,13 @@ Cycle    Step
 
 The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
 for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
-the partial products are split at bit 13. With 16-bit parts the multipliers
-missed the cycle at the slow corner, because synthesis builds their final
-add as a ripple chain. Each operand is also kept in a second register, so
-every bit drives one multiplier, which removed the rest of the deficit:
-synthesis times fan-out before it buffers. The divider keeps a 34-bit
+the partial products are split at bit 13, and the low product, 13 by 13, is
+split again into a 13 by 7 and a 13 by 6 product. With 16-bit parts the
+multipliers missed the cycle at the slow corner by up to 170 ps, because
+synthesis builds their final add as a ripple chain, and a 13 by 13 product
+still missed it by up to 25 ps. Each operand is also kept in a second
+register, so every bit drives one multiplier, because synthesis times
+fan-out before it buffers. The divider keeps a 34-bit
 remainder and subtracts the divisor from 35 bits in each step. That
 subtract is split at bit 17 with its upper half formed for both borrows (a
 carry-select adder), because one 35-bit chain followed by the remainder
