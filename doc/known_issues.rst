@@ -52,3 +52,10 @@ Weaknesses
   is not checked (mutation row M027 survives for this reason).
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
+* A commit at a tick starts an allocator run at once with the budget of the
+  previous loop run, as the allocator is specified. The budget that the
+  loops report 40 cycles later waits for the next run and sets
+  ``STATUS.ALLOC_OVERRUN``, so the caps of that window reach the cores about
+  378 cycles after the tick in the large build instead of 231. The burst
+  bound assumes 231, and holds only because its conditions have no commit
+  during a step.
