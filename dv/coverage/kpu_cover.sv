@@ -307,6 +307,7 @@ module kpu_cover_loop #(
     input logic [           2:0] loop_en,
     input logic [           2:0] loop_ran,
     input logic [3*BUDGET_W-1:0] output_bus,
+    input logic [3*BUDGET_W-1:0] limited_bus,
     input logic [  BUDGET_W-1:0] budget_next,
     input logic [  BUDGET_W-1:0] budget,
     input logic                  applied_short
@@ -318,7 +319,7 @@ module kpu_cover_loop #(
   always_comb begin
     for (int loop = 0; loop < 3; loop++) begin
       selected[loop] = budget_phase && loop_en[loop] &&
-          output_bus[loop*BUDGET_W+:BUDGET_W] == budget_next;
+          limited_bus[loop*BUDGET_W+:BUDGET_W] == budget_next;
       above[loop] = loop_ran[loop] && output_bus[loop*BUDGET_W+:BUDGET_W] > budget;
     end
   end
@@ -466,7 +467,8 @@ bind kpu_loop_pi kpu_cover_loop #(
     .track_phase  (run_active && run_phase == PH_TRACK),
     .loop_en      (loop_en),
     .loop_ran     (loop_ran),
-    .output_bus   (output_bus),
+    .output_bus   ({g_loop[2].output_reg, g_loop[1].output_reg, g_loop[0].output_reg}),
+    .limited_bus  (limited_bus),
     .budget_next  (budget_next),
     .budget       (budget_reg),
     .applied_short(applied_short_reg)
