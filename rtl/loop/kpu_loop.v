@@ -250,10 +250,14 @@ module kpu_loop #(
   wire [ERROR_W-1:0] temp_error = saturate_error(temp_diff);
   wire burst_due = run_active && run_phase == PHASE_BURST_ERROR;
 
-  // The averages of a dropped tick can arrive during a run, so only those
-  // that come before the run, from its own tick, set its errors. The
-  // previous short average still follows every tick of the estimate.
-  wire averages_taken = pwr_valid && (step_reg != {STEP_W{1'b0}}) && (step_reg < STEP_RUN);
+  // The averages of a dropped tick can arrive before or during a run, so
+  // only those that come by STEP_AVERAGES_LAST, from the run's own tick, set
+  // its errors and start its headroom limit. The previous short average
+  // still follows every tick of the estimate.
+  localparam [STEP_W-1:0] STEP_AVERAGES_LAST = 6'd11;
+
+  wire averages_taken = pwr_valid && (step_reg != {STEP_W{1'b0}}) &&
+      (step_reg <= STEP_AVERAGES_LAST);
 
   assign error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
       averages_taken ? sustained_error : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
@@ -294,12 +298,9 @@ module kpu_loop #(
   assign loop_due[LOOP_TEMP] = interval_reg;
 
   // HEADROOM LIMIT
-  // The averages of a taken tick start the headroom computation. It takes
-  // 26 cycles, and averages later than STEP_HEADROOM_LAST could not finish
-  // before the burst output of the run.
-  localparam [STEP_W-1:0] STEP_HEADROOM_LAST = 6'd11;
-
-  wire headroom_start = averages_taken && (step_reg <= STEP_HEADROOM_LAST);
+  // The computation takes 26 cycles, so averages after STEP_AVERAGES_LAST
+  // could not finish it before the burst output of the run.
+  wire headroom_start = averages_taken;
   wire [BUDGET_W-1:0] headroom;
 
   kpu_loop_headroom #(
