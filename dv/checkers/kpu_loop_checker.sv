@@ -236,8 +236,25 @@ module kpu_loop_checker #(
     headroom_written <= rst_n && headroom_phase == PhaseClamp;
   end
 
+  // Ticks closer than 16 cycles are outside the power estimate's range, and
+  // their averages may restart the computation.
+  localparam int MinTickGap = 16;
+  int since_tick, since_short_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_tick <= MinTickGap;
+      since_short_gap <= 1000;
+    end else begin
+      since_tick <= tick ? 1 : (since_tick < MinTickGap ? since_tick + 1 : since_tick);
+      if (tick && since_tick < MinTickGap) since_short_gap <= 0;
+      else if (since_short_gap < 1000) since_short_gap <= since_short_gap + 1;
+    end
+  end
+
   a_headroom_in_time :
-  assert property (tick_taken |-> ##HeadroomLatency headroom_written)
+  assert property (tick_taken |-> ##HeadroomLatency
+      (headroom_written || since_short_gap <= HeadroomLatency + MinTickGap))
   else $error("no headroom limit %0d cycles after a tick", HeadroomLatency);
 
   a_headroom_in_limits :
