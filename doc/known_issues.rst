@@ -7,10 +7,18 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_burst_overshoot`` (small): at ``SHORT_SHIFT`` 1 with a step of 1.24
-  times ``PL_BURST`` the short average overshoots the burst limit by 5.31%,
-  against the 5% target. The model's range predicted the bound would hold
-  there. The design holds it for steps up to 1.06 times ``PL_BURST``.
+* ``pin_blanking`` (small): the headroom limit's checkers and testbench
+  changes shifted the simulator's random streams, so seed 132 now draws
+  SETTLE 117, filter widths 2 and 1 and cap ratio 5. With them an external
+  assertion made inside the release-blanking window is dropped, and the caps
+  are released 59 cycles before the other chip releases PROCHOT_N. The same
+  seed passed with its earlier draws, and the pin unit and the test are
+  unchanged. The cause is not yet found.
+* ``dvfs_random`` (large): for the same reason seed 324 now runs another
+  random sequence, in which the model sees plane 6 raise to VID 0x51 at
+  cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
+  unchanged, and the seed passed with its earlier sequence. The cause is not
+  yet found.
 
 Missing features
 ----------------
@@ -19,15 +27,6 @@ None. Every unit of the architecture is in the build.
 
 Missed targets
 --------------
-
-* Burst limit: the requirement bounds the short-window overshoot at 5% for
-  every step. The design holds it for steps from a steady idle up to 1.06
-  times ``PL_BURST`` with ``SHORT_SHIFT`` 1 to 3. The best figure at the edge
-  the model predicted (``SHORT_SHIFT`` 1, step 1.24) is 5.31%, and
-  ``SHORT_SHIFT`` 0 never holds it. Two tunings of the burst gains were tried:
-  a higher gain widens the range to 2.66 times but makes the burst loop swing
-  between the floor and the ceiling when it acts alone (``make test``,
-  ``pwr_burst_overshoot``).
 
 * Coverage: ``make coverage`` does not pass, so it is not part of ``make ci``.
   Twenty-three runs that pass in the simulator fail in Verilator, from plant
@@ -47,9 +46,14 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* No test enables the burst loop at the first tick after reset, so the
-  reset value of the previous short average that its prediction reads there
-  is not checked (mutation row M027 survives for this reason).
+* The burst bound with the headroom limit has been measured
+  for ``SHORT_SHIFT`` 4 to 6 on the small build (worst 1.58%) and for
+  ``SHORT_SHIFT`` 4 on the large build (worst 2.94%) (``make test``,
+  ``pwr_burst_overshoot``). The large-build runs for ``SHORT_SHIFT`` 5 and 6
+  and ``pwr_burst_leak`` had not finished when these figures were written.
+* ``pwr_burst_first_tick`` now enables the burst loop at the first tick
+  after reset, but the mutation table has not been run again since, so row
+  M027 still records the result and waiver from before that test existed.
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
 * A commit at a tick starts an allocator run at once with the budget of the
