@@ -46,8 +46,8 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* The burst bound with the headroom limit has been measured
-  for ``SHORT_SHIFT`` 4 to 6 on the small build (worst 1.58%) and for
+* The burst bound with the headroom limit has been measured for
+  ``SHORT_SHIFT`` 4 to 6 on the small build (worst 1.58%) and for
   ``SHORT_SHIFT`` 4 on the large build (worst 2.94%) (``make test``,
   ``pwr_burst_overshoot``). The large-build runs for ``SHORT_SHIFT`` 5 and 6
   and ``pwr_burst_leak`` had not finished when these figures were written.
