@@ -301,8 +301,17 @@ module kpu_loop_checker #(
   // LOOP STATE AFTER A RUN
   // The integrators are written in the cycle after the run, when the next
   // tick may already have replaced interval_reg, so the run's own copy is
-  // kept.
+  // kept. A commit at a dropped tick can change F and C between the output
+  // phases and the clamp, so the limits must have been still since before
+  // the output phases.
+  localparam int CalmCycles = 16;
+  int calm;
   logic tracked, updated, interval_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || limits != limits_prev) calm <= 0;
+    else if (calm < CalmCycles) calm <= calm + 1;
+  end
 
   always_ff @(posedge clk) begin
     tracked <= rst_n && run_active && run_phase == PhaseTrack;
@@ -320,17 +329,17 @@ module kpu_loop_checker #(
     assign ran = loop_en[loop] && (loop == LoopBurst || interval_run);
 
     a_disabled_at_ceiling :
-    assert property (updated && !loop_en[loop]
+    assert property (updated && calm >= CalmCycles && !loop_en[loop]
         |-> integ == {ceiling_sum, 8'h00} && loop_output == ceiling_sum)
     else $error("disabled loop %0d holds I %0d and output %0d", loop, integ, loop_output);
 
     a_integrator_in_limits :
-    assert property (updated && ran
+    assert property (updated && calm >= CalmCycles && ran
         |-> integ >= {floor_sum, 8'h00} && integ <= {ceiling_sum, 8'h00})
     else $error("loop %0d integrator %0d outside the limits", loop, integ);
 
     a_output_in_limits :
-    assert property (updated && ran |-> loop_output >= floor_sum && loop_output <= ceiling_sum)
+    assert property (updated && calm >= CalmCycles && ran |-> loop_output >= floor_sum && loop_output <= ceiling_sum)
     else $error("loop %0d output %0d outside the limits", loop, loop_output);
   end
 
