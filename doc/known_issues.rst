@@ -14,6 +14,12 @@ runner reads. A listed test still runs, and its failure is reported as known.
   are released 59 cycles before the other chip releases PROCHOT_N. The same
   seed passed with its earlier draws, and the pin unit and the test are
   unchanged. The cause is not yet found.
+* ``pwr_burst_alone`` (small): with only the burst loop enabled, the budget
+  does not settle for ``SHORT_SHIFT`` 0 to 3. Consecutive budgets differ by up
+  to 60.6%, 93.7%, 87.1% and 6.8% of C against the 2% of the interface
+  specification, whose settling statement names no ``SHORT_SHIFT``. The RTL
+  matches the reference model at every tick, so the loop as specified swings
+  with short windows. ``SHORT_SHIFT`` 4 to 6 settle within 0.12%.
 * ``dvfs_random`` (large): for the same reason seed 324 now runs another
   random sequence, in which the model sees plane 6 raise to VID 0x51 at
   cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
@@ -46,11 +52,10 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* The burst bound with the headroom limit has been measured for
-  ``SHORT_SHIFT`` 4 to 6 on the small build (worst 1.58%) and for
-  ``SHORT_SHIFT`` 4 on the large build (worst 2.94%) (``make test``,
-  ``pwr_burst_overshoot``). The large-build runs for ``SHORT_SHIFT`` 5 and 6
-  and ``pwr_burst_leak`` had not finished when these figures were written.
+* The burst bound with the headroom limit holds in every run of
+  ``pwr_burst_overshoot`` for ``SHORT_SHIFT`` 4 to 6, with a worst overshoot
+  of 1.58% on the small build and 2.94% on the large build (``make test``).
+  ``pwr_burst_leak`` had not finished when these figures were written.
 * ``pwr_burst_first_tick`` now enables the burst loop at the first tick
   after reset, but the mutation table has not been run again since, so row
   M027 still records the result and waiver from before that test existed.
