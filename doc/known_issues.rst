@@ -20,6 +20,15 @@ runner reads. A listed test still runs, and its failure is reported as known.
   specification, whose settling statement names no ``SHORT_SHIFT``. The RTL
   matches the reference model at every tick, so the loop as specified swings
   with short windows. ``SHORT_SHIFT`` 4 to 6 settle within 0.12%.
+* ``pwr_burst_floor`` (small): the RTL matches the reference model at every
+  tick, but in the test's case of a headroom limit below F the model itself
+  flags the floor at ticks from cycle 112633 on, so the PI value
+  ``(I + p) >>> 8`` does fall below F there and the case does not show a
+  headroom limit alone. The test's stimulus needs another setting.
+* ``pwr_burst_floor`` (large): as for the small build, from cycle 113058.
+* ``pwr_burst_headroom`` (small): with the ``zero`` case (seed 426) the
+  stimulus never reaches a tick with Pd of 0 while the PI output is below C,
+  so the case is not exercised. The RTL matches the model at every tick.
 * ``dvfs_random`` (large): for the same reason seed 324 now runs another
   random sequence, in which the model sees plane 6 raise to VID 0x51 at
   cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
