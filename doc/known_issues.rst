@@ -63,8 +63,8 @@ Weaknesses
   (2^32 ticks). Only the latch of the high word is checked.
 * The burst bound with the headroom limit holds in every run of
   ``pwr_burst_overshoot`` for ``SHORT_SHIFT`` 4 to 6, with a worst overshoot
-  of 1.58% on the small build and 2.94% on the large build (``make test``).
-  ``pwr_burst_leak`` had not finished when these figures were written.
+  of 1.58% on the small build and 2.94% on the large build, and in both
+  runs of ``pwr_burst_leak`` (``make test``).
 * ``pwr_burst_first_tick`` now enables the burst loop at the first tick
   after reset, but the mutation table has not been run again since, so row
   M027 still records the result and waiver from before that test existed.
