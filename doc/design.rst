@@ -142,12 +142,63 @@ three stages and show 10 cycles after the tick.
 Control loops
 ~~~~~~~~~~~~~
 
-The loops run in fixed phases from the sixteenth cycle after the tick and
-report the budget 22 cycles after it. The KP and KI products each take two
-stages (four 16 by 8 partial products, then one add), and the integrator update
-is split into the sum, the tracking choice and the clamp. The applied sum and
-the floor and ceiling budgets come from pipelined adder trees of eight inputs
-per stage.
+The headroom limit of the burst loop is computed first, in
+``kpu_loop_headroom``. An adder tree sums the enabled cores' ratios every
+cycle, and the sum is accumulated over the window with a count of its
+cycles, both aligned to the power estimate's window by delaying the tick
+beside the tree. The power estimate hands over the window's dynamic term and
+leakage sum with the averages, which start the computation when they belong
+to a tick the loops took. The loops then run in fixed phases and report the
+budget 40 cycles after the tick. The cycles below are those in which each
+result is first registered, counted from the tick:
+
+=======  ==================================================================
+Cycle    Step
+=======  ==================================================================
+10       averages, dynamic term, leakage sum, E and N taken, and the
+         difference ``PL_BURST - S``
+11       difference shifted by ``SHORT_SHIFT`` with its range flags, and
+         the three products of a byte of Pd and N
+12       allowance Q (one 27-bit add and saturation), and the lower two
+         byte products added
+13       ``max(0, Q - Lk)`` and ``Pd * N``
+14       second copies of E and ``Q - Lk``
+15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most
+16       the two middle partial products added, and the two halves of the
+         low product
+17       the middle sum added to the outer products up to bit 38, and the
+         carry out of that add
+18       ``E * (Q - Lk)``, the carry added to the bits above 38
+19       saturation check of the quotient against ``2^15``
+20 - 34  radix-2 divider, one quotient bit per cycle
+35       H clamped to F and C
+34 - 40  loop run, with H first read in cycle 37, budget reported at 40
+41       integrators clamped and written
+=======  ==================================================================
+
+The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
+for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
+the partial products are split at bit 13, and the low product, 13 by 13, is
+split again into a 13 by 7 and a 13 by 6 product. With 16-bit parts the
+multipliers missed the cycle at the slow corner by up to 170 ps, because
+synthesis builds their final add as a ripple chain, and a 13 by 13 product
+still missed it by up to 25 ps. Each operand is also kept in a second
+register, so every bit drives one multiplier, because synthesis times
+fan-out before it buffers. The divider keeps a 34-bit
+remainder and subtracts the divisor from 35 bits in each step. That
+subtract is split at bit 17 with its upper half formed for both borrows (a
+carry-select adder), because one 35-bit chain followed by the remainder
+select missed the cycle. A quotient of ``2^15`` or more is above any C, and
+the check ahead of the divider sends it to C.
+
+The KP and KI products of the loop run each take two stages (four 16 by 8
+partial products, then one add), and the integrator update is split into the
+sum, the tracking choice and the clamp. The burst output min(u, H) is formed
+beside the PI output in the burst loop's output phase: the integrator less
+``H << 8`` is registered one phase ahead, so the compare with H is one add
+with the KP product, like the compares with F and C. The applied sum and the
+floor and ceiling budgets come from pipelined adder trees of eight inputs per
+stage.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~
@@ -178,7 +229,7 @@ enable
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
-burst loop and allocator per tick          loop at most 24, allocator at most 384    408        425
+burst loop and allocator per tick          loop 40, allocator at most 384            424        425
 =========================================  ========================================  =========  =========
 
 The measured values are printed by ``make test`` (lines starting with
@@ -253,10 +304,26 @@ Power estimator, loops and allocator
 
 * The burst loop runs every tick on the short average predicted one loop
   latency ahead. The sustained and temperature loops run at each interval.
+* The burst loop's output is capped by a headroom limit, the budget at which
+  the next window lands the short average on ``PL_BURST`` at the dynamic
+  power per enabled ratio unit that the last window showed. Leakage does not
+  follow the ratio, so it is taken out of the allowance and of the window's
+  power, or the limit cuts too little on a leaky die. A PI loop on a one-tick
+  prediction reacts too slowly to hold the short average after a large step,
+  and a gain high enough to do so makes the loop swing between the floor and
+  the ceiling when it acts alone. The headroom limit lands the average in one
+  step, so the PI loop, with its anti-windup and saturation, only trims below
+  it. The power per unit comes from the enabled ratios summed over the whole
+  window, not from the ratios at the tick, because a budget applied in the
+  middle of a window makes the ratios at the tick unlike those the window's
+  power was drawn at, and an estimate taken from them made the limit swing.
+  The divide needs no divide operator: a radix-2 divider uses the spare
+  cycles between the averages and the loop run.
 * The loops share one datapath with a KP and a KI multiplier, both
   pipelined. The architecture had a single multiplier, but a 16 by 16
   multiply with its operand select did not fit one cycle at the slow corner,
-  and two pipelined multipliers keep the run within its 24-cycle budget.
+  and two pipelined multipliers keep the run within cycles 34 to 41 after
+  the tick.
 * Anti-windup by tracking: a loop that is not the selected minimum, or whose
   budget the cores cannot use, holds its integrator at the applied budget less
   its proportional term plus ``LOOP_MARGIN``.

@@ -7,10 +7,33 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_burst_overshoot`` (small): at ``SHORT_SHIFT`` 1 with a step of 1.24
-  times ``PL_BURST`` the short average overshoots the burst limit by 5.31%,
-  against the 5% target. The model's range predicted the bound would hold
-  there. The design holds it for steps up to 1.06 times ``PL_BURST``.
+* ``pin_blanking`` (small): the headroom limit's checkers and testbench
+  changes shifted the simulator's random streams, so seed 132 now draws
+  SETTLE 117, filter widths 2 and 1 and cap ratio 5. With them an external
+  assertion made inside the release-blanking window is dropped, and the caps
+  are released 59 cycles before the other chip releases PROCHOT_N. The same
+  seed passed with its earlier draws, and the pin unit and the test are
+  unchanged. The cause is not yet found.
+* ``pwr_burst_alone`` (small): with only the burst loop enabled, the budget
+  does not settle for ``SHORT_SHIFT`` 0 to 3. Consecutive budgets differ by up
+  to 60.6%, 93.7%, 87.1% and 6.8% of C against the 2% of the interface
+  specification, whose settling statement names no ``SHORT_SHIFT``. The RTL
+  matches the reference model at every tick, so the loop as specified swings
+  with short windows. ``SHORT_SHIFT`` 4 to 6 settle within 0.12%.
+* ``pwr_burst_floor`` (small): the RTL matches the reference model at every
+  tick, but in the test's case of a headroom limit below F the model itself
+  flags the floor at ticks from cycle 112633 on, so the PI value
+  ``(I + p) >>> 8`` does fall below F there and the case does not show a
+  headroom limit alone. The test's stimulus needs another setting.
+* ``pwr_burst_floor`` (large): as for the small build, from cycle 113058.
+* ``pwr_burst_headroom`` (small): with the ``zero`` case (seed 426) the
+  stimulus never reaches a tick with Pd of 0 while the PI output is below C,
+  so the case is not exercised. The RTL matches the model at every tick.
+* ``dvfs_random`` (large): for the same reason seed 324 now runs another
+  random sequence, in which the model sees plane 6 raise to VID 0x51 at
+  cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
+  unchanged, and the seed passed with its earlier sequence. The cause is not
+  yet found.
 
 * ``chip_trip_table`` (small): while a thermal trip holds every core at the
   ratio of accepted point 0, a commit of a monotone table with a lower point
@@ -54,15 +77,6 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Burst limit: the requirement bounds the short-window overshoot at 5% for
-  every step. The design holds it for steps from a steady idle up to 1.06
-  times ``PL_BURST`` with ``SHORT_SHIFT`` 1 to 3. The best figure at the edge
-  the model predicted (``SHORT_SHIFT`` 1, step 1.24) is 5.31%, and
-  ``SHORT_SHIFT`` 0 never holds it. Two tunings of the burst gains were tried:
-  a higher gain widens the range to 2.66 times but makes the burst loop swing
-  between the floor and the ceiling when it acts alone (``make test``,
-  ``pwr_burst_overshoot``).
-
 * Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
   seen to pass. The twenty-three runs that failed only in Verilator have
   known causes, in checkers and plant models, and are fixed, but no run of
@@ -84,9 +98,13 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* No test enables the burst loop at the first tick after reset, so the
-  reset value of the previous short average that its prediction reads there
-  is not checked (mutation row M027 survives for this reason).
+* The burst bound with the headroom limit holds in every run of
+  ``pwr_burst_overshoot`` for ``SHORT_SHIFT`` 4 to 6, with a worst overshoot
+  of 1.58% on the small build and 2.94% on the large build, and in both
+  runs of ``pwr_burst_leak`` (``make test``).
+* ``pwr_burst_first_tick`` now enables the burst loop at the first tick
+  after reset, but the mutation table has not been run again since, so row
+  M027 still records the result and waiver from before that test existed.
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
 * A V-F table commit that is accepted after a lowering's target is on
@@ -169,3 +187,10 @@ Weaknesses
 * Verilator 5.052 loses indexed non-blocking writes to one wide vector from
   several calls in a time step, or from a clocked loop and a task together.
   The plant models drive every core's pins from variables of their own.
+* A commit at a tick starts an allocator run at once with the budget of the
+  previous loop run, as the allocator is specified. The budget that the
+  loops report 40 cycles later waits for the next run and sets
+  ``STATUS.ALLOC_OVERRUN``, so the caps of that window reach the cores about
+  378 cycles after the tick in the large build instead of 231. The burst
+  bound assumes 231, and holds only because its conditions have no commit
+  during a step.
