@@ -799,9 +799,13 @@
     dynamic = burst_unconstrained(1.0, 0);
     sb_start();
     case (corner)
+      // Without a proportional term the PI output stays near the budget when
+      // the power drops to 0, so the headroom of C is what the budget shows.
       "zero": begin
         int zero_power, zero_ratio;
         burst_setup(2, dynamic / 2, 0);
+        reg_write(REG_GAIN_BURST, pwr_gain(0, BURST_KI));
+        burst_commit();
         burst_demand(1.0);
         pwr_watch(24);
         burst_demand(0.0);
@@ -813,7 +817,7 @@
           if (t.power == 0) begin
             tb_check(t.headroom == pwr_model.ceiling_budget(),
                      "the model's headroom is not C for a window with Pd of 0");
-            if (pwr_log[$].budget < pwr_model.ceiling_budget()) zero_power++;
+            if (t.budget < pwr_model.ceiling_budget()) zero_power++;
           end
         end
         tb_info($sformatf("%0d ticks with Pd of 0 and the PI output below C", zero_power));
