@@ -727,17 +727,21 @@
   endfunction
 
   // PWR_BURST_FLOOR
-  // The workload at ratio 255 draws 12.75 times PL_BURST, so the budget
-  // holds the limit close to F. A 25% step then takes the headroom below F
-  // for some ticks while the PI value stays above it, which must raise no
-  // floor flag. PL_BURST below the power at the floor budget then must.
+  // Every core's floor ratio is 64, and the workload at ratio 255 draws 2.87
+  // times PL_BURST, so the budget holds the limit at about 1.39 F. A 25% step
+  // then takes the headroom below F for some ticks while the PI value stays
+  // above it, which must raise no floor flag. PL_BURST below the power at the
+  // floor budget then must. The floor is raised because in the small build
+  // a percent of PL_BURST moves the PI value by about a third of a floor of
+  // 256.
   task automatic pwr_burst_floor();
     bit [31:0] status, codes[$];
     int below, flagged;
     longint f, limit;
-    burst_weight = (NUM_CORES > 16) ? 20 : 160;
-    limit = 8000;
+    limit = longint'(real'(burst_unconstrained(1.0, 0)) / 2.87 + 0.5);
     sb_start();
+    for (int n = 0; n < NUM_CORES; n++)
+      reg_write(reg_core_alloc(n), {6'd0, 2'd0, 8'd1, 8'd255, 8'd64});
     burst_setup(4, limit, 0);
     burst_demand(0.0);
     pwr_watch(4);
@@ -747,6 +751,7 @@
     f = pwr_model.floor_budget();
     tb_info($sformatf("at the limit: budget %0d, F %0d, unconstrained %0d, PL_BURST %0d",
                       pwr_log[$].budget, f, burst_unconstrained(1.0, 0), limit));
+    tb_check(!pwr_model.floor_flag, "the floor is flagged before the step");
     reg_write(REG_STATUS, 32'hFFFF);
     burst_read_log(codes);
     flagged = burst_count_code(codes, PWR_EV_FLOOR);
@@ -764,7 +769,8 @@
         tb_check(pwr_log[$].budget == f, $sformatf("budget %0d with the headroom %0d below F %0d",
                                                    pwr_log[$].budget, t.headroom_unclamped, f));
       end
-      tb_check(!t.floor_hit, $sformatf("the model flags the floor at the tick at %0d", t.cycle));
+      tb_check(!t.floor_hit, $sformatf("the PI value fell below F at the tick at %0d, so the step does not give the case",
+                                       t.cycle));
     end
     tb_info($sformatf("%0d ticks with the headroom below F", below));
     tb_check(below > 0, "the headroom never went below F");
