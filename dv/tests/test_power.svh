@@ -509,16 +509,15 @@
 
   // Parses a comma-separated plusarg into numbers.
   function automatic void burst_list(input string name, input string fallback, output int values[$]);
-    string text, item;
+    string text;
+    int start;
     values.delete();
     if (!$value$plusargs({name, "=%s"}, text)) text = fallback;
-    item = "";
+    start = 0;
     for (int i = 0; i <= text.len(); i++) begin
       if (i == text.len() || text[i] == ",") begin
-        if (item.len() > 0) values.push_back(item.atoi());
-        item = "";
-      end else begin
-        item = {item, text[i]};
+        if (i > start) values.push_back(text.substr(start, i - 1).atoi());
+        start = i + 1;
       end
     end
   endfunction
