@@ -7,10 +7,16 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_burst_overshoot`` (small): at ``SHORT_SHIFT`` 1 with a step of 1.24
-  times ``PL_BURST`` the short average overshoots the burst limit by 5.31%,
-  against the 5% target. The model's range predicted the bound would hold
-  there. The design holds it for steps up to 1.06 times ``PL_BURST``.
+* ``pwr_burst_alone`` (small): the burst loop alone does not settle at
+  ``SHORT_SHIFT`` 0 to 3. At a constant 1.5 times ``PL_BURST`` (PL_BURST
+  19,975, C 4,080) consecutive budgets from 16a ticks after the step differ
+  by up to 61% of C at ``SHORT_SHIFT`` 0, 94% at 1, 87% at 2 and 6.8% at 3,
+  against the 2% of the settling rule, and reach F or C. The design matches
+  the reference model at every tick, so the rule as stated does not hold
+  for these windows. The proportional term on the one-tick prediction
+  alternates between the headroom limit and a low budget every tick, because
+  in the small build one unit of budget moves about 7 units of power.
+  ``SHORT_SHIFT`` 4 to 6 settle.
 
 Missing features
 ----------------
@@ -20,14 +26,11 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Burst limit: the requirement bounds the short-window overshoot at 5% for
-  every step. The design holds it for steps from a steady idle up to 1.06
-  times ``PL_BURST`` with ``SHORT_SHIFT`` 1 to 3. The best figure at the edge
-  the model predicted (``SHORT_SHIFT`` 1, step 1.24) is 5.31%, and
-  ``SHORT_SHIFT`` 0 never holds it. Two tunings of the burst gains were tried:
-  a higher gain widens the range to 2.66 times but makes the burst loop swing
-  between the floor and the ceiling when it acts alone (``make test``,
-  ``pwr_burst_overshoot``).
+* Burst settling: the interface specification says the burst loop alone
+  settles to within 2% of C for any ``SHORT_SHIFT``. In the small build it
+  does not for ``SHORT_SHIFT`` 0 to 3 (``make test``, ``pwr_burst_alone``,
+  see the failing tests above). The 5% burst bound itself is met under every
+  stated condition.
 
 * Coverage: ``make coverage`` does not pass, so it is not part of ``make ci``.
   Twenty-three runs that pass in the simulator fail in Verilator, from plant
@@ -47,8 +50,23 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* No test enables the burst loop at the first tick after reset, so the
-  reset value of the previous short average that its prediction reads there
-  is not checked (mutation row M027 survives for this reason).
+* A commit at a tick starts an allocator run with the previous budget, so
+  the tick's new budget waits one run and sets ``STATUS.ALLOC_OVERRUN``. This
+  is the allocator's specified behaviour. The burst conditions have no commit
+  during a step, and no burst test checks ``ALLOC_OVERRUN``.
+* ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear. At ticks shorter than
+  an allocator run the runs chain, and the power model does not time chained
+  runs, so the cores' ratios under dropped ticks are only checked without
+  allocation.
+* The burst tests run one workload mix with equal power weights, the leakage
+  table at 0 or at half ``PL_BURST``, and ``TICK_CYCLES`` 425 (30 in
+  ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a
+  ticks after the step, at ``SHORT_SHIFT`` 0 to 6 in the small build and 1
+  and 4 in the large build.
+* The power list takes about an hour of simulator time, most of it in the
+  large build's burst entries at ``SHORT_SHIFT`` 5 and 6, whose 32a-tick
+  windows run 0.9 to 1.4 million cycles each. Its longest entry takes about
+  15 minutes, so even with one job per entry the list takes more than a few
+  minutes.
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).

@@ -144,6 +144,11 @@ ratio 255, and the power weights.
 * ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
   from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
   build and 1 and 4 on the large build.
+* ``pwr_burst_floor`` sets every core's floor ratio to 64 and holds the
+  limit at about 1.39 F. A 25% step then takes the headroom below F while
+  the PI value stays above it, and no floor flag may follow. With the floor
+  ratio at 16 a percent of PL_BURST moves the small build's PI value by a
+  third of F, which flags the floor correctly and misses the case.
 * ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear,
   because the model does not time allocator runs that chain when ticks are
   shorter than a run.
