@@ -11,12 +11,12 @@ runner reads. A listed test still runs, and its failure is reported as known.
   ``SHORT_SHIFT`` 0 to 3. At a constant 1.5 times ``PL_BURST`` (PL_BURST
   19,975, C 4,080) consecutive budgets from 16a ticks after the step differ
   by up to 61% of C at ``SHORT_SHIFT`` 0, 94% at 1, 87% at 2 and 6.8% at 3,
-  against the 2% of the settling rule, and reach F or C. The design matches
-  the reference model at every tick, so the rule as stated does not hold
-  for these windows. The proportional term on the one-tick prediction
-  alternates between the headroom limit and a low budget every tick, because
-  in the small build one unit of budget moves about 7 units of power.
-  ``SHORT_SHIFT`` 4 to 6 settle.
+  against the 2% of the settling rule, and at 0 to 2 they reach F or C. The
+  design matches the reference model at every tick, so the rule as stated
+  does not hold for these windows. The proportional term on the one-tick
+  prediction alternates between the headroom limit and a low budget every
+  tick, because in the small build one unit of budget moves about 7 units of
+  power. ``SHORT_SHIFT`` 4 to 6 settle.
 
 Missing features
 ----------------
@@ -63,10 +63,11 @@ Weaknesses
   ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a
   ticks after the step, at ``SHORT_SHIFT`` 0 to 6 in the small build and 1
   and 4 in the large build.
-* The power list takes about an hour of simulator time, most of it in the
-  large build's burst entries at ``SHORT_SHIFT`` 5 and 6, whose 32a-tick
-  windows run 0.9 to 1.4 million cycles each. Its longest entry takes about
-  15 minutes, so even with one job per entry the list takes more than a few
-  minutes.
+* The power list takes about 8,100 seconds of simulator time, most of it
+  in the large build's burst entries at ``SHORT_SHIFT`` 5 and 6, whose 32a
+  tick windows run 0.5 to 1.4 million cycles. Its longest entry (large
+  build, ``SHORT_SHIFT`` 6, step at the limit) takes about 890 seconds, so
+  the list takes at least 15 minutes at any job count, not the few minutes
+  it should. The large build runs at about 1,700 cycles a second.
 * The high half of a residency counter stays 0 in any simulation, so the
   high-word latch is only checked with zero data (mutation row M030).
