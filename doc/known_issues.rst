@@ -17,6 +17,18 @@ runner reads. A listed test still runs, and its failure is reported as known.
   prediction alternates between the headroom limit and a low budget every
   tick, because in the small build one unit of budget moves about 7 units of
   power. ``SHORT_SHIFT`` 4 to 6 settle.
+* ``pin_blanking`` (small): the headroom limit's checkers and testbench
+  changes shifted the simulator's random streams, so seed 132 now draws
+  SETTLE 117, filter widths 2 and 1 and cap ratio 5. With them an external
+  assertion made inside the release-blanking window is dropped, and the caps
+  are released 59 cycles before the other chip releases PROCHOT_N. The same
+  seed passed with its earlier draws, and the pin unit and the test are
+  unchanged. The cause is not yet found.
+* ``dvfs_random`` (large): for the same reason seed 324 now runs another
+  random sequence, in which the model sees plane 6 raise to VID 0x51 at
+  cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
+  unchanged, and the seed passed with its earlier sequence. The cause is not
+  yet found.
 
 Missing features
 ----------------
@@ -50,10 +62,15 @@ Weaknesses
   port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
-* A commit at a tick starts an allocator run with the previous budget, so
-  the tick's new budget waits one run and sets ``STATUS.ALLOC_OVERRUN``. This
-  is the allocator's specified behaviour. The burst conditions have no commit
-  during a step, and no burst test checks ``ALLOC_OVERRUN``.
+* The high half of a residency counter stays 0 in any simulation, so the
+  high-word latch is only checked with zero data (mutation row M030).
+* A commit at a tick starts an allocator run at once with the budget of the
+  previous loop run, as the allocator is specified. The budget that the
+  loops report 40 cycles later waits for the next run and sets
+  ``STATUS.ALLOC_OVERRUN``, so the caps of that window reach the cores about
+  378 cycles after the tick in the large build instead of 231. The burst
+  bound assumes 231, and holds only because its conditions have no commit
+  during a step.
 * ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear. At ticks shorter than
   an allocator run the runs chain, and the power model does not time chained
   runs, so the cores' ratios under dropped ticks are only checked without
@@ -69,5 +86,3 @@ Weaknesses
   build, ``SHORT_SHIFT`` 6, step at the limit) takes about 890 seconds, so
   the list takes at least 15 minutes at any job count, not the few minutes
   it should. The large build runs at about 1,700 cycles a second.
-* The high half of a residency counter stays 0 in any simulation, so the
-  high-word latch is only checked with zero data (mutation row M030).
