@@ -60,7 +60,7 @@ M022  dvfs     rtl/dvfs/kpu_dvfs_plane.v:304        ``if (!rst_n) begin``       
 M023  power    rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate          survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power    rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate          killed
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate          killed
-M027  loop     rtl/loop/kpu_loop.v:270              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  not run
+M027  loop     rtl/loop/kpu_loop.v:270              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  killed
 M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;``                             ``evt_alloc_overrun <= !stop || busy && budget_new && !floor_restart;``                             alloc_classes         killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding        killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency       survived  Waived: the latch holds bits 47 to 32 of a residency count, which stay 0 for the first 2^32 cycles after reset, far beyond any simulation.
