@@ -140,7 +140,9 @@ ratio 255, and the power weights.
   bound.
 * Every readback and, through the scoreboard, every core's ratio, enable and
   skip in every cycle are compared with the models, and the allocator's caps
-  must switch exactly 40 + 1 + the run length cycles after the tick.
+  must switch exactly 40 + 1 + the run length cycles after the tick, unless
+  a commit or a run still in flight delays the run (then the allocator
+  bound applies).
 * ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
   from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
   build and 1 and 4 on the large build.
