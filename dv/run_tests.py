@@ -182,7 +182,7 @@ def main():
     parser.add_argument("--test", help="run only this test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int,
-                        default=int(os.environ.get("TEST_TIMEOUT", "900")),
+                        default=int(os.environ.get("TEST_TIMEOUT", "2400")),
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--rtl", default="rtl", help="RTL folder holding kpu.f")
     parser.add_argument("--dv", default="dv", help="testbench folder")
@@ -224,6 +224,9 @@ def main():
         entry["id"] = base if seen[base] == 1 else f"{base}.{seen[base]}"
 
     results = []
+    # Large-build runs go first: they take several times as long, and started
+    # last they would leave the other jobs idle at the end.
+    selected.sort(key=lambda entry: entry["build"] != "large")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, entry, settings, rtl_dir, dv_dir,
                                log_dir, args.timeout) for entry in selected]

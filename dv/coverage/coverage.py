@@ -372,7 +372,7 @@ def main():
                              "in place of every line of the test lists")
     parser.add_argument("--list", help="run only this list (name without .list)")
     parser.add_argument("--test", help="run only this test")
-    parser.add_argument("--timeout", type=int, default=600,
+    parser.add_argument("--timeout", type=int, default=2400,
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--known", default="doc/known_issues.rst")
     args = parser.parse_args()
