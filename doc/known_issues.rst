@@ -24,12 +24,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   are released 59 cycles before the other chip releases PROCHOT_N. The same
   seed passed with its earlier draws, and the pin unit and the test are
   unchanged. The cause is not yet found.
-* ``pwr_burst_alone`` (small): with only the burst loop enabled, the budget
-  does not settle for ``SHORT_SHIFT`` 0 to 3. Consecutive budgets differ by up
-  to 60.6%, 93.7%, 87.1% and 6.8% of C against the 2% of the interface
-  specification, whose settling statement names no ``SHORT_SHIFT``. The RTL
-  matches the reference model at every tick, so the loop as specified swings
-  with short windows. ``SHORT_SHIFT`` 4 to 6 settle within 0.12%.
 * ``pwr_burst_floor`` (small): the RTL matches the reference model at every
   tick, but in the test's case of a headroom limit below F the model itself
   flags the floor at ticks from cycle 112633 on, so the PI value
@@ -110,8 +104,6 @@ Weaknesses
 
 * The simulator keeps no compiled image between runs when it starts from a
   random two-state state, so every test compiles the whole design again.
-* The cause vector is checked only by the resolver's bound checker. It has no
-  port-visible effect until the residency counters exist.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
 * The high half of a residency counter stays 0 in any simulation, so the
@@ -124,14 +116,6 @@ Weaknesses
   settles. This follows the interface specification, which has the lowering
   go out with its VID. The DVFS ratio proof found the stray-acknowledge case
   and judges such a lowering only from the clamp on.
-* The reference model drops the PROCHOT external state in the step after a
-  commit that clears ``PROCHOT_IN_EN``, one cycle ahead of the design, and it
-  holds the PROCHOT_N filter released while the input is disabled, where the
-  interface specification says the filter keeps tracking the line. The
-  specification gives no latency for a ``PIN_CTRL`` commit. ``pin_prochot_off``
-  therefore pauses the scoreboard over its one commit that clears the input
-  enable and bounds that release itself, and no scoreboard test enables the
-  input on a line that is already held low.
 * The stimulus of the random tests depends on the order of the static
   processes in the testbench, because each process is seeded in declaration
   order. Two always blocks added ahead of the test groups changed the stimulus
