@@ -225,7 +225,7 @@ listed as failing in the known issues list is named there as well.
      - The budget is reported at cycle 40, the integrators are updated by 42,
        and a tick 40 or fewer cycles after the last taken tick is dropped. The
        design notes give the cycle plan.
-     - ``a_budget_timing`` (loop checker), ``pwr_burst_first_tick``
+     - ``a_budget_after_tick``, ``a_tick_taken`` and ``a_tick_dropped`` (loop checker), ``pwr_burst_dropped``
    * - DR-26
      - medium
      - E, N and the previous short average at a tick that the loops drop
