@@ -664,12 +664,18 @@ hold expiry at tick T to the ceiling register                 T + 2       T + 2
 abandon seen at A to the ceiling register                     A + 2       A + 2
 synchronized acknowledge high at a to the ceiling register    a + 2       a + 2
 table commit in cycle C to the ceiling register               C + 3       C + 3
+table commit in cycle C to the need VID                       C + 3       C + 3
 lowering from tick T to ``m_vr_vid`` and ``m_vr_req``         T+6, T+7    T+6, T+7
 ============================================================  ==========  ==========
 
 The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
 request is made once every core of the plane has been seen settled since the
 clamp began and every ratio is at or below the new ceiling.
+
+The sequencer looks the plane need up in the accepted table when the need
+reaches it. From cycle C + 3 on, the need VID therefore comes from the new
+table, also for a desired ratio that was on ``m_clk_ratio`` before the commit,
+and a raise or lowering is made for that need VID as for any other.
 
 Power estimate
 ~~~~~~~~~~~~~~
