@@ -183,6 +183,7 @@ class kpu_refmodel;
   int vid_q[];
   bit req_reported[];
   int need_hist[KPU_MAX_PLANES][8];  // need VID, newest first
+  int need_ratio_hist[KPU_MAX_PLANES][8];  // plane's highest no-droop desired ratio behind it
   int raised[], lowered[], timeouts[], boots[];
   int settled_vid[];
   // Ceiling as the ratio path sees it, held as the safe VID it comes from, with
@@ -547,7 +548,10 @@ class kpu_refmodel;
       req_q[z] = 1'b0;
       vid_q[z] = BOOT_VID;
       req_reported[z] = 1'b0;
-      for (int k = 0; k < 8; k++) need_hist[z][k] = BOOT_VID;
+      for (int k = 0; k < 8; k++) begin
+        need_hist[z][k] = BOOT_VID;
+        need_ratio_hist[z][k] = BOOT_RATIO;
+      end
       ceil_cur[z] = BOOT_CEILING_VID;
       ceil_next[z] = ceil_cur[z];
       ceil_pending[z] = 1'b0;
@@ -872,6 +876,7 @@ class kpu_refmodel;
         change.vid = vf_vid;
         change.ratio = vf_ratio;
         table_queue.push_back(change);
+        need_table_change();
       end
     end
     if (apb_write_done(s)) begin
@@ -958,6 +963,16 @@ class kpu_refmodel;
   function int need_of(int ratio);
     for (int i = 0; i < 16; i++) if (vf_ratio[i] >= ratio) return vf_vid[i];
     return vf_vid[15];
+  endfunction
+
+  // The sequencer looks the plane need up in the accepted table when the need
+  // reaches it, so from cycle C + 3 after a commit in cycle C the need VID
+  // comes from the new table, also for a ratio from before the commit. An
+  // entry of the need history is read need_lag steps after it is pushed, so
+  // the newest need_lag - 2 entries are looked up again.
+  function void need_table_change();
+    for (int z = 0; z < num_planes; z++)
+      for (int k = 0; k <= need_lag - 3; k++) need_hist[z][k] = need_of(need_ratio_hist[z][k]);
   endfunction
 
   function int ceil_value(int z);
@@ -1161,8 +1176,12 @@ class kpu_refmodel;
       plane_max = 0;
       for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
         plane_max = max2(plane_max, dn_ratio[c]);
-      for (int k = 7; k > 0; k--) need_hist[z][k] = need_hist[z][k-1];
+      for (int k = 7; k > 0; k--) begin
+        need_hist[z][k] = need_hist[z][k-1];
+        need_ratio_hist[z][k] = need_ratio_hist[z][k-1];
+      end
       need_hist[z][0] = need_of(plane_max);
+      need_ratio_hist[z][0] = plane_max;
       need_l = need_hist[z][need_lag];
 
       req = s.m_vr_req[z] === 1'b1;
