@@ -999,13 +999,29 @@ class kpu_refmodel;
       ceil_from[z] = from;
     end else begin
       if (to < ceil_to[z]) to = ceil_to[z];
-      if (ceil_ratio(ceil_next[z]) != ceil_ratio(value) &&
-          ceil_ratio(ceil_next[z]) != ceil_ratio(ceil_cur[z]))
-        keep_passed(z, ceil_next[z]);
+      if (passed_apart(ceil_next[z], value, ceil_cur[z])) keep_passed(z, ceil_next[z]);
     end
     ceil_to[z] = to;
     ceil_next[z] = value;
     ceil_pending[z] = 1'b1;
+  endfunction
+
+  // A replaced ceiling is kept when the ratio path's table, or one queued
+  // for it, gives it a ratio apart from both the present and the new ceiling.
+  // A table commit can reach the ceiling register while a clamp that is about
+  // to be abandoned holds it, so the queued tables count too.
+  static function bit apart_in(int vids[16], int ratios[16], int passed, int value, int present);
+    int ratio;
+    ratio = ceiling_in(vids, ratios, passed);
+    return ratio != ceiling_in(vids, ratios, value) && ratio != ceiling_in(vids, ratios, present);
+  endfunction
+
+  function bit passed_apart(int passed, int value, int present);
+    if (!dvfs_unit) return 1'b0;
+    if (apart_in(path_vid, path_ratio, passed, value, present)) return 1'b1;
+    foreach (table_queue[i])
+      if (apart_in(table_queue[i].vid, table_queue[i].ratio, passed, value, present)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void lock_ceiling(int z);
