@@ -111,6 +111,7 @@ droop during a frequency step                          ``dvfs_droop_leading``, `
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
 table write while a transition is in flight            ``dvfs_table_in_flight``
+table commit while the plane need moves                ``dvfs_random`` (seeds 1003, 1007, 1008)
 power limit below the lowest operating point           ``pwr_floor``
 =====================================================  =========================
 
