@@ -76,14 +76,22 @@ Weaknesses
   input on a line that is already held low.
 * The stimulus of the random tests depends on the order of the static
   processes in the testbench, because each process is seeded in declaration
-  order. Two always blocks added ahead of the test groups changed the stimulus
-  of ``dvfs_random``, and its large run (seed 324) then stopped on two
-  sequencer rule checks of the reference model, with no port mismatch: at
-  cycle 11702 plane 1 raised to VID 0x45 while the model's need was 0x58, and
-  at cycle 35486 plane 6 requested VID 0x5D from idle with acknowledged VID
-  0x64 and need 0x45. Whether the design or the model is wrong there was not
-  found. The blocks were replaced by forked processes, and the listed seeds
-  run their original stimulus and pass.
+  order. A process added ahead of the test groups changes what every random
+  test runs.
+* ``dvfs_random`` stopped on the reference model's raise and idle request
+  checks, with no port mismatch, under stimulus other than that of its listed
+  seeds (large build, seed 324 with two always blocks ahead of the test
+  groups, and seeds 1003, 1008, 1009 and 1012 large, 1007, 1009 and 1010
+  small). The model was at fault. It formed each need VID from the V-F table
+  of the desired ratio's cycle, while the sequencer looks the need up in the
+  table it holds when the need reaches it, so after a table commit the design
+  raised to a need VID that the model never formed. Once that was fixed, seed
+  1008 showed that the model also dropped a replaced clamp ceiling that only
+  the queued table sets apart from the others. Both are fixed, and the
+  interface specification now gives the latency of a table commit to the need
+  VID. Seeds 1003 and 1008 (large) and 1007 (small) are in the DVFS list. No
+  directed test commits a table while the need moves, so this case is reached
+  only by those seeds.
 * The interface specification says when a cleared ``DROOP_EN`` bit takes
   effect (the edge after the commit loads the active copy) but not when a set
   one does. ``droop_enable_mid`` expects the same edge for both, as the
