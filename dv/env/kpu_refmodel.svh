@@ -188,6 +188,7 @@ class kpu_refmodel;
   int vid_q[];
   bit req_reported[];
   int need_hist[KPU_MAX_PLANES][8];  // need VID, newest first
+  int need_ratio_hist[KPU_MAX_PLANES][8];  // plane's highest no-droop desired ratio behind it
   int raised[], lowered[], timeouts[], boots[];
   int settled_vid[];
   // Ceiling as the ratio path sees it, held as the safe VID it comes from, with
@@ -567,7 +568,10 @@ class kpu_refmodel;
       req_q[z] = 1'b0;
       vid_q[z] = BOOT_VID;
       req_reported[z] = 1'b0;
-      for (int k = 0; k < 8; k++) need_hist[z][k] = BOOT_VID;
+      for (int k = 0; k < 8; k++) begin
+        need_hist[z][k] = BOOT_VID;
+        need_ratio_hist[z][k] = BOOT_RATIO;
+      end
       ceil_cur[z] = BOOT_CEILING_VID;
       ceil_next[z] = ceil_cur[z];
       ceil_pending[z] = 1'b0;
@@ -898,6 +902,7 @@ class kpu_refmodel;
         change.vid = vf_vid;
         change.ratio = vf_ratio;
         table_queue.push_back(change);
+        need_table_change();
       end
     end
     if (apb_write_done(s)) begin
@@ -986,6 +991,16 @@ class kpu_refmodel;
     return vf_vid[15];
   endfunction
 
+  // The sequencer looks the plane need up in the accepted table when the need
+  // reaches it, so from cycle C + 3 after a commit in cycle C the need VID
+  // comes from the new table, also for a ratio from before the commit. An
+  // entry of the need history is read need_lag steps after it is pushed, so
+  // the newest need_lag - 2 entries are looked up again.
+  function void need_table_change();
+    for (int z = 0; z < num_planes; z++)
+      for (int k = 0; k <= need_lag - 3; k++) need_hist[z][k] = need_of(need_ratio_hist[z][k]);
+  endfunction
+
   function int ceil_value(int z);
     if (!dvfs_unit) return 255;
     return ceiling_in(vf_vid, vf_ratio, ceil_vid(z));
@@ -1010,13 +1025,29 @@ class kpu_refmodel;
       ceil_from[z] = from;
     end else begin
       if (to < ceil_to[z]) to = ceil_to[z];
-      if (ceil_ratio(ceil_next[z]) != ceil_ratio(value) &&
-          ceil_ratio(ceil_next[z]) != ceil_ratio(ceil_cur[z]))
-        keep_passed(z, ceil_next[z]);
+      if (passed_apart(ceil_next[z], value, ceil_cur[z])) keep_passed(z, ceil_next[z]);
     end
     ceil_to[z] = to;
     ceil_next[z] = value;
     ceil_pending[z] = 1'b1;
+  endfunction
+
+  // A replaced ceiling is kept when the ratio path's table, or one queued
+  // for it, gives it a ratio apart from both the present and the new ceiling.
+  // A table commit can reach the ceiling register while a clamp that is about
+  // to be abandoned holds it, so the queued tables count too.
+  static function bit apart_in(int vids[16], int ratios[16], int passed, int value, int present);
+    int ratio;
+    ratio = ceiling_in(vids, ratios, passed);
+    return ratio != ceiling_in(vids, ratios, value) && ratio != ceiling_in(vids, ratios, present);
+  endfunction
+
+  function bit passed_apart(int passed, int value, int present);
+    if (!dvfs_unit) return 1'b0;
+    if (apart_in(path_vid, path_ratio, passed, value, present)) return 1'b1;
+    foreach (table_queue[i])
+      if (apart_in(table_queue[i].vid, table_queue[i].ratio, passed, value, present)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void lock_ceiling(int z);
@@ -1187,8 +1218,12 @@ class kpu_refmodel;
       plane_max = 0;
       for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
         plane_max = max2(plane_max, dn_ratio[c]);
-      for (int k = 7; k > 0; k--) need_hist[z][k] = need_hist[z][k-1];
+      for (int k = 7; k > 0; k--) begin
+        need_hist[z][k] = need_hist[z][k-1];
+        need_ratio_hist[z][k] = need_ratio_hist[z][k-1];
+      end
       need_hist[z][0] = need_of(plane_max);
+      need_ratio_hist[z][0] = plane_max;
       need_l = need_hist[z][need_lag];
 
       req = s.m_vr_req[z] === 1'b1;
