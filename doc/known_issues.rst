@@ -33,11 +33,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
 * ``pwr_burst_headroom`` (small): with the ``zero`` case (seed 426) the
   stimulus never reaches a tick with Pd of 0 while the PI output is below C,
   so the case is not exercised. The RTL matches the model at every tick.
-* ``dvfs_random`` (large): for the same reason seed 324 now runs another
-  random sequence, in which the model sees plane 6 raise to VID 0x51 at
-  cycle 45046 while the plane's need is 0x77. The DVFS unit and its test are
-  unchanged, and the seed passed with its earlier sequence. The cause is not
-  yet found.
 
 * ``chip_trip_table`` (small): while a thermal trip holds every core at the
   ratio of accepted point 0, a commit of a monotone table with a lower point
@@ -166,12 +161,6 @@ Weaknesses
   holds an acknowledge high only after a handshake has raised it. Seen in
   development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
   core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
-* ``dvfs_random`` (large, seed 324) fails when its random stream changes,
-  as it did while the chip group's processes were declared ahead of the
-  other groups: ``plane 1 raise to VID 0x45, need is 0x58`` at cycle 11702,
-  with the reference model of before this release's model changes too. The
-  chip group is now declared last, so the listed seed runs its old stream
-  and passes. The case is not yet analysed.
 * ``kpu_safety_checker`` (``a_drive_has_cause``) fired once in a development
   run of ``chip_random_estimator`` while the scoreboard agreed with the
   model's drive. The final list does not reproduce it and it is not yet
