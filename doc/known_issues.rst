@@ -22,13 +22,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   late at the new ratio after a V-F table commit during the trip (cycle
   60158: expected 15, seen 9), the case of ``chip_trip_table``.
 
-* ``chip_random`` (large): seed 405 commits ``DVFS_TIMEOUT`` 1 in place of
-  3 at cycle 3408, while plane 7's lowering request has waited two ticks for
-  an acknowledge that never comes. A commit that lowers a limit applies to
-  the count in progress, so the timeout should fire in the next cycle (the
-  interface specification, Field rules), but ``m_vr_req`` drops only after
-  the next tick, at cycle 3834.
-
 * ``chip_random_first_tick`` (small): the loops and the allocator enabled by
   a commit at the first tick after reset start from the floor budget. A
   disabled loop holds ``I = C << 8`` (the interface specification, Control

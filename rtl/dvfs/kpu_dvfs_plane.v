@@ -158,7 +158,12 @@ module kpu_dvfs_plane #(
 
   wire [WIDTH_W-1:0] ticks_run = (&ticks_reg) ? ticks_reg : ticks_reg + 1'b1;
   wire               hold_done = ticks_run >= cfg_dvfs_hold;
-  wire               time_up = tick && (ticks_run >= cfg_dvfs_timeout);
+
+  // The timeout is compared in every cycle, not only at a tick, so a commit
+  // that lowers DVFS_TIMEOUT below the ticks already waited fires in the next
+  // cycle. A count of 0 never times out, which makes a limit of 0 act as 1.
+  wire [WIDTH_W-1:0] ticks_now = tick ? ticks_run : ticks_reg;
+  wire               time_up = (ticks_now != {WIDTH_W{1'b0}}) && (ticks_now >= cfg_dvfs_timeout);
   wire [  VID_W-1:0] lowest_vid = (vid_reg < ack_vid_reg) ? vid_reg : ack_vid_reg;
 
   reg  [STATE_W-1:0] state_next;
