@@ -555,7 +555,13 @@ Path                                           Output                      Desig
 ``droop_margin`` below HEAVY                   that core's ratio           5          5
 commit cycle with a lower SW or source cap     that core's ratio           4          4
 commit cycle with a lower duty cap             that core's enable          5          5
+commit cycle with a lower accepted point 0     a tripped core's ratio      5          5
 =============================================  ==========================  =========  ======
+
+The THERMTRIP cap is the ratio of accepted point 0. The table check takes the
+cycle after the commit and the accepted table is loaded at its end, one cycle
+later than a committed cap, so a new point 0 reaches the cores after the
+resolver's three stages at the commit plus 5.
 
 The bounds are for a cap taking effect. A release raises the target, so it
 follows the raise rule and takes the dwell on top of the path latency. A

@@ -12,16 +12,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   against the 5% target. The model's range predicted the bound would hold
   there. The design holds it for steps up to 1.06 times ``PL_BURST``.
 
-* ``chip_trip_table`` (small): while a thermal trip holds every core at the
-  ratio of accepted point 0, a commit of a monotone table with a lower point
-  0 reaches the cores in 5 cycles, against the bound of 4 for a commit that
-  lowers a source cap (the interface specification, Latency bounds). The
-  reference model takes the new trip ratio at the commit plus 4.
-
-* ``chip_random`` (small): seed 402, a trip run, shows every core one cycle
-  late at the new ratio after a V-F table commit during the trip (cycle
-  60158: expected 15, seen 9), the case of ``chip_trip_table``.
-
 * ``chip_random_first_tick`` (small): the loops and the allocator enabled by
   a commit at the first tick after reset start from the floor budget. A
   disabled loop holds ``I = C << 8`` (the interface specification, Control

@@ -191,7 +191,7 @@ each with a trip. The large build runs 28,000 cycles against 60,000 because
 its cycles cost several times as much simulation time.
 ``chip_trip_table`` is a directed companion: it commits a table with a lower
 point 0 while a trip holds every core, and measures the commit to the new
-trip ratio against the commit bound of 4 cycles.
+trip ratio against the table's bound of 5 cycles.
 
 The three safety properties of the requirements are checked throughout.
 

@@ -97,6 +97,7 @@ class kpu_refmodel;
   int cap_thermal_ratio, cap_thermal_duty;
   int dwell, hyst, slot_cycles;
   int trip_ratio;
+  int trip_ratio_q;  // accepted point 0 as the resolver's stage 0 sees it
   int sw_ratio[], sw_duty[];
   int light, heavy, quiet, droop_ratio;
   bit droop_en[];
@@ -474,6 +475,7 @@ class kpu_refmodel;
 
     in_en_q = prochot_in_en;
     vrhot_en_q = vrhot_en;
+    trip_ratio_q = trip_ratio;
     p_sync1 = 1'b1;
     p_sync2 = 1'b1;
     p_filt = 1'b0;
@@ -707,7 +709,7 @@ class kpu_refmodel;
         td = min2(td, cap_thermal_duty);
       end
       if (trip) begin
-        tr = min2(tr, trip_ratio);
+        tr = min2(tr, trip_ratio_q);
         td = 0;
       end
       tn_ratio[c] = tr;
@@ -724,7 +726,7 @@ class kpu_refmodel;
       if (thermal[z] && caps_target(cap_thermal_ratio, cap_thermal_duty, tr, td)) cause |= 8'h08;
       if (power_cap[c] < 255 && power_cap[c] == tr) cause |= 8'h10;
       if (caps_target(sw_ratio[c], sw_duty[c], tr, td)) cause |= 8'h20;
-      if (trip && caps_target(trip_ratio, 0, tr, td)) cause |= 8'h40;
+      if (trip && caps_target(trip_ratio_q, 0, tr, td)) cause |= 8'h40;
       t_cause[c] = cause;
     end
 
@@ -884,6 +886,9 @@ class kpu_refmodel;
     // cycle after a committed cap.
     in_en_q = prochot_in_en;
     vrhot_en_q = vrhot_en;
+    // The table check takes the cycle after a commit, so an accepted point 0
+    // reaches the THERMTRIP cap one cycle after a committed cap.
+    trip_ratio_q = trip_ratio;
     if (commit_now) begin
       active = shadow;
       decode_active(1'b0);

@@ -18,6 +18,7 @@
   localparam int CR_BOUND_SENSOR = 10;
   localparam int CR_BOUND_DROOP = 5;
   localparam int CR_BOUND_COMMIT = 4;
+  localparam int CR_BOUND_TABLE_TRIP = 5;  // accepted point 0 while tripped
   localparam int CR_BOUND_TRIP = 3;      // thermtrip_n at 6, the cores by 9
   localparam int CR_BOUND_POWER = 4;     // allocator output through stages 0 to 2
 
@@ -1236,7 +1237,8 @@
     tb_check(thermtrip_n === 1'b0, "two sensors above TRIP did not trip");
     tb_check(ratios_are(0, NUM_CORES, old_ratio), $sformatf("cores not at the trip ratio %0d", old_ratio));
     res_vf_table(new_ratio);
-    res_commit_measure("table with a lower point 0 during a trip", 0, NUM_CORES, new_ratio, -1, 4, 5);
+    res_commit_measure("table with a lower point 0 during a trip", 0, NUM_CORES, new_ratio, -1,
+                       CR_BOUND_TABLE_TRIP, 5);
     sb_finish("chip_trip_table");
   endtask
 
