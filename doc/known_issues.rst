@@ -144,6 +144,13 @@ Weaknesses
   model's drive. The final list does not reproduce it and it is not yet
   analysed, so a gap in the checker's view of the hot state is as possible
   as a drive with no cause.
+* The lowering hold of the DVFS sequencer is compared with ``DVFS_HOLD`` only
+  at a tick. A commit that lowers ``DVFS_HOLD`` below the ticks already
+  counted therefore starts the lowering at the next tick, where the field
+  rules of the interface specification ask for the next cycle, while the
+  lowering latencies of Voltage sequencing count from a tick. This was found
+  by reading the RTL. No test commits such a hold, and the specification
+  must say which rule holds.
 * ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
   tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
   monitor checks ratios, not duties, against the caps in force.
