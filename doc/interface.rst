@@ -703,11 +703,14 @@ counted twice.
 * Leakage is computed from the temperature and VID sampled at the tick that
   opens window n, and is 0 for the first window after reset.
 * Chip power of window n: ``P = min(2^24 - 1, (D >> 8) + sum of leak over
-  planes)``. Each cycle's activity is weighted with the ``PWR_WEIGHT`` active
-  in that cycle. The leakage pass uses ``LEAK_GRID`` and ``LEAK_TABLE`` as
-  active at the tick that opens the window, and the averages use the shifts
-  active in the cycle of the tick that closes it, so a commit at a tick applies
-  to the next window. The first window starts in the first cycle after reset.
+  planes)``. The first window starts in the first cycle after reset.
+* A commit at a tick loads the active copies at the end of the tick cycle,
+  which is the last cycle of the window that the tick closes. Each cycle's
+  activity is weighted with the ``PWR_WEIGHT`` active in that cycle, and the
+  averages of a window use the shifts active in its last cycle, so new
+  weights and shifts apply from the next window on. The leakage pass runs
+  after the tick, so the window that the tick opens uses the ``LEAK_GRID``
+  and ``LEAK_TABLE`` that the commit loads.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
   outside the specified range of the power path, and the control loops need
   at least 23 cycles between ticks, so a tick that comes during a loop run is

@@ -21,14 +21,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   floor from cycle 523. A loop enabled at any later tick starts at the
   ceiling, as in ``chip_random``.
 
-* ``chip_random_estimator`` (small): after commits of new ``PWR_WEIGHT`` or
-  average shifts, ``PWR_SHORT`` and ``PWR_LONG`` differ from the power model
-  by a few units (seed 421: after the tick at cycle 9527 ``PWR_SHORT``
-  expected 992, seen 991; after the tick at cycle 16389 ``PWR_LONG``
-  expected 182, seen 179). The power model applies a commit at a tick to
-  the window that tick closes. Whether the model or the design is wrong is
-  not yet found; see the weakness on the shift timing.
-
 Missing features
 ----------------
 
@@ -110,13 +102,6 @@ Weaknesses
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``
   run. The netlist runs without cell delays.
-* The interface specification says that the averages use the shifts active
-  in the cycle of the tick that closes a window, so that a commit at a tick
-  applies to the next window. The design, and the power model with it, use
-  the shifts that the commit loads for the window that the tick closes. A
-  power model that follows the text fails ``pwr_estimate`` (small, seed 301:
-  ``PWR_SHORT`` after the tick at cycle 522 expected 235, seen 279). The
-  specification or the design must change.
 * The interface specification gives no latency for a commit of
   ``PIN_CTRL`` (PROCHOT_N mode or ``VRHOT_EN``) or of a thermal threshold.
   The design applies a mode or ``VRHOT_EN`` commit one cycle after a cap

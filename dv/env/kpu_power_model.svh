@@ -54,8 +54,9 @@ class kpu_power_model;
   int num_planes;
   int cores_per_plane;
 
-  // A tick's computation uses the configuration that a commit in the same
-  // cycle loads, because the unit computes in the cycles after the tick.
+  // A tick's leakage pass and loops use the configuration that a commit in
+  // the same cycle loads, because the unit computes them in the cycles after
+  // the tick. The averages keep the shifts of the tick cycle.
   bit cfg_after_tick = 1'b1;
 
   bit synced;
@@ -390,15 +391,19 @@ class kpu_power_model;
     end
   endfunction
 
-  // Closes a window with its activity sum and returns the chip power.
-  function longint close_window(longint dyn_sum);
+  // Closes a window with its activity sum and returns the chip power. The
+  // shifts default to the active ones.
+  function longint close_window(longint dyn_sum, int window_short_shift = -1,
+                                int window_long_shift = -1);
     longint p;
     real p_real;
+    if (window_short_shift < 0) window_short_shift = short_shift;
+    if (window_long_shift < 0) window_long_shift = long_shift;
     p = (dyn_sum >>> 8) + leak_fixed;
     if (p > POWER_MAX) p = POWER_MAX;
     if (p < 0) p = 0;
-    short_acc = short_acc + (((p <<< 8) - short_acc) >>> short_shift);
-    long_acc = long_acc + (((p <<< 8) - long_acc) >>> long_shift);
+    short_acc = short_acc + (((p <<< 8) - short_acc) >>> window_short_shift);
+    long_acc = long_acc + (((p <<< 8) - long_acc) >>> window_long_shift);
     prev_short = pwr_short;
     pwr_short = int'(short_acc >>> 8);
     pwr_long = int'(long_acc >>> 8);
@@ -406,8 +411,8 @@ class kpu_power_model;
     p_real = real'(dyn_sum) / 256.0 + leak_real;
     if (p_real > real'(POWER_MAX)) p_real = real'(POWER_MAX);
     prev_short_real = short_real;
-    short_real = short_real + (p_real - short_real) / real'(longint'(1) << short_shift);
-    long_real = long_real + (p_real - long_real) / real'(longint'(1) << long_shift);
+    short_real = short_real + (p_real - short_real) / real'(longint'(1) << window_short_shift);
+    long_real = long_real + (p_real - long_real) / real'(longint'(1) << window_long_shift);
     return p;
   endfunction
 
@@ -651,6 +656,7 @@ class kpu_power_model;
     bit [31:0] data, mask;
     longint sum;
     int temps[], vids[];
+    int tick_short_shift, tick_long_shift;
 
     if (s.rst_n !== 1'b1) begin
       reset_state();
@@ -690,6 +696,10 @@ class kpu_power_model;
     // ACTIVITY OF THIS CYCLE
     for (int n = 0; n < num_cores; n++) dyn_acc += weighted(s.activity[16*n+:16]);
 
+    // The averages take the shifts active in the tick cycle, before a commit
+    // at that tick loads new ones.
+    tick_short_shift = short_shift;
+    tick_long_shift = long_shift;
     if (commit_now && cfg_after_tick) load_active();
 
     // TICK
@@ -698,7 +708,7 @@ class kpu_power_model;
       longint p;
       int budget_before;
       budget_before = budget;
-      p = close_window(dyn_acc);
+      p = close_window(dyn_acc, tick_short_shift, tick_long_shift);
       dyn_acc = 0;
       open_window(temps, vids);
       applied_sum = int'(sum);
