@@ -34,23 +34,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   stimulus never reaches a tick with Pd of 0 while the PI output is below C,
   so the case is not exercised. The RTL matches the model at every tick.
 
-* ``chip_trip_table`` (small): while a thermal trip holds every core at the
-  ratio of accepted point 0, a commit of a monotone table with a lower point
-  0 reaches the cores in 5 cycles, against the bound of 4 for a commit that
-  lowers a source cap (the interface specification, Latency bounds). The
-  reference model takes the new trip ratio at the commit plus 4.
-
-* ``chip_random`` (small): seed 402, a trip run, shows every core one cycle
-  late at the new ratio after a V-F table commit during the trip (cycle
-  60158: expected 15, seen 9), the case of ``chip_trip_table``.
-
-* ``chip_random`` (large): seed 405 commits ``DVFS_TIMEOUT`` 1 in place of
-  3 at cycle 3408, while plane 7's lowering request has waited two ticks for
-  an acknowledge that never comes. A commit that lowers a limit applies to
-  the count in progress, so the timeout should fire in the next cycle (the
-  interface specification, Field rules), but ``m_vr_req`` drops only after
-  the next tick, at cycle 3834.
-
 * ``chip_random_first_tick`` (small): the loops and the allocator enabled by
   a commit at the first tick after reset start from the floor budget. A
   disabled loop holds ``I = C << 8`` (the interface specification, Control
@@ -59,14 +42,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   the tick at cycle 1626, seen 461) and the allocator gives every core its
   floor from cycle 523. A loop enabled at any later tick starts at the
   ceiling, as in ``chip_random``.
-
-* ``chip_random_estimator`` (small): after commits of new ``PWR_WEIGHT`` or
-  average shifts, ``PWR_SHORT`` and ``PWR_LONG`` differ from the power model
-  by a few units (seed 421: after the tick at cycle 9527 ``PWR_SHORT``
-  expected 992, seen 991; after the tick at cycle 16389 ``PWR_LONG``
-  expected 182, seen 179). The power model applies a commit at a tick to
-  the window that tick closes. Whether the model or the design is wrong is
-  not yet found; see the weakness on the shift timing.
 
 Missing features
 ----------------
@@ -138,13 +113,6 @@ Weaknesses
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``
   run. The netlist runs without cell delays.
-* The interface specification says that the averages use the shifts active
-  in the cycle of the tick that closes a window, so that a commit at a tick
-  applies to the next window. The design, and the power model with it, use
-  the shifts that the commit loads for the window that the tick closes. A
-  power model that follows the text fails ``pwr_estimate`` (small, seed 301:
-  ``PWR_SHORT`` after the tick at cycle 522 expected 235, seen 279). The
-  specification or the design must change.
 * The interface specification gives no latency for a commit of
   ``PIN_CTRL`` (PROCHOT_N mode or ``VRHOT_EN``) or of a thermal threshold.
   The design applies a mode or ``VRHOT_EN`` commit one cycle after a cap
@@ -166,6 +134,13 @@ Weaknesses
   model's drive. The final list does not reproduce it and it is not yet
   analysed, so a gap in the checker's view of the hot state is as possible
   as a drive with no cause.
+* The lowering hold of the DVFS sequencer is compared with ``DVFS_HOLD`` only
+  at a tick. A commit that lowers ``DVFS_HOLD`` below the ticks already
+  counted therefore starts the lowering at the next tick, where the field
+  rules of the interface specification ask for the next cycle, while the
+  lowering latencies of Voltage sequencing count from a tick. This was found
+  by reading the RTL. No test commits such a hold, and the specification
+  must say which rule holds.
 * ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
   tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
   monitor checks ratios, not duties, against the caps in force.
