@@ -480,8 +480,12 @@
       ps_check_release(fall, settle + wd, settle + wd + 8, "release after drive and window");
 
       // ASSERTION INSIDE THE WINDOW
+      // The line falls two cycles after the drawn cycle and reaches the filter
+      // two cycles later through the synchronizer. Drawing up to SETTLE - 4
+      // keeps the synchronized line asserted at the window end, so the state
+      // must not release whatever the deassert width.
       ps_drive_then_stop(ratio, ps_pin_ctrl(1'b1, 1'b1, 1'b0), 1'b0, fall);
-      ps_wait_until(fall + $urandom_range(1, settle - 1));
+      ps_wait_until(fall + $urandom_range(1, settle - 4));
       @(posedge clk);
       u_prochot.other_drive(1'b1);
       ps_wait_until(fall + settle + wd + 60);
@@ -523,6 +527,36 @@
     reg_commit();
     ps_drive_then_stop(ratio, ps_pin_ctrl(1'b1, 1'b1, 1'b0), 1'b0, fall);
     ps_check_release(fall, rise + wd, rise + wd + 8, "release with SETTLE 0");
+
+    // ASSERTION IN THE LAST WINDOW CYCLE
+    // The line falls in the last window cycle, so the filter sees it released
+    // once after the window. That releases the state with a deassert width of
+    // 1 but not of 2. Placed after the random draws to keep their streams.
+    reg_write(REG_PROCHOT_SETTLE, 40);
+    for (int width = 1; width <= 2; width++) begin
+      reg_write(REG_PROCHOT_FILTER, ps_pair(2, width));
+      reg_commit();
+      ps_wait_steady();
+      ps_drive_then_stop(ratio, ps_pin_ctrl(1'b1, 1'b1, 1'b0), 1'b0, fall);
+      ps_wait_until(fall + 40 - 3);
+      @(posedge clk);
+      u_prochot.other_drive(1'b1);
+      ps_wait_until(fall + 40 + width + 60);
+      if (width == 1)
+        tb_check(ps_leave_cycle >= 0,
+                 "assertion in the last window cycle did not release with a deassert width of 1");
+      else tb_check(ps_leave_cycle < 0, "assertion in the last window cycle was dropped");
+      ps_arm(ratio);
+      @(posedge clk);
+      release_at = cycle + 1;
+      u_prochot.other_drive(1'b0);
+      ps_check_release(release_at, rise + width, rise + width + 8,
+                       $sformatf("release after an assertion in the last window cycle, width %0d", width));
+    end
+    reg_write(REG_PROCHOT_FILTER, ps_pair(wa, wd));
+    reg_write(REG_PROCHOT_SETTLE, 0);
+    reg_commit();
+    ps_wait_steady();
 
     // NO DRIVE FROM THE OTHER SOCKET
     drives = u_prochot.dut_drive_cycles();
