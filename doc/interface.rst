@@ -491,6 +491,10 @@ PROCHOT_N
   the external state is held asserted in the input modes, so the PROCHOT caps
   apply to this chip too. At the end of the window the filter state is loaded
   as asserted, and a release then takes ``DEASSERT_WIDTH``.
+* The filter sees the line two cycles late through the synchronizer, so a
+  line asserted in the last cycle of the window is still seen released in
+  the first cycle after it, and with a ``DEASSERT_WIDTH`` of 1 the state
+  releases before it asserts again.
 * In output-only and off modes the external state is never asserted.
 * Because reset starts the blanking window, the external state comes out of
   reset asserted in the input modes. The PROCHOT caps therefore apply for
