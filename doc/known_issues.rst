@@ -17,13 +17,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   prediction alternates between the headroom limit and a low budget every
   tick, because in the small build one unit of budget moves about 7 units of
   power. ``SHORT_SHIFT`` 4 to 6 settle.
-* ``pin_blanking`` (small): the headroom limit's checkers and testbench
-  changes shifted the simulator's random streams, so seed 132 now draws
-  SETTLE 117, filter widths 2 and 1 and cap ratio 5. With them an external
-  assertion made inside the release-blanking window is dropped, and the caps
-  are released 59 cycles before the other chip releases PROCHOT_N. The same
-  seed passed with its earlier draws, and the pin unit and the test are
-  unchanged. The cause is not yet found.
 * ``pwr_burst_alone`` (small): with only the burst loop enabled, the budget
   does not settle for ``SHORT_SHIFT`` 0 to 3. Consecutive budgets differ by up
   to 60.6%, 93.7%, 87.1% and 6.8% of C against the 2% of the interface

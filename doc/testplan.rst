@@ -112,6 +112,7 @@ Corner cases of the requirements
 Case                                                   Test
 =====================================================  =========================
 external assertion inside the release-blanking window  ``pin_blanking``
+external assertion in the last release-blanking cycle  ``pin_blanking``
 pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
 droop during a frequency step                          ``dvfs_droop_leading``, ``droop_plane``, ``chip_random``
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
