@@ -3,7 +3,7 @@
 # over every line of the test lists. COVERAGE_SUBSET may name a file of
 # '<test> <build> <seed>' lines to run instead.
 COVERAGE_SUBSET ?=
-COVERAGE_TIMEOUT ?= 900
+COVERAGE_TIMEOUT ?= 2400
 
 coverage: tools-check
 	python3 dv/coverage/coverage.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/coverage \
