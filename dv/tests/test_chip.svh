@@ -1,5 +1,13 @@
 // Tests of the chip group.
 
+  // ALLOCATOR OUTPUT
+  // A netlist has no allocator output net, so the cap monitor sees none there.
+`ifdef KPU_NETLIST
+  wire [NUM_CORES*8-1:0] cr_power_ratio = {(NUM_CORES * 8) {1'bx}};
+`else
+  wire [NUM_CORES*8-1:0] cr_power_ratio = dut.power_ratio;
+`endif
+
   // CHIP_RANDOM SETTINGS
   localparam int CR_CPP = NUM_CORES / NUM_PLANES;
   localparam int CR_SPZ = NUM_SENSORS / NUM_PLANES;
@@ -986,7 +994,7 @@
     for (int c = 0; c < NUM_CORES; c++) begin
       logic [7:0] p;
       cr_margin_run[c] = (int'(droop_margin[c*6+:6]) < cr_l_heavy) ? cr_margin_run[c] + 1 : 0;
-      p = dut.power_ratio[c*8+:8];
+      p = cr_power_ratio[c*8+:8];
       cr_power_run[c] = (p === cr_power_prev[c]) ? cr_power_run[c] + 1 : 0;
       cr_power_prev[c] = p;
     end
@@ -1093,7 +1101,7 @@
       cr_last_budget = pwr_model.ticks[$].budget;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (dut.power_ratio[c*8+:8] !== cr_power_prev[c] && !$isunknown(cr_power_prev[c])) begin
+      if (cr_power_ratio[c*8+:8] !== cr_power_prev[c] && !$isunknown(cr_power_prev[c])) begin
         cr_cap_switches++;
         break;
       end
