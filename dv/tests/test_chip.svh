@@ -6,7 +6,8 @@
   // A commit's run and the overrun run after it end within one tick, so no
   // budget is skipped by the allocator and the power model's runs hold.
   localparam int CR_TICK = (NUM_CORES > 16) ? 425 : 256;
-  localparam int CR_READ_DELAY = 26;  // cycles after a tick before its readback registers are read
+  localparam int CR_READ_DELAY = 26;  // cycles after a tick before its averages are read
+  localparam int CR_BUDGET_DELAY = kpu_power_model::BUDGET_LATENCY + 2;  // and before its budget is read
 
   // The applied sum that the loops sample at a tick is not tied to a port
   // cycle, and every source here moves the ratios at random. A margin above
@@ -673,15 +674,17 @@
 
   // The readback registers after a tick, against the power model's tick.
   task automatic cr_power_read();
-    longint unsigned last;
+    longint unsigned last, tick;
     int values[3];
     longint unsigned at[3];
     kpu_power_tick t;
     last = pwr_model.last_tick_cycle;
     while (pwr_model.last_tick_cycle == last) @(posedge clk);
+    tick = pwr_model.last_tick_cycle;
     wait_cycles(CR_READ_DELAY);
     pwr_read_at(REG_PWR_SHORT, values[0], at[0]);
     pwr_read_at(REG_PWR_LONG, values[1], at[1]);
+    while (cycle < tick + CR_BUDGET_DELAY) @(posedge clk);
     pwr_read_at(REG_CHIP_BUDGET, values[2], at[2]);
     if (!pwr_model.tick_before(at[0] - CR_READ_DELAY, t)) return;
     if (pwr_model.last_tick_cycle > t.cycle && pwr_model.last_tick_cycle < at[2]) return;
