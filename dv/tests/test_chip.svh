@@ -6,8 +6,8 @@
   // A commit's run and the overrun run after it end within one tick, so no
   // budget is skipped by the allocator and the power model's runs hold.
   localparam int CR_TICK = (NUM_CORES > 16) ? 425 : 256;
-  localparam int CR_READ_DELAY = 26;  // cycles after a tick before its averages are read
-  localparam int CR_BUDGET_DELAY = kpu_power_model::BUDGET_LATENCY + 2;  // and before its budget is read
+  localparam int CR_READ_DELAY = 26;  // cycles after a tick before its readback registers are read
+  localparam int CR_BUDGET_DELAY = kpu_power_model::BUDGET_LATENCY + 2;
 
   // The applied sum that the loops sample at a tick is not tied to a port
   // cycle, and every source here moves the ratios at random. A margin above
@@ -673,24 +673,28 @@
   endtask
 
   // The readback registers after a tick, against the power model's tick.
+  // The budget is reported after the averages, so CHIP_BUDGET still holds
+  // that of an earlier tick when it is read. It is compared with the last
+  // tick reported by the read, and skipped when a tick lies within two
+  // cycles of the report.
   task automatic cr_power_read();
-    longint unsigned last, tick;
+    longint unsigned last;
     int values[3];
     longint unsigned at[3];
-    kpu_power_tick t;
+    kpu_power_tick t, reported, next;
     last = pwr_model.last_tick_cycle;
     while (pwr_model.last_tick_cycle == last) @(posedge clk);
-    tick = pwr_model.last_tick_cycle;
     wait_cycles(CR_READ_DELAY);
     pwr_read_at(REG_PWR_SHORT, values[0], at[0]);
     pwr_read_at(REG_PWR_LONG, values[1], at[1]);
-    while (cycle < tick + CR_BUDGET_DELAY) @(posedge clk);
     pwr_read_at(REG_CHIP_BUDGET, values[2], at[2]);
     if (!pwr_model.tick_before(at[0] - CR_READ_DELAY, t)) return;
     if (pwr_model.last_tick_cycle > t.cycle && pwr_model.last_tick_cycle < at[2]) return;
     cr_power_compare("PWR_SHORT", values[0], t.short_avg, t.cycle);
     cr_power_compare("PWR_LONG", values[1], t.long_avg, t.cycle);
-    cr_power_compare("CHIP_BUDGET", values[2], t.budget, t.cycle);
+    if (pwr_model.tick_before(at[2] - CR_BUDGET_DELAY, reported) &&
+        pwr_model.tick_before(at[2] - CR_BUDGET_DELAY + 4, next) && next.cycle == reported.cycle)
+      cr_power_compare("CHIP_BUDGET", values[2], reported.budget, reported.cycle);
     cr_note(CR_K_POWER_READ);
   endtask
 
