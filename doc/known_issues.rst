@@ -45,33 +45,24 @@ runner reads. A listed test still runs, and its failure is reported as known.
   lowers a source cap (the interface specification, Latency bounds). The
   reference model takes the new trip ratio at the commit plus 4.
 
-* ``chip_random`` (small): seed 402, a trip run, shows every core one cycle
-  late at the new ratio after a V-F table commit during the trip (cycle
-  60158: expected 15, seen 9), the case of ``chip_trip_table``.
+* ``chip_random`` (large): seed 404, a trip run, shows every core one cycle
+  late at the new ratio during the trip (cycle 25897: expected 8, seen 14),
+  the case of ``chip_trip_table``. The random streams have changed since
+  the earlier entries were written, and the small seed 402, listed before
+  for this case, now passes. Seed 405 passes too and no longer reaches its case. In
+  its earlier stream a commit of ``DVFS_TIMEOUT`` 1 in place of 3 at cycle
+  3408, while plane 7's lowering request had waited two ticks for an
+  acknowledge, should have fired the timeout in the next cycle (the
+  interface specification, Field rules), but ``m_vr_req`` dropped only
+  after the next tick, at cycle 3834. No listed seed reaches that case now.
 
-* ``chip_random`` (large): seed 405 commits ``DVFS_TIMEOUT`` 1 in place of
-  3 at cycle 3408, while plane 7's lowering request has waited two ticks for
-  an acknowledge that never comes. A commit that lowers a limit applies to
-  the count in progress, so the timeout should fire in the next cycle (the
-  interface specification, Field rules), but ``m_vr_req`` drops only after
-  the next tick, at cycle 3834.
-
-* ``chip_random_first_tick`` (small): the loops and the allocator enabled by
-  a commit at the first tick after reset start from the floor budget. A
-  disabled loop holds ``I = C << 8`` (the interface specification, Control
-  loops), so the first runs should give the ceiling budget, but
-  ``CHIP_BUDGET`` reads near the floor budget (seed 411: expected 2385 after
-  the tick at cycle 1626, seen 461) and the allocator gives every core its
-  floor from cycle 523. A loop enabled at any later tick starts at the
-  ceiling, as in ``chip_random``.
-
-* ``chip_random_estimator`` (small): after commits of new ``PWR_WEIGHT`` or
-  average shifts, ``PWR_SHORT`` and ``PWR_LONG`` differ from the power model
-  by a few units (seed 421: after the tick at cycle 9527 ``PWR_SHORT``
-  expected 992, seen 991; after the tick at cycle 16389 ``PWR_LONG``
-  expected 182, seen 179). The power model applies a commit at a tick to
-  the window that tick closes. Whether the model or the design is wrong is
-  not yet found; see the weakness on the shift timing.
+* ``chip_random_first_tick`` (small): seed 411 stops on the test's own
+  stimulus rule, with no V-F table commit made during a transition. With its
+  earlier stream the loops and the allocator enabled by a commit at the
+  first tick after reset started from the floor budget (expected 2385 after
+  the tick at cycle 1626, seen 461), where a disabled loop holds
+  ``I = C << 8`` (the interface specification, Control loops). Whether the
+  design still starts from the floor budget there was not checked.
 
 Missing features
 ----------------
@@ -164,6 +155,16 @@ Weaknesses
   with the reference model of before this release's model changes too. The
   chip group is now declared last, so the listed seed runs its old stream
   and passes. The case is not yet analysed.
+* ``chip_random_estimator`` (small, seed 421) passes with the random stream
+  of this release. With its earlier stream ``PWR_SHORT`` and ``PWR_LONG``
+  differed from the power model by a few units after commits of new
+  ``PWR_WEIGHT`` or average shifts (after the tick at cycle 9527
+  ``PWR_SHORT`` expected 992, seen 991). The cause was not found, see the
+  weakness on the shift timing.
+* ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
+  cycles after a tick, before the loops report that tick's budget, so it
+  compares ``CHIP_BUDGET`` with the budget of the tick before. A read
+  within two cycles of a report is not compared.
 * ``kpu_safety_checker`` (``a_drive_has_cause``) fired once in a development
   run of ``chip_random_estimator`` while the scoreboard agreed with the
   model's drive. The final list does not reproduce it and it is not yet
