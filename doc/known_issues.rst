@@ -27,14 +27,13 @@ runner reads. A listed test still runs, and its failure is reported as known.
   stimulus never reaches a tick with Pd of 0 while the PI output is below C,
   so the case is not exercised. The RTL matches the model at every tick.
 
-* ``chip_random_first_tick`` (small): the loops and the allocator enabled by
-  a commit at the first tick after reset start from the floor budget. A
-  disabled loop holds ``I = C << 8`` (the interface specification, Control
-  loops), so the first runs should give the ceiling budget, but
-  ``CHIP_BUDGET`` reads near the floor budget (seed 411: expected 2385 after
-  the tick at cycle 1626, seen 461) and the allocator gives every core its
-  floor from cycle 523. A loop enabled at any later tick starts at the
-  ceiling, as in ``chip_random``.
+* ``chip_random_first_tick`` (small): seed 411 stops on the test's own
+  stimulus rule, with no V-F table commit made during a transition. With its
+  earlier stream the loops and the allocator enabled by a commit at the
+  first tick after reset started from the floor budget (expected 2385 after
+  the tick at cycle 1626, seen 461), where a disabled loop holds
+  ``I = C << 8`` (the interface specification, Control loops). Whether the
+  design still starts from the floor budget there was not checked.
 
 Missing features
 ----------------
@@ -122,6 +121,10 @@ Weaknesses
   holds an acknowledge high only after a handshake has raised it. Seen in
   development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
   core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
+* ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
+  cycles after a tick, before the loops report that tick's budget, so it
+  compares ``CHIP_BUDGET`` with the budget of the tick before. A read
+  within two cycles of a report is not compared.
 * ``kpu_safety_checker`` (``a_drive_has_cause``) fired once in a development
   run of ``chip_random_estimator`` while the scoreboard agreed with the
   model's drive. The final list does not reproduce it and it is not yet
