@@ -55,29 +55,30 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr JOBS=4`` on eight cores shared with other jobs. The
-synthesized netlist has 106,757 cells, 23,436 of them registers.
+Measured with ``make pnr JOBS=4`` on eight cores shared with other jobs, on
+the RTL with the headroom limit of the burst loop. The RTL has changed since
+in one place, the regulator timeout compare of the DVFS sequencer, and
+``make pnr`` was not run again after that change.
 
 ======================================  =================
 Figure                                  Small build
 ======================================  =================
-cells (without fill and tap cells)      115,886
-cell area                               16,431 um2
-utilization of the core                 47.6 %
-routed signal nets                      120,568 of 120,568
+cells (without fill and tap cells)      122,167
+cell area                               17,289 um2
+utilization of the core                 47.8 %
+routed signal nets                      127,653 of 127,653
 router DRC violations                   0
-worst setup slack, WC                   +401.2 ps
-worst hold slack, WC                    +43.2 ps
-worst setup slack, BC                   +714.2 ps
-worst hold slack, BC                    +13.3 ps
+worst setup slack, WC                   +344.1 ps
+worst hold slack, WC                    +43.1 ps
+worst setup slack, BC                   +668.9 ps
+worst hold slack, BC                    +12.8 ps
 equivalence with the RTL                proved
-runtime, synthesis and layout           6.3 min
-runtime, equivalence                    3.1 min
+runtime, synthesis and layout           19.1 min
+runtime, equivalence                    3.0 min
 ======================================  =================
 
-The whole target took 9 min 26 s of wall-clock time. The figures are the
-same as those of the earlier run on eight cores, which took 4.1 and 1.9
-minutes.
+The runtimes were taken on a machine loaded several times over. Without
+other jobs the same step took 4.1 and 1.9 minutes before the headroom limit.
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
@@ -117,22 +118,22 @@ Synthesis of the large build
 
 ``make synth`` synthesizes the large build at the slow corner with the same
 libraries, exclusions and constraints, and is not laid out. Measured with
-``make synth JOBS=2`` on the same RTL:
+``make synth JOBS=2`` on the RTL with the headroom limit, before the change
+to the regulator timeout compare:
 
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   351,459
-registers                               66,487
-cell area                               50,842 um2
-worst setup slack, WC                   +97.1 ps
+cells                                   359,440
+registers                               67,591
+cell area                               51,936 um2
+worst setup slack, WC                   +35.4 ps
 total negative slack                    0
-runtime                                 1.7 min
 ======================================  =================
 
-The worst setup paths run from ``integ_less_floor_reg`` into the outputs of
-the PI loops (``u_loop.u_pi``). Synthesis also gives its own estimate of the
-timing after layout, with 27 ps to spare, which is not a sign-off figure.
+The worst setup paths run through the headroom limit's divider and its
+products (``u_loop.u_headroom``), which were split into smaller products and
+a carry-select subtract to meet the clock.
 
 Gate-level simulation
 ---------------------
