@@ -131,9 +131,10 @@ worst setup slack, WC                   +35.4 ps
 total negative slack                    0
 ======================================  =================
 
-The worst setup paths run through the headroom limit's divider and its
-products (``u_loop.u_headroom``), which were split into smaller products and
-a carry-select subtract to meet the clock.
+The worst setup paths still run from ``integ_less_floor_reg`` into the
+outputs of the PI loops (``u_loop.u_pi``). The headroom limit's products
+were split into smaller ones and its divider's subtract made a carry-select,
+so that they meet the clock with more margin than these paths.
 
 Gate-level simulation
 ---------------------
