@@ -28,12 +28,13 @@ runner reads. A listed test still runs, and its failure is reported as known.
   so the case is not exercised. The RTL matches the model at every tick.
 
 * ``chip_random_first_tick`` (small): seed 411 stops on the test's own
-  stimulus rule, with no V-F table commit made during a transition. With its
-  earlier stream the loops and the allocator enabled by a commit at the
+  stimulus rule, because its random stream makes no V-F table commit during
+  a transition. With its earlier stream the loops enabled by a commit at the
   first tick after reset started from the floor budget (expected 2385 after
-  the tick at cycle 1626, seen 461), where a disabled loop holds
-  ``I = C << 8`` (the interface specification, Control loops). Whether the
-  design still starts from the floor budget there was not checked.
+  the tick at cycle 1626, seen 461). That was a fault of the design, whose
+  integrators reset to 0 where a disabled loop holds ``I = C << 8``. They
+  now reset to the ceiling budget, which ``pwr_burst_first_tick`` checks on
+  both builds.
 
 Missing features
 ----------------
