@@ -48,7 +48,12 @@ Missed targets
   settles to within 2% of C for any ``SHORT_SHIFT``. In the small build it
   does not for ``SHORT_SHIFT`` 0 to 3 (``make test``, ``pwr_burst_alone``,
   see the failing tests above). The 5% burst bound itself is met under every
-  stated condition.
+  stated condition. In the small build one budget unit moves about seven
+  power units, so the PI loop's proportional term on the one-tick prediction
+  overshoots the headroom limit at short windows. Scaling the burst error
+  into budget units with the power per unit that the headroom limit already
+  measures, as the design review proposed (DR-20), would make the loop gain
+  the same for both builds. It has not been designed or reviewed.
 
 * Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
   seen to pass. The twenty-three runs that failed only in Verilator have
