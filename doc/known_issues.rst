@@ -17,16 +17,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   prediction alternates between the headroom limit and a low budget every
   tick, because in the small build one unit of budget moves about 7 units of
   power. ``SHORT_SHIFT`` 4 to 6 settle.
-* ``pwr_burst_floor`` (small): the RTL matches the reference model at every
-  tick, but in the test's case of a headroom limit below F the model itself
-  flags the floor at ticks from cycle 112633 on, so the PI value
-  ``(I + p) >>> 8`` does fall below F there and the case does not show a
-  headroom limit alone. The test's stimulus needs another setting.
-* ``pwr_burst_floor`` (large): as for the small build, from cycle 113058.
-* ``pwr_burst_headroom`` (small): with the ``zero`` case (seed 426) the
-  stimulus never reaches a tick with Pd of 0 while the PI output is below C,
-  so the case is not exercised. The RTL matches the model at every tick.
-
 * ``chip_random_first_tick`` (small): seed 411 stops on the test's own
   stimulus rule, because its random stream makes no V-F table commit during
   a transition. With its earlier stream the loops enabled by a commit at the
