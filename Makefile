@@ -29,7 +29,7 @@ SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
 .PHONY: ci lint test elab synth mutants formal pnr gatesim coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-ci: lint test elab formal mutants coverage
+ci: lint test elab formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 

@@ -19,7 +19,11 @@ Running it
 on its build and seed, and lets ``verilator_coverage`` merge the runs and
 annotate the sources. ``dv/coverage/coverage.py`` then reads the annotated RTL
 and the merged branch points, applies the exclusions and checks the limits.
-``make ci`` runs it last.
+``make ci`` does not run it. With the burst limit's test conditions, which
+run up to 1.4 million cycles of the large build each, ``make test`` alone
+takes about 40 minutes on eight cores and the mutation table about 30, and
+coverage would run every test again in Verilator, which takes the whole run
+near CI's time limit.
 
 The target fails when:
 
@@ -80,21 +84,22 @@ line range whose first line must still hold the quoted text, and a reason.
 A file exclusion removes every point of the file. A range exclusion removes
 only points left uncovered.
 
-=========================================  =======================================
-Excluded                                   Reason
-=========================================  =======================================
-``rtl/macros/fakeregfile_64x64.v``,        behavioural models of the RAM macros,
-``rtl/macros/fakeregfile_128x64.v``        which synthesis replaces by the macros
-``index_width`` in ``kpu_reg_apb``,        constant functions, run only at
-``field_mask`` in ``kpu_reg_file`` and     elaboration
+============================================  =======================================
+Excluded                                      Reason
+============================================  =======================================
+``rtl/macros/fakeregfile_64x64.v``,           behavioural models of the RAM macros,
+``rtl/macros/fakeregfile_128x64.v``           which synthesis replaces by the macros
+``index_width`` in ``kpu_reg_apb``,           constant functions, run only at
+``field_mask`` in ``kpu_reg_file`` and        elaboration
 ``kpu_reg_table``, ``leaf_count`` in
 ``kpu_sensor_max`` and ``kpu_sensor_vote``,
-``sum_stages`` in ``kpu_loop``,
+``sum_stages`` in ``kpu_loop`` and
+``kpu_loop_headroom``,
 ``count_after``, ``stage_total`` and
 ``width_after`` in ``kpu_loop_sum``
-carry into ``USEC_HI`` in                  needs 2^32 microsecond ticks, over an
-``kpu_timebase``                           hour of simulated time
-=========================================  =======================================
+carry into ``USEC_HI`` in                     needs 2^32 microsecond ticks, over an
+``kpu_timebase``                              hour of simulated time
+============================================  =======================================
 
 Results
 -------

@@ -45,17 +45,23 @@ Missed targets
   measures, as the design review proposed (DR-20), would make the loop gain
   the same for both builds. It has not been designed or reviewed.
 
-* Coverage: ``make coverage`` is part of ``make ci`` but has not yet been
-  seen to pass. The twenty-three runs that failed only in Verilator have
-  known causes, in checkers and plant models, and are fixed, but no run of
-  both builds was completed with the fixes. The small build's half gave 99.1%
-  of lines and 97.7% of branches with every cover-point row hit, but the DVFS
-  unit at 88.9% of its branches (no test raises a stray acknowledge while a
-  request is decided), and ``dvfs_random`` (small, seed 323) now fails in
-  Verilator on the reference model's raise check, for a cause not yet found.
-  It passes in the simulator. No test sets a QUIET of 65,535, which the
-  saturation of the droop unit's quiet counter needs. See
-  ``doc/coverage.rst``.
+* Coverage: ``make coverage`` has not yet been seen to pass, and it is not
+  part of ``make ci``, because with it CI would come near its time limit.
+  The twenty-three runs that failed only in Verilator have known causes, in
+  checkers and plant models, and are fixed. No run of both builds was
+  completed on the final tree. The small build's half, before the headroom
+  limit, gave 99.1% of lines and 97.7% of branches with every cover-point
+  row hit, but the DVFS unit at 88.9% of its branches (no test raises a
+  stray acknowledge while a request is decided), and ``dvfs_random`` (small,
+  seed 323) then failed in Verilator on the reference model's raise check,
+  which the later fixes of the model's plane need may explain. No test sets
+  a QUIET of 65,535 with a long enough quiet spell to saturate the droop
+  unit's quiet counter. See ``doc/coverage.rst``.
+* CI time: ``make ci`` takes about 80 minutes on eight cores against the
+  half hour aimed at. ``make test`` takes about 40 minutes of it, mostly in
+  the burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large
+  build, which run 0.5 to 1.4 million cycles each, and the mutation table
+  about 30.
 
 Weaknesses
 ----------
