@@ -31,17 +31,21 @@ class ListError(Exception):
 # TEST LISTS
 
 def read_lists(tests_dir):
+    """Every list of the folder; those in release/ are outside `make test`."""
     entries = []
     list_files = sorted(tests_dir.glob("*.list"))
     if not list_files:
         raise ListError(f"no test lists in {tests_dir}")
+    list_files += sorted((tests_dir / "release").glob("*.list"))
     for path in list_files:
+        in_ci = path.parent == tests_dir
+        stem = path.stem if in_ci else f"release/{path.stem}"
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
                 continue
             words = line.split()
-            where = f"{path.name}:{number}"
+            where = f"{stem}.list:{number}"
             if len(words) < 3:
                 raise ListError(f"{where}: expected '<test> <small|large> <seed>'")
             name, build, seed = words[:3]
@@ -54,7 +58,8 @@ def read_lists(tests_dir):
                 if not arg.startswith("+"):
                     raise ListError(f"{where}: {arg} is not a plusarg")
             entries.append({
-                "list": path.stem,
+                "list": stem,
+                "ci": in_ci,
                 "name": name,
                 "build": build,
                 "seed": int(seed),
@@ -178,7 +183,8 @@ def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--list", help="run only this list (name without .list)")
+    parser.add_argument("--list", help="run only this list (name without .list; "
+                        "release/NAME for a list outside the default run)")
     parser.add_argument("--test", help="run only this test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int,
@@ -208,9 +214,10 @@ def main():
     every_key = {(entry["name"], entry["build"]) for entry in entries}
     stale_known = sorted(key for key in known if key not in every_key)
 
-    selected = entries
     if args.list:
-        selected = [entry for entry in selected if entry["list"] == args.list]
+        selected = [entry for entry in entries if entry["list"] == args.list]
+    else:
+        selected = [entry for entry in entries if entry["ci"]]
     if args.test:
         selected = [entry for entry in selected if entry["name"] == args.test]
     if not selected:
