@@ -581,6 +581,106 @@ task automatic test_reg_usec();
   usec_reads(10, 200);
 endtask
 
+// MICROSECOND CARRY
+// The carry into USEC_HI is 2^32 ticks from reset, so the counter is loaded
+// just below it at a falling edge, clear of the design's edges. Its carry flop
+// is loaded too, as it holds whether the low word is all ones. The checker of
+// tick counting is held off over the load's edge, because a load is no tick.
+task automatic usec_load(input longint unsigned value);
+`ifdef KPU_NETLIST
+  @(negedge clk);
+  tb_fail("the microsecond counter cannot be loaded in a netlist");
+`else
+  @(negedge clk);
+  $assertoff(0, dut.u_reg.u_kpu_reg_checker.a_usec_counts_ticks);
+  @(negedge clk);
+  dut.u_reg.u_timebase.usec_lo_reg = value[31:0];
+  dut.u_reg.u_timebase.usec_hi_reg = value[63:32];
+  dut.u_reg.u_timebase.usec_lo_full_reg = value[31:0] == 32'hFFFF_FFFF;
+  fork
+    begin
+      repeat (2) @(posedge clk);
+      $asserton(0, dut.u_reg.u_kpu_reg_checker.a_usec_counts_ticks);
+    end
+  join_none
+`endif
+endtask
+
+// The register model takes the same value as the state after the last edge.
+task automatic usec_load_checked(input longint unsigned value);
+  usec_load(value);
+  regs.advance_to(longint'(cycle) - 1);
+  regs.usec = value;
+  regs.record(longint'(cycle) - 1);
+endtask
+
+task automatic usec_carry_reads(input longint unsigned start, input int reads,
+                                input bit [31:0] low_after, output int highs_seen[2]);
+  bit [31:0] data;
+  bit [31:0] high;
+  highs_seen = '{0, 0};
+  usec_load_checked(start);
+  repeat (reads) begin
+    checked_read(REG_USEC_LO, data);
+    checked_read(REG_USEC_HI, high);
+    if (high == start[63:32]) highs_seen[0]++;
+    else if (high == start[63:32] + 1 && data < low_after) highs_seen[1]++;
+  end
+endtask
+
+task automatic usec_timebase(input bit [31:0] timebase);
+  bit [31:0] data;
+  checked_write(REG_TIMEBASE, timebase);
+  checked_write(REG_COMMIT, 32'h1);
+  do checked_read(REG_COMMIT, data); while (data[0]);
+endtask
+
+task automatic test_reg_usec_carry();
+  longint unsigned start;
+  int highs_seen[2];
+  int saved_min;
+  int saved_max;
+
+  saved_min = apb_drv.idle_min;
+  saved_max = apb_drv.idle_max;
+
+  // ONE TICK A CYCLE
+  // A low read followed by a high read repeats every four cycles, so four
+  // starting values one apart put a low read in each phase of the carry,
+  // its access edge at the carry edge included.
+  usec_timebase({6'd0, 10'd1, 6'd0, 10'd1});
+  apb_drv.idle_min = 0;
+  apb_drv.idle_max = 0;
+  for (int phase = 0; phase < 4; phase++) begin
+    start = {32'(2 * phase + 1), 32'hFFFF_FF80 + 32'(phase)};
+    usec_carry_reads(start, 64, 32'd256, highs_seen);
+    tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
+             $sformatf("phase %0d: %0d high reads before and %0d after the carry", phase,
+                       highs_seen[0], highs_seen[1]));
+  end
+
+  // HIGH WORD ALL ONES BUT ONE
+  start = 64'hFFFF_FFFE_FFFF_FFC0;
+  usec_carry_reads(start, 40, 32'd256, highs_seen);
+  tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
+           $sformatf("high word 0x%08h: %0d high reads before and %0d after the carry",
+                     start[63:32], highs_seen[0], highs_seen[1]));
+
+  // SLOW TICK, RANDOM GAPS
+  usec_timebase({6'd0, 10'd1, 6'd0, 10'd7});
+  apb_drv.idle_min = 0;
+  apb_drv.idle_max = 5;
+  start = 64'h0000_0100_FFFF_FFF4;
+  usec_carry_reads(start, 50, 32'd64, highs_seen);
+  tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
+           $sformatf("slow tick: %0d high reads before and %0d after the carry", highs_seen[0],
+                     highs_seen[1]));
+  usec_reads(20, 9);
+
+  apb_drv.idle_min = saved_min;
+  apb_drv.idle_max = saved_max;
+endtask
+
 // STATUS RACES
 // Edge at which a status bit is set, found from irq: irq follows STATUS one
 // cycle later, so the bit was set at the edge before irq rose.
@@ -976,6 +1076,7 @@ task automatic dispatch_reg(input string name, output bit found);
     "reg_lock":          test_reg_lock();
     "reg_commit":        test_reg_commit();
     "reg_usec":          test_reg_usec();
+    "reg_usec_carry":    test_reg_usec_carry();
     "reg_status_race":   test_reg_status_race();
     "reg_irq":           test_reg_irq();
     "reg_reset_traffic": test_reg_reset_traffic();
