@@ -878,6 +878,124 @@
     sb_finish("telem_drop_saturate");
   endtask
 
+  // TELEM_CARRY
+  localparam int TLM_LOAD_CORE = NUM_CORES - 1;
+  localparam int TLM_LOAD_SLOT = TLM_SLOTS - 1;
+  localparam int TLM_LOAD_PRE = 19;  // below the small build's 5-bit pre-counter limit
+  localparam int TLM_CARRY_TICK = 100;
+
+  // The count is loaded while RESIDENCY_EN is clear and a sweep has emptied
+  // every pre-counter, so the count does not move. The RAM word is written on
+  // four falling edges in a row because a fold already in flight writes the
+  // old word back. The pre-counter, being 0, can be loaded once at any edge.
+  // The fold checker's own count takes the same values at the same edges.
+  task automatic tlm_load_count(input longint unsigned value);
+    longint unsigned stored;
+    stored = value - TLM_LOAD_PRE;
+`ifdef KPU_NETLIST
+    tb_fail("a residency count cannot be loaded in a netlist");
+`else
+    repeat (4) begin
+      @(negedge clk);
+`ifdef KPU_SMALL
+      dut.u_telem.u_residency.g_bank[TLM_LOAD_SLOT].u_ram.g_flops.mem_reg[TLM_LOAD_CORE] =
+          stored[47:0];
+`else
+      dut.u_telem.u_residency.g_bank[TLM_LOAD_SLOT].u_ram.g_macro.g_row[0].g_col[0].g_128.u_macro.mem_reg[TLM_LOAD_CORE] =
+          {16'd0, stored[47:0]};
+`endif
+      dut.u_telem.u_telem_checker.shadow[TLM_LOAD_CORE][TLM_LOAD_SLOT] = stored[47:0];
+    end
+    dut.u_telem.u_residency.g_core[TLM_LOAD_CORE].g_slot[TLM_LOAD_SLOT].count_reg = TLM_LOAD_PRE;
+    dut.u_telem.u_telem_checker.shadow[TLM_LOAD_CORE][TLM_LOAD_SLOT] = value[47:0];
+`endif
+    tlm_count[TLM_LOAD_CORE][TLM_LOAD_SLOT] = value;
+  endtask
+
+  // The microsecond counter is loaded mid-way between two ticks, so the
+  // tracker, which runs two cycles behind, takes the same step at once.
+  task automatic tlm_load_usec(input longint unsigned value);
+    longint unsigned step;
+    do @(negedge clk);
+    while (sb.model.tick_count < TLM_CARRY_TICK / 4 || sb.model.tick_count > TLM_CARRY_TICK / 2);
+    usec_load(value);
+    step = value - tlm_usec;
+    tlm_usec += step;
+    for (int i = 0; i < TLM_HIST; i++) tlm_usec_ring[i] += step;
+  endtask
+
+  task automatic telem_carry();
+    longint unsigned start;
+    longint unsigned value;
+    longint unsigned first_entry;
+    bit [31:0] words[4];
+    int below;
+    int above;
+
+    tlm_begin(TLM_CARRY_TICK);
+
+    // RESIDENCY ACROSS THE LOW WORD
+    tlm_ctrl(1'b0, 1'b1);
+    tlm_commit();
+    wait_cycles(400);
+    start = 64'h1_0000_0000 - 64'd700;
+    tlm_load_count(start);
+    wait_cycles(400);
+    tlm_read_counter(TLM_LOAD_CORE, TLM_LOAD_SLOT, 1'b1, value);
+    tb_check(value == start, $sformatf("core %0d slot %0d reads %0d after a load of %0d",
+                                       TLM_LOAD_CORE, TLM_LOAD_SLOT, value, start));
+    tlm_ctrl(1'b1, 1'b1);
+    tlm_commit();
+    apb_drv.idle_min = 0;
+    apb_drv.idle_max = 2;
+    below = 0;
+    above = 0;
+    for (int i = 0; i < 600 && above < 40; i++) begin
+      tlm_read_counter(TLM_LOAD_CORE, TLM_LOAD_SLOT, 1'b1, value);
+      if (value[47:32] == 0) below++;
+      else above++;
+    end
+    tb_info($sformatf("residency core %0d slot %0d: %0d reads below 2^32 and %0d above",
+                      TLM_LOAD_CORE, TLM_LOAD_SLOT, below, above));
+    tb_check(below >= 10 && above >= 40,
+             $sformatf("%0d residency reads below 2^32 and %0d above", below, above));
+    tb_check(tlm_count[TLM_LOAD_CORE][TLM_LOAD_SLOT] >> 32 == 1,
+             $sformatf("modelled count %0d is not just above 2^32",
+                       tlm_count[TLM_LOAD_CORE][TLM_LOAD_SLOT]));
+    apb_drv.idle_min = 0;
+    apb_drv.idle_max = 0;
+    tlm_read_core(TLM_LOAD_CORE);
+    tlm_read_core(0);
+
+    // EVENT STAMPS ACROSS THE MICROSECOND CARRY
+    // PROCHOT pulses every 60 cycles from three ticks before the carry.
+    tlm_check_log("before the carry");
+    start = 64'h0000_0007_FFFF_FFFD;
+    tlm_load_usec(start);
+    first_entry = tlm_dut_total;
+    wait_cycles(20);
+    repeat (12) begin
+      tlm_prochot_pulse(8);
+      wait_cycles(50);
+    end
+    tlm_check_log("across the microsecond carry");
+    below = 0;
+    above = 0;
+    for (longint unsigned i = first_entry; i < tlm_dut_total; i++) begin
+      tlm_read_entry(int'(i % TLM_LOG_DEPTH), words);
+      if (words[1] == start[63:32]) below++;
+      else if (words[1] == start[63:32] + 1) above++;
+      else tb_fail($sformatf("log entry %0d stamped 0x%08h_%08h", i % TLM_LOG_DEPTH, words[1],
+                             words[0]));
+    end
+    tb_info($sformatf("log: %0d entries stamped with high word %0d and %0d with %0d", below,
+                      start[63:32], above, start[63:32] + 1));
+    tb_check(below > 0 && above > 0,
+             $sformatf("%0d entries stamped before the carry and %0d after it", below, above));
+    tlm_report_wait();
+    sb_finish("telem_carry");
+  endtask
+
   function automatic void tlm_log_coverage();
     int codes[int];
     string seen;
@@ -1049,6 +1167,7 @@
       "telem_windows": telem_windows();
       "telem_random": telem_random();
       "telem_drop_saturate": telem_drop_saturate();
+      "telem_carry": telem_carry();
       default: found = 1'b0;
     endcase
   endtask
