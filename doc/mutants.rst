@@ -75,7 +75,7 @@ M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``       
 M027  loop     rtl/loop/kpu_loop.v:270              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  killed
 M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;``                             ``evt_alloc_overrun <= !stop || busy && budget_new && !floor_restart;``                             alloc_classes         killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding        killed
-M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency       survived  Waived: the latch holds bits 47 to 32 of a residency count, which stay 0 for the first 2^32 cycles after reset, far beyond any simulation.
+M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry           killed
 M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log             survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
 M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_random           killed
 M033  droop    rtl/droop/kpu_droop.v:71             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy           killed
