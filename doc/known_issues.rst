@@ -68,10 +68,21 @@ Weaknesses
 
 * The simulator keeps no compiled image between runs when it starts from a
   random two-state state, so every test compiles the whole design again.
-* The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
-  (2^32 ticks). Only the latch of the high word is checked.
-* The high half of a residency counter stays 0 in any simulation, so the
-  high-word latch is only checked with zero data (mutation row M030).
+* The carry from ``USEC_LO`` into ``USEC_HI`` comes 2^32 ticks after reset,
+  so ``reg_usec_carry`` loads the counter and the register model just below it
+  from the testbench. It reads both words through the carry at one tick a
+  cycle, with a low-word read in each of the four phases around the carry
+  edge, and at a tick every 7 cycles with random gaps. ``telem_carry`` checks
+  event-log stamps on both sides of the carry in the same way. The load
+  writes the timebase's registers by name, so neither test runs on a netlist,
+  and the checker of tick counting is held off over the edge of the load.
+* The high half of a residency counter stays 0 unless it is loaded.
+  ``telem_carry`` loads one counter (the last core's unthrottled slot) just
+  below 2^32 into its RAM word and pre-counter while ``RESIDENCY_EN`` is clear,
+  gives the testbench's count and the fold checker the same value, and reads
+  it through the carry. This checks the high-word latch with non-zero data and
+  kills mutation row M030. Only bit 32 of the count is seen to change, and the
+  other counters' high halves still stay 0.
 * A V-F table commit that is accepted after a lowering's target is on
   ``m_vr_vid`` does not hold the request back, also when a stray acknowledge
   delays the request by some cycles. The ceiling falls at the commit cycle

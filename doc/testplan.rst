@@ -50,7 +50,7 @@ byte strobes                             ``reg_pstrb``
 unmapped and absent registers            ``reg_unmapped``, ``reg_windows``
 lock groups                              ``reg_lock``
 commit at the interval boundary          ``reg_commit``
-microsecond counter pair                 ``reg_usec``
+microsecond counter pair                 ``reg_usec``, ``reg_usec_carry``
 sticky status and interrupt              ``reg_status_race``, ``reg_irq``
 reset in mid-traffic, first access       ``reg_reset_traffic``
 mixed random register traffic            ``reg_random``
@@ -98,7 +98,8 @@ floor budget and flag                    ``pwr_floor``
 quantization against double precision    ``pwr_quantization``
 water-filling over classes and weights   ``alloc_classes``, ``alloc_rounding``
 commit restarts the allocation           ``alloc_commit``
-residency counters                       ``telem_residency``, ``telem_read_race``
+residency counters                       ``telem_residency``, ``telem_read_race``,
+                                         ``telem_carry``
 event log, order and drops               ``telem_log``, ``telem_drop_saturate``
 window access timing                     ``telem_windows``
 telemetry under random traffic           ``telem_random``
@@ -124,6 +125,8 @@ headroom limit below F with the PI value above it      ``pwr_burst_floor``
 window with no dynamic power or no enabled ratio       ``pwr_burst_headroom``
 SHORT_SHIFT and PL_BURST committed at a tick           ``pwr_burst_headroom``
 burst loop enabled at the first tick after reset       ``pwr_burst_first_tick``
+``USEC_LO`` read in the cycle of the carry             ``reg_usec_carry``
+residency read and log stamps across a carry at 2^32   ``telem_carry``
 =====================================================  =========================
 
 Burst limit
