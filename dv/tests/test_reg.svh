@@ -614,14 +614,24 @@ task automatic usec_load_checked(input longint unsigned value);
   regs.record(longint'(cycle) - 1);
 endtask
 
+// Returns the access edges of the low-word reads relative to the edge at
+// which the low word wraps, as bits 0 to 4 for edges -2 to +2. The wrap edge
+// is only known from the start value at one tick a cycle.
 task automatic usec_carry_reads(input longint unsigned start, input int reads,
-                                input bit [31:0] low_after, output int highs_seen[2]);
+                                input bit [31:0] low_after, output int highs_seen[2],
+                                output bit [4:0] near_wrap);
   bit [31:0] data;
   bit [31:0] high;
+  longint wrap_edge;
+  longint offset;
   highs_seen = '{0, 0};
+  near_wrap = '0;
   usec_load_checked(start);
+  wrap_edge = longint'(cycle) - 1 + (64'h1_0000_0000 - start[31:0]);
   repeat (reads) begin
     checked_read(REG_USEC_LO, data);
+    offset = longint'(apb_drv.last_access_edge) - wrap_edge;
+    if (offset >= -2 && offset <= 2) near_wrap[offset+2] = 1'b1;
     checked_read(REG_USEC_HI, high);
     if (high == start[63:32]) highs_seen[0]++;
     else if (high == start[63:32] + 1 && data < low_after) highs_seen[1]++;
@@ -638,6 +648,8 @@ endtask
 task automatic test_reg_usec_carry();
   longint unsigned start;
   int highs_seen[2];
+  bit [4:0] near_wrap;
+  bit [4:0] phases;
   int saved_min;
   int saved_max;
 
@@ -645,23 +657,27 @@ task automatic test_reg_usec_carry();
   saved_max = apb_drv.idle_max;
 
   // ONE TICK A CYCLE
-  // A low read followed by a high read repeats every four cycles, so four
-  // starting values one apart put a low read in each phase of the carry,
-  // its access edge at the carry edge included.
+  // Start values one apart shift the low-word reads against the wrap, so
+  // that one of them has its access edge at the wrap edge.
   usec_timebase({6'd0, 10'd1, 6'd0, 10'd1});
   apb_drv.idle_min = 0;
   apb_drv.idle_max = 0;
+  phases = '0;
   for (int phase = 0; phase < 4; phase++) begin
     start = {32'(2 * phase + 1), 32'hFFFF_FF80 + 32'(phase)};
-    usec_carry_reads(start, 64, 32'd256, highs_seen);
+    usec_carry_reads(start, 64, 32'd256, highs_seen, near_wrap);
+    phases |= near_wrap;
     tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
              $sformatf("phase %0d: %0d high reads before and %0d after the carry", phase,
                        highs_seen[0], highs_seen[1]));
   end
+  tb_info($sformatf("low-word reads at edges -2 to +2 of the wrap: %05b", phases));
+  tb_check(phases[2] && phases[3],
+           $sformatf("no low-word read at the wrap edge or the edge after it (%05b)", phases));
 
   // HIGH WORD ALL ONES BUT ONE
   start = 64'hFFFF_FFFE_FFFF_FFC0;
-  usec_carry_reads(start, 40, 32'd256, highs_seen);
+  usec_carry_reads(start, 40, 32'd256, highs_seen, near_wrap);
   tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
            $sformatf("high word 0x%08h: %0d high reads before and %0d after the carry",
                      start[63:32], highs_seen[0], highs_seen[1]));
@@ -671,7 +687,7 @@ task automatic test_reg_usec_carry();
   apb_drv.idle_min = 0;
   apb_drv.idle_max = 5;
   start = 64'h0000_0100_FFFF_FFF4;
-  usec_carry_reads(start, 50, 32'd64, highs_seen);
+  usec_carry_reads(start, 50, 32'd64, highs_seen, near_wrap);
   tb_check(highs_seen[0] > 0 && highs_seen[1] > 0,
            $sformatf("slow tick: %0d high reads before and %0d after the carry", highs_seen[0],
                      highs_seen[1]));
