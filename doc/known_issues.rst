@@ -71,11 +71,12 @@ Weaknesses
 * The carry from ``USEC_LO`` into ``USEC_HI`` comes 2^32 ticks after reset,
   so ``reg_usec_carry`` loads the counter and the register model just below it
   from the testbench. It reads both words through the carry at one tick a
-  cycle, with a low-word read in each of the four phases around the carry
-  edge, and at a tick every 7 cycles with random gaps. ``telem_carry`` checks
-  event-log stamps on both sides of the carry in the same way. The load
-  writes the timebase's registers by name, so neither test runs on a netlist,
-  and the checker of tick counting is held off over the edge of the load.
+  cycle, with low-word reads at every edge from two before to two after the
+  wrap of the low word, and at a tick every 7 cycles with random gaps.
+  ``telem_carry`` checks event-log stamps on both sides of the carry in the
+  same way. The load writes the timebase's registers by name, so neither test
+  runs on a netlist, and the checker of tick counting is held off over the
+  edge of the load. The wrap of the whole 64-bit count is not reached.
 * The high half of a residency counter stays 0 unless it is loaded.
   ``telem_carry`` loads one counter (the last core's unthrottled slot) just
   below 2^32 into its RAM word and pre-counter while ``RESIDENCY_EN`` is clear,
