@@ -121,6 +121,32 @@ The margin code is registered at the port, compared and held in the state
 register, and registered once more as ``core_skip`` in the resolver. The quiet
 count is 16 bits per core.
 
+Commit paths
+~~~~~~~~~~~~
+
+A commit loads every active copy at the end of the commit cycle (edge 1).
+No unit registers its configuration again, so a field enters the pipeline
+at the first stage that reads it. The edges below count from the commit
+cycle.
+
+=============================  ===========================================  ===============
+Field                          Registers that take it (edge)                Cores' ratio
+=============================  ===========================================  ===============
+caps, ``SW_CAP``               resolver stage 0 (2)                         4
+``PIN_CTRL`` mode, force       ``prochot_n_oe``, external state in          5
+and ``VRHOT_EN``               ``kpu_pin`` (2)
+thresholds and hysteresis      compare flags in ``kpu_sensor_channel``      6
+                               (2), zone warm, chip hot and trip latch
+                               (3), ``thermtrip_n`` and ``prochot_n_oe``
+                               (4)
+``DROOP_EN``                   droop state (2), ``core_skip`` (3)           5 (heavy)
+accepted V-F table             accepted table after its check (2)           5 (point 0)
+=============================  ===========================================  ===============
+
+A threshold is compared with the values that the trim stage already holds,
+so it skips the capture and trim stages of a new sample and reaches the
+zone and chip states one edge after its compare flags.
+
 DVFS sequencer
 ~~~~~~~~~~~~~~
 
@@ -251,6 +277,8 @@ Timing rules
   approximation.
 * Every counter that meets a programmed limit compares with greater-or-equal
   and saturates, so a commit that lowers a limit fires in the next cycle.
+  The DVFS hold is compared only at a tick, where the need is sampled, so a
+  lowered ``DVFS_HOLD`` fires at the first tick after its commit.
 
 Rules added by the design review
 --------------------------------

@@ -345,6 +345,14 @@ Field rules
 * Every count that meets a programmed limit compares with greater-or-equal and
   saturates. A commit that lowers a limit applies to the count in progress, so
   the event fires in the next cycle.
+* ``DVFS_HOLD`` is the exception. The hold counts ticks and is judged only at
+  a tick, on the need sampled at that tick, and a commit comes at an interval
+  boundary, which is itself a tick. The tick of the commit is judged with the
+  old hold. A lowered hold is met at the first later tick at which the count,
+  that tick included, reaches it, so a commit that lowers ``DVFS_HOLD`` below
+  the ticks already counted starts the lowering at the first tick after the
+  commit, and the lowering latencies of Voltage sequencing count from that
+  tick.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -544,34 +552,68 @@ Every path has a fixed latency. Bounds are given from a port, in the
 convention above. W is the programmed filter width of the change (assert or
 deassert), at least 1.
 
-=============================================  ==========================  =========  ======
-Path                                           Output                      Design     Bound
-=============================================  ==========================  =========  ======
-``prochot_n_i`` change                         every core's m_clk_ratio    W + 5      W + 8
-``prochot_n_i`` change                         every core's core_clk_en    W + 6      W + 8
-``vrhot_n_i[z]`` change                        plane z cores' ratio        W + 5      W + 8
-``vrhot_n_i[z]`` change                        plane z cores' enable       W + 6      W + 8
-``sensor_toggle`` with a code crossing T1      prochot_n_oe                6          8
-``sensor_toggle`` with a code crossing TRIP    thermtrip_n                 6          8
-``sensor_toggle`` with a code crossing T0/T1   affected cores' ratio       8          10
-``sensor_toggle`` with a tripping code         every core's enable low     9          10
-``droop_margin`` crossing                      that core's core_skip       3          3
-``droop_margin`` below HEAVY                   that core's ratio           5          5
-commit cycle with a lower SW or source cap     that core's ratio           4          4
-commit cycle with a lower duty cap             that core's enable          5          5
-commit cycle with a lower accepted point 0     a tripped core's ratio      5          5
-=============================================  ==========================  =========  ======
+=================================================  ==========================  ======  =====
+Path                                               Output                      Design  Bound
+=================================================  ==========================  ======  =====
+``prochot_n_i`` change                             every core's m_clk_ratio    W + 5   W + 8
+``prochot_n_i`` change                             every core's core_clk_en    W + 6   W + 8
+``vrhot_n_i[z]`` change                            plane z cores' ratio        W + 5   W + 8
+``vrhot_n_i[z]`` change                            plane z cores' enable       W + 6   W + 8
+``sensor_toggle`` with a code crossing T1          prochot_n_oe                6       8
+``sensor_toggle`` with a code crossing TRIP        thermtrip_n                 6       8
+``sensor_toggle`` with a code crossing T0/T1       affected cores' ratio       8       10
+``sensor_toggle`` with a tripping code             every core's enable low     9       10
+``droop_margin`` crossing                          that core's core_skip       3       3
+``droop_margin`` below HEAVY                       that core's ratio           5       5
+commit cycle with a lower SW or source cap         that core's ratio           4       4
+commit cycle with a lower duty cap                 that core's enable          5       5
+commit cycle with a lower accepted point 0         a tripped core's ratio      5       5
+commit cycle of a mode that asserts PROCHOT        every core's m_clk_ratio    5       5
+commit cycle of a mode that asserts PROCHOT        every core's core_clk_en    6       6
+commit cycle of a new drive request                prochot_n_oe                2       2
+commit cycle of ``VRHOT_EN`` that asserts VRHOT    plane z cores' ratio        5       5
+commit cycle of ``VRHOT_EN`` that asserts VRHOT    plane z cores' enable       6       6
+commit cycle of a threshold that sets a state      affected cores' ratio       6       6
+commit cycle of a threshold that moves chip hot    prochot_n_oe                4       4
+commit cycle of a threshold that trips             thermtrip_n                 4       4
+commit cycle of a threshold that trips             every core's enable low     7       7
+commit cycle that sets ``DROOP_EN`` in a droop     that core's core_skip       3       3
+commit cycle that sets ``DROOP_EN`` below HEAVY    that core's ratio           5       5
+=================================================  ==========================  ======  =====
 
-The THERMTRIP cap is the ratio of accepted point 0. The table check takes the
-cycle after the commit and the accepted table is loaded at its end, one cycle
-later than a committed cap, so a new point 0 reaches the cores after the
-resolver's three stages at the commit plus 5.
+The commit rows are exact. A commit loads every active copy at edge 1, and
+each unit reads its fields from there:
+
+* The THERMTRIP cap is the ratio of accepted point 0. The table check takes
+  the cycle after the commit and the accepted table is loaded at its end, one
+  cycle later than a committed cap, so a new point 0 reaches the cores after
+  the resolver's three stages at the commit plus 5.
+* ``PIN_CTRL`` and ``VRHOT_EN`` are applied by the pin unit's output
+  registers at edge 2. A mode that asserts the external PROCHOT state (an
+  input mode set while the filter state, the drive or the blanking window is
+  asserted) or a ``VRHOT_EN`` bit set while the plane's filter state is
+  asserted therefore caps the cores one cycle later than a committed cap. A
+  new drive request is a change of ``PROCHOT_OUT_EN`` or ``PROCHOT_FORCE``
+  that moves ``prochot_n_oe``, in either direction.
+* ``THERM_T0``, ``THERM_T1`` and ``THERM_TRIP``, with the hysteresis H0 and
+  H1, are compared with the trimmed values that the sensors already hold, as
+  a new sample would be at its edge 4. The compare flags change at edge 2,
+  the zone warm, chip hot and trip states at edge 3, ``thermtrip_n`` and
+  ``prochot_n_oe`` at edge 4, and the cores' ratios after the resolver's
+  three stages at edge 6. A state is set by a threshold lowered to or below
+  a valid value, and ended by a threshold or hysteresis that puts its release
+  level above every valid value of the zone (or chip). A commit that ends
+  chip hot drops ``prochot_n_oe`` at edge 4.
+* A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
+  set bit as for a cleared one, so a core whose margin is already below
+  LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
 
 The bounds are for a cap taking effect. A release raises the target, so it
-follows the raise rule and takes the dwell on top of the path latency. A
-lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the ceiling
-register changes.
-The droop rows apply once the droop unit is in the build.
+follows the raise rule. With a rise of at least HYST, the new ratio shows
+``DWELL - 1`` cycles after the cycle in which a cap on the same path would
+show. A lowering of the ceiling reaches ``m_clk_ratio`` 2 cycles after the
+ceiling register changes. The droop rows apply once the droop unit is in the
+build.
 
 Droop response
 ~~~~~~~~~~~~~~
@@ -588,7 +630,9 @@ next stage (edge 2).
   ``QUIET`` consecutive samples (0 acts as 1). A heavy state that falls back to
   a light droop stays heavy until that release.
 * A core whose ``DROOP_EN`` bit is clear has neither state, from the edge
-  after the commit loads the active copy.
+  after the commit loads the active copy. A bit that is set takes effect at
+  the same edge, so a core whose code is already below a threshold enters
+  its states there (see Latency bounds).
 * The rise of a core's heavy state sets ``STATUS.DROOP_HEAVY`` and logs an
   event with the core's index.
 
@@ -641,7 +685,8 @@ the sequencer has committed to.
   ``m_vr_req`` rises. A need that rises after that cycle no longer abandons
   it. ``PLANE_STATE`` shows the previous state during that setup cycle.
 * The hold counts ticks. A tick at which the need is not below the
-  acknowledged VID restarts it, and ``DVFS_HOLD`` of 0 acts as 1.
+  acknowledged VID restarts it, and ``DVFS_HOLD`` of 0 acts as 1. A lowered
+  hold applies from the first tick after its commit (see Field rules).
 * ``m_vr_vid`` takes the requested VID one cycle before ``m_vr_req`` rises.
 * The fault state of every faulted plane ends once software has cleared
   ``STATUS.VR_TIMEOUT``, which is one bit for all planes.
