@@ -48,6 +48,38 @@ localparam int DV_FAULT = 7;
 // Safe VID that stands for the boot ceiling, below every table point
 localparam int BOOT_CEILING_VID = -1;
 
+// COMMIT LATENCIES
+// Exact latencies from a commit cycle to the ports, as the interface
+// specification gives them in Latency bounds.
+localparam int COMMIT_CAP_RATIO = 4;        // lower SW or source cap
+localparam int COMMIT_MODE_RATIO = 5;       // mode or VRHOT_EN that asserts a state
+localparam int COMMIT_DRIVE_OE = 2;         // new drive request
+localparam int COMMIT_THRESHOLD_RATIO = 6;  // threshold that sets a zone or chip state
+localparam int COMMIT_DROOP_EN_SKIP = 3;    // DROOP_EN set in a droop
+
+// Steps of the model from a field it takes to the port, counted as a commit
+// latency. A source state taken in a step caps the ratio like a cap committed
+// in it, and a threshold passes the zone and chip states one step before.
+localparam int MODEL_SOURCE_RATIO = COMMIT_CAP_RATIO;
+localparam int MODEL_DRIVE_OE = 2;
+localparam int MODEL_THRESHOLD_RATIO = COMMIT_CAP_RATIO + 1;
+localparam int MODEL_DROOP_EN_SKIP = 3;
+
+// Steps that each field waits after the commit before the model takes it
+localparam int MODE_DELAY = COMMIT_MODE_RATIO - MODEL_SOURCE_RATIO;
+localparam int DRIVE_DELAY = COMMIT_DRIVE_OE - MODEL_DRIVE_OE;
+localparam int THRESHOLD_DELAY = COMMIT_THRESHOLD_RATIO - MODEL_THRESHOLD_RATIO;
+localparam int DROOP_EN_DELAY = COMMIT_DROOP_EN_SKIP - MODEL_DROOP_EN_SKIP;
+localparam int FIELD_LINE = 4;  // longest delay plus one
+
+// Committed fields of the pin, sensor and droop units on their way to the model
+typedef struct {
+  bit in_en, out_en, force_on;
+  bit [KPU_MAX_PLANES-1:0] vrhot_en;
+  int t0, h0, t1, h1, trip;
+  bit [KPU_MAX_CORES-1:0] droop_en;
+} kpu_unit_fields;
+
 typedef struct {
   longint unsigned at;  // first step whose ratios use the table
   int vid[16];
@@ -90,7 +122,7 @@ class kpu_refmodel;
   int settle;
   bit trip_en, loss_trip_en;
   int t0, h0, t1, h1, trip_level, range_low, range_high, stale_ticks;
-  int cmp_t0, cmp_h0, cmp_t1, cmp_h1, cmp_trip;  // thresholds as the compare stage holds them
+  int cmp_t0, cmp_h0, cmp_t1, cmp_h1, cmp_trip;  // thresholds as the model compares them
   int trim[];
   int cap_prochot_ratio, cap_prochot_duty;
   int cap_vrhot_ratio, cap_vrhot_duty;
@@ -111,9 +143,13 @@ class kpu_refmodel;
   // TIMEBASE
   int tick_count;
 
+  // COMMITTED FIELDS IN FLIGHT
+  kpu_unit_fields field_line[FIELD_LINE];  // newest first
+  bit in_en_q, out_en_q, force_q;
+  bit [KPU_MAX_PLANES-1:0] vrhot_en_q;
+  bit droop_en_q[];
+
   // PROCHOT_N
-  bit in_en_q;  // PROCHOT_IN_EN as the external state register holds it
-  bit [KPU_MAX_PLANES-1:0] vrhot_en_q;  // VRHOT_EN as the plane state registers hold it
   bit p_sync1, p_sync2, p_filt;
   int p_count;
   bit blank_on;
@@ -264,6 +300,7 @@ class kpu_refmodel;
     power_cap = new[num_cores];
     pcap_next = new[num_cores];
     droop_en = new[num_cores];
+    droop_en_q = new[num_cores];
     margin_reg = new[num_cores];
     skip_state = new[num_cores];
     heavy_state = new[num_cores];
@@ -460,22 +497,50 @@ class kpu_refmodel;
     end
   endfunction
 
-  function void load_compare_thresholds();
-    cmp_t0 = t0;
-    cmp_h0 = h0;
-    cmp_t1 = t1;
-    cmp_h1 = h1;
-    cmp_trip = trip_level;
+  function kpu_unit_fields unit_fields();
+    kpu_unit_fields f;
+    f.in_en = prochot_in_en;
+    f.out_en = prochot_out_en;
+    f.force_on = prochot_force;
+    f.vrhot_en = vrhot_en;
+    f.t0 = t0;
+    f.h0 = h0;
+    f.t1 = t1;
+    f.h1 = h1;
+    f.trip = trip_level;
+    f.droop_en = '0;
+    for (int c = 0; c < num_cores; c++) f.droop_en[c] = droop_en[c];
+    return f;
+  endfunction
+
+  // Moves the committed fields one step along, and takes each one that has
+  // waited out its delay.
+  function void field_step(bit at_reset);
+    kpu_unit_fields f;
+    for (int k = FIELD_LINE - 1; k > 0; k--) field_line[k] = at_reset ? unit_fields() : field_line[k-1];
+    field_line[0] = unit_fields();
+    f = field_line[MODE_DELAY];
+    in_en_q = f.in_en;
+    vrhot_en_q = f.vrhot_en;
+    f = field_line[DRIVE_DELAY];
+    out_en_q = f.out_en;
+    force_q = f.force_on;
+    f = field_line[THRESHOLD_DELAY];
+    cmp_t0 = f.t0;
+    cmp_h0 = f.h0;
+    cmp_t1 = f.t1;
+    cmp_h1 = f.h1;
+    cmp_trip = f.trip;
+    f = field_line[DROOP_EN_DELAY];
+    for (int c = 0; c < num_cores; c++) droop_en_q[c] = f.droop_en[c];
   endfunction
 
   // RESET
   function void reset_state();
     reset_config();
-    load_compare_thresholds();
+    field_step(1'b1);
     tick_count = 0;
 
-    in_en_q = prochot_in_en;
-    vrhot_en_q = vrhot_en;
     trip_ratio_q = trip_ratio;
     p_sync1 = 1'b1;
     p_sync2 = 1'b1;
@@ -740,7 +805,7 @@ class kpu_refmodel;
       skip_out[c] = skip_state[c];
       below_light = margin_reg[c] < light;
       below_heavy = margin_reg[c] < heavy;
-      if (!droop_unit || !droop_en[c]) begin
+      if (!droop_unit || !droop_en_q[c]) begin
         skip_state[c] = 1'b0;
         heavy_state[c] = 1'b0;
         quiet_count[c] = 0;
@@ -778,7 +843,7 @@ class kpu_refmodel;
     end
 
     // PROCHOT_N DRIVE AND TRIP OUTPUT
-    oe_next = prochot_out_en && (hot || prochot_force);
+    oe_next = out_en_q && (hot || force_q);
     thermtrip_n = !trip;
 
     // PROCHOT_N FILTER AND BLANKING
@@ -842,11 +907,6 @@ class kpu_refmodel;
       if (trip_en && hot_count >= 2) trip = 1'b1;
     end
 
-    // The design compares the trimmed values with the thresholds in the
-    // stage ahead of the zone and chip states, so a committed threshold
-    // reaches those states one cycle after a committed trim would.
-    load_compare_thresholds();
-
     // SENSOR VALUES FROM THE CAPTURED CODES
     for (int i = 0; i < num_sensors; i++) begin
       int tv;
@@ -885,11 +945,6 @@ class kpu_refmodel;
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
       if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[15:0]) | (data[15:0] & mask[15:0]);
     end
-    // The pin unit registers the external and VRHOT states with their
-    // enables, so a committed mode or VRHOT_EN reaches the resolver one
-    // cycle after a committed cap.
-    in_en_q = prochot_in_en;
-    vrhot_en_q = vrhot_en;
     // The table check takes the cycle after a commit, so an accepted point 0
     // reaches the THERMTRIP cap one cycle after a committed cap.
     trip_ratio_q = trip_ratio;
@@ -910,6 +965,7 @@ class kpu_refmodel;
         need_table_change();
       end
     end
+    field_step(1'b0);
     if (apb_write_done(s)) begin
       if (addr == REG_COMMIT && data[0] && s.pstrb[0]) pending = 1'b1;
       if (wmask.exists(addr)) begin
@@ -1419,6 +1475,8 @@ class kpu_refmodel;
           end else begin
             due_steps[z] = 0;
           end
+          // The hold is judged at a tick with the hold in force in that
+          // cycle, so a lowered DVFS_HOLD counts from the tick after its commit.
           if (tick) begin
             int lowest, highest;
             lowest = 255;
