@@ -1407,6 +1407,269 @@
     tb_check(data[6], "STATUS.SENSOR_STALE clear after every sensor went stale");
   endtask
 
+  // COMMIT LATENCIES
+  // Exact latencies of a commit in the interface specification (Latency
+  // bounds), counted with the loading edge as edge 1.
+  localparam int PS_COMMIT_MODE_RATIO = 5;
+  localparam int PS_COMMIT_MODE_ENABLE = 6;
+  localparam int PS_COMMIT_DRIVE = 2;
+  localparam int PS_COMMIT_THRESHOLD_RATIO = 6;
+  localparam int PS_COMMIT_THRESHOLD_PIN = 4;
+  localparam int PS_COMMIT_TRIP_ENABLE = 7;
+  localparam int PS_RING = 512;
+
+  // Port history sampled between edges. Like the watch of ps_off_pulses, it
+  // runs as a branch started by the test, not as an always block.
+  bit ps_ring_on = 1'b0;
+  logic [NUM_CORES*8-1:0] ps_ring_ratio[PS_RING];
+  logic [NUM_CORES-1:0] ps_ring_en[PS_RING];
+  logic ps_ring_oe[PS_RING];
+  logic ps_ring_trip_n[PS_RING];
+
+  task automatic ps_ring_start();
+    if (ps_ring_on) return;
+    ps_ring_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        ps_ring_ratio[cycle%PS_RING] = m_clk_ratio;
+        ps_ring_en[cycle%PS_RING] = core_clk_en;
+        ps_ring_oe[cycle%PS_RING] = prochot_n_oe;
+        ps_ring_trip_n[cycle%PS_RING] = thermtrip_n;
+      end
+    join_none
+  endtask
+
+  // What a sample must show: every core of mask at ratio (or at its steady
+  // ratio when ratio is negative) and with enable, and the pads at oe and
+  // thermtrip_n. A negative enable, oe or trip leaves that output out.
+  function automatic bit ps_sample_shows(input longint unsigned k, input bit [NUM_CORES-1:0] mask,
+                                         input int ratio, input int enable, input int oe, input int trip_n);
+    int i;
+    i = int'(k % PS_RING);
+    if (oe >= 0 && ps_ring_oe[i] !== oe[0]) return 1'b0;
+    if (trip_n >= 0 && ps_ring_trip_n[i] !== trip_n[0]) return 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!mask[c]) continue;
+      if (ratio != -2 && int'(ps_ring_ratio[i][c*8+:8]) != ((ratio < 0) ? ps_base_ratio[c] : ratio)) return 1'b0;
+      if (enable >= 0 && ps_ring_en[i][c] !== enable[0]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Latency from the loading edge at which the outputs took what is asked
+  // and kept it to the last sample, or -1 when the last sample does not show
+  // it. A latency of 1 or less means the outputs showed it before the load.
+  function automatic int ps_commit_latency(input longint unsigned load, input bit [NUM_CORES-1:0] mask,
+                                           input int ratio, input int enable, input int oe, input int trip_n);
+    longint unsigned last;
+    last = cycle - 1;
+    if (last - load + 2 >= PS_RING) begin
+      tb_fail($sformatf("port history holds %0d cycles, not the %0d asked for", PS_RING, last - load + 2));
+      return -1;
+    end
+    if (!ps_sample_shows(last, mask, ratio, enable, oe, trip_n)) return -1;
+    for (longint unsigned k = last; k >= load; k--)
+      if (!ps_sample_shows(k - 1, mask, ratio, enable, oe, trip_n)) return int'(k - load + 1);
+    return 0;
+  endfunction
+
+  task automatic ps_expect_latency(input longint unsigned load, input bit [NUM_CORES-1:0] mask,
+                                   input int ratio, input int enable, input int oe, input int trip_n,
+                                   input int expected, input string what);
+    int latency;
+    latency = ps_commit_latency(load, mask, ratio, enable, oe, trip_n);
+    tb_measure(what, latency, expected);
+    tb_check(latency == expected, $sformatf("%s: latency %0d, specified %0d", what, latency, expected));
+  endtask
+
+  // Cores outside mask keep their steady ratio and full enable from the load on.
+  task automatic ps_expect_untouched(input longint unsigned load, input bit [NUM_CORES-1:0] mask,
+                                     input string what);
+    tb_check(ps_commit_latency(load, ~mask, -1, 1, -1, -1) == 0,
+             $sformatf("%s: a core outside the scope moved", what));
+  endtask
+
+  function automatic bit ps_at_base();
+    for (int c = 0; c < NUM_CORES; c++) if (ps_ratio(c) != ps_base_ratio[c] || core_clk_en[c] !== 1'b1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Commit whose loading edge is returned, with COMMIT_DONE cleared for the
+  // scoreboard, and the port history filled to 20 edges after the load.
+  task automatic ps_watched_commit(output longint load);
+    ps_timed_commit(load);
+    reg_write(REG_STATUS, 32'h1);
+    ps_wait_until(load + 20);
+  endtask
+
+  function automatic bit [31:0] ps_pin_word(input bit in_en, input bit out_en, input bit force_on,
+                                            input bit [7:0] vrhot_en);
+    bit [31:0] value;
+    value = ps_pin_ctrl(in_en, out_en, force_on);
+    for (int z = 0; z < NUM_PLANES; z++) value[8+z] = vrhot_en[z];
+    return value;
+  endfunction
+
+  task automatic ps_commit_setup();
+    sb_start();
+    ps_ring_start();
+    u_prochot.set_rise_cycles(0);
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, ps_pair(PS_TICK, 1));
+    reg_write(REG_RESOLVE_CTRL, ps_pair(1, 1));
+    reg_write(REG_PROCHOT_FILTER, ps_pair(1, 1));
+    reg_write(REG_VRHOT_FILTER, ps_pair(1, 1));
+    reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b0, 1'b0, 8'h00));
+    ps_sb_commit();
+    ps_wait_steady();
+    tb_check(ps_min_base() > 1, $sformatf("steady ratio %0d leaves no room for a cap", ps_min_base()));
+  endtask
+
+  // PIN_CTRL_COMMIT
+  // The PROCHOT_N line and one plane's VRHOT_N are asserted while the input
+  // or VRHOT_EN is off, and a commit turns it on. The drive follows
+  // PROCHOT_OUT_EN and PROCHOT_FORCE.
+  task automatic pin_ctrl_commit();
+    longint load;
+    ps_commit_setup();
+
+    for (int round = 0; round < 3; round++) begin
+      int ratio, z;
+      bit bidir;
+      ratio = $urandom_range(1, ps_min_base() - 1);
+      z = $urandom_range(0, NUM_PLANES - 1);
+      bidir = round[0];
+      reg_write(REG_CAP_PROCHOT, ps_cap(ratio, 0));
+      reg_write(REG_CAP_VRHOT, ps_cap(ratio, 0));
+      ps_sb_commit();
+      tb_info($sformatf("round %0d: cap ratio %0d, plane %0d, %s", round, ratio, z,
+                        bidir ? "bidirectional" : "input-only"));
+
+      // input mode with the line already low
+      @(posedge clk);
+      u_prochot.other_drive(1'b1);
+      wait_cycles(20);
+      tb_check(ps_at_base(), "line capped the cores with the input off");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b1, bidir, 1'b0, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '1, ratio, -1, -1, -1, PS_COMMIT_MODE_RATIO, "input mode commit to every core's ratio");
+      ps_expect_latency(load, '1, -2, 0, -1, -1, PS_COMMIT_MODE_ENABLE, "input mode commit to every core's enable");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b0, 1'b0, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '1, -1, -1, -1, -1, PS_COMMIT_MODE_RATIO, "off mode commit to every core's ratio");
+      @(posedge clk);
+      u_prochot.other_drive(1'b0);
+      ps_wait_steady(500);
+
+      // drive request in output-only mode, no caps
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b1, 1'b1, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '0, -2, -1, 1, -1, PS_COMMIT_DRIVE, "PROCHOT_FORCE commit to prochot_n_oe high");
+      ps_expect_untouched(load, '0, "drive in output-only mode");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b1, 1'b0, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '0, -2, -1, 0, -1, PS_COMMIT_DRIVE, "PROCHOT_FORCE clear to prochot_n_oe low");
+
+      // bidirectional with force: the own drive asserts the external state
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b1, 1'b1, 1'b1, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '0, -2, -1, 1, -1, PS_COMMIT_DRIVE, "bidirectional force commit to prochot_n_oe");
+      ps_expect_latency(load, '1, -2, 0, -1, -1, PS_COMMIT_MODE_ENABLE,
+                        "bidirectional force commit to every core's enable");
+      ps_expect_latency(load, '1, ratio, -1, -1, -1, PS_COMMIT_MODE_RATIO,
+                        "bidirectional force commit to every core's ratio");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b0, 1'b0, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, '0, -2, -1, 0, -1, PS_COMMIT_DRIVE, "off mode commit to prochot_n_oe low");
+      ps_wait_steady(500);
+
+      // VRHOT_EN of one plane with its VRHOT_N already low
+      @(posedge clk);
+      u_vr.set_vrhot(z, 1'b1);
+      wait_cycles(20);
+      tb_check(ps_at_base(), "VRHOT_N capped the cores with VRHOT_EN clear");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b0, 1'b0, 8'h01 << z));
+      ps_watched_commit(load);
+      ps_expect_latency(load, ps_plane_mask(z), ratio, -1, -1, -1, PS_COMMIT_MODE_RATIO,
+                        "VRHOT_EN commit to the plane's ratio");
+      ps_expect_latency(load, ps_plane_mask(z), -2, 0, -1, -1, PS_COMMIT_MODE_ENABLE,
+                        "VRHOT_EN commit to the plane's enable");
+      ps_expect_untouched(load, ps_plane_mask(z), "VRHOT_EN of one plane");
+      reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b0, 1'b0, 8'h00));
+      ps_watched_commit(load);
+      ps_expect_latency(load, ps_plane_mask(z), -1, -1, -1, -1, PS_COMMIT_MODE_RATIO,
+                        "VRHOT_EN clear to the plane's ratio");
+      @(posedge clk);
+      u_vr.set_vrhot(z, 1'b0);
+      ps_wait_steady(500);
+    end
+    sb_finish("pin_ctrl_commit");
+  endtask
+
+  // SENSOR_THRESHOLD_COMMIT
+  // Every sensor holds a fixed code, one sensor of a zone a higher one, and
+  // commits move the thresholds across the held values.
+  task automatic sensor_threshold_commit();
+    int ratio, z, s, s2, code;
+    bit [NUM_CORES-1:0] zone;
+    longint load;
+    ps_commit_setup();
+    ratio = $urandom_range(1, ps_min_base() - 1);
+    reg_write(REG_CAP_THERMAL, ps_cap(ratio, 32));
+    reg_write(REG_PIN_CTRL, ps_pin_word(1'b0, 1'b1, 1'b0, 8'h00));
+    reg_write(REG_THERM_T0, ps_pair(700, 8));
+    reg_write(REG_THERM_T1, ps_pair(800, 8));
+    reg_write(REG_THERM_TRIP, 1000);
+    ps_sb_commit();
+    ps_sensors_start(300);
+    z = $urandom_range(0, NUM_PLANES - 1);
+    s = z * PS_SPZ + $urandom_range(0, PS_SPZ - 1);
+    do s2 = $urandom_range(0, NUM_SENSORS - 1); while (s2 == s);
+    code = $urandom_range(400, 600);
+    zone = ps_plane_mask(z);
+    u_sensors.send(s, code);
+    wait_cycles(2 * PS_PERIOD);
+    ps_wait_steady(500);
+    tb_info($sformatf("sensor %0d of zone %0d at %0d, cap ratio %0d", s, z, code, ratio));
+
+    // zone warm set by T0, held by H0, ended by a narrower H0
+    reg_write(REG_THERM_T0, ps_pair(code - $urandom_range(0, 20), 30));
+    ps_watched_commit(load);
+    ps_expect_latency(load, zone, ratio, -1, -1, -1, PS_COMMIT_THRESHOLD_RATIO, "T0 commit to the zone's ratio");
+    ps_expect_untouched(load, zone, "T0 commit");
+    reg_write(REG_THERM_T0, ps_pair(code + 10, 30));
+    ps_watched_commit(load);
+    tb_check(ps_commit_latency(load, zone, ratio, -1, -1, -1) == 0, "zone warm ended inside H0");
+    reg_write(REG_THERM_T0, ps_pair(code + 10, 9));
+    ps_watched_commit(load);
+    ps_expect_latency(load, zone, -1, -1, -1, -1, PS_COMMIT_THRESHOLD_RATIO, "H0 commit to the zone's release");
+    ps_expect_untouched(load, zone, "H0 commit");
+
+    // chip hot set by T1 and ended by H1
+    reg_write(REG_THERM_T1, ps_pair(code, 5));
+    ps_watched_commit(load);
+    ps_expect_latency(load, '0, -2, -1, 1, -1, PS_COMMIT_THRESHOLD_PIN, "T1 commit to prochot_n_oe high");
+    ps_expect_latency(load, '1, ratio, -1, -1, -1, PS_COMMIT_THRESHOLD_RATIO, "T1 commit to every core's ratio");
+    reg_write(REG_THERM_T1, ps_pair(code + 5, 5));
+    ps_watched_commit(load);
+    tb_check(ps_commit_latency(load, '0, -2, -1, 1, -1) == 0, "chip hot ended inside H1");
+    reg_write(REG_THERM_T1, ps_pair(code + 5, 4));
+    ps_watched_commit(load);
+    ps_expect_latency(load, '0, -2, -1, 0, -1, PS_COMMIT_THRESHOLD_PIN, "H1 commit to prochot_n_oe low");
+    ps_expect_latency(load, '1, -1, -1, -1, -1, PS_COMMIT_THRESHOLD_RATIO, "H1 commit to every core's release");
+
+    // trip by two sensors at a lowered TRIP
+    u_sensors.send(s2, code);
+    wait_cycles(2 * PS_PERIOD);
+    tb_check(thermtrip_n === 1'b1, "trip before the TRIP commit");
+    reg_write(REG_THERM_TRIP, code - $urandom_range(0, 20));
+    ps_watched_commit(load);
+    ps_expect_latency(load, '0, -2, -1, -1, 0, PS_COMMIT_THRESHOLD_PIN, "TRIP commit to thermtrip_n");
+    ps_expect_latency(load, '1, -2, 0, -1, -1, PS_COMMIT_TRIP_ENABLE, "TRIP commit to every core's enable low");
+    sb_finish("sensor_threshold_commit");
+  endtask
+
   task automatic dispatch_pin_sensor(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1423,6 +1686,8 @@
       "sensor_trip_two": sensor_trip_two();
       "sensor_hysteresis": sensor_hysteresis();
       "sensor_rc_random": sensor_rc_random();
+      "pin_ctrl_commit": pin_ctrl_commit();
+      "sensor_threshold_commit": sensor_threshold_commit();
       default: found = 1'b0;
     endcase
   endtask
