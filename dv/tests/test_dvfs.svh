@@ -523,6 +523,76 @@
     sb_finish("droop_enable_mid");
   endtask
 
+  // DROOP_ENABLE_SET
+  // A core whose DROOP_EN bit is clear sees a droop code and has neither
+  // state. Setting the bit with the code still low starts its states at the
+  // edge after the load, so the skip follows at edge 3 of the commit and a
+  // heavy droop caps the ratio at edge 5.
+  localparam int DV_COMMIT_SKIP = 3;
+  localparam int DV_COMMIT_DROOP_RATIO = 5;
+
+  task automatic droop_enable_set();
+    int ctrl;
+    bit value;
+    dv_begin();
+    dv_ring_start(0);
+    dv_raise_all();
+    dv_droop_ctrl(30, 20, 12, ctrl);
+    reg_write(REG_DROOP_CAP, 40);
+    dv_commit();
+    reg_write(REG_STATUS, 32'h1 << STS_DROOP_HEAVY);
+    dv_log_mark();
+
+    for (int t = 0; t < 6; t++) begin
+      int core, code, latency;
+      bit heavy;
+      longint unsigned change, load;
+      core = $urandom_range(NUM_CORES - 1);
+      heavy = (t % 2 == 0);
+      code = heavy ? $urandom_range(19) : 20 + $urandom_range(9);
+      dv_watch = core;
+      dv_droop_en_except(core);
+      dv_commit();
+
+      // droop with the bit clear
+      dv_margin(core, code, change);
+      wait_cycles(30);
+      tb_check(dv_skip_edge(change, 1'b0) == 0, $sformatf("core %0d skipped with DROOP_EN clear", core));
+      tb_check(dv_ratio_edge(change, 255) == 0, $sformatf("core %0d capped with DROOP_EN clear", core));
+      dv_status(STS_DROOP_HEAVY, 1'b0, value);
+      tb_check(!value, "DROOP_HEAVY set with DROOP_EN clear");
+
+      // set with the code still low
+      dv_droop_en_except(-1);
+      dv_commit_edge(load);
+      wait_cycles(20);
+      latency = dv_skip_edge(load, 1'b1) + 1;
+      tb_measure("DROOP_EN set in a droop, commit to core_skip", latency, DV_COMMIT_SKIP);
+      tb_check(latency == DV_COMMIT_SKIP, $sformatf("core %0d skip from edge %0d of the commit that set DROOP_EN, not %0d",
+                                                    core, latency, DV_COMMIT_SKIP));
+      if (heavy) begin
+        latency = dv_ratio_edge(load, 40) + 1;
+        tb_measure("DROOP_EN set below HEAVY, commit to the core's ratio", latency, DV_COMMIT_DROOP_RATIO);
+        tb_check(latency == DV_COMMIT_DROOP_RATIO,
+                 $sformatf("core %0d capped from edge %0d of the commit that set DROOP_EN, not %0d", core, latency,
+                           DV_COMMIT_DROOP_RATIO));
+      end else begin
+        tb_check(dv_ratio_edge(load, 255) == 0, "light droop capped the ratio after DROOP_EN was set");
+      end
+      dv_status(STS_DROOP_HEAVY, 1'b1, value);
+      tb_check(value == heavy, $sformatf("DROOP_HEAVY %0b after DROOP_EN was set in a %s droop", value,
+                                         heavy ? "heavy" : "light"));
+      dv_check_droop_events(core, heavy ? 1 : 0, "DROOP_EN set in a droop");
+
+      // quiet release
+      dv_margin(core, 63, change);
+      wait_cycles(12 + DV_DWELL + 20);
+      tb_check(dv_skip_edge(change, 1'b0) == 14, $sformatf("core %0d skip not released at edge QUIET + 2", core));
+      tb_check(dv_core_ratio(core) == 255, $sformatf("core %0d not back at 255 after the release", core));
+    end
+    sb_finish("droop_enable_set");
+  endtask
+
   // DROOP_QUIET
   // The release comes once the code has been at or above both thresholds for
   // QUIET samples, so core_skip falls at edge QUIET + 2 of the quiet code
@@ -1518,6 +1588,77 @@
     sb_finish("dvfs_random");
   endtask
 
+  // DVFS_HOLD_COMMIT
+  // One plane's need falls while DVFS_HOLD is far above the wait, and a
+  // commit then lowers the hold in the middle of the count. The hold is
+  // judged at ticks, so the lowering starts at the first tick after the
+  // commit at which the count reaches the new hold, and its target is on
+  // m_vr_vid 6 cycles and m_vr_req up 7 cycles after that tick.
+  localparam int DV_TICK_TO_VID = 6;
+  localparam int DV_TICK_TO_REQ = 7;
+
+  task automatic dvfs_hold_commit();
+    dv_begin();
+    dv_raise_all();
+
+    for (int round = 0; round < 3; round++) begin
+      int z, counted, hold, ahead, ratio, low_vid, old_vid;
+      longint unsigned need_load, hold_load, tick, vid_cycle, req_cycle;
+      z = $urandom_range(NUM_PLANES - 1);
+      ratio = 24 + $urandom_range(100);
+      low_vid = dv_need_of(ratio);
+      old_vid = int'(m_vr_vid[z*8+:8]);
+      reg_write(REG_DVFS_HOLD, 1000);
+      dv_commit();
+
+      // The caps reach the ratios 4 cycles after their commit and the need VID
+      // within a few more, well inside the first tick, which is the first one
+      // counted. The tick of the hold commit is counted with the old hold.
+      dv_sw_caps(z * DV_CPP, DV_CPP, ratio);
+      dv_commit_edge(need_load);
+      counted = 4 + $urandom_range(12);
+      wait_cycles(DV_TICK * counted - 40);
+      tb_check(m_vr_req === '0 && int'(m_vr_vid[z*8+:8]) == old_vid, "lowering started inside the long hold");
+      ahead = (round == 0) ? 1 : 1 + $urandom_range(3);
+      hold = (round == 0) ? 1 + $urandom_range(counted - 1) : counted + ahead;
+      reg_write(REG_DVFS_HOLD, hold);
+      dv_commit_edge(hold_load);
+      counted = int'(hold_load - need_load) / DV_TICK;
+      tick = hold_load - 1 + DV_TICK * ((hold - counted > 1) ? hold - counted : 1);
+      tb_info($sformatf("plane %0d: need to VID 0x%02h, %0d ticks counted at the commit of hold %0d, lowering tick %0d",
+                        z, low_vid, counted, hold, tick));
+
+      // exact cycles of the VID and the request, sampled between edges
+      vid_cycle = 0;
+      req_cycle = 0;
+      while (req_cycle == 0 && cycle < tick + 200) begin
+        @(negedge clk);
+        if (vid_cycle == 0 && int'(m_vr_vid[z*8+:8]) != old_vid) vid_cycle = cycle;
+        if (m_vr_req[z] === 1'b1) req_cycle = cycle;
+      end
+      tb_check(int'(m_vr_vid[z*8+:8]) == low_vid,
+               $sformatf("plane %0d lowering to VID 0x%02h, need 0x%02h", z, m_vr_vid[z*8+:8], low_vid));
+      tb_check(vid_cycle == tick + DV_TICK_TO_VID,
+               $sformatf("plane %0d m_vr_vid moved in cycle %0d, specified tick %0d + %0d", z, vid_cycle, tick,
+                         DV_TICK_TO_VID));
+      tb_check(req_cycle == tick + DV_TICK_TO_REQ,
+               $sformatf("plane %0d m_vr_req rose in cycle %0d, specified tick %0d + %0d", z, req_cycle, tick,
+                         DV_TICK_TO_REQ));
+      for (int other = 0; other < NUM_PLANES; other++)
+        if (other != z) tb_check(m_vr_req[other] === 1'b0, $sformatf("plane %0d lowered with its need up", other));
+      dv_wait_idle(4000, "lowering after the hold commit");
+      tb_check(u_vr.vid_of(z) == low_vid, $sformatf("plane %0d rail at 0x%02h, not 0x%02h", z, u_vr.vid_of(z),
+                                                    low_vid));
+
+      // back to the top point
+      dv_sw_caps(z * DV_CPP, DV_CPP, 255);
+      dv_commit();
+      dv_wait_ratio(z * DV_CPP, DV_CPP, 255, 4000, "back to the top point");
+      dv_wait_idle(2000, "back to the top point");
+    end
+    sb_finish("dvfs_hold_commit");
+  endtask
+
   task automatic dispatch_dvfs(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1525,6 +1666,7 @@
       "droop_heavy": droop_heavy();
       "droop_enable": droop_enable();
       "droop_enable_mid": droop_enable_mid();
+      "droop_enable_set": droop_enable_set();
       "droop_quiet": droop_quiet();
       "droop_light_heavy": droop_light_heavy();
       "droop_sole_winner": droop_sole_winner();
@@ -1540,6 +1682,7 @@
       "dvfs_table_in_flight": dvfs_table_in_flight();
       "dvfs_table_reject": dvfs_table_reject();
       "dvfs_random": dvfs_random();
+      "dvfs_hold_commit": dvfs_hold_commit();
       default: found = 1'b0;
     endcase
   endtask
