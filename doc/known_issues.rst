@@ -98,22 +98,10 @@ Weaknesses
   VID. Seeds 1003 and 1008 (large) and 1007 (small) are in the DVFS list. No
   directed test commits a table while the need moves, so this case is reached
   only by those seeds.
-* The interface specification says when a cleared ``DROOP_EN`` bit takes
-  effect (the edge after the commit loads the active copy) but not when a set
-  one does. ``droop_enable_mid`` expects the same edge for both, as the
-  reference model does, so the skip request rises two edges and the droop cap
-  four edges after that load.
 * On the synthesized netlist (``make gatesim``) the scoreboard cannot see the
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``
   run. The netlist runs without cell delays.
-* The interface specification gives no latency for a commit of
-  ``PIN_CTRL`` (PROCHOT_N mode or ``VRHOT_EN``) or of a thermal threshold.
-  The design applies a mode or ``VRHOT_EN`` commit one cycle after a cap
-  commit (a probe that enabled the input with the line held low saw the
-  PROCHOT cap at the commit plus 5 cycles, where a lower cap takes 4), and a
-  threshold commit one cycle later than a trim, as its sensor pipeline does.
-  The reference model follows the design here, so no test bounds these.
 * The specification requires both that ``m_vr_vid`` changes only one cycle
   before ``m_vr_req`` rises and that a request is made only while the
   synchronized acknowledge is low. An acknowledge that rises spuriously in
@@ -132,13 +120,6 @@ Weaknesses
   model's drive. The final list does not reproduce it and it is not yet
   analysed, so a gap in the checker's view of the hot state is as possible
   as a drive with no cause.
-* The lowering hold of the DVFS sequencer is compared with ``DVFS_HOLD`` only
-  at a tick. A commit that lowers ``DVFS_HOLD`` below the ticks already
-  counted therefore starts the lowering at the next tick, where the field
-  rules of the interface specification ask for the next cycle, while the
-  lowering latencies of Voltage sequencing count from a tick. This was found
-  by reading the RTL. No test commits such a hold, and the specification
-  must say which rule holds.
 * ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
   tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
   monitor checks ratios, not duties, against the caps in force.

@@ -61,11 +61,13 @@ deglitch filter widths                   ``pin_filter_pulses``
 release blanking and own drive           ``pin_blanking``
 PROCHOT_N with both directions off       ``pin_prochot_off``
 limit lowered mid-count                  ``pin_width_commit``
+PIN_CTRL and VRHOT_EN commit latencies   ``pin_ctrl_commit``
 crossing to PROCHOT_N and THERMTRIP_N    ``sensor_drive_latency``
 range clamp and low sensors              ``sensor_range``
 stale sensors and zone loss              ``sensor_stale_zone``, ``sensor_stale_boot``
 two-of-N trip                            ``sensor_trip_two``
 thresholds with hysteresis               ``sensor_hysteresis``
+threshold and hysteresis commits         ``sensor_threshold_commit``
 maxima under a thermal RC model          ``sensor_rc_random``
 software caps through commit             ``res_sw_caps``
 most restrictive source wins             ``res_overlap_random``, ``dvfs_random``
@@ -76,6 +78,7 @@ duty frame, spread, stagger              ``duty_frame``
 droop to skip in three cycles            ``droop_latency``
 heavy droop cap and quiet release        ``droop_heavy``, ``droop_enable``
 DROOP_EN cleared and set in a droop      ``droop_enable_mid``
+DROOP_EN set with the code already low   ``droop_enable_set``
 QUIET of 0, 1 and 65,535                 ``droop_quiet``
 light to heavy and back, no quiet gap    ``droop_light_heavy``
 droop cap alone setting the ratio        ``droop_sole_winner``
@@ -84,6 +87,7 @@ boot handshake                           ``dvfs_boot``
 voltage and frequency order              ``dvfs_raise_lower``
 abandoned lowering                       ``dvfs_raise_lower``, ``dvfs_abandon``
 regulator timeout and fault              ``dvfs_timeout``
+DVFS_HOLD lowered in mid-count           ``dvfs_hold_commit``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
 sustained limit settling                 ``pwr_sustained_settle``
