@@ -596,14 +596,13 @@ each unit reads its fields from there:
   new drive request is a change of ``PROCHOT_OUT_EN`` or ``PROCHOT_FORCE``
   that moves ``prochot_n_oe``, in either direction.
 * ``THERM_T0``, ``THERM_T1`` and ``THERM_TRIP``, with the hysteresis H0 and
-  H1, are compared with the trimmed values that the sensors already hold, as
-  a new sample would be at its edge 4. The compare flags change at edge 2,
-  the zone warm, chip hot and trip states at edge 3, ``thermtrip_n`` and
-  ``prochot_n_oe`` at edge 4, and the cores' ratios after the resolver's
-  three stages at edge 6. A state is set by a threshold lowered to or below
-  a valid value, and ended by a threshold or hysteresis that puts its release
-  level above every valid value of the zone (or chip). A commit that ends
-  chip hot drops ``prochot_n_oe`` at edge 4.
+  H1, act on the trimmed values that the sensors already hold. The zone
+  warm, chip hot and trip states change at edge 3, ``thermtrip_n`` and
+  ``prochot_n_oe`` follow at edge 4, and the cores' ratios after the
+  resolver's three stages at edge 6. A state is set by a threshold lowered
+  to or below a valid value. It ends when a threshold or hysteresis puts its
+  release level above every valid value of the zone (or of the chip), and
+  an end of chip hot drops ``prochot_n_oe`` at edge 4.
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
