@@ -705,11 +705,7 @@
     ps_sb_commit();
     ps_wait_cap(4, 60, "drive in bidirectional mode");
     tb_check(prochot_n_oe === 1'b1, "PROCHOT_FORCE in bidirectional mode did not drive");
-    // The specification gives no latency for a commit that clears
-    // PROCHOT_IN_EN, and the model releases one cycle ahead of the design, so
-    // comparisons pause over this commit and the release is bounded here.
     reg_write(REG_PIN_CTRL, ps_pin_ctrl(1'b0, 1'b0, 1'b0));
-    sb.stop();
     ps_timed_commit(load);
     reg_write(REG_STATUS, 32'h1);
     while (ps_ratio(0) == 4 && cycle < load + 40) @(negedge clk);
@@ -717,7 +713,6 @@
              $sformatf("PROCHOT caps held %0d cycles after the commit to off mode", cycle - load));
     tb_check(prochot_n_oe === 1'b0, "drive kept after the change to off mode");
     wait_cycles(8);
-    sb_start();
     ps_wait_steady(200);
     tb_check(ps_min_base() > 4, "PROCHOT caps held after the change to off mode");
     ps_off_pulses("off mode inside the window after the drive");
