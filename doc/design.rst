@@ -211,6 +211,55 @@ the cores (the floors and class headroom, 12 steps of the search for the
 level, and the final pass with the leftover units), 187 cycles in the large
 build and 89 in the small one.
 
+Runs start only at a budget report of the loops (``budget_valid``), and the
+first pass starts in the next cycle. A report starts a run when its budget
+differs from that of the last run, or when a commit has come since the last
+report. A commit is therefore not a start of its own. The commit strobe sets
+a wait flag, discards a run in progress and drops any budget that waits for
+one, and the next report starts the run. We need no strobe from the loops
+for this, because every commit comes at a tick, and a report follows every
+tick within 40 cycles:
+
+* The loops take the tick. Its own report comes 40 cycles later, so one run
+  takes the new configuration and the budget that the loops formed with it,
+  and the caps of the commit's window reach the cores 231 cycles (large) or
+  133 (small) after the tick, like those of any window.
+* The loops drop the tick, because it came 40 or fewer cycles after the last
+  tick they took. They are still in that tick's run, which reports 0 to 39
+  cycles after the commit. The allocator run starts at that report with the
+  new configuration and the budget of the earlier tick.
+
+A report in the commit cycle itself starts the run at once. That is safe,
+because the lanes first read the configuration in the cycle after the
+report, when the active copies already hold the new values.
+
+The lanes read the active configuration in every pass, so a run that a
+commit meets would mix the old and new copies. It is discarded, and the caps
+keep their old values until the commit's run ends. At the stated tick
+lengths (above L, interface specification, Burst limit) every run ends before
+the next tick, and no commit meets one.
+
+The ratio of V-F point 0 changes two cycles after a commit that loads an
+accepted table. Each lane reads it in its second stage, which for group 0 is
+the second cycle of a run, so the commit's run reads the new ratio even when
+it starts in the commit cycle. No other run can see the change, since the
+commit discards any run in progress. The allocator therefore needs no restart
+for a change of point 0.
+
+A report that differs from the budget of the run in progress, and comes
+before that run's last cycle, sets ``pending_reg`` and
+``STATUS.ALLOC_OVERRUN``. The next run starts in the cycle in which the
+current one ends, with the budget then on ``chip_budget``, which is that of
+the latest report. A later report equal to the running budget clears the
+wait. Reports come 40 cycles after taken ticks, and taken ticks are at least
+41 cycles apart, so this happens only while taken ticks are closer than a
+run. It never happens at ``TICK_CYCLES`` of 425.
+
+``ALLOC_EN`` is an active register. While it is clear, every cap reads 255,
+no run starts, and a report clears the wait flag. The commit that sets it
+also sets the wait flag, so the first run starts at the next report, and the
+caps stay at 255 until that run ends.
+
 Telemetry
 ~~~~~~~~~
 
@@ -232,7 +281,7 @@ enable
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
-burst loop and allocator per tick          loop 40, allocator at most 384            424        425
+tick to every core's power cap             loop 40, allocator 1 + 187, resolver 3    231        425
 =========================================  ========================================  =========  =========
 
 The measured values are printed by ``make test`` (lines starting with
@@ -337,10 +386,12 @@ Power estimator, loops and allocator
   the allocated ratios add up to the budget. Without this, 128 equal cores
   would move in steps of 128 and could hold power more than 2% under the
   limit.
-* An allocator run starts on each tick whose chip budget changed and also
-  after every commit, so new per-core limits, weights or priorities apply
-  within one run of the commit. A run that a commit interrupts is discarded
-  and started again.
+* An allocator run starts at a budget report of the loops whose budget
+  changed, and at the first report after every commit, so new per-core
+  limits, weights or priorities apply within one run of the report. A run
+  started at the commit itself would take the budget of the tick before, and
+  the budget of the commit's tick would wait a whole run behind it. A run
+  that a commit meets is discarded.
 
 Telemetry
 ~~~~~~~~~

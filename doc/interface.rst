@@ -315,7 +315,8 @@ Bit  Name               Set when
 8    SENSOR_HIGH        any sensor reads above range
 9    DROOP_HEAVY        any core enters a heavy droop
 10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
-11   ALLOC_OVERRUN      the chip budget changed during an allocator run
+11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
+                        allocator run in progress came during the run
 12   VR_TIMEOUT         a regulator handshake phase timed out
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
@@ -367,6 +368,12 @@ Residency low-word read while the counter changes       low and latched high wor
                                                         an earlier read
 Two sources capping one core                            the lowest cap wins; equal caps are both
                                                         recorded as causes
+Commit in the cycle of a budget report                  the allocator run that starts after the
+                                                        report uses the new configuration
+Commit during an allocator run                          the run is discarded, and the next report
+                                                        starts one (Budget allocation)
+Budget report during an allocator run                   a changed budget waits for the run's end
+                                                        and sets ``ALLOC_OVERRUN``
 ======================================================  ==============================================
 
 Reset
@@ -829,7 +836,9 @@ takes 187 cycles in the large build and 89 in the small build, and the new
 power caps reach ``m_clk_ratio`` 3 cycles later. The cores therefore keep
 their old ratios for the first L cycles of every window, with L = 231 (large)
 and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window (0.54 and
-0.31 at 425 cycles). The headroom limit and the burst bound are specified
+0.31 at 425 cycles). A commit at the tick does not lengthen L, because the
+allocator run that it needs is the one that starts after the report (Budget
+allocation). The headroom limit and the burst bound are specified
 only for ``TICK_CYCLES`` above L, because a budget that lands after the next
 window has begun leaves the limit no stable point.
 
@@ -871,6 +880,13 @@ The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
   step that raises every core's power by 25%.
 * The step at the limit comes once the budget has settled, 16 times a ticks
   after a step from idle to 1.5 times ``PL_BURST``.
+* The step from idle to 2 times ``PL_BURST`` once more, with a commit at the
+  tick that closes the window in which the step comes. Before the commit
+  ``PL_BURST`` is 1.5 times its value and the ``MAX`` of the highest-numbered
+  core is 128, and the commit sets ``PL_BURST`` to its value and that
+  ``MAX`` to 255. The budget of that tick is the first that the step moves,
+  and it reaches the cores within L cycles with the commit's own allocator
+  run, so the table's figure for the step holds.
 * ``LONG_SHIFT`` of ``SHORT_SHIFT + 3``, only the burst loop enabled, with
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
   ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry
@@ -902,19 +918,60 @@ the allocator turns the chip budget B into a ratio per core.
   holds are given one each to the cores of the class whose share is below their
   head, lowest core number first. Each core of the class gets
   ``floor + share + extra``, and every lower class gets its floor.
-* A run starts at a tick whose budget differs from that of the last run, and
-  after every commit. Every core's power cap changes in the same cycle, at the
-  end of the run, within 384 cycles of its start.
-* A commit during a run discards the run, and a new run starts with the new
-  configuration and the budget of the latest loop run.
-* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
-  commit, and no run starts while it is clear. After it is set, the caps stay
-  at 255 until the first run ends.
-* A change of the ratio of accepted V-F point 0 also starts a run.
 * Leftover units beyond the number of cores that can take one stay unused.
-* A run takes 187 cycles in the large build and 89 in the small build, from
-  its start to the cycle in which the new caps show. A budget that changes during a run is taken by the next run,
-  which starts when the current one ends, and ``STATUS.ALLOC_OVERRUN`` is set.
+
+Runs start at the budget reports of the loops, which come 40 cycles after
+every tick that the loops take (Control loops). A run starts in the cycle
+after a report when the reported budget differs from that of the last run
+(or no run has been made since reset), or when a commit has come since the
+last report. It takes 187 cycles in the
+large build and 89 in the small build, from its start to the cycle in which
+every core's power cap changes, all in the same cycle. A run uses the
+reported budget and the active configuration of the cycles after the
+report. The caps of every window therefore reach ``m_clk_ratio`` within 231
+cycles (large) or 133 cycles (small) of the tick that closes it, the latency
+L of Burst limit, as long as no commit meets the run.
+
+Commits come only at interval boundaries, which are ticks, and a commit
+starts no run of its own:
+
+* A commit at a tick that the loops take gives one run, which starts after
+  that tick's own report with the new configuration and the budget that the
+  loops formed with it. Its caps reach the cores within 231 (large) or 133
+  (small) cycles of the tick.
+* A commit at a tick that the loops drop (40 or fewer cycles after the last
+  taken tick) gives one run, which starts after the report of the loops'
+  run in progress, 0 to 39 cycles after the commit, with the new
+  configuration and that report's budget. A report in the commit cycle
+  counts. The caps reach the cores within 231 (large) or 133 (small) cycles
+  of the commit's tick.
+* A commit during a run discards it, and the caps keep their values until
+  the commit's run ends. A budget that waits for the end of the discarded
+  run is dropped, because the commit's run takes the next report. Commits
+  that follow each other more closely than 231 (large) or 133 (small) cycles
+  can discard every run, so the caps of a commit are bounded only when no
+  further commit comes within that time. At ``TICK_CYCLES`` of 231 (large)
+  or 133 (small) and more, every commit is bounded.
+* Several commits before one report give one run, with the latest
+  configuration.
+* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
+  commit and discards a run in progress, and no run starts while it is
+  clear. A commit that sets it gives one run as above, and the caps stay at
+  255 until that run ends.
+* The ratio of accepted V-F point 0 changes only through a commit that
+  loads a new table. The run of that commit uses the new ratio, and no other
+  run starts for it.
+
+A report that comes during a run, and whose budget differs from that of the
+run, is taken by a run that starts when the current one ends, with the
+budget of the latest report, and ``STATUS.ALLOC_OVERRUN`` is set. A later
+report equal to the running budget cancels the waiting run. A report in
+the last cycle of a run starts the next run directly and sets no flag.
+Taken ticks are at least 41 cycles apart, and ``TICK_CYCLES`` apart when
+that is more, so ``ALLOC_OVERRUN`` can only be set while two taken ticks
+are closer than a run (187 cycles large, 89 small). It is never set at
+``TICK_CYCLES`` of 187 (large) or 89 (small) and more, whatever the
+interval boundaries at which commits come.
 
 Telemetry
 ~~~~~~~~~
