@@ -135,6 +135,13 @@ class kpu_power_model;
   // loop design, whose allocator was the same).
   int     cap_offset = -1;
   longint unsigned alloc_free_at;  // first cycle after the run in flight
+  bit     alloc_wait;      // a commit came since the last budget report
+  bit     report_due;      // a loop run has yet to report its budget
+  longint unsigned report_at;
+  int     report_budget;
+  int unsigned overruns;
+  int unsigned discarded_runs;  // runs in flight at a commit, not timed by the model
+  int     caps_at_commit[];  // allocation in force when the latest commit came
 
   // DOUBLE-PRECISION COPY
   real    short_real, long_real, prev_short_real;
@@ -309,6 +316,12 @@ class kpu_power_model;
     last_run_cycle = 0;
     run_seen = 1'b0;
     alloc_free_at = 0;
+    alloc_wait = 1'b0;
+    report_due = 1'b0;
+    report_at = 0;
+    report_budget = 0;
+    overruns = 0;
+    discarded_runs = 0;
     budget = ceiling_budget();
     budget_real = real'(budget);
     floor_flag = 1'b0;
@@ -695,14 +708,15 @@ class kpu_power_model;
 
   function void start_run(int chip_budget, longint unsigned earliest, longint unsigned latest);
     int next[];
-    bit same;
-    if (alloc_en) allocate(chip_budget, next);
-    else begin
-      next = new[num_cores];
-      foreach (next[n]) next[n] = 255;
-    end
+    allocate(chip_budget, next);
     last_run_budget = chip_budget;
     last_run_valid = 1'b1;
+    push_caps(next, chip_budget, earliest, latest);
+  endfunction
+
+  function void push_caps(int next[], int chip_budget, longint unsigned earliest,
+                          longint unsigned latest);
+    bit same;
     same = 1'b1;
     foreach (next[n]) if (next[n] != caps[n]) same = 1'b0;
     if (same) return;
@@ -714,6 +728,48 @@ class kpu_power_model;
       ev.latest = latest;
       ev.budget = chip_budget;
       cap_events.push_back(ev);
+    end
+  endfunction
+
+  // A commit discards the run in flight and waits for the next report. A
+  // cleared ALLOC_EN lifts every cap from the edge after the commit.
+  function void commit_alloc(longint unsigned now, bit alloc_en_before);
+    alloc_wait = 1'b1;
+    caps_at_commit = caps;
+    if (alloc_en_before && now + 1 < alloc_free_at) discarded_runs++;
+    alloc_free_at = 0;
+    if (alloc_en_before && !alloc_en) begin
+      int next[];
+      next = new[num_cores];
+      foreach (next[n]) next[n] = 255;
+      push_caps(next, budget, now, now + 2);
+    end
+  endfunction
+
+  // A report starts a run when its budget is new or a commit waits. A run
+  // still in flight takes a new budget only at its end, which the model
+  // bounds by a window.
+  function void report_alloc(longint unsigned now);
+    longint unsigned start;
+    bit wait_commit;
+    wait_commit = alloc_wait;
+    alloc_wait = 1'b0;
+    if (!alloc_en) return;
+    if (!wait_commit && last_run_valid && report_budget == last_run_budget) return;
+    start = now + 1;
+    if (start + 1 >= alloc_free_at || wait_commit) begin
+      if (alloc_cycles > 0) begin
+        start_run(report_budget, start + alloc_cycles + longint'(cap_offset),
+                  start + alloc_cycles + longint'(cap_offset));
+      end else begin
+        start_run(report_budget, start, start + ALLOC_BOUND);
+      end
+      alloc_free_at = start + alloc_cycles;
+    end else begin
+      overrun_seen = 1'b1;
+      overruns++;
+      start_run(report_budget, start, alloc_free_at + alloc_cycles + GUARD);
+      alloc_free_at = alloc_free_at + alloc_cycles;
     end
   endfunction
 
@@ -741,7 +797,7 @@ class kpu_power_model;
   // STEP
   // Advances the model over cycle `now`, whose inputs are in s.
   function void step(input kpu_power_sample s, input longint unsigned now);
-    bit tick, at_interval, commit_now;
+    bit tick, at_interval, commit_now, alloc_en_before;
     bit [15:0] addr;
     bit [31:0] data, mask;
     longint sum, p;
@@ -804,13 +860,12 @@ class kpu_power_model;
       cycle_acc = 0;
     end
 
+    alloc_en_before = alloc_en;
     if (commit_now) load_active();
 
     if (tick) begin
       kpu_power_tick t;
-      int budget_before;
       bit ran;
-      budget_before = budget;
       open_window(temps, vids);
       applied_sum = int'(sum);
 
@@ -841,28 +896,21 @@ class kpu_power_model;
       if (ticks.size() > max_ticks_kept) void'(ticks.pop_front());
       last_tick_cycle = now;
 
-      // Allocator runs. A commit starts a run with the budget of the
-      // previous tick, and a new budget then waits for the next run.
-      if (commit_now) begin
-        start_run(budget_before, now + 1, now + ALLOC_BOUND);
-        alloc_free_at = now + 1 + alloc_cycles + GUARD;
-        if (ran && budget != budget_before) begin
-          overrun_seen = 1'b1;
-          start_run(budget, now + 1, now + BUDGET_BOUND + 2 * ALLOC_BOUND);
-          alloc_free_at += alloc_cycles;
-        end
-      end else if (ran && (!last_run_valid || budget != last_run_budget)) begin
-        longint unsigned start;
-        start = now + BUDGET_LATENCY + 1;
-        if (alloc_cycles > 0 && start >= alloc_free_at) begin
-          start_run(budget, start + alloc_cycles + longint'(cap_offset),
-                    start + alloc_cycles + longint'(cap_offset));
-          alloc_free_at = start + alloc_cycles;
-        end else begin
-          start_run(budget, now + 1, now + BUDGET_BOUND + ALLOC_BOUND);
-          alloc_free_at = ((start > alloc_free_at) ? start : alloc_free_at) + alloc_cycles + GUARD;
-        end
+      // The budget of a taken tick is reported 40 cycles later.
+      if (ran) begin
+        report_due = 1'b1;
+        report_at = now + BUDGET_LATENCY;
+        report_budget = budget;
       end
+    end
+
+    // ALLOCATOR
+    // A commit starts no run. The next report starts one, also when it comes
+    // in the commit cycle, and that run reads the new configuration.
+    if (commit_now) commit_alloc(now, alloc_en_before);
+    if (report_due && now == report_at) begin
+      report_due = 1'b0;
+      report_alloc(now);
     end
 
     // REGULATOR ACKNOWLEDGE
