@@ -1300,7 +1300,8 @@
   // Two cores with different maxima swap them at a constant budget, and the
   // lowered core must take its new cap within one allocator run of the commit.
   task automatic alloc_commit();
-    int lowered, raised, edges, latest;
+    int lowered, raised, latency;
+    longint unsigned tick;
     bit [31:0] a_lo, a_hi;
     lowered = 1;
     raised = NUM_CORES - 2;
@@ -1315,22 +1316,247 @@
     reg_write(reg_core_alloc(raised), a_lo);
     fork
       pwr_commit();
-      begin
-        int c0;
-        c0 = pwr_model.commits;
-        while (pwr_model.commits == c0) @(posedge clk);
-        edges = 0;
-        while (m_clk_ratio[lowered*8+:8] !== 8'(pwr_model.caps[lowered]) && edges < 2000) begin
-          @(posedge clk);
-          edges++;
-        end
-      end
+      alloc_window_latency(latency, tick);
     join
-    latest = kpu_power_model::ALLOC_BOUND + 4;
-    tb_measure("commit to the lowered core's new cap", edges, latest);
+    tb_check(latency >= 0, "the swap lowered no core's cap");
+    tb_measure("commit to the lowered core's new cap", latency, ALLOC_LATE);
     pwr_watch(2);
     alloc_check_caps("after the swap");
     pwr_watch_report(1'b1);
+  endtask
+
+  // COMMIT WINDOWS
+  // Cycles from a commit's tick to the first cycle in which every core whose
+  // power cap falls in that window shows the new cap on m_clk_ratio, or -1
+  // when no cap falls. A falling cap passes the resolver at once, so only
+  // those are timed.
+  localparam int ALLOC_LATE = (NUM_CORES > 16) ? 231 : 133;  // L of the burst limit
+
+  task automatic alloc_window_latency(output int latency, output longint unsigned tick);
+    int old_caps[], new_caps[];
+    int falling[$];
+    int commits_before;
+    commits_before = pwr_model.commits;
+    latency = -1;
+    while (pwr_model.commits == commits_before) @(posedge clk);
+    tick = pwr_model.last_commit_cycle;
+    old_caps = pwr_model.caps_at_commit;
+
+    // The model takes the allocation at the loops' report
+    while (cycle <= tick + kpu_power_model::BUDGET_LATENCY + 1) @(posedge clk);
+    new_caps = pwr_model.caps;
+    for (int c = 0; c < NUM_CORES; c++) if (new_caps[c] < old_caps[c]) falling.push_back(c);
+    if (falling.size() == 0) return;
+
+    forever begin
+      bit shown;
+      @(negedge clk);
+      shown = 1'b1;
+      foreach (falling[i]) if (m_clk_ratio[falling[i]*8+:8] !== 8'(new_caps[falling[i]])) shown = 1'b0;
+      if (shown) begin
+        latency = int'(cycle - tick);
+        break;
+      end
+      if (cycle > tick + 2 * ALLOC_LATE) begin
+        tb_fail($sformatf("caps of the commit at cycle %0d not on m_clk_ratio by cycle %0d", tick,
+                          cycle));
+        latency = int'(cycle - tick);
+        break;
+      end
+    end
+  endtask
+
+  // Reads STATUS and compares ALLOC_OVERRUN with the model's runs.
+  task automatic alloc_check_overrun(input string what);
+    bit [31:0] status;
+    reg_read(REG_STATUS, status);
+    tb_check(status[STS_ALLOC_OVERRUN] == (pwr_model.overruns > 0),
+             $sformatf("%s: ALLOC_OVERRUN %0d, model overruns %0d", what, status[STS_ALLOC_OVERRUN],
+                       pwr_model.overruns));
+    tb_check(pwr_model.discarded_runs == 0,
+             $sformatf("%s: %0d allocator runs met a commit", what, pwr_model.discarded_runs));
+  endtask
+
+  // ALLOC_COMMIT_STREAM
+  // A commit at every tick while the sustained and burst loops hold the
+  // budget under the ceiling. Each commit lowers one core's MAX below its cap,
+  // gives the core of the commit before its MAX back, sets two random weights
+  // and moves PL_BURST, so the budget of its tick changes too. One pair of
+  // commits moves V-F point 0 and back, and one pair clears and sets
+  // ALLOC_EN. The scoreboard compares the allocator output at every cycle.
+  localparam int ALLOC_STREAM_COMMITS = 64;
+
+  task automatic alloc_commit_stream();
+    int latencies[$];
+    int worst, probe, last_probe, latency, missing;
+    longint unsigned tick, last_tick;
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    pwr_closed_loop_setup(3, 3);
+    pwr_demand(1.5);
+    pwr_watch(24);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_model.overruns = 0;
+
+    worst = -1;
+    last_probe = -1;
+    last_tick = 0;
+    missing = 0;
+    for (int i = 0; i < ALLOC_STREAM_COMMITS; i++) begin
+      probe = (7 * i + 3) % NUM_CORES;
+      if (probe == last_probe) probe = (probe + 1) % NUM_CORES;
+      if (last_probe >= 0) reg_write(reg_core_alloc(last_probe), {6'd0, 2'd0, 8'd1, 8'd255, 8'd0});
+      begin
+        int top;
+        top = pwr_model.caps[probe] - 4 - (i % 6);
+        if (top < PWR_R0 + 2) top = PWR_R0 + 2;
+        reg_write(reg_core_alloc(probe), {6'd0, 2'd0, 8'($urandom_range(1, 40)), 8'(top), 8'd0});
+      end
+      reg_write(reg_core_alloc((probe + NUM_CORES / 2) % NUM_CORES),
+                {6'd0, 2'd0, 8'($urandom_range(1, 40)), 8'd255, 8'd0});
+      reg_write(REG_PL_BURST, (i % 2) ? PWR_PL_BURST : PWR_PL_BURST * 9 / 10);
+      if (i == 20) reg_write(reg_vf_point(0), {16'd0, 8'(PWR_R0 + 8), 8'h40});
+      if (i == 21) reg_write(reg_vf_point(0), {16'd0, 8'(PWR_R0), 8'h40});
+      if (i == 40) reg_write(REG_PWR_CTRL, pwr_ctrl(3, PWR_LONG_SHIFT, 3, 1'b0));
+      if (i == 41) reg_write(REG_PWR_CTRL, pwr_ctrl(3, PWR_LONG_SHIFT, 3, 1'b1));
+      reg_write(REG_STATUS, 32'h1);
+      reg_write(REG_COMMIT, 32'h1);
+      alloc_window_latency(latency, tick);
+      if (last_tick != 0 && tick != last_tick + PWR_TICK) missing++;
+      last_tick = tick;
+      if (latency >= 0) latencies.push_back(latency);
+      if (latency > worst) worst = latency;
+      last_probe = probe;
+    end
+
+    tb_check(missing == 0, $sformatf("%0d commits missed their interval boundary", missing));
+    tb_check(latencies.size() >= ALLOC_STREAM_COMMITS - 8,
+             $sformatf("only %0d of %0d commit windows lowered a cap", latencies.size(),
+                       ALLOC_STREAM_COMMITS));
+    tb_info($sformatf("%0d commit windows timed, latencies %p", latencies.size(), latencies));
+    tb_measure("commit window to every lowered power cap, commit at every tick", worst, ALLOC_LATE);
+    pwr_watch(2);
+    alloc_check_overrun("commit at every tick");
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("alloc_commit_stream");
+  endtask
+
+  // ALLOC_COMMIT_DROPPED
+  // Ticks of 40 cycles, so the loops take every other tick, and an interval
+  // of 11 ticks, so commits come at taken and dropped ticks in turn. At a
+  // dropped tick the report of the loops' run falls in the commit cycle.
+  // With no loop enabled the budget stays at C, and two cores swap their
+  // MAX at each commit, which keeps C.
+  task automatic alloc_commit_dropped();
+    int worst_taken, worst_dropped, taken, dropped, latency;
+    longint unsigned tick;
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    pwr_base_config(40, 11);
+    reg_write(REG_PWR_CTRL, pwr_ctrl(3, 8, 0, 1'b1));
+    reg_write(reg_core_alloc(0), {6'd0, 2'd0, 8'd1, 8'd100, 8'd0});
+    reg_write(reg_core_alloc(NUM_CORES - 1), {6'd0, 2'd0, 8'd1, 8'd200, 8'd0});
+    pwr_commit();
+    repeat (2 * 440) @(posedge clk);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_model.overruns = 0;
+
+    worst_taken = -1;
+    worst_dropped = -1;
+    taken = 0;
+    dropped = 0;
+    for (int i = 0; i < 12; i++) begin
+      kpu_power_tick t;
+      bit [31:0] low, high;
+      low = pwr_model.shadow[reg_core_alloc(0)];
+      high = pwr_model.shadow[reg_core_alloc(NUM_CORES - 1)];
+      reg_write(reg_core_alloc(0), high);
+      reg_write(reg_core_alloc(NUM_CORES - 1), low);
+      reg_write(REG_STATUS, 32'h1);
+      reg_write(REG_COMMIT, 32'h1);
+      alloc_window_latency(latency, tick);
+      tb_check(latency >= 0, $sformatf("the commit at cycle %0d lowered no cap", tick));
+      tb_check(pwr_model.tick_before(tick, t) && t.cycle == tick,
+               $sformatf("no tick in the model at the commit cycle %0d", tick));
+      if (t.ran) begin
+        taken++;
+        if (latency > worst_taken) worst_taken = latency;
+      end else begin
+        dropped++;
+        if (latency > worst_dropped) worst_dropped = latency;
+      end
+    end
+    tb_check(taken >= 4 && dropped >= 4,
+             $sformatf("commits at %0d taken and %0d dropped ticks", taken, dropped));
+    tb_measure("commit to the lowered cap, commit at a taken tick, TICK_CYCLES 40", worst_taken,
+               ALLOC_LATE);
+    tb_measure("commit to the lowered cap, commit at a dropped tick, TICK_CYCLES 40", worst_dropped,
+               ALLOC_LATE);
+    repeat (440) @(posedge clk);
+    alloc_check_overrun("commits at taken and dropped ticks");
+    sb_finish("alloc_commit_dropped");
+  endtask
+
+  // ALLOC_BURST_COMMIT
+  // The burst limit's condition with a commit: from a steady idle a step to
+  // 2 times PL_BURST, and at the tick that closes the step's window a commit
+  // that sets PL_BURST from 1.5 times its value and raises the MAX of the
+  // last core from 128 to 255. +BURST_SHIFT takes a list.
+  task automatic alloc_burst_commit();
+    int shifts[$];
+    burst_list("BURST_SHIFT", "4", shifts);
+    tb_check(shifts.size() > 0, "no SHORT_SHIFT selected");
+    sb_start();
+    foreach (shifts[i]) begin
+      int a, from, latency;
+      longint dynamic, full, limit;
+      longint unsigned tick, step_tick;
+      real overshoot, predicted;
+      string name;
+      if (i > 0) burst_restart();
+      a = 1 << shifts[i];
+      dynamic = burst_unconstrained(1.0, 0);
+      limit = longint'(real'(dynamic) / 2.0 + 0.5);
+      full = dynamic;
+      tb_check(limit >= BURST_LIMIT_LOW && limit <= BURST_LIMIT_HIGH,
+               $sformatf("PL_BURST %0d is outside the stated range", limit));
+      reg_write(reg_core_alloc(NUM_CORES - 1), {6'd0, 2'd0, 8'd1, 8'd128, 8'd0});
+      burst_setup(shifts[i], limit * 3 / 2, 0);
+      reg_write(REG_STATUS, 32'hFFFF);
+      pwr_model.overruns = 0;
+
+      // Steady idle, the step at the start of a window, the commit at its end
+      burst_demand(0.0);
+      pwr_watch(4 * a);
+      pwr_after_tick(0);
+      step_tick = pwr_model.last_tick_cycle;
+      burst_demand(1.0);
+      reg_write(REG_PL_BURST, 32'(limit));
+      reg_write(reg_core_alloc(NUM_CORES - 1), {6'd0, 2'd0, 8'd1, 8'd255, 8'd0});
+      reg_write(REG_COMMIT, 32'h1);
+      from = pwr_log.size();
+      fork
+        alloc_window_latency(latency, tick);
+        pwr_watch(32 * a);
+      join
+      tb_check(tick == step_tick + PWR_TICK,
+               $sformatf("the commit landed at cycle %0d, not at the tick after the step at %0d",
+                         tick, step_tick));
+      reg_write(REG_STATUS, 32'h1);
+      overshoot = burst_overshoot(from, 32 * a, limit);
+      predicted = burst_predicted(shifts[i], real'(full) / real'(limit), 1'b0);
+      name = $sformatf("burst overshoot, SHORT_SHIFT %0d, idle to %0.2f x PL_BURST, commit at the first tick after the step",
+                       shifts[i], real'(full) / real'(limit));
+      tb_info($sformatf("%s: PL_BURST %0d, overshoot %0.2f %%, predicted %0.1f %%, commit window caps after %0d cycles",
+                        name, limit, overshoot, predicted, latency));
+      if (latency >= 0) tb_measure("commit window at a burst step to the lowered caps", latency, ALLOC_LATE);
+      pwr_measure_pct(name, overshoot, BURST_BOUND);
+      alloc_check_overrun("commit at a burst step");
+    end
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("alloc_burst_commit");
   endtask
 
   // DISPATCH
@@ -1356,6 +1582,9 @@
       "alloc_rounding": alloc_rounding();
       "alloc_classes": alloc_classes();
       "alloc_commit": alloc_commit();
+      "alloc_commit_stream": alloc_commit_stream();
+      "alloc_commit_dropped": alloc_commit_dropped();
+      "alloc_burst_commit": alloc_burst_commit();
       default: found = 1'b0;
     endcase
   endtask
