@@ -229,9 +229,10 @@ tick within 40 cycles:
   cycles after the commit. The allocator run starts at that report with the
   new configuration and the budget of the earlier tick.
 
-A report in the commit cycle itself starts the run at once. That is safe,
-because the lanes first read the configuration in the cycle after the
-report, when the active copies already hold the new values.
+A report in the commit cycle itself starts the run one cycle later
+(``late_report_reg``), because ``ALLOC_EN`` and the configuration that the
+commit loads are active only from the next cycle. Started in the report
+cycle, the run would not see an enable that the commit sets.
 
 The lanes read the active configuration in every pass, so a run that a
 commit meets would mix the old and new copies. It is discarded, and the caps
@@ -241,19 +242,28 @@ the next tick, and no commit meets one.
 
 The ratio of V-F point 0 changes two cycles after a commit that loads an
 accepted table. Each lane reads it in its second stage, which for group 0 is
-the second cycle of a run, so the commit's run reads the new ratio even when
-it starts in the commit cycle. No other run can see the change, since the
-commit discards any run in progress. The allocator therefore needs no restart
-for a change of point 0.
+the second cycle of a run, and the commit's run starts in the cycle after the
+commit at the earliest, so it reads the new ratio. No other run can see the
+change, since the commit discards any run in progress. The allocator
+therefore needs no restart for a change of point 0.
 
 A report that differs from the budget of the run in progress, and comes
-before that run's last cycle, sets ``pending_reg`` and
-``STATUS.ALLOC_OVERRUN``. The next run starts in the cycle in which the
-current one ends, with the budget then on ``chip_budget``, which is that of
-the latest report. A later report equal to the running budget clears the
-wait. Reports come 40 cycles after taken ticks, and taken ticks are at least
-41 cycles apart, so this happens only while taken ticks are closer than a
-run. It never happens at ``TICK_CYCLES`` of 425.
+before that run's last cycle (``finish``), sets ``pending_reg`` and
+``STATUS.ALLOC_OVERRUN``. The next run starts in the last cycle of the
+current one, with the budget then on ``chip_budget``, which is that of the
+latest report. A later report equal to the running budget clears the wait,
+and a report in the last cycle starts the next run directly. A run is busy
+for 186 cycles (large) or 88 (small) after its start, so only reports fewer
+than 186 or 88 cycles apart can set the flag. Reports come 40 cycles after
+taken ticks, so it never sets at ``TICK_CYCLES`` of 425.
+
+The loop unit takes its settings at several steps of a run (the limits with
+the averages, the gains at the run, F and C from adder trees that follow the
+active copies). A commit at a dropped tick therefore crosses a loop run whose
+budget mixes old and new settings. The allocator still applies that budget
+at once, because waiting for the next taken tick would miss the bound, and
+it clamps every core to its new floor and cap, so no core is asked for more
+than its new ``MAX``.
 
 ``ALLOC_EN`` is an active register. While it is clear, every cap reads 255,
 no run starts, and a report clears the wait flag. The commit that sets it

@@ -7,7 +7,9 @@ a concrete failing case, and the fix is now part of the design notes and the
 interface specification. A second reading of the plan added DR-13 to DR-18.
 The headroom limit of the burst loop was reviewed the same way, from the
 requirements and its own design notes, before its RTL was written, and gave
-DR-19 to DR-28.
+DR-19 to DR-28. The start of the allocator's run at a commit was reviewed
+the same way, from the requirements and its own notes, before its RTL was
+changed, and gave DR-31 to DR-34.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -206,10 +208,12 @@ listed as failing in the known issues list is named there as well.
      - medium
      - A commit at a tick starts an allocator run with the previous budget, so
        the tick's new budget waits one run and sets ALLOC_OVERRUN.
-     - None. This is the allocator's specified behaviour, unchanged by the
-       headroom limit, and commits come only at interval boundaries. It is
-       listed as a weakness in the known issues.
-     - none
+     - A commit starts no run of its own. The loops' next report, at most 40
+       cycles after the commit, starts one run with the new configuration
+       and the new budget, so a commit window's caps reach the cores within
+       L, and ALLOC_OVERRUN is left to budgets that come during a run.
+     - ``alloc_commit_stream``, ``alloc_commit``, ``alloc_burst_commit``,
+       ``a_overrun_only_close_reports`` (allocator checker)
    * - DR-24
      - medium
      - F and C could move while the headroom was computed, so H and the PI
@@ -247,3 +251,49 @@ listed as failing in the known issues list is named there as well.
      - They are stated in the interface specification's burst limit
        section.
      - ``pwr_burst_overshoot``
+   * - DR-31
+     - low
+     - The burst limit's conditions excluded a commit during a step, because
+       the commit delayed that tick's budget by a run, while the allocator's
+       new start rule specifies a commit at the tick that closes the step's
+       window. The merged specification would both exclude and specify it.
+     - The reason for the exclusion no longer holds once the commit's run
+       starts at the report. The burst limit keeps the condition with a
+       commit, and the exclusion is to be dropped from the loop's notes when
+       both changes merge.
+     - ``alloc_burst_commit``
+   * - DR-32
+     - medium
+     - TICK_CYCLES 40, so a dropped tick's report falls in its own cycle, and
+       a commit there that sets ALLOC_EN. The start decision saw the old
+       enable and the report cleared the commit's wait, so no run would start
+       until the budget changed. A commit that clears ALLOC_EN could start a
+       run whose caps overwrite the 255.
+     - A report in the commit cycle starts the run one cycle later, when the
+       commit's enable and configuration are active, and the commit's wait
+       has priority over the report's clear. The collision table gives both
+       outcomes.
+     - ``alloc_commit_dropped`` (ALLOC_EN set and cleared at a dropped tick),
+       ``a_commit_run_late_report`` (allocator checker)
+   * - DR-33
+     - medium
+     - A commit at a dropped tick changes loop settings while the loops run
+       on the earlier tick. The loops take the limits with the averages, the
+       gains at the run and F and C from adder trees, so the report mixes old
+       and new settings, and with MAX halved the budget can reach twice the
+       new C.
+     - None in the allocator, which must take that report to meet L. The
+       interface specification says the budget of a crossed loop run is not
+       specified, and the allocator clamps every core to its new limits. The
+       loops would need to register their settings at the tick they take.
+       Listed as a weakness in the known issues.
+     - none
+   * - DR-34
+     - low
+     - A report in the last cycle of a run, 186 cycles after its start in the
+       large build, met a status row that sets ALLOC_OVERRUN for any report
+       during a run and a rule that sets none.
+     - The status row says "before the run's last cycle", and Budget
+       allocation gives the run's busy cycles and the tick lengths (186 and
+       88 and more) at which the flag never sets.
+     - ``alloc_overrun`` (TICK_CYCLES of 186 and 185, 88 and 87)

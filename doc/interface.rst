@@ -316,7 +316,8 @@ Bit  Name               Set when
 9    DROOP_HEAVY        any core enters a heavy droop
 10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
 11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
-                        allocator run in progress came during the run
+                        allocator run in progress came before the run's last
+                        cycle (Budget allocation)
 12   VR_TIMEOUT         a regulator handshake phase timed out
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
@@ -368,8 +369,10 @@ Residency low-word read while the counter changes       low and latched high wor
                                                         an earlier read
 Two sources capping one core                            the lowest cap wins; equal caps are both
                                                         recorded as causes
-Commit in the cycle of a budget report                  the allocator run that starts after the
-                                                        report uses the new configuration
+Commit in the cycle of a budget report                  the commit's allocator run starts in the
+                                                        next cycle, with the new ``ALLOC_EN`` and
+                                                        configuration; a commit that clears
+                                                        ``ALLOC_EN`` starts none
 Commit during an allocator run                          the run is discarded, and the next report
                                                         starts one (Budget allocation)
 Budget report during an allocator run                   a changed budget waits for the run's end
@@ -831,14 +834,15 @@ Burst limit
 
 The short average exceeds ``PL_BURST`` only by what the cores draw before the
 budget reaches them. From the tick that closes a window, the budget is
-reported after 40 cycles, the allocator run that starts in the next cycle
-takes 187 cycles in the large build and 89 in the small build, and the new
-power caps reach ``m_clk_ratio`` 3 cycles later. The cores therefore keep
-their old ratios for the first L cycles of every window, with L = 231 (large)
-and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window (0.54 and
-0.31 at 425 cycles). A commit at the tick does not lengthen L, because the
-allocator run that it needs is the one that starts after the report (Budget
-allocation). The headroom limit and the burst bound are specified
+reported after 40 cycles, the allocator run that starts at the report
+changes the power caps 187 cycles later in the large build and 89 in the
+small build, and the new caps reach ``m_clk_ratio`` 3 cycles after that, 230
+and 132 cycles after the tick (Budget allocation). The cores therefore keep
+their old ratios for at most the first L cycles of every window, with L = 231
+(large) and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window
+(0.54 and 0.31 at 425 cycles). A commit at the tick does not lengthen L,
+because the allocator run that it needs is the one that starts at the
+report. The headroom limit and the burst bound are specified
 only for ``TICK_CYCLES`` above L, because a budget that lands after the next
 window has begun leaves the limit no stable point.
 
@@ -921,30 +925,36 @@ the allocator turns the chip budget B into a ratio per core.
 * Leftover units beyond the number of cores that can take one stay unused.
 
 Runs start at the budget reports of the loops, which come 40 cycles after
-every tick that the loops take (Control loops). A run starts in the cycle
-after a report when the reported budget differs from that of the last run
-(or no run has been made since reset), or when a commit has come since the
-last report. It takes 187 cycles in the
-large build and 89 in the small build, from its start to the cycle in which
-every core's power cap changes, all in the same cycle. A run uses the
-reported budget and the active configuration of the cycles after the
-report. The caps of every window therefore reach ``m_clk_ratio`` within 231
-cycles (large) or 133 cycles (small) of the tick that closes it, the latency
-L of Burst limit, as long as no commit meets the run.
+every tick that the loops take (Control loops). A report starts a run in its
+own cycle when the reported budget differs from that of the last run (or no
+run has been made since reset), or when a commit has come since the last
+report. The run takes the reported budget and reads the active
+configuration from the next cycle on. It is in progress for the 186 cycles
+(large) or 88 cycles (small) after its start, and every core's power cap
+changes in the cycle after the last of them, 187 (large) or 89 (small)
+cycles after the start, all in the same cycle. The caps reach
+``m_clk_ratio`` 3 cycles later, 230 (large) or 132 (small) cycles after the
+tick, within the latency L of Burst limit.
 
 Commits come only at interval boundaries, which are ticks, and a commit
 starts no run of its own:
 
-* A commit at a tick that the loops take gives one run, which starts after
+* A commit at a tick that the loops take gives one run, which starts at
   that tick's own report with the new configuration and the budget that the
-  loops formed with it. Its caps reach the cores within 231 (large) or 133
-  (small) cycles of the tick.
+  loops formed with it. Its caps reach ``m_clk_ratio`` 230 (large) or 132
+  (small) cycles after the tick.
 * A commit at a tick that the loops drop (40 or fewer cycles after the last
-  taken tick) gives one run, which starts after the report of the loops'
-  run in progress, 0 to 39 cycles after the commit, with the new
-  configuration and that report's budget. A report in the commit cycle
-  counts. The caps reach the cores within 231 (large) or 133 (small) cycles
-  of the commit's tick.
+  taken tick) gives one run, which starts at the report of the loops' run in
+  progress, 0 to 39 cycles after the commit, with the new configuration and
+  that report's budget. A report in the commit cycle counts, and its run
+  starts in the next cycle, once the commit's ``ALLOC_EN`` and configuration
+  are active. The caps reach ``m_clk_ratio`` within 231 (large) or 133
+  (small) cycles of the commit's tick.
+* The loop run that a commit at a dropped tick crosses takes some of its
+  settings before the commit and some after it (Control loops), so the
+  budget of its report is not specified. The run of the commit applies it
+  with the new per-core limits, and the next taken tick reports a budget
+  formed with the new configuration throughout.
 * A commit during a run discards it, and the caps keep their values until
   the commit's run ends. A budget that waits for the end of the discarded
   run is dropped, because the commit's run takes the next report. Commits
@@ -962,16 +972,17 @@ starts no run of its own:
   loads a new table. The run of that commit uses the new ratio, and no other
   run starts for it.
 
-A report that comes during a run, and whose budget differs from that of the
-run, is taken by a run that starts when the current one ends, with the
-budget of the latest report, and ``STATUS.ALLOC_OVERRUN`` is set. A later
-report equal to the running budget cancels the waiting run. A report in
-the last cycle of a run starts the next run directly and sets no flag.
-Taken ticks are at least 41 cycles apart, and ``TICK_CYCLES`` apart when
-that is more, so ``ALLOC_OVERRUN`` can only be set while two taken ticks
-are closer than a run (187 cycles large, 89 small). It is never set at
-``TICK_CYCLES`` of 187 (large) or 89 (small) and more, whatever the
-interval boundaries at which commits come.
+A report that comes while a run is in progress, before its last cycle, and
+whose budget differs from that of the run, sets ``STATUS.ALLOC_OVERRUN``. It
+is taken by a run that starts in the last cycle of the current one, with the
+budget of the latest report. A later report equal to the running budget
+cancels the waiting run. A report in the last cycle of a run starts the next
+run in that cycle and sets no flag. ``ALLOC_OVERRUN`` can therefore only be
+set by a report that comes fewer than 186 (large) or 88 (small) cycles after
+the start of the run in progress. Taken ticks are at least 41 cycles apart,
+and ``TICK_CYCLES`` apart when that is more, so the flag is never set at
+``TICK_CYCLES`` of 186 (large) or 88 (small) and more, whatever the interval
+boundaries at which commits come, and it can be set at every shorter tick.
 
 Telemetry
 ~~~~~~~~~
