@@ -42,7 +42,6 @@ module kpu_alloc #(
   localparam [PASS_W-1:0] PASS_END = PASS_LAST[PASS_W-1:0];
   localparam [PASS_W-1:0] WALK_END = 3;
   localparam [PASS_W-1:0] ISSUE_END = GROUPS[PASS_W-1:0];
-  localparam [PASS_W-1:0] FLOOR_READ = 2;  // first cycle after group 0 has read the floor ratio
   localparam [LEVEL_W-1:0] LEVEL_TOP = 12'h800;
   localparam [COUNT_W-1:0] LANE_COUNT = LANES_WORD[COUNT_W-1:0];
 
@@ -58,10 +57,10 @@ module kpu_alloc #(
   // RUN CONTROL
   reg [2:0] state_reg;
   reg [PASS_W-1:0] count_reg;
-  reg commit_seen_reg;
+  reg commit_wait_reg;  // a commit came since the last report
+  reg late_report_reg;  // a report came in the commit cycle
   reg pending_reg;
   reg [BUDGET_W-1:0] run_budget_reg;
-  reg [RATIO_W-1:0] floor_seen_reg;
   reg [LEVEL_W-1:0] level_reg;
   reg [LEVEL_W-1:0] level_bit_reg;  // one-hot bit under trial, 0 in the final pass
   reg fill_valid_reg;
@@ -73,17 +72,15 @@ module kpu_alloc #(
   wire finish = (state_reg == ST_FINAL) && pass_end;
   wire budget_new = budget_valid && (chip_budget != run_budget_reg);
 
-  // A floor ratio that settles after the commit restarts the run only once
-  // the lanes have read the old value.
-  wire floor_change = floor_ratio != floor_seen_reg;
-  wire floor_unread = (state_reg == ST_SUMS) && (count_reg < FLOOR_READ);
-  wire floor_restart = floor_change && !floor_unread;
-
+  // A commit starts no run. The loops report within 40 cycles of every
+  // tick, and that report starts the commit's run with the new budget. A
+  // report in the commit cycle starts it one cycle later, when the enable
+  // and configuration that the commit loads are active.
   wire stop = commit || !cfg_alloc_en;
-  wire               start = !stop && (commit_seen_reg || floor_restart ||
-      ((!busy || finish) && budget_new) || (finish && pending_reg));
+  wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));
+  wire start = !stop && (report_start || late_report_reg || (finish && pending_reg));
   wire flush = stop || start;
-  wire update = !stop && finish && !floor_restart;
+  wire update = !stop && finish;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -142,15 +139,20 @@ module kpu_alloc #(
   // latest budget.
   always @(posedge clk) begin
     if (!rst_n) begin
-      commit_seen_reg   <= 1'b0;
+      commit_wait_reg   <= 1'b0;
+      late_report_reg   <= 1'b0;
       pending_reg       <= 1'b0;
       run_budget_reg    <= {BUDGET_W{1'b0}};
-      floor_seen_reg    <= BOOT_RATIO;
       evt_alloc_overrun <= 1'b0;
     end else begin
-      commit_seen_reg   <= commit;
-      floor_seen_reg    <= floor_ratio;
-      evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;
+      late_report_reg   <= commit && budget_valid;
+      evt_alloc_overrun <= !stop && busy && !finish && budget_new;
+
+      if (commit) begin
+        commit_wait_reg <= 1'b1;
+      end else if (budget_valid || late_report_reg) begin
+        commit_wait_reg <= 1'b0;
+      end
 
       if (flush) begin
         pending_reg <= 1'b0;
