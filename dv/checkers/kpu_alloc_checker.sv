@@ -19,7 +19,9 @@ module kpu_alloc_checker #(
     input logic                   update
 );
 
-  localparam int RunLimit = 384;
+  localparam int Groups = NUM_CORES / 16;
+  localparam int RunCycles = 14 * (Groups + 5) + 5;  // 187 large, 89 small
+  localparam int ReportLatency = 40;  // a tick to the loops' budget report
   localparam int Classes = 4;
   localparam int LevelBits = 12;
 
@@ -164,7 +166,8 @@ module kpu_alloc_checker #(
 
   // ALLOCATION AT THE END OF A RUN
   // The configuration and floor ratio of the update cycle are those of the
-  // run, because a commit or a floor change during the run restarts it.
+  // run, because a commit discards the run, and point 0 changes only before
+  // the lanes first read it (a_floor_stable_in_run).
   logic [NUM_CORES*8-1:0] expected_prev;
   logic [NUM_CORES*8-1:0] floors_prev;
   logic [NUM_CORES*8-1:0] caps_prev;
@@ -226,10 +229,48 @@ module kpu_alloc_checker #(
   assert property (!cfg_alloc_en |-> power_ratio == {NUM_CORES{8'hFF}} && !start)
   else $error("allocator active while disabled");
 
+  // COMMITS AND REPORTS
+  // The checker's own view of a commit that waits for the loops' report.
+  logic        commit_wait;
+  logic        late_report;
+  int unsigned since_report;
+  int unsigned report_gap;  // cycles between the last two reports
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_wait  <= 1'b0;
+      late_report  <= 1'b0;
+      since_report <= 0;
+      report_gap   <= 0;
+    end else begin
+      late_report <= commit && budget_valid;
+      if (commit) commit_wait <= 1'b1;
+      else if (budget_valid || late_report) commit_wait <= 1'b0;
+      if (budget_valid) begin
+        report_gap   <= since_report + 1;
+        since_report <= 0;
+      end else if (since_report < 1_000_000) begin
+        since_report <= since_report + 1;
+      end
+    end
+  end
+
   // RUN STARTS
-  a_start_after_commit :
-  assert property (armed >= 2 && $past(commit) && !commit && cfg_alloc_en |-> start)
-  else $error("no run started in the cycle after a commit");
+  a_report_after_commit :
+  assert property (armed >= 2 && commit |-> ##[0:ReportLatency] budget_valid)
+  else $error("no budget report within %0d cycles of a commit", ReportLatency);
+
+  a_commit_run_at_report :
+  assert property (armed >= 2 && cfg_alloc_en && commit_wait && budget_valid && !commit |-> start)
+  else $error("a report after a commit started no run");
+
+  a_commit_run_late_report :
+  assert property (armed >= 2 && late_report && cfg_alloc_en |-> start)
+  else $error("a report in the commit cycle started no run in the next cycle");
+
+  a_no_start_at_commit :
+  assert property (commit |-> !start)
+  else $error("a run started in a commit cycle");
 
   a_start_on_new_budget :
   assert property (armed >= 2 && cfg_alloc_en && !commit && !running && budget_valid &&
@@ -237,24 +278,31 @@ module kpu_alloc_checker #(
   else $error("a new budget %0d found the allocator idle and started no run", chip_budget);
 
   a_start_has_reason :
-  assert property (armed >= 2 && start |-> $past(
-      commit
-  ) || budget_valid || running || floor_ratio != $past(
-      floor_ratio
-  ))
-  else $error("a run started with no commit, budget or floor change");
+  assert property (armed >= 2 && start |-> budget_valid || late_report || running)
+  else $error("a run started with no report, commit or waiting budget");
+
+  // Group 0 reads point 0 in the second cycle of a run.
+  a_floor_stable_in_run :
+  assert property (armed >= 2 && running && run_age >= 3 |-> $stable(floor_ratio))
+  else $error("the ratio of point 0 changed after the lanes read it");
 
   // RUN LENGTH AND OVERRUN
   a_run_bounded :
-  assert property (running |-> run_age <= RunLimit - 1)
+  assert property (running |-> run_age <= RunCycles - 1)
   else $error("run still in progress %0d cycles after its start", run_age);
 
   a_overrun_during_run :
   assert property (armed >= 2 && evt_alloc_overrun |-> $past(running && budget_valid))
   else $error("overrun event without a budget during a run");
 
+  // Reports are as far apart as taken ticks, so at TICK_CYCLES of 425 this
+  // never allows ALLOC_OVERRUN.
+  a_overrun_only_close_reports :
+  assert property (armed >= 2 && evt_alloc_overrun |-> report_gap < RunCycles)
+  else $error("ALLOC_OVERRUN set with reports %0d cycles apart", report_gap);
+
   a_overrun_runs_again :
-  assert property (evt_alloc_overrun |-> ##[0:RunLimit] (start || $past(
+  assert property (evt_alloc_overrun |-> ##[0:RunCycles] (start || $past(
       start
   ) || commit || !cfg_alloc_en))
   else $error("the budget that arrived during a run was never taken");
