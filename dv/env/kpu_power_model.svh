@@ -51,7 +51,6 @@ class kpu_power_model;
   localparam int LOOP_SUSTAINED = 0;
   localparam int LOOP_BURST = 1;
   localparam int LOOP_TEMP = 2;
-  localparam int ALLOC_BOUND = 384;
   localparam int BUDGET_BOUND = 42;
   localparam int BUDGET_LATENCY = 40;  // tick to CHIP_BUDGET
   localparam int LOOP_GAP = 41;        // closest tick after a loop run that runs the loops
@@ -126,19 +125,21 @@ class kpu_power_model;
   int     last_run_budget;
   bit     last_run_valid;
   bit     overrun_seen;
-  // Cycles of an allocator run in the build. While set, a run that starts
-  // after a budget with no run in flight must switch the caps in exactly
-  // one cycle; 0 keeps the window of the allocator bound.
+  // Cycles of an allocator run in the build, from its start to its caps.
   int     alloc_cycles = 0;
   // The hook sees a switch of the allocator output one cycle before the
   // interface count gives it (taken from the 22-cycle budget of the previous
   // loop design, whose allocator was the same).
   int     cap_offset = -1;
-  longint unsigned alloc_free_at;  // first cycle after the run in flight
   bit     alloc_wait;      // a commit came since the last budget report
+  bit     late_report;     // a report came in the commit cycle
+  bit     run_busy;
+  bit     run_pending;     // a new budget waits for the end of the run
+  longint unsigned run_finish;  // last cycle of the run in flight
   bit     report_due;      // a loop run has yet to report its budget
   longint unsigned report_at;
-  int     report_budget;
+  int     report_budget;   // budget of the loop run that has yet to report
+  int     reported_budget; // CHIP_BUDGET after the latest report
   int unsigned overruns;
   int unsigned discarded_runs;  // runs in flight at a commit, not timed by the model
   int     caps_at_commit[];  // allocation in force when the latest commit came
@@ -315,11 +316,15 @@ class kpu_power_model;
     headroom_real = real'(ceiling_budget());
     last_run_cycle = 0;
     run_seen = 1'b0;
-    alloc_free_at = 0;
     alloc_wait = 1'b0;
+    late_report = 1'b0;
+    run_busy = 1'b0;
+    run_pending = 1'b0;
+    run_finish = 0;
     report_due = 1'b0;
     report_at = 0;
     report_budget = 0;
+    reported_budget = 0;
     overruns = 0;
     discarded_runs = 0;
     budget = ceiling_budget();
@@ -731,13 +736,15 @@ class kpu_power_model;
     end
   endfunction
 
-  // A commit discards the run in flight and waits for the next report. A
-  // cleared ALLOC_EN lifts every cap from the edge after the commit.
+  // A commit discards the run in flight and any budget that waits for it,
+  // and the next report starts the commit's run. A cleared ALLOC_EN lifts
+  // every cap from the edge after the commit.
   function void commit_alloc(longint unsigned now, bit alloc_en_before);
     alloc_wait = 1'b1;
     caps_at_commit = caps;
-    if (alloc_en_before && now + 1 < alloc_free_at) discarded_runs++;
-    alloc_free_at = 0;
+    if (alloc_en_before && run_busy && now < run_finish) discarded_runs++;
+    run_busy = 1'b0;
+    run_pending = 1'b0;
     if (alloc_en_before && !alloc_en) begin
       int next[];
       next = new[num_cores];
@@ -746,31 +753,43 @@ class kpu_power_model;
     end
   endfunction
 
-  // A report starts a run when its budget is new or a commit waits. A run
-  // still in flight takes a new budget only at its end, which the model
-  // bounds by a window.
-  function void report_alloc(longint unsigned now);
-    longint unsigned start;
-    bit wait_commit;
+  // The allocator's start decision in cycle `now`, as the interface
+  // specification gives it: a report starts a run when its budget is new or
+  // a commit waits, a report in the commit cycle starts it one cycle late,
+  // and a new budget during a run waits for the run's last cycle and counts
+  // an overrun.
+  function void alloc_cycle(longint unsigned now, bit commit_now, bit report_now);
+    bit finish, start, wait_commit;
+    finish = run_busy && now == run_finish;
+    start = 1'b0;
     wait_commit = alloc_wait;
-    alloc_wait = 1'b0;
-    if (!alloc_en) return;
-    if (!wait_commit && last_run_valid && report_budget == last_run_budget) return;
-    start = now + 1;
-    if (start + 1 >= alloc_free_at || wait_commit) begin
-      if (alloc_cycles > 0) begin
-        start_run(report_budget, start + alloc_cycles + longint'(cap_offset),
-                  start + alloc_cycles + longint'(cap_offset));
-      end else begin
-        start_run(report_budget, start, start + ALLOC_BOUND);
+    if (report_now || late_report) alloc_wait = 1'b0;
+    if (!commit_now && alloc_en) begin
+      if (late_report) start = 1'b1;
+      if (report_now) begin
+        bit fresh;
+        fresh = !last_run_valid || reported_budget != last_run_budget;
+        if (wait_commit || ((!run_busy || finish) && fresh)) start = 1'b1;
+        else if (run_busy) begin
+          run_pending = fresh;
+          if (fresh) begin
+            overrun_seen = 1'b1;
+            overruns++;
+          end
+        end
       end
-      alloc_free_at = start + alloc_cycles;
-    end else begin
-      overrun_seen = 1'b1;
-      overruns++;
-      start_run(report_budget, start, alloc_free_at + alloc_cycles + GUARD);
-      alloc_free_at = alloc_free_at + alloc_cycles;
+      if (finish && run_pending) start = 1'b1;
     end
+    late_report = commit_now && report_now;
+    if (finish) run_busy = 1'b0;
+    if (!start) return;
+
+    // The run takes the budget of the latest report.
+    run_pending = 1'b0;
+    run_busy = 1'b1;
+    run_finish = now + alloc_cycles - 1;
+    start_run(reported_budget, now + alloc_cycles + longint'(cap_offset) + 1,
+              now + alloc_cycles + longint'(cap_offset) + 1);
   endfunction
 
   // PORT-SIDE HELPERS
@@ -907,10 +926,15 @@ class kpu_power_model;
     // ALLOCATOR
     // A commit starts no run. The next report starts one, also when it comes
     // in the commit cycle, and that run reads the new configuration.
-    if (commit_now) commit_alloc(now, alloc_en_before);
-    if (report_due && now == report_at) begin
-      report_due = 1'b0;
-      report_alloc(now);
+    begin
+      bit report_now;
+      report_now = report_due && now == report_at;
+      if (report_now) begin
+        report_due = 1'b0;
+        reported_budget = report_budget;
+      end
+      if (commit_now) commit_alloc(now, alloc_en_before);
+      alloc_cycle(now, commit_now, report_now);
     end
 
     // REGULATOR ACKNOWLEDGE
