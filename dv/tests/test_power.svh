@@ -1433,7 +1433,8 @@
     tb_check(latencies.size() >= ALLOC_STREAM_COMMITS - 8,
              $sformatf("only %0d of %0d commit windows lowered a cap", latencies.size(),
                        ALLOC_STREAM_COMMITS));
-    tb_info($sformatf("%0d commit windows timed, latencies %p", latencies.size(), latencies));
+    tb_info($sformatf("%0d commit windows timed, from %0d to %0d cycles", latencies.size(),
+                      latencies.min()[0], latencies.max()[0]));
     tb_measure("commit window to every lowered power cap, commit at every tick", worst, ALLOC_LATE);
     pwr_watch(2);
     alloc_check_overrun("commit at every tick");
@@ -1493,9 +1494,96 @@
                ALLOC_LATE);
     tb_measure("commit to the lowered cap, commit at a dropped tick, TICK_CYCLES 40", worst_dropped,
                ALLOC_LATE);
+
+    // ALLOC_EN cleared, then set again, by commits at dropped ticks, whose
+    // reports fall in the commit cycle. Commits alternate between taken and
+    // dropped ticks, so one more commit may be needed first.
+    begin
+      kpu_power_tick t;
+      void'(pwr_model.tick_before(tick, t));
+      if (!t.ran) begin
+        reg_write(REG_STATUS, 32'h1);
+        reg_write(REG_COMMIT, 32'h1);
+        alloc_window_latency(latency, tick);
+      end
+      for (int step = 0; step < 3; step++) begin
+        if (step != 1) reg_write(REG_PWR_CTRL, pwr_ctrl(3, 8, 0, step == 2));
+        reg_write(REG_STATUS, 32'h1);
+        reg_write(REG_COMMIT, 32'h1);
+        alloc_window_latency(latency, tick);
+        void'(pwr_model.tick_before(tick, t));
+        tb_check(t.cycle == tick && t.ran == (step == 1),
+                 $sformatf("the commit at cycle %0d is not at the tick kind planned", tick));
+        if (step < 2) begin
+          tb_check(latency < 0, "a cap fell while ALLOC_EN was cleared");
+          tb_check(m_clk_ratio[7:0] == 8'd255, "core 0 is capped while ALLOC_EN is clear");
+        end
+      end
+      tb_check(latency >= 0, "ALLOC_EN set at a dropped tick lowered no cap");
+      tb_measure("commit setting ALLOC_EN at a dropped tick to the lowered caps", latency, ALLOC_LATE);
+    end
+
     repeat (440) @(posedge clk);
     alloc_check_overrun("commits at taken and dropped ticks");
     sb_finish("alloc_commit_dropped");
+  endtask
+
+  // ALLOC_OVERRUN
+  // Only the sustained loop runs, and its integral term moves the budget at
+  // every report, down from C with a limit far below the power and up from
+  // F with one far above it. At TICK_CYCLES of a run's busy cycles (186
+  // large, 88 small) each report comes in the last cycle of the run before
+  // and ALLOC_OVERRUN stays clear. One cycle shorter it must be set, and at
+  // 120 or 60 cycles the runs chain. A LOOP_MARGIN above every ceiling
+  // budget keeps tracking by the applied sum out.
+  task automatic alloc_overrun_phase(input int tick_cycles, input int limit, input string what,
+                                     input bit expected);
+    int moves;
+    reg_write(REG_TIMEBASE, {6'd0, 10'd1, 6'd0, 10'(tick_cycles)});
+    reg_write(REG_PL_SUSTAINED, limit);
+    reg_write(REG_STATUS, 32'h1);
+    pwr_commit();
+    pwr_watch(2);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_model.overruns = 0;
+    moves = 0;
+    for (int i = 0; i < 40; i++) begin
+      int last;
+      last = pwr_model.budget;
+      pwr_watch(1);
+      if (pwr_model.budget != last) moves++;
+    end
+    repeat (2 * tick_cycles) @(posedge clk);
+    tb_info($sformatf("%s: budget moved at %0d of 40 ticks, %0d overruns, budget %0d", what, moves,
+                      pwr_model.overruns, pwr_model.budget));
+    tb_check(moves >= 6, $sformatf("%s: the budget moved at only %0d ticks", what, moves));
+    tb_check((pwr_model.overruns > 0) == expected,
+             $sformatf("%s: the model predicts %0d overruns", what, pwr_model.overruns));
+    alloc_check_overrun(what);
+  endtask
+
+  task automatic alloc_overrun();
+    int busy;
+    busy = (NUM_CORES > 16) ? 186 : 88;
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    pwr_base_config(busy, 1);
+    reg_write(REG_PWR_WEIGHT, {4{8'd64}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(3, 2, 1, 1'b1));
+    reg_write(REG_PL_SUSTAINED, 32'hFF_FFFF);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(0, (NUM_CORES > 16) ? 8 : 4));
+    reg_write(REG_LOOP_MARGIN, 32'hFFFF);
+    pwr_commit();
+    u_workload.set_all(8);
+    pwr_watch(8);
+
+    alloc_overrun_phase(busy, 100, $sformatf("TICK_CYCLES %0d, budget falling", busy), 1'b0);
+    alloc_overrun_phase(busy - 1, 32'hFF_FFFF,
+                        $sformatf("TICK_CYCLES %0d, budget rising", busy - 1), 1'b1);
+    alloc_overrun_phase((NUM_CORES > 16) ? 120 : 60, 100, "runs chained, budget falling", 1'b1);
+    u_workload.set_all(0);
+    pwr_watch_report(1'b1);
+    sb_finish("alloc_overrun");
   endtask
 
   // ALLOC_BURST_COMMIT
@@ -1585,6 +1673,7 @@
       "alloc_commit_stream": alloc_commit_stream();
       "alloc_commit_dropped": alloc_commit_dropped();
       "alloc_burst_commit": alloc_burst_commit();
+      "alloc_overrun": alloc_overrun();
       default: found = 1'b0;
     endcase
   endtask
