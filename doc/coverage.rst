@@ -181,7 +181,7 @@ every sequencer state, abandoned lowering, fault and clear      ``dvfs_random``,
                                                                 ``dvfs_raise_lower``
 each loop selected, tracking by budget and by applied sum       ``pwr_windup``, ``pwr_sustained_settle``
 allocation with every class fitting, and one water-filled       ``alloc_classes``
-allocator overrun                                               ``alloc_commit``
+allocator overrun                                               ``alloc_overrun``
 event dropped while pending, ring wrap                          ``telem_log``
 residency read during a fold                                    ``telem_read_race``
 ==============================================================  ======================================

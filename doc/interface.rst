@@ -888,9 +888,9 @@ The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
   tick that closes the window in which the step comes. Before the commit
   ``PL_BURST`` is 1.5 times its value and the ``MAX`` of the highest-numbered
   core is 128, and the commit sets ``PL_BURST`` to its value and that
-  ``MAX`` to 255. The budget of that tick is the first that the step moves,
-  and it reaches the cores within L cycles with the commit's own allocator
-  run, so the table's figure for the step holds.
+  ``MAX`` to 255. The report of that tick is the first that sees the step,
+  and its caps reach the cores within L cycles with the commit's own
+  allocator run, so the table's figure for the step holds.
 * ``LONG_SHIFT`` of ``SHORT_SHIFT + 3``, only the burst loop enabled, with
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
   ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry

@@ -150,17 +150,26 @@ Weaknesses
 * Verilator 5.052 loses indexed non-blocking writes to one wide vector from
   several calls in a time step, or from a clocked loop and a task together.
   The plant models drive every core's pins from variables of their own.
-* A commit at a tick starts an allocator run at once with the budget of the
-  previous loop run, as the allocator is specified. The budget that the
-  loops report 40 cycles later waits for the next run and sets
-  ``STATUS.ALLOC_OVERRUN``, so the caps of that window reach the cores about
-  378 cycles after the tick in the large build instead of 231. The burst
-  bound assumes 231, and holds only because its conditions have no commit
-  during a step.
-* ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear. At ticks shorter than
-  an allocator run the runs chain, and the power model does not time chained
-  runs, so the cores' ratios under dropped ticks are only checked without
-  allocation.
+* The budget of a loop run that a commit at a dropped tick crosses mixes
+  settings from before and after the commit (design review DR-33), and the
+  interface specification leaves it unspecified. The allocator applies it
+  with the new per-core limits. The reference model forms it from the
+  settings after the commit, so no test commits loop settings at a dropped
+  tick, and ``alloc_commit_dropped`` keeps the loops disabled and C
+  constant.
+* A commit that meets an allocator run discards it, which the checker's run
+  tracking follows, but the power model predicts the caps of a run when it
+  starts and cannot take them back. No test therefore commits while a run is
+  in progress, which needs ticks shorter than 231 cycles (large) or 133
+  (small) with commits closer than that.
+* ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear, so the cores' ratios
+  under dropped ticks are only checked without allocation. The power model
+  now times runs that chain when ticks are shorter than a run
+  (``alloc_overrun``), so the reason to keep the allocator off there is gone.
+* ``alloc_burst_commit``, the burst limit's condition with a commit at the
+  step, runs ``SHORT_SHIFT`` 4 to 6 in the small build and only 4 in the
+  large build, because the large build's entries at 5 and 6 would add about
+  five and fifteen minutes to the power list.
 * The burst tests run one workload mix with equal power weights, the leakage
   table at 0 or at half ``PL_BURST``, and ``TICK_CYCLES`` 425 (30 in
   ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a

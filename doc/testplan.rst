@@ -97,7 +97,10 @@ anti-windup                              ``pwr_windup``
 floor budget and flag                    ``pwr_floor``
 quantization against double precision    ``pwr_quantization``
 water-filling over classes and weights   ``alloc_classes``, ``alloc_rounding``
-commit restarts the allocation           ``alloc_commit``
+commit starts one run at the report      ``alloc_commit``, ``alloc_commit_stream``,
+                                         ``alloc_commit_dropped``
+burst step with a commit at its tick     ``alloc_burst_commit``
+overrun boundary and chained runs        ``alloc_overrun``
 residency counters                       ``telem_residency``, ``telem_read_race``
 event log, order and drops               ``telem_log``, ``telem_drop_saturate``
 window access timing                     ``telem_windows``
@@ -152,9 +155,7 @@ ratio 255, and the power weights.
   bound.
 * Every readback and, through the scoreboard, every core's ratio, enable and
   skip in every cycle are compared with the models, and the allocator's caps
-  must switch exactly 40 + 1 + the run length cycles after the tick, unless
-  a commit or a run still in flight delays the run (then the allocator
-  bound applies).
+  must switch in exactly the cycle that the power model's start rule gives.
 * ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
   from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
   build and 1 and 4 on the large build.
@@ -163,9 +164,9 @@ ratio 255, and the power weights.
   the PI value stays above it, and no floor flag may follow. With the floor
   ratio at 16 a percent of PL_BURST moves the small build's PI value by a
   third of F, which flags the floor correctly and misses the case.
-* ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear,
-  because the model does not time allocator runs that chain when ticks are
-  shorter than a run.
+* ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear.
+  Runs that chain when ticks are shorter than a run are checked by
+  ``alloc_overrun``.
 
 The conditions are split over several list entries, one or two an entry, so
 that they run in parallel.
@@ -218,8 +219,8 @@ move the estimate, and the sensors report halfway between ticks. TIMEBASE,
 the trims, the leakage grid and table stay as set up in each segment. The
 weights and the average shifts keep their reset values in ``chip_random``,
 and ``chip_random_estimator`` commits them at random as well. The large
-build uses a tick of 425 cycles, so that a commit's allocator run and the
-overrun run after it both end within the tick.
+build uses a tick of 425 cycles, so that every allocator run ends within
+the tick.
 
 Two variants share the test. ``chip_random_first_tick`` commits the power
 configuration alone at the first tick after each reset, and
@@ -267,8 +268,8 @@ every active source caps within its bound, and the     the bound monitor of ``ch
 most restrictive source wins                           and the scoreboard's per-cycle comparison of
                                                        every core's ratio, enable and skip, whose
                                                        model takes the lowest cap with the design's
-                                                       latencies; the power source's window of 24 plus
-                                                       384 cycles is the scoreboard's cap switch check
+                                                       latencies; the power source's cap switch is
+                                                       checked in the cycle of the model's start rule
 =====================================================  ==================================================
 
 The bound monitor does not use the reference model. From the ports and the
@@ -315,7 +316,7 @@ every sequencer state, abandoned lowering, fault and clear    ``dvfs_random``, `
                                                               ``dvfs_abandon``
 each loop selected, tracking by budget and by applied sum     ``pwr_windup``, ``pwr_sustained_settle``
 allocation with every class fitting, and one water-filled     ``alloc_classes``
-allocator overrun                                             ``alloc_commit``
+allocator overrun                                             ``alloc_overrun``
 event dropped while pending, ring wrap                        ``telem_log``
 residency read during a fold                                  ``telem_read_race``
 ============================================================  ==========================================
