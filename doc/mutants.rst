@@ -43,6 +43,7 @@ Draws
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit resolve, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit droop, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit loop, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit alloc, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 
 Rows
 ----
@@ -73,11 +74,11 @@ M023  power    rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin 
 M024  power    rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate          killed
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate          killed
 M027  loop     rtl/loop/kpu_loop.v:270              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  killed
-M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;``                             ``evt_alloc_overrun <= !stop || busy && budget_new && !floor_restart;``                             alloc_classes         killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding        killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency       survived  Waived: the latch holds bits 47 to 32 of a residency count, which stay 0 for the first 2^32 cycles after reset, far beyond any simulation.
 M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log             survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
 M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_random           killed
 M033  droop    rtl/droop/kpu_droop.v:71             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy           killed
 M034  loop     rtl/loop/kpu_loop.v:119              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup            killed
+M035  alloc    rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ====================  ========  =====================================================================================================================================================
