@@ -118,21 +118,20 @@ Synthesis of the large build
 
 ``make synth`` synthesizes the large build at the slow corner with the same
 libraries, exclusions and constraints, and is not laid out. Measured with
-``make synth JOBS=2`` on the RTL with the headroom limit, before the change
-to the regulator timeout compare:
+``make synth`` on the RTL with the allocator's start at the budget report:
 
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   359,440
-registers                               67,591
-cell area                               51,936 um2
-worst setup slack, WC                   +35.4 ps
+cells                                   359,345
+registers                               67,593
+cell area                               51,927 um2
+worst setup slack, WC                   +67.8 ps
 total negative slack                    0
 ======================================  =================
 
-The worst setup paths still run from ``integ_less_floor_reg`` into the
-outputs of the PI loops (``u_loop.u_pi``). The headroom limit's products
+The worst setup paths run from ``kp_product_reg`` into the outputs of the
+PI loops (``u_loop.u_pi``). The headroom limit's products
 were split into smaller ones and its divider's subtract made a carry-select,
 so that they meet the clock with more margin than these paths.
 
