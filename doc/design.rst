@@ -222,8 +222,8 @@ tick within 40 cycles:
 
 * The loops take the tick. Its own report comes 40 cycles later, so one run
   takes the new configuration and the budget that the loops formed with it,
-  and the caps of the commit's window reach the cores 231 cycles (large) or
-  133 (small) after the tick, like those of any window.
+  and the caps of the commit's window reach ``m_clk_ratio`` 230 cycles
+  (large) or 132 (small) after the tick, like those of any window.
 * The loops drop the tick, because it came 40 or fewer cycles after the last
   tick they took. They are still in that tick's run, which reports 0 to 39
   cycles after the commit. The allocator run starts at that report with the
@@ -253,9 +253,10 @@ before that run's last cycle (``finish``), sets ``pending_reg`` and
 current one, with the budget then on ``chip_budget``, which is that of the
 latest report. A later report equal to the running budget clears the wait,
 and a report in the last cycle starts the next run directly. A run is busy
-for 186 cycles (large) or 88 (small) after its start, so only reports fewer
-than 186 or 88 cycles apart can set the flag. Reports come 40 cycles after
-taken ticks, so it never sets at ``TICK_CYCLES`` of 425.
+for 186 cycles (large) or 88 (small) after its start, so only a report that
+comes sooner than that after the start of the run in progress can set the
+flag. Reports come 40 cycles after taken ticks, so it never sets at
+``TICK_CYCLES`` of 425.
 
 The loop unit takes its settings at several steps of a run (the limits with
 the averages, the gains at the run, F and C from adder trees that follow the
