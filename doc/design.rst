@@ -292,7 +292,7 @@ enable
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
-tick to every core's power cap             loop 40, allocator 1 + 187, resolver 3    231        425
+tick to every core's power cap (large)     loop 40, allocator 187, resolver 3        230        231
 =========================================  ========================================  =========  =========
 
 The measured values are printed by ``make test`` (lines starting with

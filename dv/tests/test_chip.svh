@@ -11,8 +11,8 @@
   // CHIP_RANDOM SETTINGS
   localparam int CR_CPP = NUM_CORES / NUM_PLANES;
   localparam int CR_SPZ = NUM_SENSORS / NUM_PLANES;
-  // A commit's run and the overrun run after it end within one tick, so no
-  // budget is skipped by the allocator and the power model's runs hold.
+  // Every allocator run, a commit's included, ends within one tick, so no
+  // budget waits for a run.
   localparam int CR_TICK = (NUM_CORES > 16) ? 425 : 256;
   localparam int CR_READ_DELAY = 26;  // cycles after a tick before its readback registers are read
   localparam int CR_BUDGET_DELAY = kpu_power_model::BUDGET_LATENCY + 2;
