@@ -80,5 +80,5 @@ M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``             
 M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_random           killed
 M033  droop    rtl/droop/kpu_droop.v:71             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy           killed
 M034  loop     rtl/loop/kpu_loop.v:119              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup            killed
-M035  alloc    rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream
+M035  alloc    rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream   killed
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ====================  ========  =====================================================================================================================================================
