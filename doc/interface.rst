@@ -315,7 +315,9 @@ Bit  Name               Set when
 8    SENSOR_HIGH        any sensor reads above range
 9    DROOP_HEAVY        any core enters a heavy droop
 10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
-11   ALLOC_OVERRUN      the chip budget changed during an allocator run
+11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
+                        allocator run in progress came before the run's last
+                        cycle (Budget allocation)
 12   VR_TIMEOUT         a regulator handshake phase timed out
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
@@ -375,6 +377,14 @@ Residency low-word read while the counter changes       low and latched high wor
                                                         an earlier read
 Two sources capping one core                            the lowest cap wins; equal caps are both
                                                         recorded as causes
+Commit in the cycle of a budget report                  the commit's allocator run starts in the
+                                                        next cycle, with the new ``ALLOC_EN`` and
+                                                        configuration; a commit that clears
+                                                        ``ALLOC_EN`` starts none
+Commit during an allocator run                          the run is discarded, and the next report
+                                                        starts one (Budget allocation)
+Budget report during an allocator run                   a changed budget waits for the run's end
+                                                        and sets ``ALLOC_OVERRUN``
 ======================================================  ==============================================
 
 Reset
@@ -868,12 +878,15 @@ Burst limit
 
 The short average exceeds ``PL_BURST`` only by what the cores draw before the
 budget reaches them. From the tick that closes a window, the budget is
-reported after 40 cycles, the allocator run that starts in the next cycle
-takes 187 cycles in the large build and 89 in the small build, and the new
-power caps reach ``m_clk_ratio`` 3 cycles later. The cores therefore keep
-their old ratios for the first L cycles of every window, with L = 231 (large)
-and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window (0.54 and
-0.31 at 425 cycles). The headroom limit and the burst bound are specified
+reported after 40 cycles, the allocator run that starts at the report
+changes the power caps 187 cycles later in the large build and 89 in the
+small build, and the new caps reach ``m_clk_ratio`` 3 cycles after that, 230
+and 132 cycles after the tick (Budget allocation). The cores therefore keep
+their old ratios for at most the first L cycles of every window, with L = 231
+(large) and 133 (small), a fraction f = L / ``TICK_CYCLES`` of the window
+(0.54 and 0.31 at 425 cycles). A commit at the tick does not lengthen L,
+because the allocator run that it needs is the one that starts at the
+report. The headroom limit and the burst bound are specified
 only for ``TICK_CYCLES`` above L, because a budget that lands after the next
 window has begun leaves the limit no stable point.
 
@@ -915,6 +928,13 @@ The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
   step that raises every core's power by 25%.
 * The step at the limit comes once the budget has settled, 16 times a ticks
   after a step from idle to 1.5 times ``PL_BURST``.
+* The step from idle to 2 times ``PL_BURST`` once more, with a commit at the
+  tick that closes the window in which the step comes. Before the commit
+  ``PL_BURST`` is 1.5 times its value and the ``MAX`` of the highest-numbered
+  core is 128, and the commit sets ``PL_BURST`` to its value and that
+  ``MAX`` to 255. The report of that tick is the first that sees the step,
+  and its caps reach the cores within L cycles with the commit's own
+  allocator run, so the table's figure for the step holds.
 * ``LONG_SHIFT`` of ``SHORT_SHIFT + 3``, only the burst loop enabled, with
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
   ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry
@@ -946,19 +966,67 @@ the allocator turns the chip budget B into a ratio per core.
   holds are given one each to the cores of the class whose share is below their
   head, lowest core number first. Each core of the class gets
   ``floor + share + extra``, and every lower class gets its floor.
-* A run starts at a tick whose budget differs from that of the last run, and
-  after every commit. Every core's power cap changes in the same cycle, at the
-  end of the run, within 384 cycles of its start.
-* A commit during a run discards the run, and a new run starts with the new
-  configuration and the budget of the latest loop run.
-* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
-  commit, and no run starts while it is clear. After it is set, the caps stay
-  at 255 until the first run ends.
-* A change of the ratio of accepted V-F point 0 also starts a run.
 * Leftover units beyond the number of cores that can take one stay unused.
-* A run takes 187 cycles in the large build and 89 in the small build, from
-  its start to the cycle in which the new caps show. A budget that changes during a run is taken by the next run,
-  which starts when the current one ends, and ``STATUS.ALLOC_OVERRUN`` is set.
+
+Runs start at the budget reports of the loops, which come 40 cycles after
+every tick that the loops take (Control loops). A report starts a run in its
+own cycle when the reported budget differs from that of the last run (or no
+run has been made since reset), or when a commit has come since the last
+report. The run takes the reported budget and reads the active
+configuration from the next cycle on. It is in progress for the 186 cycles
+(large) or 88 cycles (small) after its start, and every core's power cap
+changes in the cycle after the last of them, 187 (large) or 89 (small)
+cycles after the start, all in the same cycle. The caps reach
+``m_clk_ratio`` 3 cycles later, 230 (large) or 132 (small) cycles after the
+tick, within the latency L of Burst limit.
+
+Commits come only at interval boundaries, which are ticks, and a commit
+starts no run of its own:
+
+* A commit at a tick that the loops take gives one run, which starts at
+  that tick's own report with the new configuration and the budget that the
+  loops formed with it. Its caps reach ``m_clk_ratio`` 230 (large) or 132
+  (small) cycles after the tick.
+* A commit at a tick that the loops drop (40 or fewer cycles after the last
+  taken tick) gives one run, which starts at the report of the loops' run in
+  progress, 0 to 39 cycles after the commit, with the new configuration and
+  that report's budget. A report in the commit cycle counts, and its run
+  starts in the next cycle, once the commit's ``ALLOC_EN`` and configuration
+  are active. The caps reach ``m_clk_ratio`` within 231 (large) or 133
+  (small) cycles of the commit's tick.
+* The loop run that a commit at a dropped tick crosses takes some of its
+  settings before the commit and some after it (Control loops), so the
+  budget of its report is not specified. The run of the commit applies it
+  with the new per-core limits, and the next taken tick reports a budget
+  formed with the new configuration throughout.
+* A commit during a run discards it, and the caps keep their values until
+  the commit's run ends. A budget that waits for the end of the discarded
+  run is dropped, because the commit's run takes the next report. Commits
+  that follow each other more closely than 231 (large) or 133 (small) cycles
+  can discard every run, so the caps of a commit are bounded only when no
+  further commit comes within that time. At ``TICK_CYCLES`` of 231 (large)
+  or 133 (small) and more, every commit is bounded.
+* Several commits before one report give one run, with the latest
+  configuration.
+* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
+  commit and discards a run in progress, and no run starts while it is
+  clear. A commit that sets it gives one run as above, and the caps stay at
+  255 until that run ends.
+* The ratio of accepted V-F point 0 changes only through a commit that
+  loads a new table. The run of that commit uses the new ratio, and no other
+  run starts for it.
+
+A report that comes while a run is in progress, before its last cycle, and
+whose budget differs from that of the run, sets ``STATUS.ALLOC_OVERRUN``. It
+is taken by a run that starts in the last cycle of the current one, with the
+budget of the latest report. A later report equal to the running budget
+cancels the waiting run. A report in the last cycle of a run starts the next
+run in that cycle and sets no flag. ``ALLOC_OVERRUN`` can therefore only be
+set by a report that comes fewer than 186 (large) or 88 (small) cycles after
+the start of the run in progress. Taken ticks are at least 41 cycles apart,
+and ``TICK_CYCLES`` apart when that is more, so the flag is never set at
+``TICK_CYCLES`` of 186 (large) or 88 (small) and more, whatever the interval
+boundaries at which commits come, and it can be set at every shorter tick.
 
 Telemetry
 ~~~~~~~~~

@@ -51,7 +51,6 @@ class kpu_power_model;
   localparam int LOOP_SUSTAINED = 0;
   localparam int LOOP_BURST = 1;
   localparam int LOOP_TEMP = 2;
-  localparam int ALLOC_BOUND = 384;
   localparam int BUDGET_BOUND = 42;
   localparam int BUDGET_LATENCY = 40;  // tick to CHIP_BUDGET
   localparam int LOOP_GAP = 41;        // closest tick after a loop run that runs the loops
@@ -126,15 +125,24 @@ class kpu_power_model;
   int     last_run_budget;
   bit     last_run_valid;
   bit     overrun_seen;
-  // Cycles of an allocator run in the build. While set, a run that starts
-  // after a budget with no run in flight must switch the caps in exactly
-  // one cycle; 0 keeps the window of the allocator bound.
+  // Cycles of an allocator run in the build, from its start to its caps.
   int     alloc_cycles = 0;
   // The hook sees a switch of the allocator output one cycle before the
   // interface count gives it (taken from the 22-cycle budget of the previous
   // loop design, whose allocator was the same).
   int     cap_offset = -1;
-  longint unsigned alloc_free_at;  // first cycle after the run in flight
+  bit     alloc_wait;      // a commit came since the last budget report
+  bit     late_report;     // a report came in the commit cycle
+  bit     run_busy;
+  bit     run_pending;     // a new budget waits for the end of the run
+  longint unsigned run_finish;  // last cycle of the run in flight
+  bit     report_due;      // a loop run has yet to report its budget
+  longint unsigned report_at;
+  int     report_budget;   // budget of the loop run that has yet to report
+  int     reported_budget; // CHIP_BUDGET after the latest report
+  int unsigned overruns;
+  int unsigned discarded_runs;  // runs in flight at a commit, not timed by the model
+  int     caps_at_commit[];  // allocation in force when the latest commit came
 
   // DOUBLE-PRECISION COPY
   real    short_real, long_real, prev_short_real;
@@ -308,7 +316,17 @@ class kpu_power_model;
     headroom_real = real'(ceiling_budget());
     last_run_cycle = 0;
     run_seen = 1'b0;
-    alloc_free_at = 0;
+    alloc_wait = 1'b0;
+    late_report = 1'b0;
+    run_busy = 1'b0;
+    run_pending = 1'b0;
+    run_finish = 0;
+    report_due = 1'b0;
+    report_at = 0;
+    report_budget = 0;
+    reported_budget = 0;
+    overruns = 0;
+    discarded_runs = 0;
     budget = ceiling_budget();
     budget_real = real'(budget);
     floor_flag = 1'b0;
@@ -695,14 +713,15 @@ class kpu_power_model;
 
   function void start_run(int chip_budget, longint unsigned earliest, longint unsigned latest);
     int next[];
-    bit same;
-    if (alloc_en) allocate(chip_budget, next);
-    else begin
-      next = new[num_cores];
-      foreach (next[n]) next[n] = 255;
-    end
+    allocate(chip_budget, next);
     last_run_budget = chip_budget;
     last_run_valid = 1'b1;
+    push_caps(next, chip_budget, earliest, latest);
+  endfunction
+
+  function void push_caps(int next[], int chip_budget, longint unsigned earliest,
+                          longint unsigned latest);
+    bit same;
     same = 1'b1;
     foreach (next[n]) if (next[n] != caps[n]) same = 1'b0;
     if (same) return;
@@ -715,6 +734,62 @@ class kpu_power_model;
       ev.budget = chip_budget;
       cap_events.push_back(ev);
     end
+  endfunction
+
+  // A commit discards the run in flight and any budget that waits for it,
+  // and the next report starts the commit's run. A cleared ALLOC_EN lifts
+  // every cap from the edge after the commit.
+  function void commit_alloc(longint unsigned now, bit alloc_en_before);
+    alloc_wait = 1'b1;
+    caps_at_commit = caps;
+    if (alloc_en_before && run_busy && now < run_finish) discarded_runs++;
+    run_busy = 1'b0;
+    run_pending = 1'b0;
+    if (alloc_en_before && !alloc_en) begin
+      int next[];
+      next = new[num_cores];
+      foreach (next[n]) next[n] = 255;
+      push_caps(next, budget, now, now + 2);
+    end
+  endfunction
+
+  // The allocator's start decision in cycle `now`, as the interface
+  // specification gives it: a report starts a run when its budget is new or
+  // a commit waits, a report in the commit cycle starts it one cycle late,
+  // and a new budget during a run waits for the run's last cycle and counts
+  // an overrun.
+  function void alloc_cycle(longint unsigned now, bit commit_now, bit report_now);
+    bit finish, start, wait_commit;
+    finish = run_busy && now == run_finish;
+    start = 1'b0;
+    wait_commit = alloc_wait;
+    if (report_now || late_report) alloc_wait = 1'b0;
+    if (!commit_now && alloc_en) begin
+      if (late_report) start = 1'b1;
+      if (report_now) begin
+        bit fresh;
+        fresh = !last_run_valid || reported_budget != last_run_budget;
+        if (wait_commit || ((!run_busy || finish) && fresh)) start = 1'b1;
+        else if (run_busy) begin
+          run_pending = fresh;
+          if (fresh) begin
+            overrun_seen = 1'b1;
+            overruns++;
+          end
+        end
+      end
+      if (finish && run_pending) start = 1'b1;
+    end
+    late_report = commit_now && report_now;
+    if (finish) run_busy = 1'b0;
+    if (!start) return;
+
+    // The run takes the budget of the latest report.
+    run_pending = 1'b0;
+    run_busy = 1'b1;
+    run_finish = now + alloc_cycles - 1;
+    start_run(reported_budget, now + alloc_cycles + longint'(cap_offset) + 1,
+              now + alloc_cycles + longint'(cap_offset) + 1);
   endfunction
 
   // PORT-SIDE HELPERS
@@ -741,7 +816,7 @@ class kpu_power_model;
   // STEP
   // Advances the model over cycle `now`, whose inputs are in s.
   function void step(input kpu_power_sample s, input longint unsigned now);
-    bit tick, at_interval, commit_now;
+    bit tick, at_interval, commit_now, alloc_en_before;
     bit [15:0] addr;
     bit [31:0] data, mask;
     longint sum, p;
@@ -804,13 +879,12 @@ class kpu_power_model;
       cycle_acc = 0;
     end
 
+    alloc_en_before = alloc_en;
     if (commit_now) load_active();
 
     if (tick) begin
       kpu_power_tick t;
-      int budget_before;
       bit ran;
-      budget_before = budget;
       open_window(temps, vids);
       applied_sum = int'(sum);
 
@@ -841,28 +915,26 @@ class kpu_power_model;
       if (ticks.size() > max_ticks_kept) void'(ticks.pop_front());
       last_tick_cycle = now;
 
-      // Allocator runs. A commit starts a run with the budget of the
-      // previous tick, and a new budget then waits for the next run.
-      if (commit_now) begin
-        start_run(budget_before, now + 1, now + ALLOC_BOUND);
-        alloc_free_at = now + 1 + alloc_cycles + GUARD;
-        if (ran && budget != budget_before) begin
-          overrun_seen = 1'b1;
-          start_run(budget, now + 1, now + BUDGET_BOUND + 2 * ALLOC_BOUND);
-          alloc_free_at += alloc_cycles;
-        end
-      end else if (ran && (!last_run_valid || budget != last_run_budget)) begin
-        longint unsigned start;
-        start = now + BUDGET_LATENCY + 1;
-        if (alloc_cycles > 0 && start >= alloc_free_at) begin
-          start_run(budget, start + alloc_cycles + longint'(cap_offset),
-                    start + alloc_cycles + longint'(cap_offset));
-          alloc_free_at = start + alloc_cycles;
-        end else begin
-          start_run(budget, now + 1, now + BUDGET_BOUND + ALLOC_BOUND);
-          alloc_free_at = ((start > alloc_free_at) ? start : alloc_free_at) + alloc_cycles + GUARD;
-        end
+      // The budget of a taken tick is reported 40 cycles later.
+      if (ran) begin
+        report_due = 1'b1;
+        report_at = now + BUDGET_LATENCY;
+        report_budget = budget;
       end
+    end
+
+    // ALLOCATOR
+    // A commit starts no run. The next report starts one, also when it comes
+    // in the commit cycle, and that run reads the new configuration.
+    begin
+      bit report_now;
+      report_now = report_due && now == report_at;
+      if (report_now) begin
+        report_due = 1'b0;
+        reported_budget = report_budget;
+      end
+      if (commit_now) commit_alloc(now, alloc_en_before);
+      alloc_cycle(now, commit_now, report_now);
     end
 
     // REGULATOR ACKNOWLEDGE
