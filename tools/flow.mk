@@ -5,16 +5,44 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 
 # SIMULATION
 # The test runner takes these through the environment. Placeholders in
-# braces are filled in per test. The random two-state start of kpu_top
-# bypasses the simulator's compile cache, so every test compiles afresh.
+# braces are filled in per test.
+#
+# SIM_CMD compiles and runs one test. Its random two-state start bypasses
+# the compile cache, so every call compiles afresh. The coverage script
+# reruns known issues with it.
 SIM_CMD = poppy sim --top tb_top -F {rtl}/macros/macros_sim.f -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
   {defines} +TEST={test} --seed {seed} \
   --two-state=random:{seed} --two-state-module kpu_top {plusargs}
+
+# make test runs its tests as rows of one batch, which compiles each build
+# once and runs every row of it on that image. A row differs from SIM_CMD
+# only in its start: the image is compiled with the draw of seed 1, and
+# kpu_sim_start redraws kpu_top at time 0 from the row's seed, which gives
+# the same start as --two-state=random:{seed}. With --two-state=random and
+# no seed instead, every row of a batch would silently take the first row's
+# start. A design that redraws runs at a quarter of the speed unless
+# --redraw-fast is given.
+SIM_ROW = --top tb_top --top kpu_sim_start {tools}/sim_start.sv \
+  -F {rtl}/macros/macros_sim.f -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
+  {defines} +TEST={test} --seed {seed} +START_SEED={seed} \
+  --two-state=random:1 --two-state-module kpu_top --redraw-fast {plusargs}
+SIM_BATCH = poppy batch --plain --lanes {lanes} --out {out} -j {jobs} --timeout {timeout}
+# A batch writes rows/N/stdout and rows/N/stderr, and a line of records.txt
+# as each row ends, with its exit status or its time-out.
+SIM_BATCH_RECORDS = records.txt
+SIM_BATCH_ROW_LOGS = rows/{row}/stdout rows/{row}/stderr
+SIM_BATCH_RECORD_RE = ^(?P<row>\d+) V (EXIT status=(?P<status>\d+)|(?P<timeout>NONE timeout))
+
 SIM_SMALL_DEFINE = +define+KPU_SMALL
 SIM_ERROR_RE = ^(ERROR|FATAL):|\[ProcAssertFail\]|^\S+:\d+: error:|^poppy: error:
 SIM_BUILD_ERROR_RE = ^\S+:\d+: error:|^poppy: error:
 
 export KPU_SIM_CMD := $(SIM_CMD)
+export KPU_SIM_ROW := $(SIM_ROW)
+export KPU_SIM_BATCH := $(SIM_BATCH)
+export KPU_SIM_BATCH_RECORDS := $(SIM_BATCH_RECORDS)
+export KPU_SIM_BATCH_ROW_LOGS := $(SIM_BATCH_ROW_LOGS)
+export KPU_SIM_BATCH_RECORD_RE := $(SIM_BATCH_RECORD_RE)
 export KPU_SIM_SMALL_DEFINE := $(SIM_SMALL_DEFINE)
 export KPU_SIM_ERROR_RE := $(SIM_ERROR_RE)
 export KPU_SIM_BUILD_ERROR_RE := $(SIM_BUILD_ERROR_RE)
