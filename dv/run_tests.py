@@ -6,11 +6,12 @@ the Makefile sets, so run this through `make test`.
 """
 
 import argparse
-import concurrent.futures
 import json
 import os
 import re
+import resource
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -91,14 +92,20 @@ def read_known_issues(path):
 # SIMULATOR SETTINGS
 
 def simulator_settings():
-    names = ("KPU_SIM_CMD", "KPU_SIM_SMALL_DEFINE", "KPU_SIM_ERROR_RE",
-             "KPU_SIM_BUILD_ERROR_RE")
+    names = ("KPU_SIM_CMD", "KPU_SIM_ROW", "KPU_SIM_BATCH", "KPU_SIM_BATCH_RECORDS",
+             "KPU_SIM_BATCH_ROW_LOGS", "KPU_SIM_BATCH_RECORD_RE", "KPU_SIM_SMALL_DEFINE",
+             "KPU_SIM_ERROR_RE", "KPU_SIM_BUILD_ERROR_RE")
     missing = [name for name in names if not os.environ.get(name)]
     if missing:
         sys.exit("error: simulator settings missing from the environment ("
                  + ", ".join(missing) + "); run through `make test`")
     return {
         "cmd": os.environ["KPU_SIM_CMD"],
+        "row": os.environ["KPU_SIM_ROW"],
+        "batch": os.environ["KPU_SIM_BATCH"],
+        "records": os.environ["KPU_SIM_BATCH_RECORDS"],
+        "row_logs": shlex.split(os.environ["KPU_SIM_BATCH_ROW_LOGS"]),
+        "record_re": re.compile(os.environ["KPU_SIM_BATCH_RECORD_RE"]),
         "small": shlex.split(os.environ["KPU_SIM_SMALL_DEFINE"]),
         "error_re": re.compile(os.environ["KPU_SIM_ERROR_RE"], re.MULTILINE),
         "build_error_re": re.compile(os.environ["KPU_SIM_BUILD_ERROR_RE"],
@@ -106,7 +113,21 @@ def simulator_settings():
     }
 
 
-def command_line(settings, entry, rtl_dir, dv_dir):
+def fill(template, values, lists=None):
+    """Split a command template and fill in its placeholders."""
+    lists = lists or {}
+    words = []
+    for word in shlex.split(template):
+        if word in lists:
+            words.extend(lists[word])
+            continue
+        for key, value in values.items():
+            word = word.replace(key, value)
+        words.append(word)
+    return words
+
+
+def command_line(settings, entry, rtl_dir, dv_dir, template="cmd"):
     checkers = sorted(str(path) for path in (dv_dir / "checkers").glob("*.sv"))
     lists = {
         "{checkers}": checkers,
@@ -116,18 +137,11 @@ def command_line(settings, entry, rtl_dir, dv_dir):
     values = {
         "{rtl}": str(rtl_dir),
         "{dv}": str(dv_dir),
+        "{tools}": str(ROOT / "tools"),
         "{test}": entry["name"],
         "{seed}": str(entry["seed"]),
     }
-    words = []
-    for word in shlex.split(settings["cmd"]):
-        if word in lists:
-            words.extend(lists[word])
-            continue
-        for key, value in values.items():
-            word = word.replace(key, value)
-        words.append(word)
-    return words
+    return fill(settings[template], values, lists)
 
 
 # ONE TEST
@@ -179,13 +193,102 @@ def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
                 log=str(log_path))
 
 
+# BATCH
+# Every selected test is a row of one batch, which compiles each build once
+# and writes the records of its rows when the last one ends.
+
+def read_durations(path):
+    durations = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    return durations
+
+
+def row_result(entry, record, settings, out, row):
+    files = [out / name.replace("{row}", str(row)) for name in settings["row_logs"]]
+    files = [path for path in files if path.exists()]
+    text = "".join(path.read_text(errors="replace") for path in files)
+    log_path = Path(entry["log"])
+    with open(log_path, "a") as log:
+        log.write(text)
+
+    # A row's folder is made as it starts, and its logs are last written as it ends.
+    seconds = 0.0
+    if files:
+        seconds = max(path.stat().st_mtime for path in files) - files[0].parent.stat().st_mtime
+
+    if record is None:
+        status, reason = "fail", "the batch gave no result for this test"
+    elif record.group("timeout"):
+        status, reason = "timeout", "wall-clock limit per test"
+    else:
+        status, reason = judge(int(record.group("status")), text, settings)
+    return dict(entry, status=status, reason=reason, seconds=round(seconds, 1),
+                log=str(log_path))
+
+
+def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):
+    work = log_dir / "batch"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lanes = work / "lanes.txt"
+    out = work / "out"
+
+    rows = []
+    for entry in entries:
+        words = command_line(settings, entry, rtl_dir, dv_dir, "row")
+        if any(not word or any(c.isspace() for c in word) for word in words):
+            sys.exit(f"error: {entry['id']}: a word of its command holds a space")
+        entry["log"] = str(log_dir / f"{entry['id']}.log")
+        Path(entry["log"]).write_text("# " + shlex.join(words) + "\n")
+        rows.append(" ".join(words))
+    lanes.write_text("\n".join(rows) + "\n")
+
+    words = fill(settings["batch"], {"{lanes}": str(lanes), "{out}": str(out),
+                                     "{jobs}": str(max(1, jobs)), "{timeout}": str(timeout)})
+    with open(work / "batch.log", "w") as batch_log:
+        batch_log.write("# " + shlex.join(words) + "\n")
+        batch_log.flush()
+        process = subprocess.Popen(words, stdout=batch_log, stderr=subprocess.STDOUT,
+                                   cwd=ROOT, start_new_session=True)
+        try:
+            returncode = process.wait()
+        except BaseException:
+            os.killpg(process.pid, signal.SIGKILL)
+            raise
+
+    records = {}
+    records_path = out / settings["records"]
+    if records_path.exists():
+        for line in records_path.read_text().splitlines():
+            match = settings["record_re"].match(line)
+            if match:
+                records[int(match.group("row"))] = match
+
+    # A row that the batch gave no record for fails.
+    results = []
+    for row, entry in enumerate(entries):
+        result = row_result(entry, records.get(row), settings, out, row)
+        if row not in records:
+            result["reason"] += f" (batch exit code {returncode}, {work / 'batch.log'})"
+        results.append(result)
+    return results
+
+
 # MAIN
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--list", help="run only this list (name without .list; "
-                        "release/NAME for a list outside the default run)")
-    parser.add_argument("--test", help="run only this test")
+    parser.add_argument("--list", nargs="+", help="run only these lists (names without "
+                        ".list; release/NAME for a list outside the default run)")
+    parser.add_argument("--test", nargs="+", help="run only these tests")
+    parser.add_argument("--build", choices=BUILDS, help="run only this build")
+    parser.add_argument("--seed", type=int, help="run only this seed")
+    parser.add_argument("--first", action="store_true",
+                        help="run only the first line of each test and build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "2400")),
@@ -195,6 +298,8 @@ def main():
     parser.add_argument("--out", default="build/tests", help="log folder")
     parser.add_argument("--json", help="also write the results to this file")
     parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--durations", default="dv/tests/durations.txt",
+                        help="seconds per test of an earlier run, to start the longest first")
     args = parser.parse_args()
 
     settings = simulator_settings()
@@ -215,11 +320,24 @@ def main():
     stale_known = sorted(key for key in known if key not in every_key)
 
     if args.list:
-        selected = [entry for entry in entries if entry["list"] == args.list]
+        missing = [name for name in args.list
+                   if not (dv_dir / "tests" / f"{name}.list").is_file()]
+        if missing:
+            sys.exit("error: no test list " + ", ".join(missing))
+        selected = [entry for entry in entries if entry["list"] in args.list]
     else:
         selected = [entry for entry in entries if entry["ci"]]
     if args.test:
-        selected = [entry for entry in selected if entry["name"] == args.test]
+        selected = [entry for entry in selected if entry["name"] in args.test]
+    if args.build:
+        selected = [entry for entry in selected if entry["build"] == args.build]
+    if args.seed is not None:
+        selected = [entry for entry in selected if entry["seed"] == args.seed]
+    if args.first:
+        firsts = {}
+        for entry in selected:
+            firsts.setdefault((entry["name"], entry["build"]), entry)
+        selected = list(firsts.values())
     if not selected:
         sys.exit("error: no test matches the selection")
 
@@ -230,23 +348,26 @@ def main():
         seen[base] = seen.get(base, 0) + 1
         entry["id"] = base if seen[base] == 1 else f"{base}.{seen[base]}"
 
-    results = []
-    # Large-build runs go first: they take several times as long, and started
-    # last they would leave the other jobs idle at the end.
-    selected.sort(key=lambda entry: entry["build"] != "large")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, entry, settings, rtl_dir, dv_dir,
-                               log_dir, args.timeout) for entry in selected]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            label = "PASS" if result["status"] == "pass" else "FAIL"
-            print(f"{label} {result['name']} {result['build']} "
-                  f"seed={result['seed']} ({result['seconds']} s)", flush=True)
+    # Longest tests first, so that no job slot idles at the end.
+    durations = read_durations(ROOT / args.durations)
+    selected.sort(key=lambda entry: (-durations.get(entry["id"], float("inf")),
+                                     entry["build"] != "large"))
+
+    start = time.monotonic()
+    results = run_batch(selected, settings, rtl_dir, dv_dir, log_dir, args.jobs,
+                        args.timeout)
+    wall = time.monotonic() - start
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = usage.ru_utime + usage.ru_stime
+    for result in results:
+        label = "PASS" if result["status"] == "pass" else "FAIL"
+        print(f"{label} {result['name']} {result['build']} "
+              f"seed={result['seed']} ({result['seconds']} s)")
 
     results.sort(key=lambda result: result["id"])
     passed = [result for result in results if result["status"] == "pass"]
     failed = [result for result in results if result["status"] != "pass"]
+    print(f"simulator time: {wall:.0f} s wall, {cpu:.0f} s CPU, {args.jobs} jobs")
     print(f"{len(passed)} passed, {len(failed)} failed")
 
     new_failures = 0
@@ -267,6 +388,8 @@ def main():
 
     if args.json:
         Path(args.json).write_text(json.dumps(results, indent=2) + "\n")
+    times = "".join(f"{result['id']} {result['seconds']}\n" for result in results)
+    (log_dir / "durations.txt").write_text(times)
 
     return 1 if new_failures or stale_known else 0
 
