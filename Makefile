@@ -26,10 +26,11 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
-.PHONY: ci lint test elab synth mutants formal pnr gatesim coverage clean
+.PHONY: ci lint test release elab synth mutants formal pnr gatesim coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-ci: lint test elab formal mutants
+# The longest target runs first, and each one starts its longest jobs first.
+ci: test coverage mutants formal elab lint
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -46,6 +47,13 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 test: tools-check
 	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/tests \
 	  $(if $(LIST),--list $(LIST)) $(if $(TEST),--test $(TEST))
+
+# Longer test conditions, outside ci
+RELEASE_LISTS := burst_large chip_seeds
+
+release: tools-check
+	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/release \
+	  --list $(addprefix release/,$(RELEASE_LISTS))
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))
