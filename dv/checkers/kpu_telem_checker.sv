@@ -95,24 +95,34 @@ module kpu_telem_checker #(
   // Every fold must write back exactly the cycles counted up to its issue.
   logic [47:0] shadow[NUM_CORES][Slots];
   logic [Slots*48-1:0] expect_f1, expect_f2;
-  logic [15:0] age[NUM_CORES];
+
+  // A core's age is the 16-bit distance from its stamp to a free-running
+  // count, so that a cycle writes one counter and not one per core. The
+  // shadow likewise skips adds of zero.
+  logic [15:0] age_count;
+  logic [15:0] age_stamp[NUM_CORES];
+  logic [15:0] fold_age;
+
+  assign fold_age = age_count - age_stamp[fold_core];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      age_count <= '0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        age[c] <= '0;
+        age_stamp[c] <= '0;
         for (int k = 0; k < Slots; k++) shadow[c][k] <= '0;
       end
     end else begin
+      age_count <= age_count + 16'd1;
       for (int c = 0; c < NUM_CORES; c++) begin
         logic [7:0] cause;
         cause = core_cause[c*8+:8];
         if (cfg_residency_en) begin
-          for (int k = 0; k < 8; k++) shadow[c][k] <= shadow[c][k] + 48'(cause[k]);
-          shadow[c][8] <= shadow[c][8] + 48'(cause == 8'h00);
+          for (int k = 0; k < 8; k++) if (cause[k]) shadow[c][k] <= shadow[c][k] + 48'd1;
+          if (cause == 8'h00) shadow[c][8] <= shadow[c][8] + 48'd1;
         end
-        age[c] <= (fold_go && fold_core == CoreW'(c)) ? 16'd1 : age[c] + 16'd1;
       end
+      if (fold_go) age_stamp[fold_core] <= age_count;
     end
   end
 
@@ -138,12 +148,12 @@ module kpu_telem_checker #(
     );
 
   a_fold_in_time :
-  assert property (age[fold_core] <= PreLimit || !fold_go)
+  assert property (fold_age <= PreLimit || !fold_go)
   else
     $error(
         "core %0d folded after %0d cycles, pre-counters hold %0d",
         fold_core,
-        age[fold_core],
+        fold_age,
         PreLimit
     );
 
