@@ -210,32 +210,74 @@ def apply_row(row, copy):
     return ""
 
 
-def run_test(rtl, test, out):
-    """Run every entry of a test; return the set of their statuses."""
+def run_tests(rtl, tests, out, jobs=1, build=None):
+    """Run the first line of each test and build; return {(test, build): status}."""
     results = out / "results.json"
     results.unlink(missing_ok=True)
-    subprocess.run([sys.executable, "dv/run_tests.py", "--rtl", str(rtl), "--test", test,
-                    "--out", str(out), "--json", str(results), "--jobs", "1",
-                    "--known", os.devnull], cwd=ROOT, capture_output=True)
+    command = [sys.executable, "dv/run_tests.py", "--rtl", str(rtl), "--test", *tests,
+               "--first", "--out", str(out), "--json", str(results), "--jobs", str(jobs),
+               "--known", os.devnull]
+    subprocess.run(command + (["--build", build] if build else []), cwd=ROOT,
+                   capture_output=True)
     if not results.exists():
-        return {"build"}
-    return {result["status"] for result in json.loads(results.read_text())}
+        return {}
+    return {(result["name"], result["build"]): result["status"]
+            for result in json.loads(results.read_text())}
 
 
-def judge(row):
+def judge(row, build):
+    """Run the row's test in one build against a changed copy of the design."""
     work = WORK / row["ID"]
     if not row["Test"]:
         return "not built (no test named)"
     problem = apply_row(row, work / "rtl")
     if problem:
         return f"not built ({problem})"
-    statuses = run_test(work / "rtl", row["Test"], work / "log")
+    status = run_tests(work / "rtl", [row["Test"]], work / build, build=build)
+    status = status.get((row["Test"], build), "build")
     # A build error or a wall-clock time-out is never a kill.
-    if "build" in statuses:
+    if status == "build":
         return "not built"
-    if "fail" in statuses:
+    if status == "fail":
         return "killed"
-    return "survived (time-out)" if "timeout" in statuses else "survived"
+    return "survived (time-out)" if status == "timeout" else "survived"
+
+
+def judge_rows(rows, build, jobs):
+    """Judge rows in one build, each against the first line of its test there.
+
+    A kill proves nothing unless the test passes on the design itself, so
+    those lines run on the design first.
+    """
+    tests = sorted({row["Test"] for row in rows if row["Test"]})
+    clean = run_tests(ROOT / "rtl", tests, WORK / "clean" / build, jobs=jobs,
+                      build=build) if tests else {}
+    for test in tests:
+        if clean.get((test, build), "pass") != "pass":
+            print(f"error: test {test} does not pass on the {build} build of the design",
+                  file=sys.stderr)
+    runnable = []
+    for row in rows:
+        status = clean.get((row["Test"], build))
+        if row["Test"] and status is None:
+            continue
+        if status not in (None, "pass"):
+            row["Result"] = "not run (test fails on the design)"
+        else:
+            runnable.append(row)
+
+    # The longest rows start first.
+    times = {}
+    durations = WORK / "clean" / build / "durations.txt"
+    if durations.exists():
+        for line in durations.read_text().splitlines():
+            name = line.split(" ")[0].split(".")[0]
+            times[name] = float(line.split()[1])
+    runnable.sort(key=lambda row: -times.get(row["Test"], 0.0))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for row, result in zip(runnable, pool.map(lambda row: judge(row, build), runnable)):
+            row["Result"] = result
+            print(f"{row['ID']} {row['Location']} ({build}): {result}", flush=True)
 
 
 def run(args):
@@ -244,21 +286,13 @@ def run(args):
     if not chosen:
         sys.exit("error: no mutation rows to run")
 
-    # A kill proves nothing unless the test passes on the design itself.
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        tests = sorted({row["Test"] for row in chosen if row["Test"]})
-        clean = dict(zip(tests, pool.map(
-            lambda test: run_test(ROOT / "rtl", test, WORK / "clean" / test) == {"pass"}, tests)))
-        for test in tests:
-            if not clean[test]:
-                print(f"error: test {test} does not pass on the design itself", file=sys.stderr)
-        runnable = [row for row in chosen if clean.get(row["Test"], True)]
-        for row in chosen:
-            if row not in runnable:
-                row["Result"] = "not run (test fails on the design)"
-        for row, result in zip(runnable, pool.map(judge, runnable)):
-            row["Result"] = result
-            print(f"{row['ID']} {row['Location']}: {result}", flush=True)
+    # Every row runs in the small build, and a row that survives there runs
+    # again in the large build where its test has a line for it.
+    for row in chosen:
+        row["Result"] = "not run (test in no list)"
+    judge_rows(chosen, "small", args.jobs)
+    judge_rows([row for row in chosen if not row["Result"].startswith(("killed", "not"))
+                or row["Result"] == "not run (test in no list)"], "large", args.jobs)
     write_table(lines, draws, rows)
 
     survivors = [row for row in chosen if row["Result"].startswith("survived")]
