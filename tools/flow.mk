@@ -20,7 +20,7 @@ SIM_CMD = poppy sim --top tb_top -F {rtl}/macros/macros_sim.f -F {rtl}/kpu.f {ch
 # kpu_sim_start redraws kpu_top at time 0 from the row's seed, which gives
 # the same start as --two-state=random:{seed}. With --two-state=random and
 # no seed instead, every row of a batch would silently take the first row's
-# start. A design that redraws runs at a quarter of the speed unless
+# start. A design that redraws runs about five times slower unless
 # --redraw-fast is given.
 SIM_ROW = --top tb_top --top kpu_sim_start {tools}/sim_start.sv \
   -F {rtl}/macros/macros_sim.f -F {rtl}/kpu.f {checkers} -F {dv}/tb/tb.f \
