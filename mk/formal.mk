@@ -6,18 +6,19 @@ FORMAL_DIR := formal
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
+# Longest first, as measured by make formal JOBS=8
 FORMAL_JOBS := \
-  filter \
-  pin \
-  resolve_raise \
-  resolve \
   duty \
+  telem_log-entries \
+  dvfs-ratio \
+  resolve \
   dvfs-handshake \
   dvfs-vid_lead \
-  dvfs-ratio \
-  telem_log-entries \
+  reg \
+  resolve_raise \
   telem_log-drops \
-  reg
+  filter \
+  pin
 
 .PHONY: formal formal-tools-check $(addprefix formal-,$(FORMAL_JOBS))
 
