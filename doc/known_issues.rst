@@ -45,29 +45,78 @@ Missed targets
   measures, as the design review proposed (DR-20), would make the loop gain
   the same for both builds. It has not been designed or reviewed.
 
-* Coverage: ``make coverage`` has not yet been seen to pass, and it is not
-  part of ``make ci``, because with it CI would come near its time limit.
-  The twenty-three runs that failed only in Verilator have known causes, in
-  checkers and plant models, and are fixed. No run of both builds was
-  completed on the final tree. The small build's half, before the headroom
-  limit, gave 99.1% of lines and 97.7% of branches with every cover-point
-  row hit, but the DVFS unit at 88.9% of its branches (no test raises a
-  stray acknowledge while a request is decided), and ``dvfs_random`` (small,
-  seed 323) then failed in Verilator on the reference model's raise check,
-  which the later fixes of the model's plane need may explain. No test sets
-  a QUIET of 65,535 with a long enough quiet spell to saturate the droop
-  unit's quiet counter. See ``doc/coverage.rst``.
-* CI time: ``make ci`` takes about 80 minutes on eight cores against the
-  half hour aimed at. ``make test`` takes about 40 minutes of it, mostly in
-  the burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large
-  build, which run 0.5 to 1.4 million cycles each, and the mutation table
-  about 30.
+* Coverage: ``make coverage`` has not yet been seen to pass. It is part of
+  ``make ci``, so CI fails until it does. The twenty-three runs that failed
+  only in Verilator have known causes, in checkers and plant models, and are
+  fixed. No run of both builds was completed on the final tree. The small
+  build's half, before the headroom limit, gave 99.1% of lines and 97.7% of
+  branches with every cover-point row hit, but the DVFS unit at 88.9% of its
+  branches (no test raises a stray acknowledge while a request is decided),
+  and ``dvfs_random`` (small, seed 323) then failed in Verilator on the
+  reference model's raise check, which the later fixes of the model's plane
+  need may explain. No test sets a QUIET of 65,535 with a long enough quiet
+  spell to saturate the droop unit's quiet counter. See
+  ``doc/coverage.rst``.
+* CI time: ``make ci``, coverage included, must take at most 30 minutes on
+  eight cores and at most 100 minutes with ``JOBS=2`` on two cores. Neither
+  has been measured on the final tree, and ``make coverage`` has not been
+  timed at all. We ran each other target once with ``JOBS=8`` on eight
+  cores shared with other work, at a load average of 75 to 118 (``make
+  test`` as its runner on the lists without the lines named), so the wall
+  times are several times those of a quiet machine and the CPU times are
+  the better guide.
+
+  ================  ====  ==========  ==========================================
+  Target            JOBS  Wall        CPU
+  ================  ====  ==========  ==========================================
+  ``make test``     8     31.7 min    3,208 s (190 lines, without the large
+                                      build's burst lines at ``SHORT_SHIFT``
+                                      5 and 6)
+  ``make mutants``  8     9.1 min     470 s
+  ``make formal``   8     12.0 min    285 s
+  ``make lint``     8     22.3 min    49 s
+  ``make elab``     8     22 s        2 s
+  ================  ====  ==========  ==========================================
+
+  We estimate ``make test`` from the CPU seconds of each test (its wall time
+  scaled to the batch's CPU total, ``dv/tests/durations.txt``), placed
+  longest first on the free job slots. That gives about 7 minutes on eight
+  idle cores and 27 minutes with ``JOBS=2``, with no slot idle for more than
+  a second at the end in this estimate. The longest test takes about 210 s.
+  With the other targets at their CPU time, and ``make formal`` at the 533 s
+  that it took with one job at a time (``doc/formal.rst``), ``make ci``
+  without coverage comes to about 14 minutes on eight cores and 37 minutes
+  on two. That leaves 16 and 63 minutes for ``make coverage``, whose C++
+  build of the small build's testbench alone took 26 minutes on a loaded
+  machine (``doc/coverage.rst``), so neither target is shown to hold.
 
 Weaknesses
 ----------
 
-* The simulator keeps no compiled image between runs when it starts from a
-  random two-state state, so every test compiles the whole design again.
+* ``make test`` compiles each build once and runs every test on that image.
+  The compiled start state is drawn from seed 1, and each test draws its
+  own random two-state start again at time 0 from its seed, the same start
+  that a single run with that seed had. This uses a trial mode of the
+  simulator (``tools/README.rst``). The logs of 23 tests of both builds,
+  with their ``MEASURE`` lines, check counts and one known failure, were the
+  same line for line as those of single runs, but a new release of the
+  simulator could break this. A mutation row still compiles its changed
+  copy of the design once, and the coverage script's reruns of known issues
+  compile per run.
+* Simulation speed: the large build runs at about 2,200 cycles per CPU
+  second. We measured where the time goes by leaving parts of the testbench
+  out of ``pwr_burst_overshoot`` (large, seed 407, ``SHORT_SHIFT`` 4) for
+  40,000 cycles and taking the least CPU time of two runs. The bound
+  checkers take about 60% of it, the scoreboard with the reference model
+  about 20%, and the design with the plant models and the stimulus the
+  rest. The checkers also add about 10 s of CPU time to the large build's
+  compile. In the simulator's profile of signal changes, the droop
+  checker's per-core quiet counters and the telemetry checker's per-core
+  ages change most, every cycle for every core. The telemetry checker now
+  writes one age counter a cycle, which gave a gain within the noise of the
+  loaded machine (42,000 cycles with the compile, least of three runs
+  39.4 s against 40.5 s). The droop checker's ten assertions per core are
+  left as they are, because a faster form would change what they check.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
 * The high half of a residency counter stays 0 in any simulation, so the
@@ -166,9 +215,9 @@ Weaknesses
   ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a
   ticks after the step, at ``SHORT_SHIFT`` 0 to 6 in the small build and 1
   and 4 in the large build.
-* The power list takes about 8,100 seconds of simulator time, most of it
-  in the large build's burst entries at ``SHORT_SHIFT`` 5 and 6, whose 32a
-  tick windows run 0.5 to 1.4 million cycles. Its longest entry (large
-  build, ``SHORT_SHIFT`` 6, step at the limit) takes about 890 seconds, so
-  the list takes at least 15 minutes at any job count, not the few minutes
-  it should. The large build runs at about 1,700 cycles a second.
+* The large build's burst conditions at ``SHORT_SHIFT`` 5 and 6, whose 32a
+  tick windows run 0.5 to 1.4 million cycles, took about 2,500 seconds of
+  simulator time, the longest about 890 seconds. They are in the release
+  list ``burst_large`` and run only with ``make release``. In CI the large
+  build's burst bound is checked at ``SHORT_SHIFT`` 4, the shortest accepted
+  window, where the overshoot is largest.
