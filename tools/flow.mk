@@ -27,8 +27,8 @@ SIM_ROW = --top tb_top --top kpu_sim_start {tools}/sim_start.sv \
   {defines} +TEST={test} --seed {seed} +START_SEED={seed} \
   --two-state=random:1 --two-state-module kpu_top --redraw-fast {plusargs}
 SIM_BATCH = poppy batch --plain --lanes {lanes} --out {out} -j {jobs} --timeout {timeout}
-# A batch writes rows/N/stdout and rows/N/stderr, and a line of records.txt
-# as each row ends, with its exit status or its time-out.
+# A batch writes rows/N/stdout and rows/N/stderr, and when its last row
+# ends, records.txt with a line per row giving its exit status or time-out.
 SIM_BATCH_RECORDS = records.txt
 SIM_BATCH_ROW_LOGS = rows/{row}/stdout rows/{row}/stderr
 SIM_BATCH_RECORD_RE = ^(?P<row>\d+) V (EXIT status=(?P<status>\d+)|(?P<timeout>NONE timeout))
