@@ -115,8 +115,10 @@ Weaknesses
   ages change most, every cycle for every core. The telemetry checker now
   writes one age counter a cycle, which gave a gain within the noise of the
   loaded machine (42,000 cycles with the compile, least of three runs
-  39.4 s against 40.5 s). The droop checker's ten assertions per core are
-  left as they are, because a faster form would change what they check.
+  39.4 s against 40.5 s). Leaving out the droop checker or the resolver
+  checker alone saved no time outside that noise either (least of three
+  runs 34.8 s and 39.6 s against 35.7 s), so the cost is spread over the
+  checkers, and no check was cut to save it.
 * The carry from ``USEC_LO`` into ``USEC_HI`` is not reached in simulation
   (2^32 ticks). Only the latch of the high word is checked.
 * The high half of a residency counter stays 0 in any simulation, so the
