@@ -116,7 +116,9 @@ module kpu_safety_checker #(
 
   // PROCHOT_FORCE
   // A written 0 counts only once a commit requested after it has been seen
-  // complete, by a COMMIT read with PENDING clear.
+  // complete, by a COMMIT read with PENDING clear. The lag count comes ahead
+  // of the APB updates, so a 1 written while the lag of an earlier clear
+  // runs out keeps the force possible.
   logic force_shadow;
   logic force_possible;
   logic commit_after_clear;
@@ -129,6 +131,9 @@ module kpu_safety_checker #(
       commit_after_clear <= 1'b0;
       force_lag <= 0;
     end else begin
+      if (force_lag == 1) force_possible <= 1'b0;
+      if (force_lag > 0) force_lag <= force_lag - 1;
+
       if (apb_wr && apb_word == WORD_PIN_CTRL && s_apb_pstrb[0]) begin
         force_shadow <= s_apb_pwdata[2];
         commit_after_clear <= 1'b0;
@@ -142,9 +147,6 @@ module kpu_safety_checker #(
         commit_after_clear <= 1'b0;
         force_lag <= LAG;
       end
-
-      if (force_lag == 1) force_possible <= 1'b0;
-      if (force_lag > 0) force_lag <= force_lag - 1;
     end
   end
 
