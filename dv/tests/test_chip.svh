@@ -1257,12 +1257,45 @@
     sb_finish("chip_trip_table");
   endtask
 
+  // CHIP_FORCE_AFTER_CLEAR
+  // PROCHOT_FORCE is written again a few cycles after the read that shows the
+  // clearing commit done, and the commit lands a tick later, so the drive it
+  // starts has PROCHOT_FORCE as its cause. The chip stays cool throughout.
+  task automatic chip_force_after_clear();
+    localparam bit [31:0] OUTPUT_ONLY = 32'h2;
+    localparam bit [31:0] OUTPUT_FORCE = 32'h6;
+    res_begin(200);
+    tb_check(prochot_n_oe === 1'b0, "PROCHOT_N driven before any drive was asked for");
+
+    repeat (3) begin
+      reg_write(REG_PIN_CTRL, OUTPUT_ONLY);
+      res_commit();
+      wait_cycles(8);
+      tb_check(prochot_n_oe === 1'b0, "PROCHOT_N still driven after PROCHOT_FORCE was cleared");
+
+      // no wait after the commit that clears the force
+      reg_write(REG_PIN_CTRL, OUTPUT_ONLY);
+      res_commit();
+      reg_write(REG_PIN_CTRL, OUTPUT_FORCE);
+      res_commit();
+      wait_cycles(8);
+      tb_check(prochot_n_oe === 1'b1, "PROCHOT_FORCE in output-only mode did not drive");
+    end
+
+    reg_write(REG_PIN_CTRL, OUTPUT_ONLY);
+    res_commit();
+    wait_cycles(8);
+    tb_check(prochot_n_oe === 1'b0, "PROCHOT_N still driven after PROCHOT_FORCE was cleared");
+    sb_finish("chip_force_after_clear");
+  endtask
+
   // DISPATCH
   task automatic dispatch_chip(input string name, output bit found);
     found = 1'b1;
     case (name)
       "chip_random": chip_random(name);
       "chip_trip_table": chip_trip_table();
+      "chip_force_after_clear": chip_force_after_clear();
       "chip_random_first_tick": begin
         cr_first_tick_loops = 1'b1;
         chip_random(name);
