@@ -31,6 +31,11 @@
   localparam int CR_BOUND_TRIP = 3;      // thermtrip_n at 6, the cores by 9
   localparam int CR_BOUND_POWER = 4;     // allocator output through stages 0 to 2
 
+  localparam int CR_PIN_FORCE = 2;  // PIN_CTRL bit
+  localparam int CR_OWNER_NONE = 0;
+  localparam int CR_OWNER_REGULATOR = 1;
+  localparam int CR_OWNER_TABLE = 2;
+
   // STIMULUS AND SOURCE NAMES
   localparam int CR_K_SOCKET = 0;
   localparam int CR_K_SOCKET_PULSE = 1;
@@ -180,6 +185,8 @@
   bit cr_heavy_prev[NUM_CORES];
   bit cr_socket_prev = 1'b0;
   bit cr_table_pending = 1'b0;  // a table commit is requested and not yet seen
+  bit [31:0] cr_accepted[16];   // V-F points of the table the sequencers hold
+  int cr_ack_owner[NUM_PLANES];  // task holding a plane's acknowledge mode
   int unsigned cr_pwr_commits = 0;
 
   // HELPERS
@@ -222,6 +229,7 @@
     cr_window = 1'b0;
     cr_point0_old = BOOT_RATIO;
     cr_point0_new = BOOT_RATIO;
+    for (int i = 0; i < 16; i++) cr_accepted[i] = cr_shadow[reg_vf_point(i)];
     cr_decode_loose();
   endfunction
 
@@ -309,6 +317,8 @@
     cr_new = cr_shadow;
     cr_point0_new = cr_table_is_monotone(cr_shadow) ? int'(cr_shadow[reg_vf_point(0)][15:8]) :
                                                       cr_point0_old;
+    if (cr_table_is_monotone(cr_shadow))
+      for (int i = 0; i < 16; i++) cr_accepted[i] = cr_shadow[reg_vf_point(i)];
     cr_window = 1'b1;
     cr_window_end = '1;
     cr_decode_loose();
@@ -334,7 +344,7 @@
   // V-F TABLES
   // Monotone tables as in the DVFS group; a refused one has one point below
   // the one before it.
-  task automatic cr_write_table(input bit monotone);
+  task automatic cr_make_table(input bit monotone, output bit [31:0] points[16]);
     int vid, ratio;
     int point_vid[16];
     int point_ratio[16];
@@ -358,8 +368,17 @@
         for (int k = i + 1; k < 16; k++) point_ratio[k] = cr_max(point_ratio[k], point_ratio[i]);
       end
     end
-    for (int i = 0; i < 16; i++)
-      cr_write(reg_vf_point(i), {16'd0, 8'(point_ratio[i]), 8'(point_vid[i])});
+    for (int i = 0; i < 16; i++) points[i] = {16'd0, 8'(point_ratio[i]), 8'(point_vid[i])};
+  endtask
+
+  task automatic cr_put_table(input bit [31:0] points[16]);
+    for (int i = 0; i < 16; i++) cr_write(reg_vf_point(i), points[i]);
+  endtask
+
+  task automatic cr_write_table(input bit monotone);
+    bit [31:0] points[16];
+    cr_make_table(monotone, points);
+    cr_put_table(points);
   endtask
 
   // Cycles until the next interval boundary, from the power model's timebase.
@@ -370,26 +389,87 @@
     return pwr_model.tick_cycles - 1 - pwr_model.tick_count + ticks_left * pwr_model.tick_cycles;
   endfunction
 
-  // A table is written, and its commit is requested once a plane's request is
-  // up and the boundary is close, so the table lands during the transition.
-  // A slow regulator meanwhile keeps each transition up for longer.
-  // The first table of a run and every third after it are not monotone.
+  // A plane whose raise or lowering request is up and whose regulator is
+  // still at least two steps from the VID, so no acknowledge is on its way.
+  function automatic bit cr_request_far(input int z);
+    int target;
+    target = int'(m_vr_vid[z*8+:8]);
+    return m_vr_req[z] === 1'b1 && m_vr_ack[z] === 1'b0 &&
+           (u_vr.vid_of(z) > target + 1 || u_vr.vid_of(z) < target - 1);
+  endfunction
+
+  // A table commit lands at the next interval boundary, so a request that
+  // happens to be up when it is asked for has often ended by then. Every
+  // attempt therefore starts the transitions itself. A lead table with each
+  // accepted VID raised by 6 is committed first, which lifts every plane's
+  // need VID, so each free plane raises at once. The acknowledges of the
+  // raising planes are then held back until the table under test has
+  // landed, and DVFS_TIMEOUT is kept above two intervals so that no held
+  // request times out first. A failed attempt is repeated.
   task automatic cr_table_in_flight();
+    localparam int ATTEMPTS = 4;
     bit monotone;
-    int waited;
+    bit [31:0] points[16];
+    bit [31:0] lead[16];
+    bit [31:0] status;
+    int least_timeout;
+    int held;
+    int landed_then;
+
     monotone = cr_count[CR_K_TABLE] % 3 != 0;
-    cr_write_table(monotone);
+    cr_make_table(monotone, points);
     u_vr.set_slew(20 + $urandom_range(20));
-    waited = 0;
-    while (!(m_vr_req != '0 && cr_to_boundary() < 200 && cr_to_boundary() > 2) && waited < 6000) begin
-      @(posedge clk);
-      waited++;
+    landed_then = cr_count[CR_K_TABLE_IN_FLIGHT];
+
+    for (int attempt = 0; attempt < ATTEMPTS && cr_running; attempt++) begin
+      // planes free to request
+      reg_read(REG_STATUS, status);
+      if (status[STS_VR_TIMEOUT]) begin
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+        cr_note(CR_K_FAULT_CLEAR);
+      end
+      least_timeout = 2 * pwr_model.interval_ticks + 2;
+      if (int'(cr_shadow[REG_DVFS_TIMEOUT][15:0]) < least_timeout)
+        cr_write(REG_DVFS_TIMEOUT, least_timeout + $urandom_range(2));
+
+      // lead table
+      for (int i = 0; i < 16; i++)
+        lead[i] = {cr_accepted[i][31:8], 8'(cr_min(255, int'(cr_accepted[i][7:0]) + 6))};
+      cr_put_table(lead);
+      cr_commit();
+      cr_note(CR_K_TABLE);
+
+      // hold the raises
+      held = 0;
+      for (int waited = 0; waited < 64 && held == 0 && cr_running; waited++) begin
+        @(posedge clk);
+        for (int z = 0; z < NUM_PLANES; z++) begin
+          if (cr_ack_owner[z] == CR_OWNER_NONE && cr_request_far(z)) begin
+            cr_ack_owner[z] = CR_OWNER_TABLE;
+            u_vr.set_ack_stuck(z, 2);
+            cr_log($sformatf("plane %0d acknowledge held for a table commit", z));
+            held++;
+          end
+        end
+      end
+
+      // table under test
+      cr_put_table(points);
+      cr_table_pending = 1'b1;
+      cr_commit();
+      cr_table_pending = 1'b0;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        if (cr_ack_owner[z] == CR_OWNER_TABLE) begin
+          u_vr.set_ack_stuck(z, 0);
+          cr_ack_owner[z] = CR_OWNER_NONE;
+        end
+      end
+      cr_note(CR_K_TABLE);
+      if (!monotone) cr_note(CR_K_TABLE_REFUSED);
+      if (cr_count[CR_K_TABLE_IN_FLIGHT] != landed_then) break;
+      cr_log("table commit missed the transition, again");
     end
-    cr_table_pending = 1'b1;
-    cr_commit();
     u_vr.set_slew(1 + $urandom_range(2));
-    cr_note(CR_K_TABLE);
-    if (!monotone) cr_note(CR_K_TABLE_REFUSED);
   endtask
 
   // SEGMENT SETUP
@@ -553,10 +633,28 @@
       repeat (2) cr_random_write();
       cr_commit();
       cr_table_in_flight();
+      cr_force_pulses();
       seg_end = start + (seg + 1) * (cr_cycles / cr_segments);
       while (cycle < seg_end) cr_action();
     end
     cr_running = 1'b0;
+  endtask
+
+  // Two PROCHOT_FORCE pulses in the segment's mode. The second is set
+  // straight after the commit that ends the first.
+  task automatic cr_force_pulses();
+    bit [31:0] pin;
+    pin = cr_shadow[REG_PIN_CTRL];
+    repeat (2) begin
+      pin[CR_PIN_FORCE] = 1'b1;
+      cr_write(REG_PIN_CTRL, pin);
+      cr_commit();
+      cr_note(CR_K_FORCE);
+      cr_wait(100 + $urandom_range(500));
+      pin[CR_PIN_FORCE] = 1'b0;
+      cr_write(REG_PIN_CTRL, pin);
+      cr_commit();
+    end
   endtask
 
   task automatic cr_action();
@@ -759,8 +857,13 @@
 
   // THERMAL RC DIE
   // Zone powers are stepped so that the temperatures wander across both
-  // thresholds, sometimes with a jump.
+  // thresholds, sometimes with a jump. The first step of every segment is a
+  // jump of one zone to 110 C (code 440), above the highest T1 with the
+  // lowest trim and below TRIP with the highest, so that every run crosses
+  // both thresholds.
   task automatic cr_thermal();
+    int hot_segment;
+    hot_segment = -1;
     for (int z = 0; z < NUM_PLANES; z++) begin
       u_sensors.rc_set_params(z, 0.5, 1500.0 + $urandom_range(2000));
       u_sensors.rc_set_temp(z, 85.0 + $urandom_range(15));
@@ -770,6 +873,15 @@
       real target;
       cr_wait(300 + $urandom_range(2500));
       z = $urandom_range(NUM_PLANES - 1);
+      if (cr_segment != hot_segment) begin
+        hot_segment = cr_segment;
+        u_sensors.rc_set_power(z, (110.0 - 40.0) / 0.5);
+        u_sensors.rc_set_temp(z, 110.0);
+        cr_log($sformatf("zone %0d hot spell", z));
+        cr_note(CR_K_THERMAL);
+        cr_wait(3 * CR_TICK);
+        continue;
+      end
       target = 86.0 + $urandom_range(22);
       u_sensors.rc_set_power(z, (target - 40.0) / 0.5);
       cr_log($sformatf("zone %0d heads for %0.1f C", z, target));
@@ -901,11 +1013,16 @@
             @(posedge clk);
             waited++;
             for (int k = 0; k < NUM_PLANES; k++)
-              if (m_vr_req[k] === 1'b1 && m_vr_ack[k] === 1'b0) begin
+              if (m_vr_req[k] === 1'b1 && m_vr_ack[k] === 1'b0 && cr_ack_owner[k] == CR_OWNER_NONE) begin
                 z = k;
                 found = 1'b1;
               end
           end
+          if (cr_ack_owner[z] != CR_OWNER_NONE) begin
+            segment_seen = -1;
+            continue;
+          end
+          cr_ack_owner[z] = CR_OWNER_REGULATOR;
           timeouts_then = sb.model.timeouts[z];
           u_vr.set_ack_stuck(z, 2);
           cr_log($sformatf("plane %0d acknowledge lost", z));
@@ -916,6 +1033,7 @@
             waited++;
           end
           u_vr.set_ack_stuck(z, 0);
+          cr_ack_owner[z] = CR_OWNER_NONE;
           cr_log($sformatf("plane %0d acknowledge normal", z));
         end
         2: begin
@@ -924,22 +1042,28 @@
           // real acknowledge behind the synchronizer.
           int waited;
           waited = 0;
-          while (cr_running && m_vr_ack[z] !== 1'b1 && waited < 8000) begin
+          while (cr_running && !(m_vr_ack[z] === 1'b1 && cr_ack_owner[z] == CR_OWNER_NONE) && waited < 8000) begin
             @(posedge clk);
             waited++;
           end
+          if (m_vr_ack[z] !== 1'b1 || cr_ack_owner[z] != CR_OWNER_NONE) continue;
+          cr_ack_owner[z] = CR_OWNER_REGULATOR;
           u_vr.set_ack_stuck(z, 1);
           cr_log($sformatf("plane %0d acknowledge stuck high", z));
           cr_note(CR_K_ACK_STUCK);
           cr_wait(200 + $urandom_range(2000));
           u_vr.set_ack_stuck(z, 0);
+          cr_ack_owner[z] = CR_OWNER_NONE;
           cr_log($sformatf("plane %0d acknowledge normal", z));
         end
         3: u_vr.set_ack_drop(1 + $urandom_range(20));
         default: u_clkgen.set_settle(2 + $urandom_range(8));
       endcase
     end
-    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 0);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      u_vr.set_ack_stuck(z, 0);
+      cr_ack_owner[z] = CR_OWNER_NONE;
+    end
     u_vr.set_slew(2);
     u_vr.set_ack_drop(2);
   endtask
