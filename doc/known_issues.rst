@@ -17,14 +17,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   prediction alternates between the headroom limit and a low budget every
   tick, because in the small build one unit of budget moves about 7 units of
   power. ``SHORT_SHIFT`` 4 to 6 settle.
-* ``chip_random_first_tick`` (small): seed 411 stops on the test's own
-  stimulus rule, because its random stream makes no V-F table commit during
-  a transition. With its earlier stream the loops enabled by a commit at the
-  first tick after reset started from the floor budget (expected 2385 after
-  the tick at cycle 1626, seen 461). That was a fault of the design, whose
-  integrators reset to 0 where a disabled loop holds ``I = C << 8``. They
-  now reset to the ceiling budget, which ``pwr_burst_first_tick`` checks on
-  both builds.
 
 Missing features
 ----------------
@@ -127,11 +119,6 @@ Weaknesses
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read
   within two cycles of a report is not compared.
-* ``kpu_safety_checker`` (``a_drive_has_cause``) fired once in a development
-  run of ``chip_random_estimator`` while the scoreboard agreed with the
-  model's drive. The final list does not reproduce it and it is not yet
-  analysed, so a gap in the checker's view of the hot state is as possible
-  as a drive with no cause.
 * The lowering hold of the DVFS sequencer is compared with ``DVFS_HOLD`` only
   at a tick. A commit that lowers ``DVFS_HOLD`` below the ticks already
   counted therefore starts the lowering at the next tick, where the field
