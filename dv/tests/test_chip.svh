@@ -100,6 +100,7 @@
   int cr_segments = 4;
   int cr_segment = 0;
   int cr_trip_segment = -1;
+  int cr_trip_zone = -1;  // zone held above TRIP, which the RC steps leave alone
   longint unsigned cr_segment_start = 0;
   longint unsigned cr_cycles;
   longint unsigned cr_count[CR_KINDS];
@@ -873,6 +874,7 @@
       real target;
       cr_wait(300 + $urandom_range(2500));
       z = $urandom_range(NUM_PLANES - 1);
+      if (z == cr_trip_zone) continue;
       if (cr_segment != hot_segment) begin
         hot_segment = cr_segment;
         u_sensors.rc_set_power(z, (110.0 - 40.0) / 0.5);
@@ -896,10 +898,12 @@
     while (cr_running && !(cr_segment == cr_trip_segment && cr_segment_half())) @(posedge clk);
     if (!cr_running) return;
     z = $urandom_range(NUM_PLANES - 1);
+    cr_trip_zone = z;
     u_sensors.rc_set_temp(z, 125.0);
     cr_note(CR_K_TRIP);
     cr_wait(2 * CR_TICK);
     u_sensors.rc_set_temp(z, 95.0);
+    cr_trip_zone = -1;
   endtask
 
   function automatic bit cr_segment_half();
