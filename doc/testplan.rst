@@ -185,11 +185,15 @@ Part                             Stimulus
 ===============================  ==================================================
 second socket                    long assertions and pulses one cycle either side
                                  of the filter width
-PROCHOT_N mode                   every mode once per run at a segment start, and
+PROCHOT_N mode                   every mode once per run at a segment start, two
+                                 PROCHOT_FORCE pulses a segment (the second set
+                                 just after the commit that ends the first), and
                                  random mode and PROCHOT_FORCE commits
 VRHOT_N                          random assertions per plane
-thermal RC die                   zone powers and jumps across both thresholds; in
-                                 runs with ``+CHIP_TRIP`` one zone above TRIP
+thermal RC die                   zone powers and jumps across both thresholds, one
+                                 jump a segment to 110 C; in runs with
+                                 ``+CHIP_TRIP`` one zone above TRIP, which the
+                                 other steps leave alone for two ticks
 droop                            light and heavy margins on random cores, half of
                                  them when a core's ratio moves or its plane's
                                  request rises
@@ -197,8 +201,8 @@ workload                         idle, heavy and random demand steps, with the
                                  activity following each core's ratio and enable
 software                         software caps, random writes with random strobes,
                                  shadow readbacks, PIN_CTRL modes, V-F tables
-                                 committed while a request is up (the first and
-                                 every third not monotone), VR_TIMEOUT clears,
+                                 committed while raises are held up (the first
+                                 and every third not monotone), VR_TIMEOUT clears,
                                  power readbacks; every segment starts with
                                  software caps, random writes, a power readback
                                  and a table commit
@@ -241,12 +245,29 @@ timeout, control intervals for at least half of its ticks, every cause bit
 (THERMTRIP only in a trip run), a trip in a trip run and a core-cycle with
 two sources in force.
 
-The list runs three seeds of the small build and two of the large, one of
-each with a trip. The large build runs 28,000 cycles against 60,000 because
+The list runs six seeds of the small build and two of the large, two small
+and one large with a trip. Seeds 6019, 6039 and 6050 come from the release
+list below. The large build runs 28,000 cycles against 60,000 because
 its cycles cost several times as much simulation time.
 ``chip_trip_table`` is a directed companion: it commits a table with a lower
 point 0 while a trip holds every core, and measures the commit to the new
-trip ratio against the table's bound of 5 cycles.
+trip ratio against the table's bound of 5 cycles. ``chip_force_after_clear``
+writes PROCHOT_FORCE again a few cycles after the read that shows a clearing
+commit done, with the chip cool, and checks that the forced drive starts and
+ends with its commits while the safety checker holds.
+
+A table commit lands at the next interval boundary, so the random test
+starts the transition it needs. It first commits a lead table, the accepted
+one with every VID raised by 6, which lifts each plane's need, and holds the
+acknowledge of every plane that raises until the table under test has
+landed. ``DVFS_TIMEOUT`` is kept above two intervals for that, and an
+attempt whose commit still finds no request up is repeated, up to four
+times.
+
+The release list ``release/chip_seeds`` runs ``chip_random`` and
+``chip_random_estimator`` over 50 seeds each on both builds, every second
+one a trip run. It is outside ``make test`` and is run with
+``make test LIST=release/chip_seeds``.
 
 The three safety properties of the requirements are checked throughout.
 
