@@ -246,8 +246,8 @@ timeout, control intervals for at least half of its ticks, every cause bit
 two sources in force.
 
 The list runs six seeds of the small build and two of the large, two small
-and one large with a trip. Seeds 6019, 6039 and 6050 come from the release
-list below. The large build runs 28,000 cycles against 60,000 because
+and one large with a trip. Seeds 6019, 6039 and 6050, and seed 6105 of
+``chip_random_estimator``, come from the release list below. The large build runs 28,000 cycles against 60,000 because
 its cycles cost several times as much simulation time.
 ``chip_trip_table`` is a directed companion: it commits a table with a lower
 point 0 while a trip holds every core, and measures the commit to the new
