@@ -119,6 +119,9 @@ Weaknesses
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read
   within two cycles of a report is not compared.
+* ``chip_random`` commits each V-F table while raises that its lead table
+  started are held up, so a table commit during a lowering request is left
+  to chance.
 * The lowering hold of the DVFS sequencer is compared with ``DVFS_HOLD`` only
   at a tick. A commit that lowers ``DVFS_HOLD`` below the ticks already
   counted therefore starts the lowering at the next tick, where the field
