@@ -1523,8 +1523,85 @@
   endtask
 
   // DVFS_RANDOM
+  // The run is cut into segments, and each segment takes every plane down to
+  // point 0 and back up to point 15 at a random cycle of its first half, with
+  // the random traffic around it.
+  localparam int DV_SEGMENTS = 4;
+  localparam int DV_SEGMENT_CYCLES = 15000;
+  localparam int DV_MOVE_LIMIT = 6000;
+
+  // Waits until every plane has counted one more raise (or lowering) than in
+  // counts, or a lowering plane is already at the VID of point 0. A fault is
+  // cleared as it is seen, so that a slow rail does not stop the plane.
+  task automatic dv_wait_moves(input bit raise, input int counts[], input int limit, output bit moved[]);
+    int waited;
+    bit done;
+    bit fault;
+    bit [31:0] word;
+    moved = new[NUM_PLANES];
+    waited = 0;
+    do begin
+      done = 1'b1;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        if (!moved[z]) begin
+          moved[z] = raise ? sb.model.raised[z] > counts[z] : sb.model.lowered[z] > counts[z];
+          if (!moved[z] && !raise && m_vr_req[z] === 1'b0) begin
+            dv_read_plane(z, word);
+            moved[z] = word[27:24] == DV_IDLE && int'(word[7:0]) == dv_vid[0];
+            waited += 3;
+          end
+        end
+        if (!moved[z]) done = 1'b0;
+      end
+      if (!done) begin
+        dv_status(STS_VR_TIMEOUT, 1'b1, fault);
+        wait_cycles(16);
+        waited += 22;
+      end
+    end while (!done && waited < limit);
+  endtask
+
+  task automatic dv_scheduled_moves(input int segment, ref bit quiet);
+    int counts[];
+    bit moved[];
+    int waited;
+    longint unsigned lower_at;
+    counts = new[NUM_PLANES];
+
+    // lowering, table committed with the caps
+    lower_at = cycle;
+    for (int z = 0; z < NUM_PLANES; z++) counts[z] = sb.model.lowered[z];
+    dv_sw_caps(0, NUM_CORES, 8);
+    dv_random_table();
+    dv_write_table();
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_commit();
+    dv_wait_moves(1'b0, counts, DV_MOVE_LIMIT, moved);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(moved[z], $sformatf("segment %0d: plane %0d neither lowered nor at point 0", segment, z));
+
+    // raise, table committed once a request is up
+    quiet = 1'b1;
+    u_prochot.other_drive(1'b0);
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_vrhot(z, 1'b0);
+    for (int z = 0; z < NUM_PLANES; z++) counts[z] = sb.model.raised[z];
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    dv_wait_req(0, 1'b1, DV_MOVE_LIMIT, waited);
+    wait_cycles($urandom_range(20));
+    dv_random_table();
+    dv_write_table();
+    dv_commit();
+    dv_wait_moves(1'b1, counts, DV_MOVE_LIMIT, moved);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(moved[z], $sformatf("segment %0d: plane %0d did not raise to point 15", segment, z));
+    tb_info($sformatf("segment %0d: planes lowered from cycle %0d, raised by cycle %0d", segment, lower_at, cycle));
+    quiet = 1'b0;
+  endtask
+
   task automatic dvfs_random();
     int ctrl;
+    bit quiet;
     longint unsigned stop;
     dv_begin();
     dv_droop_ctrl(20, 10, 12, ctrl);
@@ -1535,7 +1612,8 @@
     reg_write(REG_DVFS_TIMEOUT, 40);
     dv_commit();
 
-    stop = cycle + 60000;
+    quiet = 1'b0;
+    stop = cycle + DV_SEGMENTS * DV_SEGMENT_CYCLES;
     fork
       // plant activity
       begin
@@ -1544,8 +1622,8 @@
           case ($urandom_range(40))
             0: u_droop.set_margin($urandom_range(NUM_CORES - 1), $urandom_range(25));
             1, 2: u_droop.set_margin($urandom_range(NUM_CORES - 1), 63);
-            3: u_prochot.other_drive($urandom_range(3) == 0);
-            4: u_vr.set_vrhot($urandom_range(NUM_PLANES - 1), $urandom_range(4) == 0);
+            3: if (!quiet) u_prochot.other_drive($urandom_range(3) == 0);
+            4: if (!quiet) u_vr.set_vrhot($urandom_range(NUM_PLANES - 1), $urandom_range(4) == 0);
             5: u_clkgen.set_settle(2 + $urandom_range(8));
             6: u_vr.set_slew(1 + $urandom_range(3));
             default: ;
@@ -1553,8 +1631,19 @@
         end
       end
       // software
-      begin
-        while (cycle < stop) begin
+      for (int segment = 0; segment < DV_SEGMENTS; segment++) begin
+        longint unsigned segment_stop, move_at;
+        bit moved;
+        segment_stop = cycle + DV_SEGMENT_CYCLES;
+        if (segment_stop > stop) segment_stop = stop;
+        move_at = cycle + $urandom_range(DV_SEGMENT_CYCLES / 2);
+        moved = 1'b0;
+        while (cycle < segment_stop || !moved) begin
+          if (!moved && cycle >= move_at) begin
+            dv_scheduled_moves(segment, quiet);
+            moved = 1'b1;
+            continue;
+          end
           case ($urandom_range(9))
             0: begin
               dv_random_table();
