@@ -152,9 +152,9 @@ Weaknesses
   1008 showed that the model also dropped a replaced clamp ceiling that only
   the queued table sets apart from the others. Both are fixed, and the
   interface specification now gives the latency of a table commit to the need
-  VID. Seeds 1003 and 1008 (large) and 1007 (small) are in the DVFS list. No
-  directed test commits a table while the need moves, so this case is reached
-  only by those seeds.
+  VID. Seeds 1003 and 1008 (large) and 1007 (small) are still in the DVFS
+  list, but the test now commits a table with the caps that move every
+  plane's need in each segment, so they no longer replay those runs.
 * On the synthesized netlist (``make gatesim``) the scoreboard cannot see the
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``

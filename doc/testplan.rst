@@ -126,7 +126,7 @@ droop during a frequency step                          ``dvfs_droop_leading``, `
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
 table write while a transition is in flight            ``dvfs_table_in_flight``, ``chip_random``
-table commit while the plane need moves                ``dvfs_random`` (seeds 1003, 1007, 1008)
+table commit while the plane need moves                ``dvfs_random``
 power limit below the lowest operating point           ``pwr_floor``, ``pwr_burst_floor``
 headroom limit below F with the PI value above it      ``pwr_burst_floor``
 window with no dynamic power or no enabled ratio       ``pwr_burst_headroom``
@@ -177,6 +177,36 @@ ratio 255, and the power weights.
 
 The conditions are split over several list entries, one or two an entry, so
 that they run in parallel.
+
+Random tests
+------------
+
+A random test that closes on a count (a case that must have been reached)
+places that case in its stimulus, so that the count does not depend on the
+seed. The random traffic goes on around the placed steps.
+
+* ``dvfs_random`` runs four segments of 15,000 cycles. At a random cycle in
+  the first half of each segment, it commits software caps of 8 on every
+  core together with a new V-F table, so that every plane's need falls to
+  point 0 in the cycles of the table commit, and waits until every plane has
+  lowered or is idle at point 0. It then holds PROCHOT_N and VRHOT_N off,
+  commits caps of 255, commits another table once plane 0 requests its
+  raise, and waits until every plane has raised. Both waits clear
+  ``STATUS.VR_TIMEOUT`` as they go and fail after 6,000 cycles. The closing
+  rule that every plane moved is therefore reached in every segment.
+* ``res_overlap_random`` ends with two sensors above TRIP, so its trip check
+  is reached by a fixed step. The overlaps of the sources are left to the
+  seed, and no rule counts them.
+* ``telem_random`` ends with a residency read of four cores, so its rule that
+  a window read was made is reached by a fixed step.
+* ``sensor_rc_random`` and ``reg_random`` compare every value they read and
+  have no rule that counts a case. The carry rules of the microsecond
+  counter belong to ``reg_usec_carry``, whose start values and read counts
+  place reads on both sides of the carry.
+
+The release list ``release/random_seeds`` runs ``dvfs_random`` over 20
+further seeds on each build. It is outside ``make test`` and is run with
+``make test LIST=release/random_seeds`` or ``make release``.
 
 Whole-chip random test
 ----------------------
