@@ -151,33 +151,45 @@ cycle, and the sum is accumulated over the window with a count of its
 cycles, both aligned to the power estimate's window by delaying the tick
 beside the tree. The power estimate hands over the window's dynamic term and
 leakage sum with the averages, which start the computation when they belong
-to a tick the loops took. The loops then run in fixed phases and report the
-budget 40 cycles after the tick. The cycles below are those in which each
-result is first registered, counted from the tick:
+to a tick the loops took. Beside it, ``kpu_loop_scale`` takes the burst error
+into budget units with the same E and ``Pd * N``, on a second radix-2
+divider. The loops then run in fixed phases and report the budget 40 cycles
+after the tick. The cycles below are those in which each result is first
+registered, counted from the tick:
 
 =======  ==================================================================
 Cycle    Step
 =======  ==================================================================
-10       averages, dynamic term, leakage sum, E and N taken, and the
-         difference ``PL_BURST - S``
-11       difference shifted by ``SHORT_SHIFT`` with its range flags, and
-         the three products of a byte of Pd and N
-12       allowance Q (one 27-bit add and saturation), and the lower two
-         byte products added
-13       ``max(0, Q - Lk)`` and ``Pd * N``
-14       second copies of E and ``Q - Lk``
-15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most
-16       the two middle partial products added, and the two halves of the
-         low product
+10       averages, dynamic term, leakage sum, E and N taken, the
+         difference ``PL_BURST - S``, and the predicted average Sp
+11       difference shifted by ``SHORT_SHIFT`` with its range flags, the
+         three products of a byte of Pd and N, and the burst power error
+         ep, saturated to 16 bits
+12       allowance Q (one 27-bit add and saturation), the lower two
+         byte products added, and the magnitude and sign of ep
+13       ``max(0, Q - Lk)``, ``Pd * N``, and the four partial products of
+         ``E * |ep|``, 13 by 8 at most
+14       second copies of E and ``Q - Lk``, and the partial products of
+         ``E * |ep|`` added in two pairs
+15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most, and
+         ``E * |ep|`` (the pairs added above bit 13)
+16       the two middle partial products added, the two halves of the
+         low product, and the saturation check of the error quotient
+         against ``2^15``
 17       the middle sum added to the outer products up to bit 38, and the
          carry out of that add
+17 - 31  error divider, one quotient bit per cycle
 18       ``E * (Q - Lk)``, the carry added to the bits above 38
 19       saturation check of the quotient against ``2^15``
-20 - 34  radix-2 divider, one quotient bit per cycle
-35       H clamped to F and C
+20 - 34  headroom divider, one quotient bit per cycle
+32       burst error eb, the sign applied to the quotient
+35       H clamped to F and C, eb written to the burst error
 34 - 40  loop run, with H first read in cycle 37, budget reported at 40
 41       integrators clamped and written
 =======  ==================================================================
+
+When the averages come one cycle late (at 11, after a dropped tick), every
+step that follows them moves one cycle later, and eb is ready at 33.
 
 The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
 for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
@@ -193,6 +205,18 @@ subtract is split at bit 17 with its upper half formed for both borrows (a
 carry-select adder), because one 35-bit chain followed by the remainder
 select missed the cycle. A quotient of ``2^15`` or more is above any C, and
 the check ahead of the divider sends it to C.
+
+The error divider has the same form. The magnitude of ep is at most
+``2^15``, so it is 16 bits wide, and it is split into bytes while E is split
+at bit 13, which keeps every partial product at 13 by 8 or less. The
+product ``E * |ep|`` has 41 bits, and its top 26 bits start the remainder
+after the check. A quotient of ``2^15`` or more gives the saturated
+magnitude ``2^15 - 1``. A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
+and 0 for a negative one. Both are flagged when E and Pd are taken,
+because a Pd of 0 would saturate the quotient whatever the sign of ep and
+an E of 0 would leave it at 0. The scale module keeps its
+own copies of E and of the error magnitude, so the multipliers of the
+headroom limit see no more fan-out than before.
 
 The KP and KI products of the loop run each take two stages (four 16 by 8
 partial products, then one add), and the integrator update is split into the
@@ -306,7 +330,20 @@ Power estimator, loops and allocator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The burst loop runs every tick on the short average predicted one loop
-  latency ahead. The sustained and temperature loops run at each interval.
+  latency ahead.
+* The burst loop works on an error in budget units. The power error on the
+  prediction is multiplied by the window's ratio sum E and divided by
+  ``Pd * N``, the power per unit of enabled ratio that the headroom limit
+  already measures. In the small build one budget unit moves about seven
+  power units and in the large build about one, so a loop on the power
+  error had seven times the gain in the small build, and with KP 240 it
+  swung by up to 94% of C at short windows. In budget units KP and KI mean
+  the same loop gain in both builds. The sustained and temperature loops
+  run at each interval on their own errors.
+* ``SHORT_SHIFT`` is held to 4 to 7 in the register file, because only
+  these windows meet the burst bound with the budget's latency and keep the
+  headroom limit's step for one unit of the short average within the
+  settling rule. A write outside the range stores the nearest end.
 * The burst loop's output is capped by a headroom limit, the budget at which
   the next window lands the short average on ``PL_BURST`` at the dynamic
   power per enabled ratio unit that the last window showed. Leakage does not
@@ -320,8 +357,9 @@ Power estimator, loops and allocator
   window, not from the ratios at the tick, because a budget applied in the
   middle of a window makes the ratios at the tick unlike those the window's
   power was drawn at, and an estimate taken from them made the limit swing.
-  The divide needs no divide operator: a radix-2 divider uses the spare
-  cycles between the averages and the loop run.
+  The divides need no divide operator. Two radix-2 dividers, one for H and
+  one for the burst error, use the spare cycles between the averages and
+  the loop run.
 * The loops share one datapath with a KP and a KI multiplier, both
   pipelined. The architecture had a single multiplier, but a 16 by 16
   multiply with its operand select did not fit one cycle at the slow corner,

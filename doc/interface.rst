@@ -144,8 +144,9 @@ W1S   writing 1 sets a bit, writing 0 has no effect
 ``pstrb`` is honoured on every writable register: a byte whose strobe is low
 keeps its value, and for W1C and W1S registers its bits are written as 0.
 Bits not defined in a register read as 0 and ignore writes. Every defined field
-holds exactly the bits written, and the notes below give how the logic treats
-values outside a field's range.
+holds exactly the bits written, except ``PWR_CTRL.SHORT_SHIFT``, which is
+clamped on the write (see the field rules). The notes below give how the
+logic treats values outside every other field's range.
 
 ``pslverr`` is raised, and the access changes nothing, for an address that
 maps to no register (including per-core, per-sensor and per-plane registers
@@ -257,7 +258,7 @@ Offset              Name              Type    Lock  Fields (reset value)
                                                     [23:16] CEILING, [27:24] STATE,
                                                     [28] FAULT
 0x0900              PWR_WEIGHT        RWS     5     class k weight at [8k+7:8k] (1 each)
-0x0904              PWR_CTRL          RWS     5     [3:0] SHORT_SHIFT (3),
+0x0904              PWR_CTRL          RWS     5     [3:0] SHORT_SHIFT (4),
                                                     [11:8] LONG_SHIFT (8),
                                                     [18:16] LOOP_EN (0), [24] ALLOC_EN (0)
 0x0908              LEAK_GRID         RWS     5     [9:0] TEMP_BASE (0), [13:10] TEMP_SHIFT
@@ -342,6 +343,10 @@ Field rules
 * ``DWELL`` of 0 acts as 1. ``SLOT_CYCLES`` of 0 acts as 1, and above 32 acts
   as 32.
 * ``STALE_TICKS`` of 0 disables the stale check.
+* ``SHORT_SHIFT`` accepts 4 to 7, the windows of the burst limit. A write
+  whose byte 0 strobe is high stores 4 for a written value below 4 and 7 for
+  one above 7, in the shadow copy, and reads return the stored value. The
+  active copy therefore never holds a value outside the range.
 * Every count that meets a programmed limit compares with greater-or-equal and
   saturates. A commit that lowers a limit applies to the count in progress, so
   the event fires in the next cycle.
@@ -743,13 +748,24 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   window that the tick closes. The budget is reported 40 cycles after the
   tick, and the integrators are updated by cycle 42.
 * Errors, each saturated to a signed 16-bit value:
-  sustained ``PL_SUSTAINED - PWR_LONG``, burst ``PL_BURST - Sp`` and
-  temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is valid). Sp is
-  the short average predicted one tick ahead, ``max(0, 2*PWR_SHORT -
-  previous PWR_SHORT)``, where the previous value is that of the power
-  estimate's previous tick, whether the loops took that tick or not.
-* A loop with gains KP and KI (unsigned, 8 fraction bits) and integrator I
-  (signed, 8 fraction bits) computes ``p = KP * e`` and the output
+  sustained ``PL_SUSTAINED - PWR_LONG``, burst power error ``ep = PL_BURST -
+  Sp`` and temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is
+  valid). Sp is the short average predicted one tick ahead, ``max(0,
+  2*PWR_SHORT - previous PWR_SHORT)``, where the previous value is that of
+  the power estimate's previous tick, whether the loops took that tick or
+  not.
+* The burst loop works on its error in budget units, with E, N and Pd of
+  the window as in the headroom limit below:
+  ``eb = sgn(ep) * min(2^15 - 1, floor((E * |ep|) / (Pd * N)))``. eb is 0
+  when ep is 0. When Pd or E is 0 the window shows no power per unit. eb
+  is then ``2^15 - 1`` for a positive ep, so the burst loop rises towards C
+  at the full rate of its gains as H goes to C, and 0 for a negative ep,
+  so the loop holds, because a lower budget cannot cut a power that no
+  enabled ratio draws. The
+  sustained and temperature loops use their errors as they are.
+* A loop with gains KP and KI (unsigned, 8 fraction bits), error e (eb for
+  the burst loop) and integrator I (signed, 8 fraction bits) computes
+  ``p = KP * e`` and the output
   ``u = clamp((I + p) >>> 8, F, C)``, then ``I = clamp(I + KI * e, F << 8,
   C << 8)``.
 * The burst loop's output is ``Ob = min(u, H)``, with H the headroom limit
@@ -789,7 +805,8 @@ Headroom limit
 At every tick the burst loop also computes the budget at which the next
 window's power brings the short average to ``PL_BURST``, from the power per
 unit of enabled ratio in the window that the tick closes. The PI loop then
-trims below it. The window is that of the power estimate.
+trims below it. The window is that of the power estimate, and the same E, N
+and Pd take the burst error into budget units.
 
 * ``E`` is the sum, over the cycles of the window, of the ``m_clk_ratio`` of
   every core whose ``core_clk_en`` is high in that cycle, and ``N`` is the
@@ -813,11 +830,13 @@ trims below it. The window is that of the power estimate.
   by ``2^SHORT_SHIFT`` to the next short average.
 
 With only the burst loop enabled, ``TICK_CYCLES`` of 425, the burst gains at
-most KP 240 and KI 16, ``PL_BURST`` from 8,000 to 30,000, and a constant
-workload whose unconstrained power is above ``PL_BURST``, the budget settles.
-From 16 times ``2^SHORT_SHIFT`` ticks after the last workload step, two
-consecutive budgets differ by at most 2% of C. While ``PL_BURST`` is above
-the power of the floor budget, every budget is also above F and below C.
+most KP 240 and KI 16, ``PL_BURST`` from 8,000 to 30,000, a flat
+``LEAK_TABLE``, and a constant workload whose dynamic power at C is at least
+``PL_BURST`` and whose unconstrained power is above it, the budget settles
+at every accepted ``SHORT_SHIFT`` (4 to 7) on both builds. From 16 times
+``2^SHORT_SHIFT`` ticks after the last workload step, two consecutive
+budgets differ by at most 2% of C. While ``PL_BURST`` is above the power of
+the floor budget, every budget is also above F and below C.
 
 Burst limit
 ~~~~~~~~~~~
@@ -850,19 +869,36 @@ With a = ``2^SHORT_SHIFT``, the unconstrained power Pu of the step and
 The predicted overshoot is the larger of the two, in percent of
 ``PL_BURST``, with leakage the same in every window:
 
-===============  ==  ============================  ============================  ============  ============
-``SHORT_SHIFT``  a   idle to 1.25, 1.5, 2 (large)  idle to 1.25, 1.5, 2 (small)  +25% (large)  +25% (small)
-===============  ==  ============================  ============================  ============  ============
-1                2   6.8, 13.6, 27.2               3.9, 7.8, 15.6                12.5          12.5
-2                4   3.4, 6.8, 13.6                2.0, 3.9, 7.8                 6.3           6.3
-3                8   1.7, 3.4, 6.8                 1.0, 2.0, 3.9                 3.2           3.1
-4                16  0.8, 1.7, 3.4                 0.5, 1.0, 2.0                 1.6           1.6
-5                32  0.4, 0.8, 1.7                 0.2, 0.5, 1.0                 0.8           0.8
-6                64  0.2, 0.4, 0.8                 0.1, 0.2, 0.5                 0.4           0.4
-===============  ==  ============================  ============================  ============  ============
+===============  ===  ============================  ============================  ============  ============
+``SHORT_SHIFT``  a    idle to 1.25, 1.5, 2 (large)  idle to 1.25, 1.5, 2 (small)  +25% (large)  +25% (small)
+===============  ===  ============================  ============================  ============  ============
+3                8    1.7, 3.4, 6.8                 1.0, 2.0, 3.9                 3.2           3.1
+4                16   0.8, 1.7, 3.4                 0.5, 1.0, 2.0                 1.6           1.6
+5                32   0.4, 0.8, 1.7                 0.2, 0.5, 1.0                 0.8           0.8
+6                64   0.2, 0.4, 0.8                 0.1, 0.2, 0.5                 0.4           0.4
+7                128  0.1, 0.2, 0.4                 0.1, 0.1, 0.2                 0.2           0.2
+===============  ===  ============================  ============================  ============  ============
 
-The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
-(windows of 16 to 64 ticks), under these conditions on both builds:
+``SHORT_SHIFT`` accepts 4 to 7 (windows of 16 to 128 ticks) on both builds,
+and the field rules clamp a write outside this range. The ends come from
+the budget's latency and the arithmetic of the headroom limit:
+
+* At 3 and below, the lag of L cycles in each window is too large against
+  the window. In the large build a step from idle to twice the limit is
+  predicted at 6.8% at 3, and from the limit one uncontrolled window at
+  1.25 times it raises a 4-tick average by 6.25% and a 2-tick average by
+  12.5%. ``SHORT_SHIFT`` of 0 follows the window power itself. One range
+  serves both builds, although the small build's prediction at 3 is 3.9%.
+* At 8 and above, one unit of ``PWR_SHORT`` moves the allowance Q by
+  ``a - 1`` and H by ``(a - 1) / Pd`` of the budget that drew Pd. With the
+  dynamic power at C as low as ``PL_BURST`` and ``PL_BURST`` as low as
+  8,000, that is 3.2% of C at 8, above the 2% of the settling rule, and
+  1.6% at 7. Q is at most ``PL_BURST * a``, 3.84 million at 30,000 and a
+  of 128, far below its saturation at ``2^25 - 1``, and the shifted
+  difference is formed in 40 bits, so neither limits the range.
+
+The 5% bound on the short average is specified for every accepted
+``SHORT_SHIFT`` (4 to 7), under these conditions on both builds:
 
 * From a steady idle (every core's activity 0 for at least ``4 * a`` ticks),
   a step to every core busy at its maximum ratio, with unconstrained power of
@@ -875,15 +911,22 @@ The 5% bound on the short average is specified for ``SHORT_SHIFT`` of 4 to 6
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
   ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry
   equal) whose chip leakage is at most half of ``PL_BURST``, no other source
-  throttling, and the overshoot taken from the step until ``32 * a`` ticks
-  after it.
+  throttling, no commit from the step on, and the overshoot taken from the
+  step until ``32 * a`` ticks after it.
 
-Shorter windows cannot hold every step. From the limit, one uncontrolled
-window at 1.25 times it raises a 2-tick average by 12.5% and a 4-tick average
-by 6.25%, and a 2-times step from idle reaches the limit of a 2-tick average
-in its first window. For ``SHORT_SHIFT`` of 1 to 3 the table gives the
-expected overshoot, and the bound is not specified. ``SHORT_SHIFT`` of 0
-follows the window power itself and has no burst bound.
+Firmware can set the other fields of these conditions outside them, and the
+register file does not clamp them. The bound is then not specified and does
+not hold in general:
+
+* Burst gains other than KP 240 and KI 16, for which neither the bound nor
+  the settling rule is worked out.
+* ``TICK_CYCLES`` at or below L (231 in the large build, 133 in the small
+  build), where the budget lands after the next window has begun, and any
+  tick other than 425, for which the table above is not worked out.
+* A chip leakage above half of ``PL_BURST``, a leakage table that is not
+  flat, and ``PL_BURST`` outside 8,000 to 30,000.
+* A commit at a tick during a step, which delays that tick's budget by one
+  allocator run (see the budget allocation).
 
 Budget allocation
 ~~~~~~~~~~~~~~~~~
