@@ -163,33 +163,34 @@ Cycle    Step
 10       averages, dynamic term, leakage sum, E and N taken, the
          difference ``PL_BURST - S``, and the predicted average Sp
 11       difference shifted by ``SHORT_SHIFT`` with its range flags, the
-         three products of a byte of Pd and N, and the burst power error
-         ep, saturated to 16 bits
+         three products of a byte of Pd and N, and the sign and saturated
+         magnitude of the burst power error ep
 12       allowance Q (one 27-bit add and saturation), the lower two
-         byte products added, and the magnitude and sign of ep
-13       ``max(0, Q - Lk)``, ``Pd * N``, and the four partial products of
+         byte products added, and the four partial products of
          ``E * |ep|``, 13 by 8 at most
-14       second copies of E and ``Q - Lk``, and the partial products of
+13       ``max(0, Q - Lk)``, ``Pd * N``, and the partial products of
          ``E * |ep|`` added in two pairs
+14       second copies of E and ``Q - Lk``, and ``E * |ep|`` (the pairs
+         added above bit 13)
 15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most, and
-         ``E * |ep|`` (the pairs added above bit 13)
-16       the two middle partial products added, the two halves of the
-         low product, and the saturation check of the error quotient
-         against ``2^15``
+         the saturation check of the error quotient against ``2^16``
+16       the two middle partial products added, and the two halves of the
+         low product
+16 - 31  error divider, one bit per cycle of ``2 * E * |ep| / (Pd * N)``
 17       the middle sum added to the outer products up to bit 38, and the
          carry out of that add
-17 - 31  error divider, one quotient bit per cycle
 18       ``E * (Q - Lk)``, the carry added to the bits above 38
 19       saturation check of the quotient against ``2^15``
 20 - 34  headroom divider, one quotient bit per cycle
-32       burst error eb, the sign applied to the quotient
+32       error quotient plus one, for the rounding
+33       burst error eb, halved, saturated and signed
 35       H clamped to F and C, eb written to the burst error
 34 - 40  loop run, with H first read in cycle 37, budget reported at 40
 41       integrators clamped and written
 =======  ==================================================================
 
 When the averages come one cycle late (at 11, after a dropped tick), every
-step that follows them moves one cycle later, and eb is ready at 33.
+step that follows them moves one cycle later, and eb is ready at 34.
 
 The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
 for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
@@ -206,12 +207,18 @@ carry-select adder), because one 35-bit chain followed by the remainder
 select missed the cycle. A quotient of ``2^15`` or more is above any C, and
 the check ahead of the divider sends it to C.
 
-The error divider has the same form. The magnitude of ep is at most
-``2^15``, so it is 16 bits wide, and it is split into bytes while E is split
-at bit 13, which keeps every partial product at 13 by 8 or less. The
-product ``E * |ep|`` has 41 bits, and its top 26 bits start the remainder
-after the check. A quotient of ``2^15`` or more gives the saturated
-magnitude ``2^15 - 1``. A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
+The error divider has the same form. The sign and magnitude of ep come
+from ``PL_BURST - Sp`` and ``Sp - PL_BURST``, formed side by side, so no
+negate follows the subtract. The magnitude is at most ``2^15``, so it is 16
+bits wide, and it is split into bytes while E is split at bit 13, which
+keeps every partial product at 13 by 8 or less. The product ``E * |ep|``
+has 41 bits. The divider forms 16 bits of twice the quotient, so its top 26
+bits start the remainder after the check, and the low 15 bits and a 0
+enter one per step. Adding one and halving rounds to the nearest integer,
+and a result of ``2^15`` or more, or a quotient that the check found at
+``2^16`` or more, gives the saturated magnitude ``2^15 - 1``. Truncating
+instead of rounding doubled the closed-loop quantization of the burst
+loop in the small build against the double-precision copy, to 0.98%. A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
 and 0 for a negative one. Both are flagged when E and Pd are taken,
 because a Pd of 0 would saturate the quotient whatever the sign of ep and
 an E of 0 would leave it at 0. The scale module keeps its

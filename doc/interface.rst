@@ -755,9 +755,10 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   the power estimate's previous tick, whether the loops took that tick or
   not.
 * The burst loop works on its error in budget units, with E, N and Pd of
-  the window as in the headroom limit below:
-  ``eb = sgn(ep) * min(2^15 - 1, floor((E * |ep|) / (Pd * N)))``. eb is 0
-  when ep is 0. When Pd or E is 0 the window shows no power per unit. eb
+  the window as in the headroom limit below. The magnitude ``E * |ep| /
+  (Pd * N)`` is rounded to the nearest integer, a half upwards:
+  ``eb = sgn(ep) * min(2^15 - 1, floor((2 * E * |ep| + Pd * N) / (2 * Pd *
+  N)))``. eb is 0 when ep is 0. When Pd or E is 0 the window shows no power per unit. eb
   is then ``2^15 - 1`` for a positive ep, so the burst loop rises towards C
   at the full rate of its gains as H goes to C, and 0 for a negative ep,
   so the loop holds, because a lower budget cannot cut a power that no
