@@ -33,6 +33,7 @@ typedef struct {
   bit              ran;        // the loops ran, the tick was not dropped
   longint          ratio_sum;  // E of the window
   longint          cycles;     // N of the window
+  longint          dynamic;    // Pd of the window
   longint          headroom;   // H, or -1 when the loops did not run
   longint          headroom_unclamped;  // Hq
   bit              uncertain;  // an input moved next to the tick, see note_change
@@ -58,6 +59,7 @@ class kpu_power_model;
   localparam longint ALLOWANCE_MAX = (64'd1 << 25) - 1;
   localparam int GUARD = 6;  // cycles around a tick in which an input change is ambiguous
   localparam longint POWER_MAX = (64'd1 << 24) - 1;
+  localparam longint BURST_ERROR_MAX = (64'd1 << 15) - 1;
 
   int num_cores;
   int num_planes;
@@ -190,7 +192,7 @@ class kpu_power_model;
     shadow.delete();
     add_reg(REG_TIMEBASE, 32'h03FF_03FF, {16'd1, 16'd425});
     add_reg(REG_PWR_WEIGHT, 32'hFFFF_FFFF, 32'h0101_0101);
-    add_reg(REG_PWR_CTRL, 32'h0107_0F0F, {7'd0, 1'b0, 5'd0, 3'd0, 4'd0, 4'd8, 4'd0, 4'd3});
+    add_reg(REG_PWR_CTRL, 32'h0107_0F0F, {7'd0, 1'b0, 5'd0, 3'd0, 4'd0, 4'd8, 4'd0, 4'd4});
     add_reg(REG_LEAK_GRID, 32'h0FFF_3FFF, {4'd0, 4'd5, 8'd0, 2'd0, 4'd7, 10'd0});
     add_reg(REG_PL_SUSTAINED, 32'h00FF_FFFF, 32'h00FF_FFFF);
     add_reg(REG_PL_BURST, 32'h00FF_FFFF, 32'h00FF_FFFF);
@@ -495,6 +497,32 @@ class kpu_power_model;
                                     (last_dynamic_real * real'(window_n)), real'(f), real'(c));
   endfunction
 
+  // BURST ERROR IN BUDGET UNITS
+  // The power error times E over Pd * N, with the window of the headroom
+  // limit. With no power per unit, a positive error saturates and a
+  // negative one gives 0.
+  static function longint scale_burst_error(longint ep, longint e, longint pd, longint n);
+    longint magnitude;
+    if (ep == 0) return 0;
+    if (pd == 0 || e == 0) return (ep > 0) ? BURST_ERROR_MAX : 0;
+    magnitude = ((2 * e * ((ep < 0) ? -ep : ep)) / (pd * n) + 1) / 2;
+    if (magnitude > BURST_ERROR_MAX) magnitude = BURST_ERROR_MAX;
+    return (ep < 0) ? -magnitude : magnitude;
+  endfunction
+
+  function longint burst_budget_error(longint ep);
+    return scale_burst_error(ep, window_e, last_dynamic, window_n);
+  endfunction
+
+  function real burst_budget_error_real(real ep);
+    real scaled;
+    if (ep == 0.0) return 0.0;
+    if (last_dynamic_real <= 0.0 || window_e_real <= 0.0)
+      return (ep > 0.0) ? real'(BURST_ERROR_MAX) : 0.0;
+    scaled = ep * window_e_real / (last_dynamic_real * real'(window_n));
+    return clamp_real(scaled, -real'(BURST_ERROR_MAX), real'(BURST_ERROR_MAX));
+  endfunction
+
   // LOOPS
   // Runs the loops of one tick on the averages just formed. chip_temp is -1
   // when no sensor is valid.
@@ -517,10 +545,11 @@ class kpu_power_model;
     if (sp_real < 0.0) sp_real = 0.0;
 
     e[LOOP_SUSTAINED] = sat16(pl_sustained - pwr_long);
-    e[LOOP_BURST] = sat16(pl_burst - sp);
+    e[LOOP_BURST] = burst_budget_error(sat16(pl_burst - sp));
     e[LOOP_TEMP] = sat16(temp_target - chip);
     e_real[LOOP_SUSTAINED] = clamp_real(real'(pl_sustained) - long_real, -32768.0, 32767.0);
-    e_real[LOOP_BURST] = clamp_real(real'(pl_burst) - sp_real, -32768.0, 32767.0);
+    e_real[LOOP_BURST] = burst_budget_error_real(clamp_real(real'(pl_burst) - sp_real, -32768.0,
+                                                            32767.0));
     e_real[LOOP_TEMP] = real'(e[LOOP_TEMP]);
 
     ran[LOOP_SUSTAINED] = at_interval;
@@ -833,6 +862,7 @@ class kpu_power_model;
       t.ran = ran;
       t.ratio_sum = window_e;
       t.cycles = window_n;
+      t.dynamic = last_dynamic;
       t.headroom = ran ? headroom : -1;
       t.headroom_unclamped = hq;
       t.uncertain = (now - input_change_cycle <= GUARD);
@@ -879,6 +909,7 @@ class kpu_power_model;
       data = s.pwdata;
       mask = strobe_mask(s.pstrb);
       if (addr == REG_COMMIT && data[0] && s.pstrb[0]) pending = 1'b1;
+      if (addr == REG_PWR_CTRL && s.pstrb[0]) data[3:0] = short_shift_clamp(data[3:0]);
       if (wmask.exists(addr)) begin
         mask &= wmask[addr];
         shadow[addr] = (shadow[addr] & ~mask) | (data & mask);

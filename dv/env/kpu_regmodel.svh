@@ -169,6 +169,16 @@ function automatic string access_name(input kpu_access_e access);
   endcase
 endfunction
 
+// SHORT_SHIFT as the register file stores a write of it
+localparam int SHORT_SHIFT_MIN = 4;
+localparam int SHORT_SHIFT_MAX = 7;
+
+function automatic bit [3:0] short_shift_clamp(input bit [3:0] value);
+  if (value < SHORT_SHIFT_MIN) return 4'(SHORT_SHIFT_MIN);
+  if (value > SHORT_SHIFT_MAX) return 4'(SHORT_SHIFT_MAX);
+  return value;
+endfunction
+
 function automatic bit [31:0] strobe_mask(input bit [3:0] strb);
   return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
 endfunction
@@ -342,7 +352,7 @@ class kpu_regmodel;
       add("PLANE_STATE", z, reg_plane_state(z), ACC_RO, LOCK_NONE, 32'h0, 32'h1FFF_FFFF, 1'b1);
 
     add("PWR_WEIGHT", -1, REG_PWR_WEIGHT, ACC_RWS, LOCK_POWER, 32'h0101_0101, 32'hFFFF_FFFF);
-    add("PWR_CTRL", -1, REG_PWR_CTRL, ACC_RWS, LOCK_POWER, 32'h0000_0803, 32'h0107_0F0F);
+    add("PWR_CTRL", -1, REG_PWR_CTRL, ACC_RWS, LOCK_POWER, 32'h0000_0804, 32'h0107_0F0F);
     add("LEAK_GRID", -1, REG_LEAK_GRID, ACC_RWS, LOCK_POWER, {4'd0, 4'd5, 8'd0, 2'd0, 4'd7, 10'd0},
         32'h0FFF_3FFF);
     add("PL_SUSTAINED", -1, REG_PL_SUSTAINED, ACC_RWS, LOCK_POWER, 32'h00FF_FFFF, 32'h00FF_FFFF);
@@ -547,6 +557,7 @@ class kpu_regmodel;
     desc = find(addr);
     if (desc == null) return 1'b0;
     bits = data & strobe_mask(strb) & desc.mask;
+    if (desc.addr == REG_PWR_CTRL && strb[0]) bits[3:0] = short_shift_clamp(bits[3:0]);
     if (trace)
       tb_info($sformatf("model: %s write 0x%08h strobes %04b at edge %0d", desc.full_name(), data,
                         strb, edge_index));
