@@ -65,6 +65,9 @@
     int long_avg;
     int budget;
     int applied;
+    longint ratio_sum;  // E, N and Pd of the window, from the model
+    longint cycles;
+    longint dynamic;
   } pwr_reading;
 
   pwr_reading pwr_log[$];
@@ -127,10 +130,13 @@
       pwr_compare("CHIP_BUDGET", r.budget, at, 2);
       r.cycle = t;
       r.applied = pwr_model.applied_sum;
-      if ($test$plusargs("PWR_TRACE")) begin
+      begin
         kpu_power_tick k;
         void'(pwr_model.tick_before(t, k));
-        $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
+        r.ratio_sum = k.ratio_sum;
+        r.cycles = k.cycles;
+        r.dynamic = k.dynamic;
+        if ($test$plusargs("PWR_TRACE")) $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
       end
       pwr_log.push_back(r);
     end
@@ -177,6 +183,17 @@
     return {16'(ki), 16'(kp)};
   endfunction
 
+  // SHORT_SHIFT reads back clamped to 4 to 7 after a write of `written`.
+  task automatic pwr_check_short_shift(input int written);
+    bit [31:0] data;
+    int expected;
+    expected = (written < 4) ? 4 : (written > 7) ? 7 : written;
+    reg_read(REG_PWR_CTRL, data);
+    tb_check(int'(data[3:0]) == expected,
+             $sformatf("SHORT_SHIFT written as %0d reads %0d, expected %0d", written, data[3:0],
+                       expected));
+  endtask
+
   // Random activity on every core and class in every cycle.
   bit pwr_random_on = 1'b0;
 
@@ -196,22 +213,24 @@
   // average is still 0.
   task automatic pwr_estimate();
     for (int round = 0; round < 3; round++) begin
-      int tick_cycles, short_shift;
+      int tick_cycles, short_shift, short_stored;
       do_reset(8);
       @(posedge clk);
       pwr_lost = 1'b0;
       tick_cycles = 48 + 16 * $urandom_range(3);
-      short_shift = $urandom_range(6);
+      short_shift = $urandom_range(15);
+      short_stored = int'(short_shift_clamp(4'(short_shift)));
       pwr_base_config(tick_cycles, 1 + $urandom_range(3));
       reg_write(REG_PWR_WEIGHT, $urandom());
-      reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_shift + $urandom_range(6), 0, 1'b0));
+      reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_stored + $urandom_range(6), 0, 1'b0));
       reg_write(REG_LEAK_GRID, {4'd0, 4'(2 + $urandom_range(4)), 8'($urandom_range(64)), 2'd0,
                                 4'(3 + $urandom_range(4)), 10'($urandom_range(300))});
       for (int i = 0; i < 64; i++) reg_write(reg_leak_table(i), $urandom_range(3000));
       pwr_commit();
-      tb_info($sformatf("round %0d: TICK_CYCLES %0d, PWR_CTRL 0x%08h, LEAK_GRID 0x%08h", round,
-                        tick_cycles, pwr_model.active[REG_PWR_CTRL],
+      tb_info($sformatf("round %0d: TICK_CYCLES %0d, SHORT_SHIFT %0d written, PWR_CTRL 0x%08h, LEAK_GRID 0x%08h",
+                        round, tick_cycles, short_shift, pwr_model.active[REG_PWR_CTRL],
                         pwr_model.active[REG_LEAK_GRID]));
+      pwr_check_short_shift(short_shift);
 
       // Zones without a sample count as 1023 for a few ticks first
       pwr_random_on = 1'b1;
@@ -350,7 +369,7 @@
     real scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
     int step_at[$];
     real worst_settle, worst_error;
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
     foreach (scales[i]) begin
@@ -531,6 +550,8 @@
     int a, from, leak_entry;
     longint dynamic, full, limit;
     real pu;
+    tb_check(short_shift >= 4 && short_shift <= 7,
+             $sformatf("SHORT_SHIFT %0d is not accepted by the register file", short_shift));
     a = 1 << short_shift;
     pu = (step < 3) ? burst_steps[step] : 1.5;
     dynamic = burst_unconstrained(1.0, 0);
@@ -570,8 +591,8 @@
   endtask
 
   // PWR_BURST_OVERSHOOT
-  // +BURST_SHIFT and +BURST_STEP take lists. The bound applies from
-  // SHORT_SHIFT 4; below it the figure is printed next to the prediction.
+  // +BURST_SHIFT and +BURST_STEP take lists. The bound applies at every
+  // accepted SHORT_SHIFT, and no other can be set.
   task automatic pwr_burst_overshoot();
     int shifts[$], steps[$];
     burst_list("BURST_SHIFT", "4", shifts);
@@ -585,13 +606,8 @@
         if (i + j > 0) burst_restart();
         burst_condition(shifts[i], steps[j], 0.0, overshoot, predicted, label);
         name = $sformatf("burst overshoot, SHORT_SHIFT %0d, %s", shifts[i], label);
-        if (shifts[i] >= 4) begin
-          pwr_measure_pct(name, overshoot, BURST_BOUND);
-        end else begin
-          tb_checks++;
-          $display("MEASURE %s = %0.2f %% (predicted %0.1f %%, no bound) (make test)", name,
-                   overshoot, predicted);
-        end
+        pwr_measure_pct(name, overshoot, BURST_BOUND);
+        tb_info($sformatf("%s: predicted %0.1f %%", name, predicted));
       end
     end
     pwr_closed_loop_stop();
@@ -618,19 +634,23 @@
   // PWR_BURST_ALONE
   // A constant overload of 1.5 times PL_BURST from idle. From 16 * 2^SHORT_SHIFT
   // ticks after the step, over the next 64 ticks, consecutive budgets differ
-  // by at most 2% of C and every budget lies strictly between F and C.
+  // by at most 2% of C and every budget lies strictly between F and C. A
+  // SHORT_SHIFT outside 4 to 7 must read back clamped and settle as the
+  // clamped value does.
   task automatic pwr_burst_alone();
     int shifts[$];
-    burst_list("BURST_SHIFT", "3", shifts);
+    burst_list("BURST_SHIFT", "4", shifts);
     sb_start();
     foreach (shifts[i]) begin
-      int a, from, lowest, highest;
+      int a, from, lowest, highest, stored;
       longint limit, f, c;
       real worst_step;
       if (i > 0) burst_restart();
-      a = 1 << shifts[i];
+      stored = int'(short_shift_clamp(4'(shifts[i])));
+      a = 1 << stored;
       limit = longint'(real'(burst_unconstrained(1.0, 0)) / 1.5 + 0.5);
       burst_setup(shifts[i], limit, 0);
+      pwr_check_short_shift(shifts[i]);
       burst_demand(0.0);
       pwr_watch(4);
       pwr_after_tick(0);
@@ -651,8 +671,9 @@
         if (pwr_log[n].budget < lowest) lowest = pwr_log[n].budget;
         if (pwr_log[n].budget > highest) highest = pwr_log[n].budget;
       end
-      pwr_measure_pct($sformatf("burst loop alone, SHORT_SHIFT %0d, largest budget step in %% of C",
-                                shifts[i]), worst_step, 2.0);
+      pwr_measure_pct($sformatf("burst loop alone, SHORT_SHIFT %0d%s, largest budget step in %% of C",
+                                stored, (stored != shifts[i]) ? $sformatf(" (written %0d)", shifts[i]) : ""),
+                      worst_step, 2.0);
       tb_info($sformatf("SHORT_SHIFT %0d: budgets %0d to %0d, F %0d, C %0d", shifts[i], lowest,
                         highest, f, c));
       tb_check(lowest > f && highest < c,
@@ -682,7 +703,7 @@
                        pwr_model.ceiling_budget()));
     reg_write(REG_IRQ_EN, 32'h1);
     reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
-    reg_write(REG_PWR_CTRL, pwr_ctrl(1, 4, 2, 1'b1));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 7, 2, 1'b1));
     reg_write(REG_PL_BURST, 32'(limit));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
     for (int i = 0; i < 16; i++)
@@ -808,7 +829,7 @@
       // the power drops to 0, so the headroom of C is what the budget shows.
       "zero": begin
         int zero_power, zero_ratio;
-        burst_setup(2, dynamic / 2, 0);
+        burst_setup(4, dynamic / 2, 0);
         reg_write(REG_GAIN_BURST, pwr_gain(0, BURST_KI));
         burst_commit();
         burst_demand(1.0);
@@ -849,19 +870,27 @@
         u_workload.set_all(0);
       end
 
+      // SHORT_SHIFT is written below and above its range, and the loops
+      // must then run as at 4 and at 7, which the model checks.
       "commit": begin
-        burst_setup(4, dynamic * 2 / 3, 0);
+        burst_setup(6, dynamic * 2 / 3, 0);
         burst_demand(1.0);
         pwr_watch(40);
         reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b1));
+        pwr_check_short_shift(2);
         burst_commit_watched();
+        tb_check(pwr_model.short_shift == 4,
+                 $sformatf("the model runs at SHORT_SHIFT %0d after a write of 2", pwr_model.short_shift));
         pwr_watch(12);
         reg_write(REG_PL_BURST, 32'(dynamic / 2));
         burst_commit_watched();
         pwr_watch(12);
-        reg_write(REG_PWR_CTRL, pwr_ctrl(5, 8, 2, 1'b1));
+        reg_write(REG_PWR_CTRL, pwr_ctrl(12, 8, 2, 1'b1));
+        pwr_check_short_shift(12);
         reg_write(REG_PL_BURST, 32'(dynamic * 3 / 4));
         burst_commit_watched();
+        tb_check(pwr_model.short_shift == 7,
+                 $sformatf("the model runs at SHORT_SHIFT %0d after a write of 12", pwr_model.short_shift));
         pwr_watch(12);
         tb_check(pwr_model.commits == 4, $sformatf("%0d commits, expected 4", pwr_model.commits));
       end
@@ -938,7 +967,7 @@
     for (int i = 0; i < 16; i++)
       reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
     reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
-    reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b0));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 7, 2, 1'b0));
     reg_write(REG_PL_BURST, 32'(dynamic * 2 / 3));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
     burst_commit();
@@ -975,7 +1004,9 @@
       return kpu_power_model::sat16(longint'(PWR_PL_SUSTAINED) - pwr_log[i].long_avg);
     sp = 2 * longint'(pwr_log[i].short_avg) - pwr_log[i-1].short_avg;
     if (sp < 0) sp = 0;
-    return kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp);
+    return kpu_power_model::scale_burst_error(kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp),
+                                              pwr_log[i].ratio_sum, pwr_log[i].dynamic,
+                                              pwr_log[i].cycles);
   endfunction
 
   // Highest budget that reading i may show when every loop tracked the
@@ -1012,7 +1043,7 @@
   // and the release needs no unwinding.
   task automatic pwr_windup();
     int from, ceiling, first_cut, applied_hot, tracked_runs;
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
     ceiling = pwr_model.ceiling_budget();
@@ -1069,7 +1100,7 @@
   task automatic pwr_floor();
     bit [31:0] status;
     int floor_budget;
-    pwr_closed_loop_setup(3, 1);
+    pwr_closed_loop_setup(4, 1);
     pwr_demand(1.0);
     pwr_watch(6);
     reg_write(REG_STATUS, 32'hFFFF);
@@ -1110,7 +1141,7 @@
       both[b].reset_state();
       for (int i = 0; i < 16; i++)
         both[b].set_active(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
-      both[b].set_active(REG_PWR_CTRL, pwr_ctrl(3, PWR_LONG_SHIFT, loop_en, 1'b1));
+      both[b].set_active(REG_PWR_CTRL, pwr_ctrl(4, PWR_LONG_SHIFT, loop_en, 1'b1));
       both[b].set_active(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
       both[b].set_active(REG_PL_BURST, PWR_PL_BURST);
       both[b].set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
@@ -1179,7 +1210,7 @@
     pwr_measure_pct("closed-loop quantization, long average", worst_long, 1.0);
 
     // The same two copies side by side on the design's own inputs
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.5);
     pwr_watch(4);
     pwr_model.align_real();
@@ -1202,7 +1233,7 @@
   // cap, the budget settles at NUM_CORES * r + LOOP_MARGIN.
   task automatic alloc_setup(input int margin);
     pwr_base_config(PWR_TICK, 1);
-    reg_write(REG_PWR_CTRL, pwr_ctrl(3, 8, 2, 1'b1));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 8, 2, 1'b1));
     reg_write(REG_GAIN_BURST, 32'd0);
     reg_write(REG_LOOP_MARGIN, margin);
   endtask
