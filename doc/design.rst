@@ -212,13 +212,15 @@ from ``PL_BURST - Sp`` and ``Sp - PL_BURST``, formed side by side, so no
 negate follows the subtract. The magnitude is at most ``2^15``, so it is 16
 bits wide, and it is split into bytes while E is split at bit 13, which
 keeps every partial product at 13 by 8 or less. The product ``E * |ep|``
-has 41 bits. The divider forms 16 bits of twice the quotient, so its top 26
-bits start the remainder after the check, and the low 15 bits and a 0
-enter one per step. Adding one and halving rounds to the nearest integer,
+is below ``2^40``. The divider forms 16 bits of twice the quotient, so the
+product's top 25 bits start the remainder after the check, and its low 15
+bits and a 0 enter one per step. The error divider keeps its own copy of
+``Pd * N``, taken in cycle 14. Adding one and halving rounds to the nearest integer,
 and a result of ``2^15`` or more, or a quotient that the check found at
 ``2^16`` or more, gives the saturated magnitude ``2^15 - 1``. Truncating
 instead of rounding doubled the closed-loop quantization of the burst
-loop in the small build against the double-precision copy, to 0.98%. A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
+loop against the double-precision copy in the reference model, to 0.98%
+(``make test``, ``pwr_quantization``). A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
 and 0 for a negative one. Both are flagged when E and Pd are taken,
 because a Pd of 0 would saturate the quotient whatever the sign of ep and
 an E of 0 would leave it at 0. The scale module keeps its

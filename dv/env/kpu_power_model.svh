@@ -499,8 +499,8 @@ class kpu_power_model;
 
   // BURST ERROR IN BUDGET UNITS
   // The power error times E over Pd * N, with the window of the headroom
-  // limit. With no power per unit, a positive error saturates and a
-  // negative one gives 0.
+  // limit, rounded to the nearest unit. With no power per unit, a positive
+  // error saturates and a negative one gives 0.
   static function longint scale_burst_error(longint ep, longint e, longint pd, longint n);
     longint magnitude;
     if (ep == 0) return 0;
