@@ -123,6 +123,8 @@ power limit below the lowest operating point           ``pwr_floor``, ``pwr_burs
 headroom limit below F with the PI value above it      ``pwr_burst_floor``
 window with no dynamic power or no enabled ratio       ``pwr_burst_headroom``
 SHORT_SHIFT and PL_BURST committed at a tick           ``pwr_burst_headroom``
+SHORT_SHIFT written below 4 and above 7                ``pwr_burst_headroom``, ``pwr_burst_alone``,
+                                                       ``pwr_estimate``
 burst loop enabled at the first tick after reset       ``pwr_burst_first_tick``
 =====================================================  =========================
 
@@ -142,22 +144,28 @@ ratio 255, and the power weights.
   lies between 8,000 and 30,000.
 * The leakage table stays 0 in ``pwr_burst_overshoot``. ``pwr_burst_leak``
   uses a flat table with chip leakage of half PL_BURST and the 2-times step,
-  at ``SHORT_SHIFT`` 4.
+  at ``SHORT_SHIFT`` 4 on both builds and 7 on the small build.
 * A step from idle follows 4a ticks of zero activity and comes in the first
   cycles of a window. The step at the limit raises every class's demand by
   25%, 16a ticks after a step from idle to 1.5 times PL_BURST.
 * The overshoot is the highest ``PWR_SHORT`` read back from the step until
-  32a ticks after it. ``SHORT_SHIFT`` 4 to 6 fail above 5%. ``SHORT_SHIFT``
-  1 to 3 are printed next to the specification's predicted figure, with no
-  bound.
+  32a ticks after it, and fails above 5% at every accepted ``SHORT_SHIFT``
+  (4 to 7). The specification's predicted figure is printed beside it. The
+  power list runs every condition at 4 to 7 on the small build and at 4 on
+  the large build. The large build's conditions at 5 to 7 are in the
+  release list ``release/burst_large`` (``make test
+  LIST=release/burst_large``), because each runs 0.4 to 2.8 million cycles
+  at about 1,700 cycles a second.
 * Every readback and, through the scoreboard, every core's ratio, enable and
   skip in every cycle are compared with the models, and the allocator's caps
   must switch exactly 40 + 1 + the run length cycles after the tick, unless
   a commit or a run still in flight delays the run (then the allocator
   bound applies).
 * ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
-  from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
-  build and 1 and 4 on the large build.
+  from 16a ticks after the step. It runs ``SHORT_SHIFT`` 4 to 7 on the small
+  build, and written values of 0 and 15, which must read back as 4 and 7
+  and settle as those do. The large build runs 4 in the power list and 7 in
+  the release list.
 * ``pwr_burst_floor`` sets every core's floor ratio to 64 and holds the
   limit at about 1.39 F. A 25% step then takes the headroom below F while
   the PI value stays above it, and no floor flag may follow. With the floor
