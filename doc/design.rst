@@ -152,8 +152,8 @@ cycles, both aligned to the power estimate's window by delaying the tick
 beside the tree. The power estimate hands over the window's dynamic term and
 leakage sum with the averages, which start the computation when they belong
 to a tick the loops took. Beside it, ``kpu_loop_scale`` takes the burst error
-into budget units with the same E and ``Pd * N``, on a second radix-2
-divider. The loops then run in fixed phases and report the budget 40 cycles
+into budget units with the same E and N and the short average less the
+leakage sum, on a second radix-2 divider. The loops then run in fixed phases and report the budget 40 cycles
 after the tick. The cycles below are those in which each result is first
 registered, counted from the tick:
 
@@ -163,20 +163,21 @@ Cycle    Step
 10       averages, dynamic term, leakage sum, E and N taken, the
          difference ``PL_BURST - S``, and the predicted average Sp
 11       difference shifted by ``SHORT_SHIFT`` with its range flags, the
-         three products of a byte of Pd and N, and the sign and saturated
-         magnitude of the burst power error ep
+         three products of a byte of Pd and N, the sign and saturated
+         magnitude of the burst power error ep, and ``D = S - Lk``
 12       allowance Q (one 27-bit add and saturation), the lower two
-         byte products added, and the four partial products of
-         ``E * |ep|``, 13 by 8 at most
-13       ``max(0, Q - Lk)``, ``Pd * N``, and the partial products of
-         ``E * |ep|`` added in two pairs
-14       second copies of E and ``Q - Lk``, and ``E * |ep|`` (the pairs
-         added above bit 13)
+         byte products added, the four partial products of ``E * |ep|``,
+         13 by 8 at most, and the three products of a byte of D and N
+13       ``max(0, Q - Lk)``, ``Pd * N``, the partial products of
+         ``E * |ep|`` added in two pairs, and the lower two byte products
+         of ``D * N`` added
+14       second copies of E and ``Q - Lk``, ``E * |ep|`` (the pairs added
+         above bit 13), and ``D * N``
 15       five partial products of ``E * (Q - Lk)``, 13 by 12 at most, and
          the saturation check of the error quotient against ``2^16``
 16       the two middle partial products added, and the two halves of the
          low product
-16 - 31  error divider, one bit per cycle of ``2 * E * |ep| / (Pd * N)``
+16 - 31  error divider, one bit per cycle of ``2 * E * |ep| / (D * N)``
 17       the middle sum added to the outer products up to bit 38, and the
          carry out of that add
 18       ``E * (Q - Lk)``, the carry added to the bits above 38
@@ -184,13 +185,17 @@ Cycle    Step
 20 - 34  headroom divider, one quotient bit per cycle
 32       error quotient plus one, for the rounding
 33       burst error eb, halved, saturated and signed
-35       H clamped to F and C, eb written to the burst error
-34 - 40  loop run, with H first read in cycle 37, budget reported at 40
+34 - 40  loop run, with eb read in cycle 35, H first read in cycle 37,
+         budget reported at 40
+35       H clamped to F and C
 41       integrators clamped and written
 =======  ==================================================================
 
-When the averages come one cycle late (at 11, after a dropped tick), every
-step that follows them moves one cycle later, and eb is ready at 34.
+The loop run reads eb in cycle 35, in the phase before the burst loop's
+products start, and loads it into the multiplier operand at the end of
+that cycle. When the averages come one cycle late (at 11, after a dropped
+tick), every step that follows them moves one cycle later, so eb is ready
+at 34 and H at 36, each one cycle ahead of its read.
 
 The widths are 25 bits for E, the allowance and its net of leakage, 10 bits
 for N, 50 bits for the dividend and 34 bits for the divisor. The operands of
@@ -212,20 +217,20 @@ from ``PL_BURST - Sp`` and ``Sp - PL_BURST``, formed side by side, so no
 negate follows the subtract. The magnitude is at most ``2^15``, so it is 16
 bits wide, and it is split into bytes while E is split at bit 13, which
 keeps every partial product at 13 by 8 or less. The product ``E * |ep|``
-is below ``2^40``. The divider forms 16 bits of twice the quotient, so the
+is below ``2^40``. The divisor ``D * N`` is formed from bytes of D as
+``Pd * N`` is. The divider forms 16 bits of twice the quotient, so the
 product's top 25 bits start the remainder after the check, and its low 15
-bits and a 0 enter one per step. The error divider keeps its own copy of
-``Pd * N``, taken in cycle 14. Adding one and halving rounds to the nearest integer,
-and a result of ``2^15`` or more, or a quotient that the check found at
-``2^16`` or more, gives the saturated magnitude ``2^15 - 1``. Truncating
-instead of rounding doubled the closed-loop quantization of the burst
-loop against the double-precision copy in the reference model, to 0.98%
-(``make test``, ``pwr_quantization``). A Pd or E of 0 gives ``2^15 - 1`` for a positive ep
-and 0 for a negative one. Both are flagged when E and Pd are taken,
-because a Pd of 0 would saturate the quotient whatever the sign of ep and
-an E of 0 would leave it at 0. The scale module keeps its
-own copies of E and of the error magnitude, so the multipliers of the
-headroom limit see no more fan-out than before.
+bits and a 0 enter one per step. Adding one and halving rounds to the
+nearest integer, and a result of ``2^15`` or more, or a quotient that the
+check found at ``2^16`` or more, gives the saturated magnitude ``2^15 - 1``.
+A D of 0 or less, or an E of 0, gives ``2^15 - 1`` for a positive ep and 0
+for a negative one, and both are flagged before the divider, because a D
+of 0 would saturate the quotient whatever the sign of ep and an E of 0
+would leave it at 0. Truncating instead of rounding doubled the closed-loop
+quantization of the burst loop against the double-precision copy in the
+reference model, to 0.98% (``make test``, ``pwr_quantization``). The scale
+module keeps its own copies of E and of the error magnitude, so the
+multipliers of the headroom limit see no more fan-out than before.
 
 The KP and KI products of the loop run each take two stages (four 16 by 8
 partial products, then one add), and the integrator update is split into the
@@ -341,13 +346,17 @@ Power estimator, loops and allocator
 * The burst loop runs every tick on the short average predicted one loop
   latency ahead.
 * The burst loop works on an error in budget units. The power error on the
-  prediction is multiplied by the window's ratio sum E and divided by
-  ``Pd * N``, the power per unit of enabled ratio that the headroom limit
-  already measures. In the small build one budget unit moves about seven
-  power units and in the large build about one, so a loop on the power
-  error had seven times the gain in the small build, and with KP 240 it
-  swung by up to 94% of C at short windows. In budget units KP and KI mean
-  the same loop gain in both builds. The sustained and temperature loops
+  prediction is multiplied by the window's ratio sum E and divided by N
+  times the short average less the window's leakage. In the small build
+  one budget unit moves about seven power units and in the large build
+  about one, so a loop on the power error had seven times the gain in the
+  small build, and with KP 240 it swung by up to 94% of C at short windows.
+  In budget units KP and KI mean the same loop gain in both builds. The
+  power per unit is taken from the short average and not from the window's
+  Pd, as the headroom limit takes it, because one quiet window then scales
+  a small power error into a saturated one. The tracking rule takes that
+  proportional term off the integrator, so the budget went from the
+  settled value to C and then to F. The sustained and temperature loops
   run at each interval on their own errors.
 * ``SHORT_SHIFT`` is held to 4 to 7 in the register file, because only
   these windows meet the burst bound with the budget's latency and keep the

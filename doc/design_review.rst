@@ -7,7 +7,9 @@ a concrete failing case, and the fix is now part of the design notes and the
 interface specification. A second reading of the plan added DR-13 to DR-18.
 The headroom limit of the burst loop was reviewed the same way, from the
 requirements and its own design notes, before its RTL was written, and gave
-DR-19 to DR-28.
+DR-19 to DR-28. The burst error in budget units and the range of
+``SHORT_SHIFT`` were reviewed from their notes before the RTL change, and
+gave DR-29 to DR-31.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -187,7 +189,12 @@ listed as failing in the known issues list is named there as well.
        97% of C, because the lag fraction reached 0.89.
      - The claim is stated for TICK_CYCLES 425, the stated gains and a PL_BURST
        of 8,000 to 30,000, and the limit is specified only for ticks longer
-       than the budget's latency.
+       than the budget's latency. In the small build the loop still swung at
+       SHORT_SHIFT 0 to 3, because one budget unit moves about seven power
+       units there and one in the large build. The burst error is now taken
+       into budget units with the power per unit of the short average, so
+       KP and KI mean the same gain in both builds, and SHORT_SHIFT is
+       clamped to 4 to 7, where the bound and the settling rule hold.
      - ``pwr_burst_alone``
    * - DR-21
      - medium
@@ -247,3 +254,37 @@ listed as failing in the known issues list is named there as well.
      - They are stated in the interface specification's burst limit
        section.
      - ``pwr_burst_overshoot``
+   * - DR-29
+     - medium
+     - With the burst error scaled by the window's own Pd, one window with
+       every core's activity at 0 (large build, SHORT_SHIFT 4, PL_BURST
+       8,000, settled at B 16,307) saturated the error. H was C, the budget
+       went to C, and the tracking rule took the saturated proportional term
+       off the integrator, which landed on F. The budgets ran 16,307, 32,640,
+       1,024, and the short average fell to 57% of the limit. A window at 5%
+       activity did the same.
+     - The power per unit comes from the short average less the window's
+       leakage, not from the window's Pd, so one quiet window changes the
+       scale by at most 1/a. A window with no dynamic power is no longer a
+       special case of the error, and only a short average at or below the
+       leakage is.
+     - ``pwr_burst_quiet``
+   * - DR-30
+     - medium
+     - After a dropped tick the averages come at cycle 11 and eb one cycle
+       later. The notes gave no cycle in which the run reads eb, so the late
+       eb could miss the read and the loop would run on the error of the
+       tick before.
+     - The design notes give the read cycle (35, with the operand loaded at
+       its end) and eb at 33, or 34 with late averages, one cycle ahead.
+     - ``a_burst_error_in_time`` and ``a_burst_error_value`` (loop checker),
+       ``pwr_burst_dropped``
+   * - DR-31
+     - low
+     - The burst bound's conditions excluded a commit during a step, because
+       the allocator then delayed the budget by one run, while the change of
+       the allocator's start to the report cycle specifies that case.
+     - The exclusion is dropped. The delay is the allocator's specified
+       behaviour until that change lands, and it is listed in the known
+       issues.
+     - none

@@ -754,16 +754,17 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   2*PWR_SHORT - previous PWR_SHORT)``, where the previous value is that of
   the power estimate's previous tick, whether the loops took that tick or
   not.
-* The burst loop works on its error in budget units, with E, N and Pd of
-  the window as in the headroom limit below. The magnitude ``E * |ep| /
-  (Pd * N)`` is rounded to the nearest integer, a half upwards:
-  ``eb = sgn(ep) * min(2^15 - 1, floor((2 * E * |ep| + Pd * N) / (2 * Pd *
-  N)))``. eb is 0 when ep is 0. When Pd or E is 0 the window shows no power per unit. eb
-  is then ``2^15 - 1`` for a positive ep, so the burst loop rises towards C
-  at the full rate of its gains as H goes to C, and 0 for a negative ep,
-  so the loop holds, because a lower budget cannot cut a power that no
-  enabled ratio draws. The
-  sustained and temperature loops use their errors as they are.
+* The burst loop works on its error in budget units. The power per unit
+  of enabled ratio is that of the short average, ``D / (E / N)`` with
+  ``D = S - Lk``, where E and N are those of the headroom limit below, S
+  is ``PWR_SHORT`` after the tick and Lk the window's leakage sum. The
+  magnitude ``E * |ep| / (D * N)`` is rounded to the nearest integer, a
+  half upwards: ``eb = sgn(ep) * min(2^15 - 1, floor((2 * E * |ep| + D *
+  N) / (2 * D * N)))``. eb is 0 when ep is 0. When D is 0 or less, or E is
+  0, there is no power per unit, and eb is ``2^15 - 1`` for a positive ep
+  and 0 for a negative one, so the loop rises towards C as H does, or
+  holds, because a lower budget cannot cut a power that no enabled ratio
+  draws. The sustained and temperature loops use their errors as they are.
 * A loop with gains KP and KI (unsigned, 8 fraction bits), error e (eb for
   the burst loop) and integrator I (signed, 8 fraction bits) computes
   ``p = KP * e`` and the output
@@ -806,8 +807,8 @@ Headroom limit
 At every tick the burst loop also computes the budget at which the next
 window's power brings the short average to ``PL_BURST``, from the power per
 unit of enabled ratio in the window that the tick closes. The PI loop then
-trims below it. The window is that of the power estimate, and the same E, N
-and Pd take the burst error into budget units.
+trims below it. The window is that of the power estimate, and the same E
+and N take the burst error into budget units.
 
 * ``E`` is the sum, over the cycles of the window, of the ``m_clk_ratio`` of
   every core whose ``core_clk_en`` is high in that cycle, and ``N`` is the
@@ -912,8 +913,8 @@ The 5% bound on the short average is specified for every accepted
   KP 240 and KI 16, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, ``TICK_CYCLES`` 425,
   ``PL_BURST`` from 8,000 to 30,000, a flat ``LEAK_TABLE`` (every entry
   equal) whose chip leakage is at most half of ``PL_BURST``, no other source
-  throttling, no commit from the step on, and the overshoot taken from the
-  step until ``32 * a`` ticks after it.
+  throttling, and the overshoot taken from the step until ``32 * a`` ticks
+  after it.
 
 Firmware can set the other fields of these conditions outside them, and the
 register file does not clamp them. The bound is then not specified and does
@@ -926,8 +927,6 @@ not hold in general:
   tick other than 425, for which the table above is not worked out.
 * A chip leakage above half of ``PL_BURST``, a leakage table that is not
   flat, and ``PL_BURST`` outside 8,000 to 30,000.
-* A commit at a tick during a step, which delays that tick's budget by one
-  allocator run (see the budget allocation).
 
 Budget allocation
 ~~~~~~~~~~~~~~~~~
