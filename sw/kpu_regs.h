@@ -333,7 +333,10 @@
 #define KPU_PWR_CTRL_LOOP_EN_MASK KPU_FIELD_MASK(3u, 16u)
 #define KPU_PWR_CTRL_ALLOC_EN_SHIFT 24u
 #define KPU_PWR_CTRL_ALLOC_EN_MASK KPU_FIELD_MASK(1u, 24u)
-#define KPU_PWR_CTRL_RESET 0x00000803u
+#define KPU_PWR_CTRL_RESET 0x00000804u
+/* SHORT_SHIFT accepts 4 to 7, and a write outside stores the nearest end */
+#define KPU_PWR_CTRL_SHORT_SHIFT_MIN 4u
+#define KPU_PWR_CTRL_SHORT_SHIFT_MAX 7u
 
 /* Loop enables of PWR_CTRL.LOOP_EN */
 #define KPU_LOOP_SUSTAINED 0u

@@ -201,6 +201,13 @@ localparam integer VALUE_STALE_BIT = 17;
 localparam integer VALUE_LOW_BIT = 18;
 localparam integer VALUE_HIGH_BIT = 19;
 
+// ACCEPTED SHORT_SHIFT
+// Writes outside the range store its nearest end, the windows of the burst
+// limit.
+localparam integer SHORT_SHIFT_W = 4;
+localparam [SHORT_SHIFT_W-1:0] SHORT_SHIFT_MIN = 4'd4;
+localparam [SHORT_SHIFT_W-1:0] SHORT_SHIFT_MAX = 4'd7;
+
 // REGISTER RESET VALUES
 localparam [TICK_W-1:0] RST_TICK_CYCLES = 10'd425;
 localparam [INTERVAL_W-1:0] RST_INTERVAL_TICKS = 10'd1;
@@ -224,5 +231,6 @@ localparam [SLOT_W-1:0] RST_SLOT_CYCLES = 6'd1;
 localparam [WIDTH_W-1:0] RST_DVFS_HOLD = 16'd10;
 localparam [WIDTH_W-1:0] RST_DVFS_TIMEOUT = 16'd100;
 localparam [WEIGHT_W-1:0] RST_CORE_WEIGHT = 8'd1;
+localparam [SHORT_SHIFT_W-1:0] RST_SHORT_SHIFT = 4'd4;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -134,7 +134,6 @@ module kpu_reg_file #(
   localparam integer TELEM_LOG_EN_BIT = 1;
 
   // RESET VALUES NOT NAMED IN THE SHARED HEADER
-  localparam [SHIFT_W-1:0] RST_SHORT_SHIFT = 4'd3;
   localparam [SHIFT_W-1:0] RST_LONG_SHIFT = 4'd8;
   localparam [SHIFT_W-1:0] RST_LEAK_TEMP_SHIFT = 4'd7;
   localparam [SHIFT_W-1:0] RST_LEAK_VID_SHIFT = 4'd5;
@@ -588,6 +587,15 @@ module kpu_reg_file #(
       .active    (pwr_weight_active)
   );
 
+  // SHORT_SHIFT CLAMP
+  wire [SHIFT_W-1:0] short_shift_written = wr_data[PWR_SHORT_SHIFT_LSB+:SHIFT_W];
+  wire [SHIFT_W-1:0] short_shift_stored =
+      (short_shift_written < SHORT_SHIFT_MIN) ? SHORT_SHIFT_MIN :
+      (short_shift_written > SHORT_SHIFT_MAX) ? SHORT_SHIFT_MAX : short_shift_written;
+  wire [31:0] pwr_ctrl_write_data = {
+    wr_data[31:PWR_SHORT_SHIFT_LSB+SHIFT_W], short_shift_stored
+  };
+
   kpu_reg_rws #(
       .MASK (PWR_CTRL_MASK),
       .RESET(PWR_CTRL_RESET)
@@ -595,7 +603,7 @@ module kpu_reg_file #(
       .clk       (clk),
       .rst_n     (rst_n),
       .write     (wr_en && wr_addr == ADDR_PWR_CTRL),
-      .write_data(wr_data),
+      .write_data(pwr_ctrl_write_data),
       .write_mask(wr_mask),
       .commit    (commit),
       .shadow    (pwr_ctrl_shadow),
