@@ -51,7 +51,7 @@ module kpu_loop #(
   localparam [STEP_W-1:0] STEP_RUN = 6'd34;
   localparam [STEP_W-1:0] STEP_SETUP = STEP_RUN - 1'b1;  // settings of the run are taken
   localparam [STEP_W-1:0] STEP_LAST = STEP_RUN + 6'd6;
-  localparam [PHASE_W-1:0] PHASE_BURST_ERROR = 3'd1;  // burst error from the predicted average
+  localparam [PHASE_W-1:0] PHASE_BURST_ERROR = 3'd1;  // burst error taken from kpu_loop_scale
 
   localparam [TEMP_W-1:0] TEMP_NO_SENSOR = {TEMP_W{1'b1}};
   localparam integer DIFF_W = POWER_W + 3;
@@ -241,12 +241,11 @@ module kpu_loop #(
   wire signed [DIFF_W-1:0] short_double = {2'b00, pwr_short, 1'b0};
   wire signed [DIFF_W-1:0] predict_diff = short_double - {3'b000, short_prev_reg};
   wire signed [DIFF_W-1:0] sustained_diff = {3'b000, cfg_pl_sustained} - {3'b000, pwr_long};
-  wire signed [DIFF_W-1:0] burst_diff = {3'b000, cfg_pl_burst} - {2'b00, predict_reg};
   wire signed [DIFF_W-1:0] temp_diff = {{(DIFF_W - TEMP_W) {1'b0}}, cfg_temp_target} -
                                         {{(DIFF_W - TEMP_W) {1'b0}}, temp_reg};
 
   wire [ERROR_W-1:0] sustained_error = saturate_error(sustained_diff);
-  wire [ERROR_W-1:0] burst_error = saturate_error(burst_diff);
+  wire [ERROR_W-1:0] burst_error;  // in budget units, from kpu_loop_scale
   wire [ERROR_W-1:0] temp_error = saturate_error(temp_diff);
   wire burst_due = run_active && run_phase == PHASE_BURST_ERROR;
 
@@ -300,8 +299,12 @@ module kpu_loop #(
   // HEADROOM LIMIT
   // The computation takes 26 cycles, so averages after STEP_AVERAGES_LAST
   // could not finish it before the burst output of the run.
+  localparam integer ENERGY_W = 25;
+
   wire headroom_start = averages_taken;
   wire [BUDGET_W-1:0] headroom;
+  wire [ENERGY_W-1:0] window_energy;
+  wire [TICK_W-1:0] window_count;
 
   kpu_loop_headroom #(
       .NUM_CORES(NUM_CORES)
@@ -319,7 +322,25 @@ module kpu_loop #(
       .cfg_short_shift(cfg_short_shift),
       .floor_sum      (floor_sum),
       .ceiling_sum    (ceiling_sum),
+      .window_energy  (window_energy),
+      .window_count   (window_count),
       .headroom       (headroom)
+  );
+
+  // BURST ERROR IN BUDGET UNITS
+  // Started with the headroom limit, eb is ready by step 34 and read in
+  // PHASE_BURST_ERROR.
+  kpu_loop_scale u_scale (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (headroom_start),
+      .pwr_short   (pwr_short),
+      .pwr_leak    (pwr_leak),
+      .predict     (predict_reg),
+      .cfg_pl_burst(cfg_pl_burst),
+      .energy      (window_energy),
+      .count       (window_count),
+      .burst_error (burst_error)
   );
 
   // PI DATAPATH

@@ -15,6 +15,8 @@ module kpu_loop_headroom #(
     cfg_short_shift,
     floor_sum,
     ceiling_sum,
+    window_energy,
+    window_count,
     headroom
 );
 
@@ -90,6 +92,8 @@ module kpu_loop_headroom #(
   input wire [BUDGET_W-1:0] floor_sum;
   input wire [BUDGET_W-1:0] ceiling_sum;
 
+  output wire [ENERGY_W-1:0] window_energy;  // E and N taken at the start
+  output wire [COUNT_W-1:0] window_count;
   output wire [BUDGET_W-1:0] headroom;
 
   genvar core;
@@ -436,5 +440,7 @@ module kpu_loop_headroom #(
   end
 
   assign headroom = headroom_reg;
+  assign window_energy = energy_reg;
+  assign window_count = count_reg;
 
 endmodule
