@@ -35,6 +35,8 @@ module kpu_loop_checker #(
     input logic                   saturated,
     input logic                   empty,
     input logic [           15:0] headroom,
+    input logic [            4:0] scale_phase,
+    input logic [           15:0] burst_error,
     input logic [           15:0] chip_budget,
     input logic                   budget_valid,
     input logic                   evt_power_floor
@@ -48,6 +50,7 @@ module kpu_loop_checker #(
   localparam int SettleCycles = 8;  // longer than any sum pipeline
   localparam int LoopBurst = 1;
   localparam int PhaseTrack = 6;  // the integrators are clamped in the next cycle
+  localparam int PhaseSign = 23;  // burst error phase in which eb is written
 
   default clocking cb @(posedge clk);
   endclocking
@@ -299,6 +302,59 @@ module kpu_loop_checker #(
   assert property (budget_valid && loop_en[LoopBurst] |-> chip_budget <= headroom)
   else $error("budget %0d above the headroom limit %0d", chip_budget, headroom);
 
+  // BURST ERROR IN BUDGET UNITS
+  // The prediction is formed here from the averages as they arrive, and eb
+  // from it, the averages and the window that the headroom computation took.
+  localparam longint ErrorMax = (longint'(1) << 15) - 1;
+
+  longint short_prev, start_predict;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_prev <= 0;
+    end else if (pwr_valid) begin
+      short_prev <= pwr_short;
+    end
+    if (headroom_start) begin
+      start_predict <= (2 * longint'(pwr_short) > short_prev) ? 2 * longint'(pwr_short) - short_prev : 0;
+    end
+  end
+
+  function automatic longint burst_error_ref();
+    longint ep, magnitude, d;
+    ep = start_limit - start_predict;
+    if (ep > ErrorMax) ep = ErrorMax;
+    if (ep < -ErrorMax - 1) ep = -ErrorMax - 1;
+    if (ep == 0) return 0;
+    d = start_short - start_leak;
+    if (d <= 0 || start_energy == 0) return (ep > 0) ? ErrorMax : 0;
+    magnitude = ((2 * start_energy * ((ep < 0) ? -ep : ep)) / (d * start_count) + 1) / 2;
+    if (magnitude > ErrorMax) magnitude = ErrorMax;
+    return (ep < 0) ? -magnitude : magnitude;
+  endfunction
+
+  logic error_written;
+
+  always_ff @(posedge clk) begin
+    error_written <= rst_n && scale_phase == PhaseSign;
+  end
+
+  a_burst_error_value :
+  assert property (error_written |-> longint'($signed(burst_error)) == burst_error_ref())
+  else $error("burst error %0d, expected %0d (E %0d, N %0d, S %0d, Lk %0d, Sp %0d, PL_BURST %0d)",
+              $signed(burst_error), burst_error_ref(), start_energy, start_count, start_short,
+              start_leak, start_predict, start_limit);
+
+  // eb is written two cycles ahead of H, before the run reads it
+  a_burst_error_in_time :
+  assert property (tick_taken |-> ##[1:HeadroomLatency-1]
+      (error_written || since_short_gap <= HeadroomLatency + MinTickGap))
+  else $error("no burst error %0d cycles after a tick", HeadroomLatency - 1);
+
+  a_short_shift_range :
+  assert property (cfg_short_shift >= 4'd4 && cfg_short_shift <= 4'd7)
+  else $error("SHORT_SHIFT %0d outside 4 to 7", cfg_short_shift);
+
   // LOOP STATE AFTER A RUN
   // The integrators are written in the cycle after the run, when the next
   // tick may already have replaced interval_reg, so the run's own copy is
@@ -382,6 +438,8 @@ bind kpu_loop kpu_loop_checker #(
     .saturated(u_headroom.saturated_reg),
     .empty(u_headroom.empty_reg),
     .headroom(headroom),
+    .scale_phase(u_scale.phase_reg),
+    .burst_error(u_scale.burst_error),
     .chip_budget(chip_budget),
     .budget_valid(budget_valid),
     .evt_power_floor(evt_power_floor)
