@@ -34,6 +34,7 @@ typedef struct {
   longint          ratio_sum;  // E of the window
   longint          cycles;     // N of the window
   longint          dynamic;    // Pd of the window
+  longint          leak;       // Lk of the window
   longint          headroom;   // H, or -1 when the loops did not run
   longint          headroom_unclamped;  // Hq
   bit              uncertain;  // an input moved next to the tick, see note_change
@@ -498,28 +499,28 @@ class kpu_power_model;
   endfunction
 
   // BURST ERROR IN BUDGET UNITS
-  // The power error times E over Pd * N, with the window of the headroom
-  // limit, rounded to the nearest unit. With no power per unit, a positive
-  // error saturates and a negative one gives 0.
-  static function longint scale_burst_error(longint ep, longint e, longint pd, longint n);
+  // The power error times E over D * N, with D the short average less the
+  // window's leakage, rounded to the nearest unit. With no power per unit,
+  // a positive error saturates and a negative one gives 0.
+  static function longint scale_burst_error(longint ep, longint e, longint d, longint n);
     longint magnitude;
     if (ep == 0) return 0;
-    if (pd == 0 || e == 0) return (ep > 0) ? BURST_ERROR_MAX : 0;
-    magnitude = ((2 * e * ((ep < 0) ? -ep : ep)) / (pd * n) + 1) / 2;
+    if (d <= 0 || e == 0) return (ep > 0) ? BURST_ERROR_MAX : 0;
+    magnitude = ((2 * e * ((ep < 0) ? -ep : ep)) / (d * n) + 1) / 2;
     if (magnitude > BURST_ERROR_MAX) magnitude = BURST_ERROR_MAX;
     return (ep < 0) ? -magnitude : magnitude;
   endfunction
 
   function longint burst_budget_error(longint ep);
-    return scale_burst_error(ep, window_e, last_dynamic, window_n);
+    return scale_burst_error(ep, window_e, longint'(pwr_short) - last_leak, window_n);
   endfunction
 
   function real burst_budget_error_real(real ep);
-    real scaled;
+    real scaled, d;
+    d = short_real - last_leak_real;
     if (ep == 0.0) return 0.0;
-    if (last_dynamic_real <= 0.0 || window_e_real <= 0.0)
-      return (ep > 0.0) ? real'(BURST_ERROR_MAX) : 0.0;
-    scaled = ep * window_e_real / (last_dynamic_real * real'(window_n));
+    if (d <= 0.0 || window_e_real <= 0.0) return (ep > 0.0) ? real'(BURST_ERROR_MAX) : 0.0;
+    scaled = ep * window_e_real / (d * real'(window_n));
     return clamp_real(scaled, -real'(BURST_ERROR_MAX), real'(BURST_ERROR_MAX));
   endfunction
 
@@ -863,6 +864,7 @@ class kpu_power_model;
       t.ratio_sum = window_e;
       t.cycles = window_n;
       t.dynamic = last_dynamic;
+      t.leak = last_leak;
       t.headroom = ran ? headroom : -1;
       t.headroom_unclamped = hq;
       t.uncertain = (now - input_change_cycle <= GUARD);

@@ -65,9 +65,9 @@
     int long_avg;
     int budget;
     int applied;
-    longint ratio_sum;  // E, N and Pd of the window, from the model
+    longint ratio_sum;  // E, N and Lk of the window, from the model
     longint cycles;
-    longint dynamic;
+    longint leak;
   } pwr_reading;
 
   pwr_reading pwr_log[$];
@@ -135,7 +135,7 @@
         void'(pwr_model.tick_before(t, k));
         r.ratio_sum = k.ratio_sum;
         r.cycles = k.cycles;
-        r.dynamic = k.dynamic;
+        r.leak = k.leak;
         if ($test$plusargs("PWR_TRACE")) $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
       end
       pwr_log.push_back(r);
@@ -685,6 +685,67 @@
     sb_finish("pwr_burst_alone");
   endtask
 
+  // PWR_BURST_QUIET
+  // The burst loop settles on a workload of twice PL_BURST, then every
+  // core's activity is 0 for exactly one window while the clocks run, so
+  // that window has Pd of 0 and E above 0. From the quiet window on, over
+  // 16a ticks, every budget must stay strictly between F and C.
+  task automatic pwr_burst_quiet();
+    int shifts[$];
+    burst_list("BURST_SHIFT", "4", shifts);
+    sb_start();
+    foreach (shifts[i]) begin
+      int a, from, lowest, highest, lowest_short;
+      longint limit, f, c;
+      kpu_power_tick t;
+      tb_check(shifts[i] >= 4 && shifts[i] <= 7,
+               $sformatf("SHORT_SHIFT %0d is not accepted by the register file", shifts[i]));
+      if (i > 0) burst_restart();
+      a = 1 << shifts[i];
+      limit = longint'(real'(burst_unconstrained(1.0, 0)) / 2.0 + 0.5);
+      burst_setup(shifts[i], limit, 0);
+      burst_demand(0.0);
+      pwr_watch(4);
+      pwr_after_tick(0);
+      burst_demand(1.0);
+      pwr_watch(16 * a);
+
+      // One quiet window
+      pwr_after_tick(0);
+      burst_demand(0.0);
+      fork
+        begin
+          pwr_after_tick(0);
+          burst_demand(1.0);
+        end
+      join_none
+      from = pwr_log.size();
+      pwr_watch(16 * a);
+      void'(pwr_model.tick_before(pwr_log[from].cycle, t));
+      tb_check(t.dynamic == 0 && t.ratio_sum > 0,
+               $sformatf("the quiet window had Pd %0d and E %0d", t.dynamic, t.ratio_sum));
+
+      f = pwr_model.floor_budget();
+      c = pwr_model.ceiling_budget();
+      lowest = int'(c);
+      highest = int'(f);
+      lowest_short = int'(limit);
+      for (int n = from; n < pwr_log.size(); n++) begin
+        if (pwr_log[n].budget < lowest) lowest = pwr_log[n].budget;
+        if (pwr_log[n].budget > highest) highest = pwr_log[n].budget;
+        if (pwr_log[n].short_avg < lowest_short) lowest_short = pwr_log[n].short_avg;
+      end
+      tb_info($sformatf("SHORT_SHIFT %0d, one quiet window: budgets %0d to %0d (F %0d, C %0d), PWR_SHORT down to %0.1f %% of PL_BURST %0d",
+                        shifts[i], lowest, highest, f, c, 100.0 * lowest_short / limit, limit));
+      tb_check(lowest > f && highest < c,
+               $sformatf("SHORT_SHIFT %0d: after a quiet window the budgets %0d to %0d reach F %0d or C %0d",
+                         shifts[i], lowest, highest, f, c));
+    end
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_quiet");
+  endtask
+
   // PWR_BURST_FIRST_TICK
   // The burst loop is committed at the first tick after reset, so its first
   // run predicts from the reset value of the previous short average. Every
@@ -1005,7 +1066,8 @@
     sp = 2 * longint'(pwr_log[i].short_avg) - pwr_log[i-1].short_avg;
     if (sp < 0) sp = 0;
     return kpu_power_model::scale_burst_error(kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp),
-                                              pwr_log[i].ratio_sum, pwr_log[i].dynamic,
+                                              pwr_log[i].ratio_sum,
+                                              pwr_log[i].short_avg - pwr_log[i].leak,
                                               pwr_log[i].cycles);
   endfunction
 
@@ -1376,6 +1438,7 @@
       "pwr_sustained_settle": pwr_sustained_settle();
       "pwr_burst_overshoot": pwr_burst_overshoot();
       "pwr_burst_alone": pwr_burst_alone();
+      "pwr_burst_quiet": pwr_burst_quiet();
       "pwr_burst_first_tick": pwr_burst_first_tick();
       "pwr_burst_headroom": pwr_burst_headroom();
       "pwr_burst_leak": pwr_burst_leak();
