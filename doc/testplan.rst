@@ -89,6 +89,7 @@ power estimate and leakage table         ``pwr_estimate``
 sustained limit settling                 ``pwr_sustained_settle``
 burst limit overshoot                    ``pwr_burst_overshoot``, ``pwr_burst_leak``
 burst loop settling alone                ``pwr_burst_alone``
+one quiet window after settling          ``pwr_burst_quiet``
 burst loop from the first tick           ``pwr_burst_first_tick``
 headroom at F, floor flag                ``pwr_burst_floor``
 headroom with Pd or E of 0, commits      ``pwr_burst_headroom``
@@ -166,6 +167,11 @@ ratio 255, and the power weights.
   build, and written values of 0 and 15, which must read back as 4 and 7
   and settle as those do. The large build runs 4 in the power list and 7 in
   the release list.
+* ``pwr_burst_quiet`` settles on twice PL_BURST for 16a ticks, then holds
+  every core's activity at 0 for exactly one window with the clocks
+  running (Pd of 0, E above 0), and checks that no budget of the next 16a
+  ticks reaches F or C. It runs ``SHORT_SHIFT`` 4 and 7 on the small build,
+  4 on the large build in the power list and 7 in the release list.
 * ``pwr_burst_floor`` sets every core's floor ratio to 64 and holds the
   limit at about 1.39 F. A 25% step then takes the headroom below F while
   the PI value stays above it, and no floor flag may follow. With the floor
