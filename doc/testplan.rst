@@ -172,11 +172,13 @@ ratio 255, and the power weights.
   running (Pd of 0, E above 0), and checks that no budget of the next 16a
   ticks reaches F or C. It runs ``SHORT_SHIFT`` 4 and 7 on the small build,
   4 on the large build in the power list and 7 in the release list.
-* ``pwr_burst_floor`` sets every core's floor ratio to 64 and holds the
-  limit at about 1.39 F. A 25% step then takes the headroom below F while
-  the PI value stays above it, and no floor flag may follow. With the floor
-  ratio at 16 a percent of PL_BURST moves the small build's PI value by a
-  third of F, which flags the floor correctly and misses the case.
+* ``pwr_burst_floor`` sets every core's floor ratio to 64 and sets the
+  limit so that the settled budget is about 1.3 F. A 25% step then takes
+  the headroom below F while the PI value stays above it, and no floor flag
+  may follow. The budget must lie between 1.25 F, so that the power at F
+  after the step is under the limit, and about 1.34 F, so that H falls
+  under F while the loop sits up to 1% under the limit, as it does with
+  ``LOOP_MARGIN`` 0.
 * ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear,
   because the model does not time allocator runs that chain when ticks are
   shorter than a run.

@@ -819,7 +819,10 @@
     bit [31:0] status, codes[$];
     int below, flagged;
     longint f, limit;
-    limit = longint'(real'(burst_unconstrained(1.0, 0)) / 2.87 + 0.5);
+    // The settled budget must lie between 1.25 F, so that the power at F
+    // after the 25% step is under the limit, and about 1.34 F, so that H
+    // falls under F with the loop settled up to 1% under the limit.
+    limit = longint'(real'(burst_unconstrained(1.0, 0)) / 3.04 + 0.5);
     sb_start();
     for (int n = 0; n < NUM_CORES; n++)
       reg_write(reg_core_alloc(n), {6'd0, 2'd0, 8'd1, 8'd255, 8'd64});
