@@ -710,15 +710,18 @@
       burst_demand(1.0);
       pwr_watch(16 * a);
 
-      // One quiet window
-      pwr_after_tick(0);
+      // One quiet window. The activity stops a few cycles before the tick
+      // that opens it, so that no cycle of the window is busy.
+      pwr_after_tick(PWR_TICK - 8);
       burst_demand(0.0);
       fork
         begin
           pwr_after_tick(0);
+          pwr_after_tick(0);
           burst_demand(1.0);
         end
       join_none
+      pwr_watch(1);
       from = pwr_log.size();
       pwr_watch(16 * a);
       void'(pwr_model.tick_before(pwr_log[from].cycle, t));
