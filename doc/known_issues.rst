@@ -7,16 +7,23 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_burst_alone`` (small): the burst loop alone does not settle at
-  ``SHORT_SHIFT`` 0 to 3. At a constant 1.5 times ``PL_BURST`` (PL_BURST
-  19,975, C 4,080) consecutive budgets from 16a ticks after the step differ
-  by up to 61% of C at ``SHORT_SHIFT`` 0, 94% at 1, 87% at 2 and 6.8% at 3,
-  against the 2% of the settling rule, and at 0 to 2 they reach F or C. The
-  design matches the reference model at every tick, so the rule as stated
-  does not hold for these windows. The proportional term on the one-tick
-  prediction alternates between the headroom limit and a low budget every
-  tick, because in the small build one unit of budget moves about 7 units of
-  power. ``SHORT_SHIFT`` 4 to 6 settle.
+* ``pwr_quantization`` (small): the closed-loop quantization of the chip
+  budget is 1.57% against the 1% bound, since ``SHORT_SHIFT`` 3 is no
+  longer accepted and the test runs at 4. The headroom limit takes the
+  integer ``PWR_SHORT``, so a short average that differs by one unit moves
+  the allowance by ``a - 1``. At a budget near 640 (16% of C) after a fall
+  of the workload, the fixed-point and double-precision copies then differ
+  by about 10 units. The power-error loop gives 1.63% in the same run, and
+  the model with Q formed from the short average's 8 fraction bits gives
+  0.71%, so the fix is to carry those bits into Q. It has not been designed
+  or reviewed.
+* ``pwr_windup`` (small): from idle the budget leaves the ceiling 4 ticks
+  after the step, against the test's own bound of 2 ticks, which was set
+  for ``SHORT_SHIFT`` 3. At 4, the smallest accepted window, a step to
+  twice the demand needs about five windows before the allowance falls
+  under the window power at C, and the loops ask for less only then. The
+  design matches the reference model at every tick. The bound must be
+  restated from the allowance arithmetic of the headroom limit.
 * ``chip_random_first_tick`` (small): seed 411 stops on the test's own
   stimulus rule, because its random stream makes no V-F table commit during
   a transition. With its earlier stream the loops enabled by a commit at the
@@ -34,16 +41,8 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Burst settling: the interface specification says the burst loop alone
-  settles to within 2% of C for any ``SHORT_SHIFT``. In the small build it
-  does not for ``SHORT_SHIFT`` 0 to 3 (``make test``, ``pwr_burst_alone``,
-  see the failing tests above). The 5% burst bound itself is met under every
-  stated condition. In the small build one budget unit moves about seven
-  power units, so the PI loop's proportional term on the one-tick prediction
-  overshoots the headroom limit at short windows. Scaling the burst error
-  into budget units with the power per unit that the headroom limit already
-  measures, as the design review proposed (DR-20), would make the loop gain
-  the same for both builds. It has not been designed or reviewed.
+* Loop quantization: 1.57% against 1% (``make test``,
+  ``pwr_quantization``), see the failing tests above.
 
 * Coverage: ``make coverage`` has not yet been seen to pass, and it is not
   part of ``make ci``, because with it CI would come near its time limit.
@@ -57,11 +56,13 @@ Missed targets
   which the later fixes of the model's plane need may explain. No test sets
   a QUIET of 65,535 with a long enough quiet spell to saturate the droop
   unit's quiet counter. See ``doc/coverage.rst``.
-* CI time: ``make ci`` takes about 80 minutes on eight cores against the
-  half hour aimed at. ``make test`` takes about 40 minutes of it, mostly in
-  the burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large
-  build, which run 0.5 to 1.4 million cycles each, and the mutation table
-  about 30.
+* CI time: ``make ci`` took about 80 minutes on eight cores against the
+  half hour aimed at, ``make test`` about 40 minutes of it, mostly in the
+  burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large build,
+  and the mutation table about 30. Those large-build conditions are now in
+  the release list ``release/burst_large``, outside CI, and the power list
+  gained the small build's conditions at ``SHORT_SHIFT`` 7, which run 2 to
+  2.8 million cycles each. ``make ci`` has not been timed since.
 
 Weaknesses
 ----------
@@ -155,8 +156,8 @@ Weaknesses
   loops report 40 cycles later waits for the next run and sets
   ``STATUS.ALLOC_OVERRUN``, so the caps of that window reach the cores about
   378 cycles after the tick in the large build instead of 231. The burst
-  bound assumes 231, and holds only because its conditions have no commit
-  during a step.
+  bound assumes 231, so it does not hold for a commit at a tick during a
+  step, and the burst tests make no such commit.
 * ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear. At ticks shorter than
   an allocator run the runs chain, and the power model does not time chained
   runs, so the cores' ratios under dropped ticks are only checked without
@@ -164,11 +165,23 @@ Weaknesses
 * The burst tests run one workload mix with equal power weights, the leakage
   table at 0 or at half ``PL_BURST``, and ``TICK_CYCLES`` 425 (30 in
   ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a
-  ticks after the step, at ``SHORT_SHIFT`` 0 to 6 in the small build and 1
-  and 4 in the large build.
-* The power list takes about 8,100 seconds of simulator time, most of it
-  in the large build's burst entries at ``SHORT_SHIFT`` 5 and 6, whose 32a
-  tick windows run 0.5 to 1.4 million cycles. Its longest entry (large
-  build, ``SHORT_SHIFT`` 6, step at the limit) takes about 890 seconds, so
-  the list takes at least 15 minutes at any job count, not the few minutes
-  it should. The large build runs at about 1,700 cycles a second.
+  ticks after the step, at ``SHORT_SHIFT`` 4 to 7 in the small build and 4
+  and 7 in the large build.
+* The large build runs at about 1,700 cycles a second on an idle machine,
+  so its burst conditions at ``SHORT_SHIFT`` 5 to 7 take 5 to 30 minutes
+  each and sit in the release list. Of that list only ``pwr_burst_alone``
+  and the step from idle to twice ``PL_BURST`` at ``SHORT_SHIFT`` 7 have
+  been run on the present design (see the README for their figures). The
+  other conditions at 5 to 7 have not been run since the burst error was
+  taken into budget units.
+* With ``LOOP_MARGIN`` 0 the burst loop alone can settle up to about 1%
+  under ``PL_BURST``. In the small build at a budget near 1,400 the budget
+  alternates between two adjacent values: the applied sum at the tick is
+  one unit under the budget, so tracking sets the integrator to the
+  applied sum, and ``KI * eb`` is then under one unit. ``pwr_burst_floor``
+  showed it (``PWR_SHORT`` 10,336 against 10,440). The burst bound and the
+  settling rule hold, but the loop does not reach the limit.
+* After one window with no activity the burst loop moves the budget by up
+  to 9.6% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 before it settles again
+  (``pwr_burst_quiet``), because the short average falls by 1/a of the way
+  and the power error turns positive.
