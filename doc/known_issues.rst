@@ -13,10 +13,11 @@ runner reads. A listed test still runs, and its failure is reported as known.
   integer ``PWR_SHORT``, so a short average that differs by one unit moves
   the allowance by ``a - 1``. At a budget near 640 (16% of C) after a fall
   of the workload, the fixed-point and double-precision copies then differ
-  by about 10 units. The power-error loop gives 1.63% in the same run, and
-  the model with Q formed from the short average's 8 fraction bits gives
-  0.71%, so the fix is to carry those bits into Q. It has not been designed
-  or reviewed.
+  by about 10 units. Run on the reference model alone, the same test gives
+  1.63% with the burst loop on the power error, so the loop's new error is
+  not the cause, and 0.71% with Q formed from the short average's 8
+  fraction bits. The fix is to carry those bits into Q. It has not been
+  designed or reviewed.
 * ``pwr_windup`` (small): from idle the budget leaves the ceiling 4 ticks
   after the step, against the test's own bound of 2 ticks, which was set
   for ``SHORT_SHIFT`` 3. At 4, the smallest accepted window, a step to
@@ -181,7 +182,7 @@ Weaknesses
   applied sum, and ``KI * eb`` is then under one unit. ``pwr_burst_floor``
   showed it (``PWR_SHORT`` 10,336 against 10,440). The burst bound and the
   settling rule hold, but the loop does not reach the limit.
-* After one window with no activity the burst loop moves the budget by up
-  to 9.6% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 before it settles again
-  (``pwr_burst_quiet``), because the short average falls by 1/a of the way
-  and the power error turns positive.
+* After one window with no activity the budgets of the next 16a ticks span
+  9.3% of C at ``SHORT_SHIFT`` 4 (both builds) and 1.1% at 7 (small build)
+  before the loop settles again (``pwr_burst_quiet``), because the short
+  average falls by 1/a of the way and the power error turns positive.
