@@ -267,11 +267,12 @@
   localparam int PWR_MARGIN = NUM_CORES;
 
   // The sustained loop follows a long window of 16 ticks and carries the
-  // steady state through KI. The burst KP stays below about 1.0, because the
-  // burst loop alone oscillates from F to C above it once the caps land
-  // within the next window.
+  // steady state through KI. The burst loop works in budget units, and this
+  // plant draws about 2.1 power units per budget unit (68,000 at C of the
+  // large build), so its gains are twice those of the burst tests, which
+  // keeps the gain that the loop had here on the power error.
   int pwr_kp_sustained = 600, pwr_ki_sustained = 192;
-  int pwr_kp_burst = 240, pwr_ki_burst = 16;
+  int pwr_kp_burst = 480, pwr_ki_burst = 32;
   localparam int PWR_IDLE_TICKS = 16;  // integrators back at the ceiling after reset
   real pwr_quant_scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
 
