@@ -296,6 +296,7 @@
       bit [31:0] mask;
       desc = cr_regs.find(addr);
       mask = strobe_mask(strb) & desc.mask;
+      if (addr == REG_PWR_CTRL && strb[0]) data[3:0] = short_shift_clamp(data[3:0]);
       cr_shadow[addr] = (cr_shadow[addr] & ~mask) | (data & mask);
     end
   endtask
