@@ -52,8 +52,8 @@ ID    Unit     Location                             Old text                    
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ====================  ========  =====================================================================================================================================================
 M001  reg      rtl/reg/kpu_reg_apb.v:181            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values      survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
 M002  reg      rtl/reg/kpu_reg_apb.v:580            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access            killed
-M003  reg      rtl/reg/kpu_reg_file.v:167           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values      survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
-M004  reg      rtl/reg/kpu_reg_file.v:203           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access            killed
+M003  reg      rtl/reg/kpu_reg_file.v:166           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values      survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
+M004  reg      rtl/reg/kpu_reg_file.v:202           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access            killed
 M005  pin      rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_filter_pulses     killed
 M006  pin      rtl/pin/kpu_pin.v:81                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          pin_blanking          killed
 M007  pin      rtl/pin/kpu_filter.v:40              ``if (reached) begin``                                                                              ``if (!(reached)) begin``                                                                           pin_filter_pulses     killed
@@ -72,7 +72,7 @@ M022  dvfs     rtl/dvfs/kpu_dvfs_plane.v:309        ``if (!rst_n) begin``       
 M023  power    rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate          survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power    rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate          killed
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate          killed
-M027  loop     rtl/loop/kpu_loop.v:270              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  killed
+M027  loop     rtl/loop/kpu_loop.v:269              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_first_tick  killed
 M028  alloc    rtl/alloc/kpu_alloc.v:153            ``evt_alloc_overrun <= !stop && busy && budget_new && !floor_restart;``                             ``evt_alloc_overrun <= !stop || busy && budget_new && !floor_restart;``                             alloc_classes         killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_rounding        killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_residency       survived  Waived: the latch holds bits 47 to 32 of a residency count, which stay 0 for the first 2^32 cycles after reset, far beyond any simulation.
