@@ -920,8 +920,8 @@ Firmware can set the other fields of these conditions outside them, and the
 register file does not clamp them. The bound is then not specified and does
 not hold in general:
 
-* Burst gains other than KP 240 and KI 16, for which neither the bound nor
-  the settling rule is worked out.
+* Burst gains other than KP 240 and KI 16 for the bound, or above them for
+  the settling rule. Neither is worked out there.
 * ``TICK_CYCLES`` at or below L (231 in the large build, 133 in the small
   build), where the budget lands after the next window has begun, and any
   tick other than 425, for which the table above is not worked out.
