@@ -153,9 +153,9 @@ beside the tree. The power estimate hands over the window's dynamic term and
 leakage sum with the averages, which start the computation when they belong
 to a tick the loops took. Beside it, ``kpu_loop_scale`` takes the burst error
 into budget units with the same E and N and the short average less the
-leakage sum, on a second radix-2 divider. The loops then run in fixed phases and report the budget 40 cycles
-after the tick. The cycles below are those in which each result is first
-registered, counted from the tick:
+leakage sum, on a second radix-2 divider. The loops then run in fixed phases
+and report the budget 40 cycles after the tick. The cycles below are those
+in which each result is first registered, counted from the tick:
 
 =======  ==================================================================
 Cycle    Step
@@ -226,9 +226,9 @@ check found at ``2^16`` or more, gives the saturated magnitude ``2^15 - 1``.
 A D of 0 or less, or an E of 0, gives ``2^15 - 1`` for a positive ep and 0
 for a negative one, and both are flagged before the divider, because a D
 of 0 would saturate the quotient whatever the sign of ep and an E of 0
-would leave it at 0. Truncating instead of rounding doubled the closed-loop
-quantization of the burst loop against the double-precision copy in the
-reference model, to 0.98% (``make test``, ``pwr_quantization``). The scale
+would leave it at 0. The error is rounded rather than truncated, because a
+truncated error biases the integrator towards zero by up to ``KI / 256`` of
+a unit at every run, which the double-precision copy does not have. The scale
 module keeps its own copies of E and of the error magnitude, so the
 multipliers of the headroom limit see no more fan-out than before.
 
