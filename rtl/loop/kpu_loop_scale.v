@@ -76,6 +76,7 @@ module kpu_loop_scale (
     end
   end
 
+  // CAPTURE
   reg [POWER_W-1:0] short_reg;
   reg [POWER_W-1:0] leak_reg;
 
