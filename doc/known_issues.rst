@@ -171,12 +171,11 @@ Weaknesses
   ticks after the step, at ``SHORT_SHIFT`` 4 to 7 in the small build and 4
   and 7 in the large build.
 * The large build runs at about 1,700 cycles a second on an idle machine,
-  so its burst conditions at ``SHORT_SHIFT`` 5 to 7 take 5 to 30 minutes
-  each and sit in the release list. Of that list only ``pwr_burst_alone``
-  and the step from idle to twice ``PL_BURST`` at ``SHORT_SHIFT`` 7 have
-  been run on the present design (see the README for their figures). The
-  other conditions at 5 to 7 have not been run since the burst error was
-  taken into budget units.
+  so its burst conditions at ``SHORT_SHIFT`` 5 to 7 take 2 to 13 minutes
+  each and sit in the release list ``release/burst_large``, which
+  ``make ci`` does not run. Every entry of it passed on the present design
+  (``make test LIST=release/burst_large``), but a change to the loops is
+  checked at those windows only when someone runs it.
 * With ``LOOP_MARGIN`` 0 the burst loop alone can settle up to about 1%
   under ``PL_BURST``. In the small build at a budget near 1,400 the budget
   alternates between two adjacent values: the applied sum at the tick is
