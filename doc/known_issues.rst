@@ -184,6 +184,6 @@ Weaknesses
   showed it (``PWR_SHORT`` 10,336 against 10,440). The burst bound and the
   settling rule hold, but the loop does not reach the limit.
 * After one window with no activity the budgets of the next 16a ticks span
-  9.3% of C at ``SHORT_SHIFT`` 4 (both builds) and 1.1% at 7 (small build)
+  9.3% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 (both builds)
   before the loop settles again (``pwr_burst_quiet``), because the short
   average falls by 1/a of the way and the power error turns positive.
