@@ -7,16 +7,26 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_burst_alone`` (small): the burst loop alone does not settle at
-  ``SHORT_SHIFT`` 0 to 3. At a constant 1.5 times ``PL_BURST`` (PL_BURST
-  19,975, C 4,080) consecutive budgets from 16a ticks after the step differ
-  by up to 61% of C at ``SHORT_SHIFT`` 0, 94% at 1, 87% at 2 and 6.8% at 3,
-  against the 2% of the settling rule, and at 0 to 2 they reach F or C. The
-  design matches the reference model at every tick, so the rule as stated
-  does not hold for these windows. The proportional term on the one-tick
-  prediction alternates between the headroom limit and a low budget every
-  tick, because in the small build one unit of budget moves about 7 units of
-  power. ``SHORT_SHIFT`` 4 to 6 settle.
+* ``pwr_quantization`` (small): the closed-loop quantization of the chip
+  budget is 1.44% against the 1% bound, since ``SHORT_SHIFT`` 3 is no
+  longer accepted and the test runs at 4. The largest differences come
+  after a fall of the workload, at budgets near 640 (16% of C), where the
+  headroom limit binds. It takes the integer ``PWR_SHORT``, so a short
+  average that differs by one unit between the fixed-point and
+  double-precision copies moves the allowance by ``a - 1``, and the copies
+  then differ by about 10 units for many ticks. Run on the reference model
+  alone with the burst tests' gains (KP 240, KI 16), the test gave 1.57%
+  with the loop in budget units, 1.63% with the loop on the power error and
+  0.71% with Q formed from the short average's 8 fraction bits. With the
+  present gains (KP 480, KI 32) the last gives 1.34%, so carrying the
+  fraction bits into Q is not enough alone. No fix has been designed.
+* ``pwr_windup`` (small): from idle the budget leaves the ceiling 4 ticks
+  after the step, against the test's own bound of 2 ticks, which was set
+  for ``SHORT_SHIFT`` 3. At 4, the smallest accepted window, a step to
+  twice the demand needs about five windows before the allowance falls
+  under the window power at C, and the loops ask for less only then. The
+  design matches the reference model at every tick. The bound must be
+  restated from the allowance arithmetic of the headroom limit.
 
 Missing features
 ----------------
@@ -26,16 +36,8 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Burst settling: the interface specification says the burst loop alone
-  settles to within 2% of C for any ``SHORT_SHIFT``. In the small build it
-  does not for ``SHORT_SHIFT`` 0 to 3 (``make test``, ``pwr_burst_alone``,
-  see the failing tests above). The 5% burst bound itself is met under every
-  stated condition. In the small build one budget unit moves about seven
-  power units, so the PI loop's proportional term on the one-tick prediction
-  overshoots the headroom limit at short windows. Scaling the burst error
-  into budget units with the power per unit that the headroom limit already
-  measures, as the design review proposed (DR-20), would make the loop gain
-  the same for both builds. It has not been designed or reviewed.
+* Loop quantization: 1.44% against 1% (``make test``,
+  ``pwr_quantization``), see the failing tests above.
 
 * Coverage: ``make coverage`` has not yet been seen to pass. It is part of
   ``make ci``, so CI fails until it does. The twenty-three runs that failed
@@ -58,30 +60,7 @@ Missed targets
   times are several times those of a quiet machine and the CPU times are
   the better guide.
 
-  ================  ====  ==========  ==========================================
-  Target            JOBS  Wall        CPU
-  ================  ====  ==========  ==========================================
-  ``make test``     8     31.7 min    3,208 s (190 lines, without the large
-                                      build's burst lines at ``SHORT_SHIFT``
-                                      5 and 6)
-  ``make mutants``  8     9.1 min     470 s
-  ``make formal``   8     12.0 min    285 s
-  ``make lint``     8     22.3 min    49 s
-  ``make elab``     8     22 s        2 s
-  ================  ====  ==========  ==========================================
-
-  We estimate ``make test`` from the CPU seconds of each test (its wall time
-  scaled to the batch's CPU total, ``dv/tests/durations.txt``), placed
-  longest first on the free job slots. That gives about 7 minutes on eight
-  idle cores and 27 minutes with ``JOBS=2``, with no slot idle for more than
-  a second at the end in this estimate. The longest test takes about 210 s.
-  With the other targets at their CPU time, and ``make formal`` at the 533 s
-  that it took with one job at a time (``doc/formal.rst``), ``make ci``
-  without coverage comes to about 14 minutes on eight cores and 37 minutes
-  on two. That leaves 16 and 63 minutes for ``make coverage``, whose C++
-  build of the small build's testbench alone took 26 minutes on a loaded
-  machine (``doc/coverage.rst``), so neither target is shown to hold.
-
+  ================  ====  ==========  ===================================
 Weaknesses
 ----------
 
@@ -205,15 +184,26 @@ Weaknesses
 * ``alloc_burst_commit``, the burst limit's condition with a commit at the
   step, runs ``SHORT_SHIFT`` 4 to 6 in the small build and only 4 in the
   large build, because the large build's entries at 5 and 6 would add about
-  five and fifteen minutes to the power list.
+  five and fifteen minutes to the power list. It is not run at 7.
 * The burst tests run one workload mix with equal power weights, the leakage
   table at 0 or at half ``PL_BURST``, and ``TICK_CYCLES`` 425 (30 in
   ``pwr_burst_dropped``). ``pwr_burst_alone`` checks 64 budgets from 16a
-  ticks after the step, at ``SHORT_SHIFT`` 0 to 6 in the small build and 1
-  and 4 in the large build.
-* The large build's burst conditions at ``SHORT_SHIFT`` 5 and 6, whose 32a
-  tick windows run 0.5 to 1.4 million cycles, took about 2,500 seconds of
-  simulator time, the longest about 890 seconds. They are in the release
-  list ``burst_large`` and run only with ``make release``. In CI the large
-  build's burst bound is checked at ``SHORT_SHIFT`` 4, the shortest accepted
-  window, where the overshoot is largest.
+  ticks after the step, at ``SHORT_SHIFT`` 4 to 7 in the small build and 4
+  and 7 in the large build.
+* The large build runs at about 1,700 cycles a second on an idle machine,
+  so its burst conditions at ``SHORT_SHIFT`` 5 to 7 take 2 to 13 minutes
+  each and sit in the release list ``release/burst_large``, which
+  ``make ci`` does not run. Every entry of it passed on the present design
+  (``make test LIST=release/burst_large``), but a change to the loops is
+  checked at those windows only when someone runs it.
+* With ``LOOP_MARGIN`` 0 the burst loop alone can settle up to about 1%
+  under ``PL_BURST``. In the small build at a budget near 1,400 the budget
+  alternates between two adjacent values: the applied sum at the tick is
+  one unit under the budget, so tracking sets the integrator to the
+  applied sum, and ``KI * eb`` is then under one unit. ``pwr_burst_floor``
+  showed it (``PWR_SHORT`` 10,336 against 10,440). The burst bound and the
+  settling rule hold, but the loop does not reach the limit.
+* After one window with no activity the budgets of the next 16a ticks span
+  9.3% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 (both builds)
+  before the loop settles again (``pwr_burst_quiet``), because the short
+  average falls by 1/a of the way and the power error turns positive.

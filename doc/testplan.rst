@@ -93,6 +93,7 @@ power estimate and leakage table         ``pwr_estimate``
 sustained limit settling                 ``pwr_sustained_settle``
 burst limit overshoot                    ``pwr_burst_overshoot``, ``pwr_burst_leak``
 burst loop settling alone                ``pwr_burst_alone``
+one quiet window after settling          ``pwr_burst_quiet``
 burst loop from the first tick           ``pwr_burst_first_tick``
 headroom at F, floor flag                ``pwr_burst_floor``
 headroom with Pd or E of 0, commits      ``pwr_burst_headroom``
@@ -131,6 +132,8 @@ power limit below the lowest operating point           ``pwr_floor``, ``pwr_burs
 headroom limit below F with the PI value above it      ``pwr_burst_floor``
 window with no dynamic power or no enabled ratio       ``pwr_burst_headroom``
 SHORT_SHIFT and PL_BURST committed at a tick           ``pwr_burst_headroom``
+SHORT_SHIFT written below 4 and above 7                ``pwr_burst_headroom``, ``pwr_burst_alone``,
+                                                       ``pwr_estimate``
 burst loop enabled at the first tick after reset       ``pwr_burst_first_tick``
 ``USEC_LO`` read in the cycle of the carry             ``reg_usec_carry``
 residency read and log stamps across a carry at 2^32   ``telem_carry``
@@ -152,25 +155,38 @@ ratio 255, and the power weights.
   lies between 8,000 and 30,000.
 * The leakage table stays 0 in ``pwr_burst_overshoot``. ``pwr_burst_leak``
   uses a flat table with chip leakage of half PL_BURST and the 2-times step,
-  at ``SHORT_SHIFT`` 4.
+  at ``SHORT_SHIFT`` 4 on both builds and 7 on the small build.
 * A step from idle follows 4a ticks of zero activity and comes in the first
   cycles of a window. The step at the limit raises every class's demand by
   25%, 16a ticks after a step from idle to 1.5 times PL_BURST.
 * The overshoot is the highest ``PWR_SHORT`` read back from the step until
-  32a ticks after it. ``SHORT_SHIFT`` 4 to 6 fail above 5%. ``SHORT_SHIFT``
-  1 to 3 are printed next to the specification's predicted figure, with no
-  bound.
+  32a ticks after it, and fails above 5% at every accepted ``SHORT_SHIFT``
+  (4 to 7). The specification's predicted figure is printed beside it. The
+  power list runs every condition at 4 to 7 on the small build and at 4 on
+  the large build. The large build's conditions at 5 to 7 are in the
+  release list ``release/burst_large`` (``make test
+  LIST=release/burst_large``), because each runs 0.4 to 2.8 million cycles
+  at about 1,700 cycles a second.
 * Every readback and, through the scoreboard, every core's ratio, enable and
   skip in every cycle are compared with the models, and the allocator's caps
   must switch in exactly the cycle that the power model's start rule gives.
 * ``pwr_burst_alone`` steps to 1.5 times PL_BURST and checks the 64 budgets
-  from 16a ticks after the step. It runs ``SHORT_SHIFT`` 0 to 6 on the small
-  build and 1 and 4 on the large build.
-* ``pwr_burst_floor`` sets every core's floor ratio to 64 and holds the
-  limit at about 1.39 F. A 25% step then takes the headroom below F while
-  the PI value stays above it, and no floor flag may follow. With the floor
-  ratio at 16 a percent of PL_BURST moves the small build's PI value by a
-  third of F, which flags the floor correctly and misses the case.
+  from 16a ticks after the step. It runs ``SHORT_SHIFT`` 4 to 7 on the small
+  build, and written values of 0 and 15, which must read back as 4 and 7
+  and settle as those do. The large build runs 4 in the power list and 7 in
+  the release list.
+* ``pwr_burst_quiet`` settles on twice PL_BURST for 16a ticks, then holds
+  every core's activity at 0 for exactly one window with the clocks
+  running (Pd of 0, E above 0), and checks that no budget of the next 16a
+  ticks reaches F or C. It runs ``SHORT_SHIFT`` 4 and 7 on the small build,
+  4 on the large build in the power list and 7 in the release list.
+* ``pwr_burst_floor`` sets every core's floor ratio to 64 and sets the
+  limit so that the settled budget is about 1.3 F. A 25% step then takes
+  the headroom below F while the PI value stays above it, and no floor flag
+  may follow. The budget must lie between 1.25 F, so that the power at F
+  after the step is under the limit, and about 1.34 F, so that H falls
+  under F while the loop sits up to 1% under the limit, as it does with
+  ``LOOP_MARGIN`` 0.
 * ``pwr_burst_dropped`` runs at ``TICK_CYCLES`` 30 with ``ALLOC_EN`` clear.
   Runs that chain when ticks are shorter than a run are checked by
   ``alloc_overrun``.

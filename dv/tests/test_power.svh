@@ -65,6 +65,9 @@
     int long_avg;
     int budget;
     int applied;
+    longint ratio_sum;  // E, N and Lk of the window, from the model
+    longint cycles;
+    longint leak;
   } pwr_reading;
 
   pwr_reading pwr_log[$];
@@ -127,10 +130,13 @@
       pwr_compare("CHIP_BUDGET", r.budget, at, 2);
       r.cycle = t;
       r.applied = pwr_model.applied_sum;
-      if ($test$plusargs("PWR_TRACE")) begin
+      begin
         kpu_power_tick k;
         void'(pwr_model.tick_before(t, k));
-        $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
+        r.ratio_sum = k.ratio_sum;
+        r.cycles = k.cycles;
+        r.leak = k.leak;
+        if ($test$plusargs("PWR_TRACE")) $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
       end
       pwr_log.push_back(r);
     end
@@ -177,6 +183,17 @@
     return {16'(ki), 16'(kp)};
   endfunction
 
+  // SHORT_SHIFT reads back clamped to 4 to 7 after a write of `written`.
+  task automatic pwr_check_short_shift(input int written);
+    bit [31:0] data;
+    int expected;
+    expected = (written < 4) ? 4 : (written > 7) ? 7 : written;
+    reg_read(REG_PWR_CTRL, data);
+    tb_check(int'(data[3:0]) == expected,
+             $sformatf("SHORT_SHIFT written as %0d reads %0d, expected %0d", written, data[3:0],
+                       expected));
+  endtask
+
   // Random activity on every core and class in every cycle.
   bit pwr_random_on = 1'b0;
 
@@ -196,22 +213,24 @@
   // average is still 0.
   task automatic pwr_estimate();
     for (int round = 0; round < 3; round++) begin
-      int tick_cycles, short_shift;
+      int tick_cycles, short_shift, short_stored;
       do_reset(8);
       @(posedge clk);
       pwr_lost = 1'b0;
       tick_cycles = 48 + 16 * $urandom_range(3);
-      short_shift = $urandom_range(6);
+      short_shift = $urandom_range(15);
+      short_stored = int'(short_shift_clamp(4'(short_shift)));
       pwr_base_config(tick_cycles, 1 + $urandom_range(3));
       reg_write(REG_PWR_WEIGHT, $urandom());
-      reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_shift + $urandom_range(6), 0, 1'b0));
+      reg_write(REG_PWR_CTRL, pwr_ctrl(short_shift, short_stored + $urandom_range(6), 0, 1'b0));
       reg_write(REG_LEAK_GRID, {4'd0, 4'(2 + $urandom_range(4)), 8'($urandom_range(64)), 2'd0,
                                 4'(3 + $urandom_range(4)), 10'($urandom_range(300))});
       for (int i = 0; i < 64; i++) reg_write(reg_leak_table(i), $urandom_range(3000));
       pwr_commit();
-      tb_info($sformatf("round %0d: TICK_CYCLES %0d, PWR_CTRL 0x%08h, LEAK_GRID 0x%08h", round,
-                        tick_cycles, pwr_model.active[REG_PWR_CTRL],
+      tb_info($sformatf("round %0d: TICK_CYCLES %0d, SHORT_SHIFT %0d written, PWR_CTRL 0x%08h, LEAK_GRID 0x%08h",
+                        round, tick_cycles, short_shift, pwr_model.active[REG_PWR_CTRL],
                         pwr_model.active[REG_LEAK_GRID]));
+      pwr_check_short_shift(short_shift);
 
       // Zones without a sample count as 1023 for a few ticks first
       pwr_random_on = 1'b1;
@@ -248,11 +267,12 @@
   localparam int PWR_MARGIN = NUM_CORES;
 
   // The sustained loop follows a long window of 16 ticks and carries the
-  // steady state through KI. The burst KP stays below about 1.0, because the
-  // burst loop alone oscillates from F to C above it once the caps land
-  // within the next window.
+  // steady state through KI. The burst loop works in budget units, and this
+  // plant draws about 2.1 power units per budget unit (68,000 at C of the
+  // large build), so its gains are twice those of the burst tests, which
+  // keeps the gain that the loop had here on the power error.
   int pwr_kp_sustained = 600, pwr_ki_sustained = 192;
-  int pwr_kp_burst = 240, pwr_ki_burst = 16;
+  int pwr_kp_burst = 480, pwr_ki_burst = 32;
   localparam int PWR_IDLE_TICKS = 16;  // integrators back at the ceiling after reset
   real pwr_quant_scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
 
@@ -350,7 +370,7 @@
     real scales[] = '{1.0, 1.6, 0.8, 2.0, 1.2};
     int step_at[$];
     real worst_settle, worst_error;
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
     foreach (scales[i]) begin
@@ -531,6 +551,8 @@
     int a, from, leak_entry;
     longint dynamic, full, limit;
     real pu;
+    tb_check(short_shift >= 4 && short_shift <= 7,
+             $sformatf("SHORT_SHIFT %0d is not accepted by the register file", short_shift));
     a = 1 << short_shift;
     pu = (step < 3) ? burst_steps[step] : 1.5;
     dynamic = burst_unconstrained(1.0, 0);
@@ -570,8 +592,8 @@
   endtask
 
   // PWR_BURST_OVERSHOOT
-  // +BURST_SHIFT and +BURST_STEP take lists. The bound applies from
-  // SHORT_SHIFT 4; below it the figure is printed next to the prediction.
+  // +BURST_SHIFT and +BURST_STEP take lists. The bound applies at every
+  // accepted SHORT_SHIFT, and no other can be set.
   task automatic pwr_burst_overshoot();
     int shifts[$], steps[$];
     burst_list("BURST_SHIFT", "4", shifts);
@@ -585,13 +607,8 @@
         if (i + j > 0) burst_restart();
         burst_condition(shifts[i], steps[j], 0.0, overshoot, predicted, label);
         name = $sformatf("burst overshoot, SHORT_SHIFT %0d, %s", shifts[i], label);
-        if (shifts[i] >= 4) begin
-          pwr_measure_pct(name, overshoot, BURST_BOUND);
-        end else begin
-          tb_checks++;
-          $display("MEASURE %s = %0.2f %% (predicted %0.1f %%, no bound) (make test)", name,
-                   overshoot, predicted);
-        end
+        pwr_measure_pct(name, overshoot, BURST_BOUND);
+        tb_info($sformatf("%s: predicted %0.1f %%", name, predicted));
       end
     end
     pwr_closed_loop_stop();
@@ -618,19 +635,23 @@
   // PWR_BURST_ALONE
   // A constant overload of 1.5 times PL_BURST from idle. From 16 * 2^SHORT_SHIFT
   // ticks after the step, over the next 64 ticks, consecutive budgets differ
-  // by at most 2% of C and every budget lies strictly between F and C.
+  // by at most 2% of C and every budget lies strictly between F and C. A
+  // SHORT_SHIFT outside 4 to 7 must read back clamped and settle as the
+  // clamped value does.
   task automatic pwr_burst_alone();
     int shifts[$];
-    burst_list("BURST_SHIFT", "3", shifts);
+    burst_list("BURST_SHIFT", "4", shifts);
     sb_start();
     foreach (shifts[i]) begin
-      int a, from, lowest, highest;
+      int a, from, lowest, highest, stored;
       longint limit, f, c;
       real worst_step;
       if (i > 0) burst_restart();
-      a = 1 << shifts[i];
+      stored = int'(short_shift_clamp(4'(shifts[i])));
+      a = 1 << stored;
       limit = longint'(real'(burst_unconstrained(1.0, 0)) / 1.5 + 0.5);
       burst_setup(shifts[i], limit, 0);
+      pwr_check_short_shift(shifts[i]);
       burst_demand(0.0);
       pwr_watch(4);
       pwr_after_tick(0);
@@ -651,8 +672,9 @@
         if (pwr_log[n].budget < lowest) lowest = pwr_log[n].budget;
         if (pwr_log[n].budget > highest) highest = pwr_log[n].budget;
       end
-      pwr_measure_pct($sformatf("burst loop alone, SHORT_SHIFT %0d, largest budget step in %% of C",
-                                shifts[i]), worst_step, 2.0);
+      pwr_measure_pct($sformatf("burst loop alone, SHORT_SHIFT %0d%s, largest budget step in %% of C",
+                                stored, (stored != shifts[i]) ? $sformatf(" (written %0d)", shifts[i]) : ""),
+                      worst_step, 2.0);
       tb_info($sformatf("SHORT_SHIFT %0d: budgets %0d to %0d, F %0d, C %0d", shifts[i], lowest,
                         highest, f, c));
       tb_check(lowest > f && highest < c,
@@ -662,6 +684,70 @@
     pwr_closed_loop_stop();
     pwr_watch_report(1'b1);
     sb_finish("pwr_burst_alone");
+  endtask
+
+  // PWR_BURST_QUIET
+  // The burst loop settles on a workload of twice PL_BURST, then every
+  // core's activity is 0 for exactly one window while the clocks run, so
+  // that window has Pd of 0 and E above 0. From the quiet window on, over
+  // 16a ticks, every budget must stay strictly between F and C.
+  task automatic pwr_burst_quiet();
+    int shifts[$];
+    burst_list("BURST_SHIFT", "4", shifts);
+    sb_start();
+    foreach (shifts[i]) begin
+      int a, from, lowest, highest, lowest_short;
+      longint limit, f, c;
+      kpu_power_tick t;
+      tb_check(shifts[i] >= 4 && shifts[i] <= 7,
+               $sformatf("SHORT_SHIFT %0d is not accepted by the register file", shifts[i]));
+      if (i > 0) burst_restart();
+      a = 1 << shifts[i];
+      limit = longint'(real'(burst_unconstrained(1.0, 0)) / 2.0 + 0.5);
+      burst_setup(shifts[i], limit, 0);
+      burst_demand(0.0);
+      pwr_watch(4);
+      pwr_after_tick(0);
+      burst_demand(1.0);
+      pwr_watch(16 * a);
+
+      // One quiet window. The activity stops a few cycles before the tick
+      // that opens it, so that no cycle of the window is busy.
+      pwr_after_tick(PWR_TICK - 8);
+      burst_demand(0.0);
+      fork
+        begin
+          pwr_after_tick(0);
+          pwr_after_tick(0);
+          burst_demand(1.0);
+        end
+      join_none
+      pwr_watch(1);
+      from = pwr_log.size();
+      pwr_watch(16 * a);
+      void'(pwr_model.tick_before(pwr_log[from].cycle, t));
+      tb_check(t.dynamic == 0 && t.ratio_sum > 0,
+               $sformatf("the quiet window had Pd %0d and E %0d", t.dynamic, t.ratio_sum));
+
+      f = pwr_model.floor_budget();
+      c = pwr_model.ceiling_budget();
+      lowest = int'(c);
+      highest = int'(f);
+      lowest_short = int'(limit);
+      for (int n = from; n < pwr_log.size(); n++) begin
+        if (pwr_log[n].budget < lowest) lowest = pwr_log[n].budget;
+        if (pwr_log[n].budget > highest) highest = pwr_log[n].budget;
+        if (pwr_log[n].short_avg < lowest_short) lowest_short = pwr_log[n].short_avg;
+      end
+      tb_info($sformatf("SHORT_SHIFT %0d, one quiet window: budgets %0d to %0d (F %0d, C %0d), PWR_SHORT down to %0.1f %% of PL_BURST %0d",
+                        shifts[i], lowest, highest, f, c, 100.0 * lowest_short / limit, limit));
+      tb_check(lowest > f && highest < c,
+               $sformatf("SHORT_SHIFT %0d: after a quiet window the budgets %0d to %0d reach F %0d or C %0d",
+                         shifts[i], lowest, highest, f, c));
+    end
+    pwr_closed_loop_stop();
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_burst_quiet");
   endtask
 
   // PWR_BURST_FIRST_TICK
@@ -682,7 +768,7 @@
                        pwr_model.ceiling_budget()));
     reg_write(REG_IRQ_EN, 32'h1);
     reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
-    reg_write(REG_PWR_CTRL, pwr_ctrl(1, 4, 2, 1'b1));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 7, 2, 1'b1));
     reg_write(REG_PL_BURST, 32'(limit));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
     for (int i = 0; i < 16; i++)
@@ -737,7 +823,10 @@
     bit [31:0] status, codes[$];
     int below, flagged;
     longint f, limit;
-    limit = longint'(real'(burst_unconstrained(1.0, 0)) / 2.87 + 0.5);
+    // The settled budget must lie between 1.25 F, so that the power at F
+    // after the 25% step is under the limit, and about 1.34 F, so that H
+    // falls under F with the loop settled up to 1% under the limit.
+    limit = longint'(real'(burst_unconstrained(1.0, 0)) / 3.04 + 0.5);
     sb_start();
     for (int n = 0; n < NUM_CORES; n++)
       reg_write(reg_core_alloc(n), {6'd0, 2'd0, 8'd1, 8'd255, 8'd64});
@@ -808,7 +897,7 @@
       // the power drops to 0, so the headroom of C is what the budget shows.
       "zero": begin
         int zero_power, zero_ratio;
-        burst_setup(2, dynamic / 2, 0);
+        burst_setup(4, dynamic / 2, 0);
         reg_write(REG_GAIN_BURST, pwr_gain(0, BURST_KI));
         burst_commit();
         burst_demand(1.0);
@@ -849,19 +938,27 @@
         u_workload.set_all(0);
       end
 
+      // SHORT_SHIFT is written below and above its range, and the loops
+      // must then run as at 4 and at 7, which the model checks.
       "commit": begin
-        burst_setup(4, dynamic * 2 / 3, 0);
+        burst_setup(6, dynamic * 2 / 3, 0);
         burst_demand(1.0);
         pwr_watch(40);
         reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b1));
+        pwr_check_short_shift(2);
         burst_commit_watched();
+        tb_check(pwr_model.short_shift == 4,
+                 $sformatf("the model runs at SHORT_SHIFT %0d after a write of 2", pwr_model.short_shift));
         pwr_watch(12);
         reg_write(REG_PL_BURST, 32'(dynamic / 2));
         burst_commit_watched();
         pwr_watch(12);
-        reg_write(REG_PWR_CTRL, pwr_ctrl(5, 8, 2, 1'b1));
+        reg_write(REG_PWR_CTRL, pwr_ctrl(12, 8, 2, 1'b1));
+        pwr_check_short_shift(12);
         reg_write(REG_PL_BURST, 32'(dynamic * 3 / 4));
         burst_commit_watched();
+        tb_check(pwr_model.short_shift == 7,
+                 $sformatf("the model runs at SHORT_SHIFT %0d after a write of 12", pwr_model.short_shift));
         pwr_watch(12);
         tb_check(pwr_model.commits == 4, $sformatf("%0d commits, expected 4", pwr_model.commits));
       end
@@ -938,7 +1035,7 @@
     for (int i = 0; i < 16; i++)
       reg_write(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
     reg_write(REG_PWR_WEIGHT, {4{8'(burst_weight)}});
-    reg_write(REG_PWR_CTRL, pwr_ctrl(2, 5, 2, 1'b0));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 7, 2, 1'b0));
     reg_write(REG_PL_BURST, 32'(dynamic * 2 / 3));
     reg_write(REG_GAIN_BURST, pwr_gain(BURST_KP, BURST_KI));
     burst_commit();
@@ -975,7 +1072,10 @@
       return kpu_power_model::sat16(longint'(PWR_PL_SUSTAINED) - pwr_log[i].long_avg);
     sp = 2 * longint'(pwr_log[i].short_avg) - pwr_log[i-1].short_avg;
     if (sp < 0) sp = 0;
-    return kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp);
+    return kpu_power_model::scale_burst_error(kpu_power_model::sat16(longint'(PWR_PL_BURST) - sp),
+                                              pwr_log[i].ratio_sum,
+                                              pwr_log[i].short_avg - pwr_log[i].leak,
+                                              pwr_log[i].cycles);
   endfunction
 
   // Highest budget that reading i may show when every loop tracked the
@@ -1012,7 +1112,7 @@
   // and the release needs no unwinding.
   task automatic pwr_windup();
     int from, ceiling, first_cut, applied_hot, tracked_runs;
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
     ceiling = pwr_model.ceiling_budget();
@@ -1069,7 +1169,7 @@
   task automatic pwr_floor();
     bit [31:0] status;
     int floor_budget;
-    pwr_closed_loop_setup(3, 1);
+    pwr_closed_loop_setup(4, 1);
     pwr_demand(1.0);
     pwr_watch(6);
     reg_write(REG_STATUS, 32'hFFFF);
@@ -1110,7 +1210,7 @@
       both[b].reset_state();
       for (int i = 0; i < 16; i++)
         both[b].set_active(reg_vf_point(i), {16'd0, 8'(PWR_R0 + (255 - PWR_R0) * i / 15), 8'h40});
-      both[b].set_active(REG_PWR_CTRL, pwr_ctrl(3, PWR_LONG_SHIFT, loop_en, 1'b1));
+      both[b].set_active(REG_PWR_CTRL, pwr_ctrl(4, PWR_LONG_SHIFT, loop_en, 1'b1));
       both[b].set_active(REG_PL_SUSTAINED, PWR_PL_SUSTAINED);
       both[b].set_active(REG_PL_BURST, PWR_PL_BURST);
       both[b].set_active(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained, pwr_ki_sustained));
@@ -1179,7 +1279,7 @@
     pwr_measure_pct("closed-loop quantization, long average", worst_long, 1.0);
 
     // The same two copies side by side on the design's own inputs
-    pwr_closed_loop_setup(3, 3);
+    pwr_closed_loop_setup(4, 3);
     pwr_demand(0.5);
     pwr_watch(4);
     pwr_model.align_real();
@@ -1202,7 +1302,7 @@
   // cap, the budget settles at NUM_CORES * r + LOOP_MARGIN.
   task automatic alloc_setup(input int margin);
     pwr_base_config(PWR_TICK, 1);
-    reg_write(REG_PWR_CTRL, pwr_ctrl(3, 8, 2, 1'b1));
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 8, 2, 1'b1));
     reg_write(REG_GAIN_BURST, 32'd0);
     reg_write(REG_LOOP_MARGIN, margin);
   endtask
@@ -1659,6 +1759,7 @@
       "pwr_sustained_settle": pwr_sustained_settle();
       "pwr_burst_overshoot": pwr_burst_overshoot();
       "pwr_burst_alone": pwr_burst_alone();
+      "pwr_burst_quiet": pwr_burst_quiet();
       "pwr_burst_first_tick": pwr_burst_first_tick();
       "pwr_burst_headroom": pwr_burst_headroom();
       "pwr_burst_leak": pwr_burst_leak();
