@@ -68,6 +68,7 @@
     longint ratio_sum;  // E, N and Lk of the window, from the model
     longint cycles;
     longint leak;
+    longint headroom;  // H of the tick, from the model
   } pwr_reading;
 
   pwr_reading pwr_log[$];
@@ -136,6 +137,7 @@
         r.ratio_sum = k.ratio_sum;
         r.cycles = k.cycles;
         r.leak = k.leak;
+        r.headroom = k.headroom;
         if ($test$plusargs("PWR_TRACE")) $display("PWR_TRACE tick %0d P %0d S %0d E %0d N %0d H %0d B %0d seen S %0d B %0d", k.cycle, k.power, k.short_avg, k.ratio_sum, k.cycles, k.headroom, k.budget, r.short_avg, r.budget);
       end
       pwr_log.push_back(r);
@@ -1105,13 +1107,34 @@
     return bound;
   endfunction
 
+  // Lowest output of the enabled loops at reading i with every integrator at
+  // C << 8, from the model's values of that tick.
+  function automatic longint pwr_unwound_output(input int i);
+    longint f, c, lowest;
+    f = pwr_model.floor_budget();
+    c = pwr_model.ceiling_budget();
+    lowest = c;
+    foreach (pwr_model.kp[l]) begin
+      longint out;
+      if (!pwr_model.loop_en[l] || l == kpu_power_model::LOOP_TEMP) continue;
+      out = kpu_power_model::clamp(((c <<< 8) + pwr_model.kp[l] * pwr_read_error(l, i)) >>> 8,
+                                   f, c);
+      if (l == kpu_power_model::LOOP_BURST && pwr_log[i].headroom >= 0 &&
+          pwr_log[i].headroom < out)
+        out = pwr_log[i].headroom;
+      if (out < lowest) lowest = out;
+    end
+    return lowest;
+  endfunction
+
   // PWR_WINDUP
-  // From idle the integrators sit at the ceiling budget and a step must cut
-  // the budget at the next tick. While PROCHOT holds the cores down the
+  // From idle the integrators sit at the ceiling budget, and the budget must
+  // leave it at the first run that asks for less from there. While PROCHOT
+  // holds the cores down the
   // loops track the applied sum, so the budget never builds up run after run
   // and the release needs no unwinding.
   task automatic pwr_windup();
-    int from, ceiling, first_cut, applied_hot, tracked_runs;
+    int from, ceiling, first_cut, expected_cut, applied_hot, tracked_runs;
     pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
@@ -1125,9 +1148,17 @@
     pwr_demand(2.0);
     pwr_watch(30);
     first_cut = -1;
-    for (int i = from; i < pwr_log.size(); i++)
+    expected_cut = -1;
+    for (int i = from; i < pwr_log.size(); i++) begin
+      if (expected_cut < 0 && pwr_unwound_output(i) < ceiling) expected_cut = i - from;
       if (first_cut < 0 && pwr_log[i].budget < ceiling) first_cut = i - from;
-    tb_measure("idle to busy, ticks until the budget leaves the ceiling", first_cut < 0 ? 99 : first_cut, 2);
+    end
+    tb_check(expected_cut >= 0, "no loop asks for less than the ceiling after the step");
+    tb_measure("idle to busy, ticks until the budget leaves the ceiling",
+               first_cut < 0 ? 99 : first_cut, expected_cut);
+    tb_check(first_cut == expected_cut,
+             $sformatf("budget left the ceiling %0d ticks after the step, expected exactly %0d",
+                       first_cut, expected_cut));
 
     // PROCHOT under load, then its release
     u_prochot.other_drive(1'b1);
