@@ -20,13 +20,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   0.71% with Q formed from the short average's 8 fraction bits. With the
   present gains (KP 480, KI 32) the last gives 1.34%, so carrying the
   fraction bits into Q is not enough alone. No fix has been designed.
-* ``pwr_windup`` (small): from idle the budget leaves the ceiling 4 ticks
-  after the step, against the test's own bound of 2 ticks, which was set
-  for ``SHORT_SHIFT`` 3. At 4, the smallest accepted window, a step to
-  twice the demand needs about five windows before the allowance falls
-  under the window power at C, and the loops ask for less only then. The
-  design matches the reference model at every tick. The bound must be
-  restated from the allowance arithmetic of the headroom limit.
 
 Missing features
 ----------------

@@ -199,21 +199,26 @@ Anti-windup
 
 ``pwr_windup`` runs the sustained and burst loops at ``SHORT_SHIFT`` 4 and
 steps from idle, where both integrators sit at ``C << 8``, to twice the
-demand. Without windup the integrators stay at ``C << 8`` until the first
-run in which a loop asks for less than C, so the cut is known from the
-interface specification's arithmetic alone:
+demand. It then runs the same step with the sustained loop alone, because
+with the burst loop enabled the headroom limit cuts the budget before
+either PI output does and hides an integrator above ``C << 8``. Without
+windup the integrators stay at ``C << 8`` until the first run in which a
+loop asks for less than C, so each cut is known from the interface
+specification's arithmetic alone:
 
 * At every tick after the step, each enabled loop's output is formed with
   its integrator at ``C << 8``, as ``clamp(C + ((KP * e) >>> 8), F, C)``,
   with e and, for the burst loop, ``min`` with H taken from the reference
   model's values of that tick (``PWR_LONG``, Sp, E, N, Lk and H).
 * The expected tick is the first at which one of these outputs is below C.
-  ``CHIP_BUDGET`` must read C at every earlier tick and below C at exactly
-  that tick, with no tick of lag. The measured count of ticks is printed
-  against the expected one.
+  ``CHIP_BUDGET`` must read C at the tick before the step and at every
+  tick up to the expected one, and below C at exactly that tick, with no
+  tick of lag. The measured count of ticks is printed against the
+  expected one.
 
-A design whose integrator rises above ``C << 8`` at idle holds C past the
-expected tick and fails.
+With the integrator's upper clamp moved from ``C << 8`` to ``4C << 8`` on a
+copy of the RTL, the sustained step left C at tick 4 against the expected 3
+and the test failed.
 
 Random tests
 ------------

@@ -1127,6 +1127,28 @@
     return lowest;
   endfunction
 
+  // The budget must leave the ceiling at exactly the first reading from
+  // `from` at which a loop with its integrator at C << 8 asks for less.
+  function automatic void pwr_check_first_cut(input int from, input string what);
+    int ceiling, first_cut, expected_cut;
+    ceiling = pwr_model.ceiling_budget();
+    tb_check(pwr_log[from-1].budget == ceiling,
+             $sformatf("%s: budget %0d before the step, expected the ceiling %0d", what,
+                       pwr_log[from-1].budget, ceiling));
+    first_cut = -1;
+    expected_cut = -1;
+    for (int i = from; i < pwr_log.size(); i++) begin
+      if (expected_cut < 0 && pwr_unwound_output(i) < ceiling) expected_cut = i - from;
+      if (first_cut < 0 && pwr_log[i].budget < ceiling) first_cut = i - from;
+    end
+    tb_check(expected_cut >= 0, $sformatf("%s: no loop asks for less than the ceiling", what));
+    tb_measure($sformatf("%s, ticks until the budget leaves the ceiling", what),
+               first_cut < 0 ? 99 : first_cut, expected_cut);
+    tb_check(first_cut == expected_cut,
+             $sformatf("%s: budget left the ceiling %0d ticks after the step, expected exactly %0d",
+                       what, first_cut, expected_cut));
+  endfunction
+
   // PWR_WINDUP
   // From idle the integrators sit at the ceiling budget, and the budget must
   // leave it at the first run that asks for less from there. While PROCHOT
@@ -1134,7 +1156,7 @@
   // loops track the applied sum, so the budget never builds up run after run
   // and the release needs no unwinding.
   task automatic pwr_windup();
-    int from, ceiling, first_cut, expected_cut, applied_hot, tracked_runs;
+    int from, ceiling, applied_hot, tracked_runs;
     pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
@@ -1147,18 +1169,7 @@
     from = pwr_log.size();
     pwr_demand(2.0);
     pwr_watch(30);
-    first_cut = -1;
-    expected_cut = -1;
-    for (int i = from; i < pwr_log.size(); i++) begin
-      if (expected_cut < 0 && pwr_unwound_output(i) < ceiling) expected_cut = i - from;
-      if (first_cut < 0 && pwr_log[i].budget < ceiling) first_cut = i - from;
-    end
-    tb_check(expected_cut >= 0, "no loop asks for less than the ceiling after the step");
-    tb_measure("idle to busy, ticks until the budget leaves the ceiling",
-               first_cut < 0 ? 99 : first_cut, expected_cut);
-    tb_check(first_cut == expected_cut,
-             $sformatf("budget left the ceiling %0d ticks after the step, expected exactly %0d",
-                       first_cut, expected_cut));
+    pwr_check_first_cut(from, "idle to busy");
 
     // PROCHOT under load, then its release
     u_prochot.other_drive(1'b1);
@@ -1183,7 +1194,6 @@
     u_prochot.other_drive(1'b0);
     from = pwr_log.size();
     pwr_watch(30);
-    pwr_closed_loop_stop();
     begin
       int jump;
       jump = 0;
@@ -1193,6 +1203,20 @@
                         jump, applied_hot));
     end
     pwr_measure_pct("burst overshoot after the PROCHOT release", pwr_worst_overshoot(from), 5.0);
+
+    // Sustained loop alone, idle to busy
+    // The headroom limit cuts the first step before the PI outputs do, so
+    // this step is the one that shows an integrator wound up above C << 8.
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, PWR_LONG_SHIFT, 1, 1'b1));
+    pwr_commit();
+    pwr_demand(0.0);
+    pwr_watch(PWR_IDLE_TICKS);
+    pwr_after_tick(100);
+    from = pwr_log.size();
+    pwr_demand(2.0);
+    pwr_watch(30);
+    pwr_check_first_cut(from, "sustained loop alone, idle to busy");
+    pwr_closed_loop_stop();
     pwr_watch_report(1'b1);
   endtask
 
