@@ -843,6 +843,11 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   error, so a tracking loop whose error asks for less takes over within a few
   runs. Without the ``KI * e`` term its output would stay at X plus the margin
   for as long as its error is steady.
+* The burst loop whose output Ob equals B while only the first condition
+  holds is held at B by its own headroom limit. It tracks with a margin of
+  0, ``I = clamp((B << 8) - p + KI * e, F << 8, C << 8)``, so its PI output
+  stays at B where H stops binding and does not step up by
+  ``LOOP_MARGIN``.
 * A disabled loop holds ``I = C << 8`` and its output at C.
 * When an enabled loop whose output equals B has an unclamped output below F,
   the budget stays at F, ``STATUS.POWER_FLOOR`` is set and an event is logged,
