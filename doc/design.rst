@@ -482,7 +482,7 @@ Power estimator, loops and allocator
   H, and once H rose past it after a fall of the workload the budget came
   out that much higher. Whether H binds at a tick turns on a unit or two of
   H, so the fixed-point and double-precision copies took the step at
-  different ticks and differed by up to 1.34% of the budget
+  different ticks and differed by up to 1.44% of the budget
   (``pwr_quantization``). The margin is still added for a loop held by
   another loop's output or by the applied sum.
 * The allocator gives every core its floor, walks the priority classes from

@@ -620,16 +620,19 @@ class kpu_power_model;
       if (loop_en[l] && out[l] == budget && raw[l] < f) floor_flag = 1'b1;
 
     // Tracking anti-windup
+    // The burst loop held at B by its own headroom limit tracks B without
+    // the margin, so its PI output stays continuous where H stops binding.
     for (int l = 0; l < 3; l++) begin
       bit above, starved;
-      longint x;
+      longint x, margin;
       if (!ran[l]) continue;
       above = pi_out[l] > budget;
       starved = longint'(a_sum) + loop_margin < budget;
       if (above || starved) begin
         x = (above && starved) ? ((a_sum < budget) ? a_sum : budget) :
             above ? budget : a_sum;
-        integ[l] = clamp(((x + loop_margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
+        margin = (l == LOOP_BURST && out[l] == budget && !starved) ? 0 : loop_margin;
+        integ[l] = clamp(((x + margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
       end
       above = pi_out_real[l] > budget_real;
       starved = real'(a_sum + loop_margin) < budget_real;
@@ -637,7 +640,8 @@ class kpu_power_model;
         real xr;
         xr = (above && starved) ? ((real'(a_sum) < budget_real) ? real'(a_sum) :
                                    budget_real) : above ? budget_real : real'(a_sum);
-        integ_real[l] = clamp_real(xr + real'(loop_margin) - p_real[l] +
+        margin = (l == LOOP_BURST && out_real[l] == budget_real && !starved) ? 0 : loop_margin;
+        integ_real[l] = clamp_real(xr + real'(margin) - p_real[l] +
                                    real'(ki[l]) / 256.0 * e_real[l], real'(f), real'(c));
       end
     end

@@ -192,6 +192,7 @@ module kpu_loop_pi #(
   reg [PROD_W-1:0] kp_product_reg;
   reg [PROD_W-1:0] ki_product_reg;
   reg signed [WIDE_W-1:0] margin_less_p_reg;  // (LOOP_MARGIN << 8) - p
+  reg signed [WIDE_W-1:0] minus_p_reg;
 
   always @(posedge clk) begin
     kp_product_reg <= {{(PROD_W - PART_W) {kp_low_reg[PART_W-1]}}, kp_low_reg} +
@@ -199,6 +200,7 @@ module kpu_loop_pi #(
     ki_product_reg <= {{(PROD_W - PART_W) {ki_low_reg[PART_W-1]}}, ki_low_reg} +
         {ki_high_reg, {HALF_W{1'b0}}};
     margin_less_p_reg <= margin_fixed - kp_low_wide - kp_high_wide;
+    minus_p_reg       <= -kp_low_wide - kp_high_wide;
   end
 
   wire signed [WIDE_W-1:0] kp_wide = {
@@ -295,6 +297,7 @@ module kpu_loop_pi #(
       candidate[2*BUDGET_W+:BUDGET_W] : lowest_first;
   wire [BUDGET_W-1:0] budget_next = (|loop_en) ? lowest : ceiling_sum;
   wire [LOOPS-1:0] selected_below;
+  wire [LOOPS-1:0] at_budget;  // output at or below every candidate
 
   // A loop is at the budget when its output is at or below every
   // candidate. The compares start from the outputs, beside the tree.
@@ -310,7 +313,8 @@ module kpu_loop_pi #(
             limited_bus[loop*BUDGET_W+:BUDGET_W] <= candidate[other*BUDGET_W+:BUDGET_W];
       end
 
-      assign selected_below[loop] = loop_en[loop] && below_bus[loop] && (&at_or_below);
+      assign at_budget[loop] = &at_or_below;
+      assign selected_below[loop] = loop_en[loop] && below_bus[loop] && at_budget[loop];
     end
   endgenerate
 
@@ -329,6 +333,11 @@ module kpu_loop_pi #(
   endgenerate
 
   wire applied_short_next = (|loop_en) ? (&applied_below) : (applied_margin < {1'b0, ceiling_sum});
+
+  // The burst loop that its own headroom limit holds at B tracks B without
+  // the margin. With the margin its PI output would jump by LOOP_MARGIN
+  // where H stops binding.
+  wire burst_held_next = loop_en[LOOP_BURST] && at_budget[LOOP_BURST] && !applied_short_next;
 
   reg applied_short_reg;
   reg [BUDGET_W-1:0] track_point_reg;  // X
@@ -362,7 +371,8 @@ module kpu_loop_pi #(
       reg below_reg;
       reg signed [WIDE_W-1:0] integ_sum_reg;  // I + KI * e
       reg signed [WIDE_W-1:0] ki_reg;
-      reg signed [WIDE_W-1:0] margin_less_p_loop_reg;  // (LOOP_MARGIN << 8) - p
+      reg signed [WIDE_W-1:0] offset_reg;  // (LOOP_MARGIN << 8) - p, or -p when held
+      reg signed [WIDE_W-1:0] minus_p_loop_reg;
       reg signed [UPDATE_W-1:0] update_reg;  // integrator before its clamp
       reg update_en_reg;  // the loop ran
       reg disabled_reg;
@@ -372,7 +382,11 @@ module kpu_loop_pi #(
         if (run_active && out_active && out_loop == loop) begin
           integ_sum_reg          <= out_integ_sum;
           ki_reg                 <= ki_wide;
-          margin_less_p_loop_reg <= margin_less_p_reg;
+          offset_reg             <= margin_less_p_reg;
+          minus_p_loop_reg       <= minus_p_reg;
+        end else if (run_active && run_phase == PH_BUDGET && loop == LOOP_BURST &&
+                     burst_held_next) begin
+          offset_reg <= minus_p_loop_reg;
         end
       end
 
@@ -381,7 +395,7 @@ module kpu_loop_pi #(
       // at the operating point takes over once its error asks for less.
       wire track = (output_reg > budget_reg) || applied_short_reg;
       wire signed [UPDATE_W-1:0] track_sum = track_point + {ki_reg[WIDE_W-1], ki_reg} +
-          {margin_less_p_loop_reg[WIDE_W-1], margin_less_p_loop_reg};
+          {offset_reg[WIDE_W-1], offset_reg};
 
       always @(posedge clk) begin
         if (run_active && run_phase == PH_TRACK) begin
