@@ -220,6 +220,22 @@ With the integrator's upper clamp moved from ``C << 8`` to ``4C << 8`` on a
 copy of the RTL, the sustained step left C at tick 4 against the expected 3
 and the test failed.
 
+Quantization
+------------
+
+``pwr_quantization`` runs the bit-exact power model and its
+double-precision copy in closed loop, each on its own copy of one plant,
+with each loop alone at ``SHORT_SHIFT`` 4, through six workload levels of
+120 ticks each. The largest difference of the chip budget, and of the long
+average, between the two copies must stay within 1%. The test then runs
+both copies beside the design and compares the long average in the same
+way.
+
+The burst loop runs at KP 480 and KI 32, the closed-loop gains of the power
+tests. The plant draws about two power units per budget unit, so these
+give the loop on its error in budget units the gain that the loop on the
+power error had at KP 240 and KI 16.
+
 Random tests
 ------------
 
