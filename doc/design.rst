@@ -484,7 +484,12 @@ Power estimator, loops and allocator
   H, so the fixed-point and double-precision copies took the step at
   different ticks and differed by up to 1.44% of the budget
   (``pwr_quantization``). The margin is still added for a loop held by
-  another loop's output or by the applied sum.
+  another loop's output or by the applied sum. Forming Q from the short
+  average's 8 fraction bits, with H rounded to the nearest unit or not,
+  left the worst difference at 1.34%, because the step remained. With the
+  step gone, the fraction bits gave 1.07% and, with H rounded, 0.66%,
+  against 0.45% for the integer short average, so Q keeps the integer
+  ``PWR_SHORT``.
 * The allocator gives every core its floor, walks the priority classes from
   highest to lowest, and water-fills the first class that does not fit with a
   level found by successive approximation. The units left over after rounding
