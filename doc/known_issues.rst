@@ -7,19 +7,7 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_quantization`` (small): the closed-loop quantization of the chip
-  budget is 1.44% against the 1% bound, since ``SHORT_SHIFT`` 3 is no
-  longer accepted and the test runs at 4. The largest differences come
-  after a fall of the workload, at budgets near 640 (16% of C), where the
-  headroom limit binds. It takes the integer ``PWR_SHORT``, so a short
-  average that differs by one unit between the fixed-point and
-  double-precision copies moves the allowance by ``a - 1``, and the copies
-  then differ by about 10 units for many ticks. Run on the reference model
-  alone with the burst tests' gains (KP 240, KI 16), the test gave 1.57%
-  with the loop in budget units, 1.63% with the loop on the power error and
-  0.71% with Q formed from the short average's 8 fraction bits. With the
-  present gains (KP 480, KI 32) the last gives 1.34%, so carrying the
-  fraction bits into Q is not enough alone. No fix has been designed.
+None.
 
 Missing features
 ----------------
@@ -28,9 +16,6 @@ None. Every unit of the architecture is in the build.
 
 Missed targets
 --------------
-
-* Loop quantization: 1.44% against 1% (``make test``,
-  ``pwr_quantization``), see the failing tests above.
 
 * Coverage: ``make coverage`` has not yet been seen to pass. It is part of
   ``make ci``, so CI fails until it does. The twenty-three runs that failed
