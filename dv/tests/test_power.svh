@@ -1152,9 +1152,8 @@
   // PWR_WINDUP
   // From idle the integrators sit at the ceiling budget, and the budget must
   // leave it at the first run that asks for less from there. While PROCHOT
-  // holds the cores down the
-  // loops track the applied sum, so the budget never builds up run after run
-  // and the release needs no unwinding.
+  // holds the cores down the loops track the applied sum, so the budget
+  // never builds up run after run and the release needs no unwinding.
   task automatic pwr_windup();
     int from, ceiling, applied_hot, tracked_runs;
     pwr_closed_loop_setup(4, 3);
