@@ -1529,6 +1529,8 @@
       "droop_light_heavy": droop_light_heavy();
       "droop_sole_winner": droop_sole_winner();
       "droop_plane": droop_plane();
+      "droop_quiet_top": droop_quiet_top();
+      "dvfs_stray_ack": dvfs_stray_ack();
       "dvfs_boot": dvfs_boot();
       "dvfs_raise_lower": dvfs_raise_lower();
       "dvfs_abandon": dvfs_abandon();
@@ -1542,4 +1544,219 @@
       "dvfs_random": dvfs_random();
       default: found = 1'b0;
     endcase
+  endtask
+
+  // STRAY ACKNOWLEDGE AND QUIET COUNT TOP
+
+  // Request edge after a stray acknowledge fell, with the cycle at which
+  // m_vr_vid left the VID it held.
+  task automatic dv_stray_release(input int z, input int held_vid, input string why,
+                                  output longint unsigned vid_cycle);
+    longint unsigned fall;
+    vid_cycle = 0;
+    u_vr.set_ack_stuck(z, 0);
+    while (m_vr_ack[z] !== 1'b0) @(negedge clk);
+    fall = cycle;
+    while (m_vr_req[z] !== 1'b1 && cycle < fall + 200) begin
+      @(negedge clk);
+      if (m_vr_vid[z*8+:8] != held_vid && vid_cycle == 0) vid_cycle = cycle;
+    end
+    tb_check(m_vr_req[z] === 1'b1, $sformatf("%s: no request after the stray acknowledge fell", why));
+    tb_check(vid_cycle != 0 && vid_cycle + 1 == cycle,
+             $sformatf("%s: m_vr_vid moved at cycle %0d, request at %0d", why, vid_cycle, cycle));
+  endtask
+
+  // Watches plane z for the given cycles while a stray acknowledge is high:
+  // no request, m_vr_vid held and no core above ratio limit.
+  task automatic dv_stray_watch(input int z, input int held_vid, input int limit, input int cycles,
+                                input string why);
+    bit req_seen, vid_moved, above;
+    bit value;
+    req_seen = 1'b0;
+    vid_moved = 1'b0;
+    above = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (m_vr_req[z] !== 1'b0) req_seen = 1'b1;
+      if (m_vr_vid[z*8+:8] != held_vid) vid_moved = 1'b1;
+      if (!dv_ratios_at_most(z * DV_CPP, DV_CPP, limit)) above = 1'b1;
+    end
+    tb_check(!req_seen, $sformatf("%s: plane %0d request while the acknowledge was high", why, z));
+    tb_check(!vid_moved, $sformatf("%s: plane %0d m_vr_vid left 0x%02h", why, z, held_vid));
+    tb_check(!above, $sformatf("%s: plane %0d core above ratio %0d", why, z, limit));
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(!value, $sformatf("%s: VR_TIMEOUT set while a stray acknowledge held the request", why));
+  endtask
+
+  // DVFS_STRAY_ACK
+  // A boot handshake that times out is retried after the clear. Then a stray
+  // acknowledge on plane 0 holds back a raise and a lowering for longer than
+  // DVFS_TIMEOUT, and each goes out once it falls.
+  task automatic dvfs_stray_ack();
+    int waited, low_vid, top_vid;
+    longint unsigned vid_cycle, ack_rise;
+    bit value;
+    bit [31:0] word;
+
+    // boot timeout and retry
+    u_vr.set_ack_stuck(0, 2);
+    do_reset(4);
+    sb_start();
+    dv_setup();
+    dv_wait_req(0, 1'b1, 2000, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == 'h40, "no boot request on plane 0");
+    dv_wait_req(0, 1'b0, DV_TICK * (DV_TIMEOUT + 4) + 500, waited);
+    tb_check(m_vr_req[0] === 1'b0, "boot request did not time out");
+    wait_cycles(8);
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(value, "VR_TIMEOUT not set by the boot timeout");
+    dv_read_plane(0, word);
+    tb_check(word[28] && word[27:24] == DV_FAULT && word[7:0] == 0 && word[23:16] == 8,
+             $sformatf("PLANE_STATE 0x%08h after the boot timeout", word));
+    dv_check_plane(0, "boot timeout");
+    tb_check(dv_ratios_at_most(0, DV_CPP, 8), "plane 0 above the boot ratio after the boot timeout");
+    u_vr.set_ack_stuck(0, 0);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_req(0, 1'b1, 2000, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == 'h40,
+             $sformatf("boot retry: request %0b for VID 0x%02h", m_vr_req[0], m_vr_vid[7:0]));
+
+    // low point
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    low_vid = dv_need_of(40);
+    top_vid = dv_vid[15];
+    waited = 0;
+    do begin
+      wait_cycles(DV_TICK);
+      dv_read_plane(0, word);
+      waited += DV_TICK;
+    end while (!(word[27:24] == DV_IDLE && word[7:0] == low_vid) && waited < 8000);
+    dv_wait_idle(4000, "low point");
+    dv_read_plane(0, word);
+    tb_check(word[7:0] == low_vid, $sformatf("PLANE_STATE 0x%08h at the low point, need 0x%02h", word, low_vid));
+    dv_check_plane(0, "low point");
+
+    // raise held by a stray acknowledge
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(8);
+    dv_sw_caps(0, NUM_CORES, 255);
+    dv_commit();
+    dv_stray_watch(0, low_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT + 4), "raise");
+    dv_read_plane(0, word);
+    tb_check(word[27:24] == DV_IDLE && word[7:0] == low_vid && word[15:8] == low_vid,
+             $sformatf("PLANE_STATE 0x%08h with the raise held", word));
+    dv_check_plane(0, "raise held");
+    if (NUM_PLANES > 1) begin
+      dv_wait_ratio(DV_CPP, DV_CPP, 255, 2000, "plane 1 beside the held raise");
+      dv_check_plane(1, "plane 1 beside the held raise");
+    end
+    dv_stray_release(0, low_vid, "raise", vid_cycle);
+    tb_check(m_vr_vid[7:0] == top_vid, $sformatf("raise to 0x%02h, need 0x%02h", m_vr_vid[7:0], top_vid));
+    ack_rise = 0;
+    while (m_vr_req[0] === 1'b1 && cycle < vid_cycle + 5000) begin
+      @(negedge clk);
+      if (m_vr_ack[0] === 1'b1 && ack_rise == 0) ack_rise = cycle;
+      if (ack_rise == 0 && !dv_ratios_at_most(0, DV_CPP, dv_ceiling_of(low_vid)))
+        tb_fail($sformatf("cycle %0d: plane 0 above ratio %0d before the acknowledge", cycle,
+                          dv_ceiling_of(low_vid)));
+    end
+    dv_wait_idle(4000, "raise after the stray acknowledge");
+    dv_wait_ratio(0, DV_CPP, 255, 500, "raise after the stray acknowledge");
+    tb_check(u_vr.vid_of(0) == top_vid, $sformatf("rail at 0x%02h after the raise", u_vr.vid_of(0)));
+    dv_check_plane(0, "raise after the stray acknowledge");
+
+    // lowering held by a stray acknowledge
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(8);
+    dv_sw_caps(0, NUM_CORES, 40);
+    dv_commit();
+    dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), "lowering held by a stray acknowledge");
+    dv_stray_watch(0, top_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT + 4), "lowering");
+    dv_read_plane(0, word);
+    tb_check(word[27:24] == DV_CLAMP && word[7:0] == top_vid && word[15:8] == low_vid &&
+             word[23:16] == dv_ceiling_of(low_vid), $sformatf("PLANE_STATE 0x%08h with the lowering held", word));
+    dv_check_plane(0, "lowering held");
+    dv_stray_release(0, top_vid, "lowering", vid_cycle);
+    tb_check(m_vr_vid[7:0] == low_vid, $sformatf("lowering to 0x%02h, need 0x%02h", m_vr_vid[7:0], low_vid));
+    dv_wait_idle(4000, "lowering after the stray acknowledge");
+    tb_check(u_vr.vid_of(0) == low_vid, $sformatf("rail at 0x%02h after the lowering", u_vr.vid_of(0)));
+    dv_check_plane(0, "lowering after the stray acknowledge");
+    sb_finish("dvfs_stray_ack");
+  endtask
+
+  // DROOP_QUIET_TOP
+  // QUIET of 65,535. One core gets an unbroken quiet run and releases at
+  // edge QUIET + 2. The other gets a light sample after QUIET - 1 quiet
+  // samples, stays skipping and heavy, and releases QUIET + 2 edges after
+  // its next quiet code.
+  localparam int DV_QUIET_TOP = 65535;
+
+  task automatic droop_quiet_top();
+    int ctrl, first, second;
+    longint unsigned change, first_quiet, second_quiet, light, retry;
+    bit value;
+    dv_begin();
+    dv_raise_all();
+    reg_write(REG_DROOP_CAP, 40);
+    dv_droop_ctrl(30, 20, DV_QUIET_TOP, ctrl);
+    dv_commit();
+    reg_write(REG_STATUS, 32'h1 << STS_DROOP_HEAVY);
+    first = $urandom_range(NUM_CORES - 1);
+    second = (first + 1 + $urandom_range(NUM_CORES - 2)) % NUM_CORES;
+
+    fork
+      dv_margin(first, 10, change);
+      dv_margin(second, 10, change);
+    join
+    wait_cycles(10 + $urandom_range(20));
+    tb_check(core_skip[first] === 1'b1 && core_skip[second] === 1'b1, "heavy droop did not skip");
+    tb_check(dv_core_ratio(first) == 40 && dv_core_ratio(second) == 40,
+             $sformatf("ratios %0d and %0d in the heavy droop", dv_core_ratio(first), dv_core_ratio(second)));
+    dv_status(STS_DROOP_HEAVY, 1'b1, value);
+    tb_check(value, "DROOP_HEAVY not set");
+
+    fork
+      begin
+        dv_margin(first, 63, first_quiet);
+        while (cycle < first_quiet + DV_QUIET_TOP + 1) begin
+          @(negedge clk);
+          if (core_skip[first] !== 1'b1 || dv_core_ratio(first) != 40) begin
+            tb_fail($sformatf("core %0d released at edge %0d of an unbroken quiet run", first, cycle - first_quiet));
+            break;
+          end
+        end
+        @(negedge clk);
+        tb_check(cycle - first_quiet == DV_QUIET_TOP + 2 && core_skip[first] === 1'b0,
+                 $sformatf("core %0d skip %0b at edge %0d, expected low from edge %0d", first, core_skip[first],
+                           cycle - first_quiet, DV_QUIET_TOP + 2));
+      end
+      begin
+        dv_margin(second, 63, second_quiet);
+        while (cycle + 2 < second_quiet + DV_QUIET_TOP - 1) @(negedge clk);
+        dv_margin(second, 25, light);
+        dv_margin(second, 63, retry);
+        tb_check(light == second_quiet + DV_QUIET_TOP - 1 && retry == light + 1,
+                 $sformatf("light sample at edge %0d of the quiet run, not %0d", light - second_quiet + 1,
+                           DV_QUIET_TOP));
+        while (cycle < retry + DV_QUIET_TOP + 1) begin
+          @(negedge clk);
+          if (core_skip[second] !== 1'b1 || dv_core_ratio(second) != 40) begin
+            tb_fail($sformatf("core %0d released %0d edges after a quiet run of QUIET - 1 samples", second,
+                              cycle - second_quiet));
+            break;
+          end
+        end
+        @(negedge clk);
+        tb_check(cycle - retry == DV_QUIET_TOP + 2 && core_skip[second] === 1'b0,
+                 $sformatf("core %0d skip %0b at edge %0d, expected low from edge %0d", second,
+                           core_skip[second], cycle - retry, DV_QUIET_TOP + 2));
+      end
+    join
+
+    wait_cycles(DV_DWELL + 20);
+    tb_check(core_skip === '0, "a skip still up after the quiet release");
+    tb_check(dv_core_ratio(first) == 255 && dv_core_ratio(second) == 255,
+             $sformatf("ratios %0d and %0d after the release", dv_core_ratio(first), dv_core_ratio(second)));
+    sb_finish("droop_quiet_top");
   endtask
