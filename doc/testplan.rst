@@ -116,7 +116,10 @@ external assertion in the last release-blanking cycle  ``pin_blanking``
 pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
 droop during a frequency step                          ``dvfs_droop_leading``, ``droop_plane``, ``chip_random``
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
+stray acknowledge holding a raise or a lowering        ``dvfs_stray_ack``
+boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
+quiet run one sample short of a QUIET of 65,535        ``droop_quiet_top``
 table write while a transition is in flight            ``dvfs_table_in_flight``, ``chip_random``
 table commit while the plane need moves                ``dvfs_random`` (seeds 1003, 1007, 1008)
 power limit below the lowest operating point           ``pwr_floor``, ``pwr_burst_floor``
