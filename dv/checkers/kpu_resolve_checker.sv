@@ -305,6 +305,12 @@ module kpu_resolve_cap_checker #(
     return (left < right) ? left : right;
   endfunction
 
+  // The next-cycle checks read these module-scope copies and the ports. In
+  // |=>, Verilator 5.052 samples signals declared in a generate block wrongly
+  // after the block's first iteration.
+  logic [NUM_CORES*8-1:0] ratio_cap_back2_all, ratio_bound_all;
+  logic [NUM_CORES*6-1:0] duty_cap_back2_all, duty_cap_back3_all;
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     localparam int Plane = core / CoresPerPlane;
 
@@ -350,6 +356,10 @@ module kpu_resolve_cap_checker #(
     end
 
     assign bound = lower_ratio(ratio_cap_back3, ceiling_back2);
+    assign ratio_cap_back2_all[8*core+:8] = ratio_cap_back2;
+    assign ratio_bound_all[8*core+:8] = bound;
+    assign duty_cap_back2_all[6*core+:6] = duty_cap_back2;
+    assign duty_cap_back3_all[6*core+:6] = duty_cap_back3;
 
     a_cap_bound :
     assert property (run >= 3 |-> ratio <= bound)
@@ -364,11 +374,13 @@ module kpu_resolve_cap_checker #(
       );
 
     a_cap_taken :
-    assert property (run >= 3 && ratio_cap_back2 < ratio |=> ratio == bound)
+    assert property (run >= 3 && ratio_cap_back2_all[8*core+:8] < m_clk_ratio[8*core+:8] |=>
+        m_clk_ratio[8*core+:8] == ratio_bound_all[8*core+:8])
     else $error("core %0d: ratio %0d did not take the lowest cap (%0d)", core, ratio, bound);
 
     a_duty_cap_taken :
-    assert property (run >= 3 && duty_cap_back2 < duty |=> duty == duty_cap_back3)
+    assert property (run >= 3 && duty_cap_back2_all[6*core+:6] < core_duty[6*core+:6] |=>
+        core_duty[6*core+:6] == duty_cap_back3_all[6*core+:6])
     else $error("core %0d: duty %0d did not take the lowest cap (%0d)", core, duty, duty_cap_back3);
   end
 
