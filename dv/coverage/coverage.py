@@ -12,6 +12,7 @@ import fnmatch
 import json
 import os
 import re
+import resource
 import shlex
 import shutil
 import signal
@@ -79,22 +80,33 @@ def fail(message):
     raise CoverageError(message)
 
 
-def run(words, cwd, log_path, timeout=None):
+def run(words, cwd, log_path, timeout=None, usage=None):
+    """Exit code of the command, or None when it ran out of time. The CPU
+    seconds of the command itself go to usage["cpu"] when usage is given."""
     with open(log_path, "a") as log:
         log.write("# " + shlex.join(str(word) for word in words) + "\n")
         log.flush()
         process = subprocess.Popen([str(word) for word in words], cwd=cwd, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+    deadline = None if timeout is None else time.monotonic() + timeout
+    while True:
+        pid, status, rusage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.monotonic() > deadline:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            pid, status, rusage = os.wait4(process.pid, 0)
+            status = None
+            break
+        time.sleep(0.2)
+    process.returncode = 0 if status is None else os.waitstatus_to_exitcode(status)
+    if usage is not None:
+        usage["cpu"] = round(rusage.ru_utime + rusage.ru_stime, 1)
+    return None if status is None else process.returncode
 
 
 # BUILD
-def build_model(build, rtl_dir, out_dir, jobs):
+def verilate(build, rtl_dir, out_dir):
     model_dir = out_dir / build
     model_dir.mkdir(parents=True, exist_ok=True)
     log_path = out_dir / f"build-{build}.log"
@@ -105,8 +117,15 @@ def build_model(build, rtl_dir, out_dir, jobs):
              HERE / "coverage.vlt",
              "-F", rtl_dir / "macros" / "macros_sim.f", "-F", rtl_dir / "kpu.f",
              *checkers, COVER_SOURCE, "-F", ROOT / "dv" / "tb" / "tb.f"]
+    # Verilator writes every file again, so an unchanged file gets its old
+    # time back and make does not compile it again.
+    before = {path: (path.read_bytes(), path.stat().st_mtime_ns)
+              for pattern in ("*.cpp", "*.h") for path in model_dir.glob(pattern)}
     if run(words, ROOT, log_path) != 0:
         fail(f"{build} build: Verilator failed, see {log_path}")
+    for path, (text, mtime) in before.items():
+        if path.is_file() and path.read_bytes() == text:
+            os.utime(path, ns=(mtime, mtime))
 
     # The file list's C files are compiled as C, so their DPI functions keep
     # C linkage, and the makefile then finds their objects up to date.
@@ -117,14 +136,78 @@ def build_model(build, rtl_dir, out_dir, jobs):
             target = model_dir / (source.stem + ".o")
             if run(["cc", "-c", "-o", target, source], model_dir, log_path) != 0:
                 fail(f"{build} build: cc failed on {source.name}, see {log_path}")
+    return model_dir
 
-    if run(["make", "-f", "Vtb_top.mk", "-j", str(jobs)], model_dir, log_path) != 0:
-        fail(f"{build} build: C++ compile failed, see {log_path}")
-    return model_dir / "Vtb_top"
+
+# Files that hold only testbench processes (coroutines) compile as
+# Verilator's slow files do, without optimization and with the slow
+# precompiled header. At -Os their largest functions take several minutes
+# each, and they run little of the time. The RTL's files keep -Os. The
+# settings are private, so the fast header never inherits them.
+DEFINITION_RE = re.compile(r"^(\w[\w:<>*& ]*)\(.*\)\s*\{$", re.MULTILINE)
+
+
+def write_opt_makefile(model_dir):
+    lines = ["include Vtb_top.mk"]
+    count = 0
+    for source in sorted(model_dir.glob("Vtb_top*.cpp")):
+        if source.stem.endswith("__Slow"):
+            continue
+        heads = DEFINITION_RE.findall(source.read_text(errors="replace"))
+        if heads and all(head.startswith("VlCoroutine ") for head in heads):
+            target = f"{source.stem}.o"
+            lines += [f"{target}: private OPT_FAST = $(OPT_SLOW)",
+                      f"{target}: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                      f"{target}: $(VK_PCH_H).slow.gch"]
+            count += 1
+    (model_dir / "coverage_opt.mk").write_text("\n".join(lines) + "\n")
+    return count
+
+
+# Both builds compile under one make, so they share its job slots and the
+# second build's files fill the slots that the first build's longest files
+# leave idle.
+def compile_models(model_dirs, out_dir, jobs):
+    makefile = out_dir / "models.mk"
+    lines = [f"all: {' '.join(model_dirs)}", f".PHONY: all {' '.join(model_dirs)}"]
+    for build, model_dir in model_dirs.items():
+        count = write_opt_makefile(model_dir)
+        print(f"{build} build: {count} files of testbench processes unoptimized", flush=True)
+        lines += [f"{build}:",
+                  f"\t+$(MAKE) -C {model_dir} -f coverage_opt.mk "
+                  f">> {out_dir / f'build-{build}.log'} 2>&1"]
+    makefile.write_text("\n".join(lines) + "\n")
+    log_path = out_dir / "build.log"
+    log_path.write_text("")
+    if run(["make", "-f", makefile, "-j", str(jobs), "--no-print-directory"], out_dir,
+           log_path) != 0:
+        fail(f"C++ compile failed, see {log_path} and the build logs")
+    return {build: model_dir / "Vtb_top" for build, model_dir in model_dirs.items()}
 
 
 # TESTS
-def select(entries, subset_path, only_list, only_test):
+def read_left_out(path, entries):
+    """{(test, build, seed): reason} of the list entries that coverage does
+    not run, from lines '<test> <build> <seed> | reason'."""
+    left_out = {}
+    present = {(entry["name"], entry["build"], entry["seed"]) for entry in entries if entry["ci"]}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        where = f"{path.name}:{number}"
+        place, _, reason = raw.partition("|")
+        words = place.split()
+        if len(words) != 3 or words[1] not in BUILDS or not words[2].isdigit() \
+                or not reason.strip():
+            fail(f"{where}: expected '<test> <small|large> <seed> | reason'")
+        key = (words[0], words[1], int(words[2]))
+        if key not in present:
+            fail(f"{where}: {' '.join(words)} is in no test list of make test")
+        left_out[key] = reason.strip()
+    return left_out
+
+
+def select(entries, subset_path, only_list, only_test, left_out):
     if subset_path:
         wanted = set()
         for raw in Path(subset_path).read_text().splitlines():
@@ -139,8 +222,13 @@ def select(entries, subset_path, only_list, only_test):
             fail(f"{subset_path}: not in any test list: {sorted(wanted - present)}")
         entries = [entry for entry in entries
                    if (entry["name"], entry["build"], entry["seed"]) in wanted]
+    else:
+        entries = [entry for entry in entries
+                   if (entry["name"], entry["build"], entry["seed"]) not in left_out]
     if only_list:
         entries = [entry for entry in entries if entry["list"] == only_list]
+    else:
+        entries = [entry for entry in entries if entry["ci"]]
     if only_test:
         entries = [entry for entry in entries if entry["name"] == only_test]
     if not entries:
@@ -162,7 +250,8 @@ def run_test(entry, binary, out_dir, timeout):
     words = [binary, f"+TEST={entry['name']}", f"+verilator+seed+{entry['seed']}",
              *RUN_PLUSARGS, f"+verilator+coverage+file+{data_path}", *entry["plusargs"]]
     start = time.monotonic()
-    code = run(words, run_dir, log_path, timeout)
+    usage = {}
+    code = run(words, run_dir, log_path, timeout, usage)
     seconds = round(time.monotonic() - start, 1)
     text = log_path.read_text(errors="replace")
     reasons = []
@@ -178,7 +267,7 @@ def run_test(entry, binary, out_dir, timeout):
     if not reasons and not data_path.exists():
         reasons.append("no coverage data written")
     return dict(entry, passed=not reasons, reason="; ".join(reasons),
-                seconds=seconds, data=str(data_path), log=str(log_path))
+                seconds=seconds, cpu=usage["cpu"], data=str(data_path), log=str(log_path))
 
 
 # A known issue counts as known here only if the simulator fails it as well,
@@ -341,11 +430,17 @@ def tally(lines, arms, waivers):
     return units, total, missed
 
 
+# CPU seconds of every finished child process, builds and runs included.
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
-def report(units, total, rows, version, out_dir):
+def report(units, total, rows, version, left_out):
     text = [f"coverage with {version}", "",
             f"{'unit':<10} {'lines':>15} {'%':>6} {'excl':>5}   "
             f"{'branches':>15} {'%':>6} {'excl':>5}"]
@@ -358,6 +453,10 @@ def report(units, total, rows, version, out_dir):
     for row, labels in rows:
         text.append(f"  {'hit' if all(labels.values()) else 'MISSED':<6} {row}")
         text += [f"         missed {label}" for label, count in labels.items() if not count]
+    if left_out:
+        text += ["", "list entries not run"]
+        text += [f"  {' '.join(str(word) for word in key)}: {reason}"
+                 for key, reason in sorted(left_out.items())]
     return "\n".join(text) + "\n"
 
 
@@ -397,17 +496,24 @@ def main():
         entries = run_tests.read_lists(ROOT / "dv" / "tests")
     except run_tests.ListError as error:
         fail(str(error))
-    entries = select(entries, args.subset, args.list, args.test)
+    left_out = read_left_out(HERE / "left_out.txt", entries)
+    entries = select(entries, args.subset, args.list, args.test, left_out)
+    print(f"{len(entries)} runs" + ("" if args.subset else
+                                    f", {len(left_out)} entries left out (left_out.txt)"),
+          flush=True)
     known = run_tests.read_known_issues(ROOT / args.known)
 
-    # Both builds compile at once, each with its share of the jobs.
     needed = [build for build in BUILDS if any(entry["build"] == build for entry in entries)]
-    share = max(1, args.jobs // len(needed))
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed)) as pool:
-        futures = {build: pool.submit(build_model, build, rtl_dir, out_dir, share)
-                   for build in needed}
-        binaries = {build: future.result() for build, future in futures.items()}
-    print(f"built {', '.join(needed)} in {time.monotonic() - started:.0f} s", flush=True)
+        futures = {build: pool.submit(verilate, build, rtl_dir, out_dir) for build in needed}
+        model_dirs = {build: future.result() for build, future in futures.items()}
+    verilated = time.monotonic()
+    print(f"verilated {', '.join(needed)} in {verilated - started:.0f} s "
+          f"({cpu_seconds():.0f} CPU s)", flush=True)
+    binaries = compile_models(model_dirs, out_dir, args.jobs)
+    built = time.monotonic()
+    print(f"compiled {', '.join(needed)} in {built - verilated:.0f} s "
+          f"({cpu_seconds():.0f} CPU s so far)", flush=True)
 
     # Large build first, since its runs are the longest.
     entries.sort(key=lambda entry: entry["build"] != "large")
@@ -419,8 +525,11 @@ def main():
             result = future.result()
             results.append(result)
             print(f"{'PASS' if result['passed'] else 'FAIL'} {result['name']} "
-                  f"{result['build']} seed={result['seed']} ({result['seconds']} s)", flush=True)
+                  f"{result['build']} seed={result['seed']} ({result['seconds']} s, "
+                  f"{result['cpu']} CPU s)", flush=True)
     results.sort(key=lambda result: result["id"])
+    print(f"ran {len(results)} tests in {time.monotonic() - built:.0f} s "
+          f"({cpu_seconds():.0f} CPU s so far)", flush=True)
 
     new_failures = []
     for result in (result for result in results if not result["passed"]):
@@ -442,14 +551,16 @@ def main():
     arms, covers = read_points(merged, rtl_dir)
     units, total, missed = tally(read_lines(annotated, rtl_dir), arms, waivers)
     rows = cover_rows(covers)
-    text = report(units, total, rows, version, out_dir)
+    text = report(units, total, rows, version, {} if args.subset else left_out)
     print(text, end="")
     (out_dir / "report.txt").write_text(text)
     (out_dir / "missed.txt").write_text("".join(entry + "\n" for entry in missed))
     (out_dir / "summary.json").write_text(json.dumps({
         "tool": version, "goal": GOAL, "units": units, "total": total,
         "cover": dict(rows),
-        "runs": [{key: result[key] for key in ("id", "passed", "reason", "seconds")}
+        "left_out": [] if args.subset else [" ".join(str(word) for word in key)
+                                            for key in sorted(left_out)],
+        "runs": [{key: result[key] for key in ("id", "passed", "reason", "seconds", "cpu")}
                  for result in results]}, indent=2) + "\n")
 
     problems = [f"{len(new_failures)} runs failed"] if new_failures else []
@@ -463,7 +574,7 @@ def main():
     problems += [f"cover point row not hit: {row}"
                  for row, labels in rows if not all(labels.values())]
     print(f"{len(missed)} uncovered lines and branches without a waiver (missed.txt)")
-    print(f"coverage took {time.monotonic() - started:.0f} s")
+    print(f"coverage took {time.monotonic() - started:.0f} s, {cpu_seconds():.0f} CPU s")
     for problem in problems:
         print(f"error: {problem}")
     return 1 if problems else 0
