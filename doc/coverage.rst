@@ -15,15 +15,22 @@ Running it
 ----------
 
 ``make coverage`` builds the testbench twice (small and large build) with
-``--coverage-line --coverage-user``, runs every line of ``dv/tests/*.list``
-on its build and seed, and lets ``verilator_coverage`` merge the runs and
-annotate the sources. ``dv/coverage/coverage.py`` then reads the annotated RTL
-and the merged branch points, applies the exclusions and checks the limits.
-``make ci`` does not run it. With the burst limit's test conditions, which
-run up to 1.4 million cycles of the large build each, ``make test`` alone
-takes about 40 minutes on eight cores and the mutation table about 30, and
-coverage would run every test again in Verilator, which takes the whole run
-near CI's time limit.
+``--coverage-line --coverage-user``, runs every entry of the lists in
+``dv/tests`` (not those under ``dv/tests/release``) on its build with its
+seed and plusargs, and lets ``verilator_coverage`` merge the runs and
+annotate the sources. ``dv/coverage/coverage.py`` then reads the annotated
+RTL and the merged branch points, applies the exclusions and checks the
+limits. Each build is compiled once and every run of that build uses the
+same binary.
+
+Both builds compile under one ``make``, so they share its ``JOBS`` slots.
+The C++ files that hold only testbench processes are compiled without
+optimization, as Verilator compiles its slow (initialisation) files. Every
+task that a test calls is inlined into the process that calls it, so these
+files hold a few very large functions, which took minutes each at ``-Os``
+and take seconds at ``-O0`` (see "Run time"). The RTL's files keep
+Verilator's ``-Os``. A file that Verilator writes again with the same text
+keeps its old time, so a rerun compiles only what changed.
 
 The target fails when:
 
@@ -45,7 +52,8 @@ File                Contents
 ==================  ==========================================================
 ``report.txt``      the unit table and the cover point rows
 ``missed.txt``      every line and branch left uncovered and not excluded
-``summary.json``    the same figures, with the result of every run
+``summary.json``    the same figures, with the result, wall time and CPU time
+                    of every run
 ``merged.dat``      merged coverage data
 ``annotated/``      the sources annotated by ``verilator_coverage``
 ``runs/``           log and coverage data of every run
@@ -101,52 +109,116 @@ carry into ``USEC_HI`` in                     needs 2^32 microsecond ticks, over
 ``kpu_timebase``                              hour of simulated time
 ============================================  =======================================
 
+Points that no test reaches
+---------------------------
+
+These points stay counted as missed. None of them is excluded.
+
+Saturation of the droop quiet count
+   The count of quiet samples saturates at 65,535, but the release comes when
+   the count reaches ``QUIET``, which is at most 65,535, so the count stops at
+   65,534 and the saturating arm never runs. ``droop_quiet_top`` runs the
+   longest count there is (``QUIET`` of 65,535 with an unbroken quiet run)
+   and checks the release at edge 65,537, and a run one sample short that
+   must not release.
+
+Saturation of the DVFS tick count
+   For the same reason the sequencer's tick count stops one below
+   ``DVFS_HOLD`` or ``DVFS_TIMEOUT``, at 65,534 at most.
+
+Acknowledge high in the setup cycle
+   A sequencer that has put a VID on ``m_vr_vid`` holds the request back if
+   the synchronized acknowledge is high in the next cycle. This needs a stray
+   acknowledge that rises in exactly that cycle, in the boot wait, idle or
+   lowering clamp state (three arms). The interface specification cannot be
+   met then, because ``m_vr_vid`` has moved and no request follows one cycle
+   later (see the known issues), and the reference model reports it. No test
+   drives it. ``dvfs_stray_ack`` raises the acknowledge before a request is
+   decided, which the specification allows, and checks that the raise and the
+   lowering wait for it without a timeout.
+
+Runs
+----
+
+Coverage runs every entry of the lists in ``dv/tests`` on its build, seed
+and plusargs, except the burst limit conditions named in
+``dv/coverage/left_out.txt``. These are every ``pwr_burst_overshoot`` and
+``pwr_burst_alone`` entry of the large build (seeds 407 to 418 and 421), and
+those of the small build at ``SHORT_SHIFT`` 4 to 6 (seeds 401 to 405 and
+420). Their tick windows run 0.5 to 3 million cycles each, which costs
+minutes of CPU time per run in Verilator (see "Run time"), and ``make test``
+runs them in the simulator anyway. The burst loop's RTL is the same in both
+builds, and the small build's conditions at ``SHORT_SHIFT`` 0 to 3
+(``pwr_burst_overshoot`` 406, ``pwr_burst_alone`` 419) and the other burst
+tests on both builds (``pwr_burst_first_tick``, ``pwr_burst_floor``,
+``pwr_burst_headroom``, ``pwr_burst_leak``, ``pwr_burst_dropped``) still
+run it. The script checks that every left-out entry is in a list, and
+``report.txt`` names them. That leaves 183 runs, 110 of the small build and
+73 of the large.
+
 Results
 -------
 
-No run of ``make coverage`` over both builds has finished with the fixes
-below, because the C++ compile of the large build did not end in the time we
-had on the loaded machine (see "Run time"), so the target has not been seen
-to pass. We ran the small build's half of it with all fixes in place::
+The table is the ``report.txt`` of::
 
-   make coverage JOBS=6 COVERAGE_SUBSET=<file of every small line of the lists>
+   make coverage JOBS=3 COVERAGE_SUBSET=<every small-build run of "Runs",
+                                         and the large build's runs of dvfs.list>
 
-Of its 87 runs, 85 passed, ``pwr_burst_overshoot`` failed as it does in the
-simulator, and ``dvfs_random`` (seed 323) failed (see "Open failure" below).
-The table is that run's ``report.txt``. The large build adds its own runs to
-every row, so these figures are a lower bound for the whole target, apart
-from the exclusion of ``fakeregfile_128x64.v``, which only the large build
-uses and which that run therefore reported as stale.
+which ran 110 runs of the small build and 23 of the large. It is not the
+whole target, because the large build's other 50 runs were left out to
+finish in the time we had (see "Run time"). A line counts as covered only
+when the points of every instance on it were entered, so the per-core lines
+of the large build, which only the DVFS list ran, are partly covered, and
+the allocator, register, duty, loop and pin units fall below 90% of lines
+here. Their branches, which are summed over instances, are all above 90%.
+The DVFS and droop units, which the DVFS list exercises, are complete.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     225 / 225        100.0   0         60 / 60          100.0   0
+alloc     128 / 225        56.9    0         59 / 60          98.3    0
 common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 33          97.0    0         9 / 10           90.0    0
-duty      13 / 13          100.0   0         10 / 10          100.0   0
-dvfs      167 / 173        96.5    0         48 / 54          88.9    0
-loop      148 / 150        98.7    22        69 / 70          98.6    2
-macros    0 / 0            100.0   9         0 / 0            100.0   6
-pin       58 / 58          100.0   0         16 / 16          100.0   0
-power     183 / 184        99.5    0         41 / 42          97.6    0
-reg       315 / 316        99.7    19        66 / 67          98.5    7
-resolve   118 / 118        100.0   0         54 / 54          100.0   0
-sensor    91 / 92          98.9    8         29 / 30          96.7    0
-telem     247 / 249        99.2    0         62 / 62          100.0   0
-total     1613 / 1627      99.1    58        472 / 483        97.7    15
+duty      10 / 13          76.9    0         10 / 10          100.0   0
+dvfs      170 / 174        97.7    0         52 / 56          92.9    0
+loop      234 / 267        87.6    30        125 / 126        99.2    2
+macros    0 / 0            100.0   18        0 / 0            100.0   12
+pin       52 / 58          89.7    0         16 / 16          100.0   0
+power     186 / 187        99.5    0         43 / 44          97.7    0
+reg       177 / 316        56.0    19        67 / 67          100.0   7
+resolve   124 / 125        99.2    0         56 / 56          100.0   0
+sensor    88 / 92          95.7    8         29 / 30          96.7    0
+telem     243 / 249        97.6    0         61 / 62          98.4    0
+total     1460 / 1755      83.2    75        535 / 545        98.2    21
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
 
-The DVFS unit misses the 90% branch limit in this run by one arm. Its six
-missed arms are an acknowledge that is high in the cycle a request is decided
-or set up, in each of the four states that make requests, the retry of a boot
-handshake that timed out, and the saturation of the tick counter. No test
-raises a stray acknowledge at those moments. The droop unit misses only the
-saturation of its quiet counter, which needs a QUIET of 65,535 that no test
-sets.
+The DVFS unit is at 52 of 56 branches (92.9%). ``dvfs_stray_ack`` reaches
+the two arms that no test reached before, a raise decided while a stray
+acknowledge is high and the boot handshake retried after its timeout. The
+four missed arms are the three setup-cycle arms and the tick count's
+saturation (see "Points that no test reaches"). The droop unit is at 9 of
+10 branches (90.0%), and its one missed arm is the quiet count's
+saturation. Every cover point row was hit.
+
+Three runs failed:
+
+* ``pwr_burst_alone`` (small, seed 419) fails as in the simulator and is a
+  known issue.
+* ``reg_random`` (small, seed 19) stopped near cycle 2,045 on the loop checker's
+  ``a_headroom_in_limits``: "headroom 3667 outside 1174 to 3587". The
+  simulator passes the same entry (``make test TEST=reg_random``, five
+  passed), with other random numbers. The check compares the headroom
+  limit with the ceiling budget C of the cycle in which it is written, so a
+  commit that lowers C while the limit is being computed would give this.
+  We have not analysed it further, so a fault of the design is as possible
+  as a checker that needs the same exception as ``a_floor_with_budget``.
+* ``telem_drop_saturate`` (small, seed 351) had run 394 CPU seconds without
+  finishing, against about 51,000 cycles, or 10 s at the small build's
+  speed, when we stopped it. It passes in the simulator. Its cause is not
+  yet known.
 
 Cover points
 ------------
@@ -159,7 +231,7 @@ drive in the PROCHOT_N plant model, because the line alone cannot tell it from
 the chip's own drive. A sequencer state, a loop or a droop state counts when
 any plane or core shows it.
 
-Every row was hit in the small-build run above.
+Every row was hit in the run of "Results".
 
 ==============================================================  ======================================
 Cover point                                                     Test
@@ -189,13 +261,11 @@ residency read during a fold                                    ``telem_read_rac
 Verilator failures
 ------------------
 
-Twenty-three runs that pass in the simulator failed in Verilator before this
-release. Their causes are below. The fixes were checked on the small build in
-the run above and in separate testbenches. No large-build run was repeated
-with the fixes, so the fix for ``pwr_sustained_settle`` (large) rests on the
-separate testbench alone.
+Runs that pass in the simulator and fail in Verilator come from the
+simulator's and Verilator's different handling of a few constructs. Each
+cause found so far is below, with its fix.
 
-Generate-block signals in temporal checks (21 runs)
+Generate-block signals in temporal checks
    Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
    ``$stable``, ``$changed`` and the next-cycle implication ``|=>`` of a
    signal declared inside a generate block, for every iteration of the block
@@ -208,97 +278,80 @@ Generate-block signals in temporal checks (21 runs)
 
    The DVFS checker kept the plane's request, acknowledge and VID in
    generate-block nets, so ``a_vid_setup``, ``a_vid_with_request`` and
-   ``a_done_events`` of plane 1 failed on handshakes that are correct. This
-   stopped ``dvfs_raise_lower``, ``dvfs_dwell_lowering``,
-   ``dvfs_cap_between`` and ``dvfs_timeout`` (both builds). The droop
-   checker did the same with every per-core signal, which stopped the three
-   droop tests, ``dvfs_droop_leading`` and ``dvfs_random`` (13 runs) on
-   ``a_skip_rise_cause``, ``a_skip_on_droop`` and ``a_off_when_disabled`` of
-   a core other than 0. Both checkers now read only ports and module-scope
-   vectors in these checks, with the same meaning. The design was not at
-   fault. The droop source model, which the earlier notes suspected, sets
-   its margins correctly in Verilator and is unchanged.
+   ``a_done_events`` of plane 1 failed on handshakes that are correct, and
+   the droop checker did the same with every per-core signal (21 runs before
+   the last release). The resolver's cap checker then did the same in
+   ``a_cap_taken`` and ``a_duty_cap_taken`` of every core but core 0, which
+   stopped eleven small-build runs (``chip_random`` 401 to 403,
+   ``chip_random_estimator``, ``chip_random_first_tick``, ``droop_heavy``
+   211, ``droop_latency`` 202 and ``dvfs_random`` 321, 322, 323 and 1007) on
+   ratios and duties that had taken their caps. These checkers now read only
+   ports and module-scope vectors in such checks, with the same meaning. The
+   design was not at fault. ``make test TEST=res_overlap_random`` and
+   ``TEST=droop_heavy`` pass in the simulator with the changed checker.
+
+Activity vector of the workload model
+   The workload model wrote the 2,048-bit ``activity`` vector of the large
+   build with indexed non-blocking writes, both from its clocked loop and
+   from the test tasks. Verilator 5.052 then keeps only a few of the loop's
+   writes per cycle, so the cores emitted about one percent of their demand,
+   and ``pwr_sustained_settle`` (large) never settled. Each activity nibble
+   is now a variable of its own behind the port.
+
+Margin vector of the droop source
+   The droop source set margins the same way, from tasks only, and Verilator
+   loses writes when several calls fall in one time step, at any core count.
+   Each margin is now a variable of its own as well.
 
 Floor event with an older output (``reg_random``, small, seed 19)
    ``a_floor_with_budget`` of the loop checker required the budget of a floor
    event to equal the present floor budget F. A loop that does not run at a
-   tick keeps the output and below flag of its last run, and the budget is
-   the lowest latest output (the interface specification, Control loops), so
-   after a commit that raises F between two interval ticks the event carries
-   the earlier F. The reference model does the same. The checker was at
-   fault and now checks the value only when every enabled loop ran at the
-   tick, as ``a_budget_in_limits`` does. Verilator's random numbers gave this
-   commit timing, the simulator's did not.
+   tick keeps the output of its last run, so after a commit that raises F
+   between two interval ticks the event carries the earlier F. The checker
+   was at fault and now checks the value only when every enabled loop ran at
+   the tick.
 
-Activity vector of the workload model (``pwr_sustained_settle``, large)
-   The workload model wrote the 2,048-bit ``activity`` vector of the large
-   build with indexed non-blocking writes, both from its clocked loop and
-   from the test tasks. Verilator 5.052 then keeps only a few of the loop's
-   writes per cycle, so the cores emitted about one percent of their demand
-   while they ran at ratio 255. The power readback still matched the power
-   model, which sees the same pins, but the long average stayed about 90%
-   below the sustained limit and never settled. A separate testbench with
-   the model alone loses the writes at 128 cores and not at 16, which is why
-   the small build passed. Each activity nibble is now a variable of its own
-   behind the port, and that testbench then sees the full demand.
-
-Margin vector of the droop source
-   The droop source set margins the same way, from tasks only, and Verilator
-   loses writes when several calls fall in one time step, at any core count
-   (a separate testbench with random margins saw lost writes at 4, 16 and 128
-   cores). Each margin is now a variable of its own as well. No run was seen
-   to fail for this alone, because the droop checker stopped those runs
-   first.
-
-The regulator and sensor models already drive each plane's and sensor's
-pins from a process of their own, because Verilator keeps only the last of
-several intra-assignment delays on one vector in a time step.
-
-Every model change is neutral in the simulator: ``make test LIST=dvfs`` and
-``make test LIST=power`` pass as before, with ``pwr_burst_overshoot`` (small)
-failing as listed in the known issues.
-
-Open failure
-------------
-
-``dvfs_random`` (small, seed 323) stops in Verilator on the reference model's
-sequencer rule check: "plane 1 raise to VID 0x62, need is 0x7e" at cycle
-10,038. The model accepts a raise only to a need seen in the last eight
-cycles. The run passes in the simulator, whose random numbers differ, and it
-failed on the droop checker in Verilator before, so this check was not
-reached there. Its cause is not yet known. It may be a raise whose setup an
-acknowledge held back while the need moved on, which the interface
-specification allows, or a fault of the design or the model.
+The regulator and sensor models drive each plane's and sensor's pins from a
+process of their own, because Verilator keeps only the last of several
+intra-assignment delays on one vector in a time step.
 
 Run time
 --------
 
-We measured the target on 8 cores shared with other jobs, at a
-load average between 45 and 70, so the times below are far above what a
-quiet machine gives.
+We measured on the project machine, eight cores shared with other jobs, at
+``JOBS=3``. The load average rose from 0.1 to over 100 and fell to about 10
+during the runs below, so wall times say little, and we give the CPU time
+that each step used as well, which the load changes much less.
 
-===========================================================  ============================
-Run                                                          Time
-===========================================================  ============================
-``make coverage JOBS=2``, both builds with one compile job   small 16 min, large 53 min;
-each, started at a load of 0.2 rising to 50                  stopped 11 min later, after
-                                                             51 of the 141 runs
-``make coverage JOBS=8``, started at a load of 59            stopped after 21 minutes,
-                                                             with 74 of the large build's
-                                                             94 C++ files still to compile
-small build only (see "Results"), ``JOBS=6``, started at a   31 min: 26 min to build,
-load of 48 rising to 70                                      5 min for 87 runs and the
-                                                             simulator rerun of the known
-                                                             issue
-===========================================================  ============================
+======================================================  ===========  =========
+Step                                                    Wall         CPU
+======================================================  ===========  =========
+Verilator, small build                                  132 s        45 s
+Verilator, large build (small unchanged)                82 s         78 s
+C++ compile, small build                                632 s        590 s
+C++ compile, large build                                956 s        2,170 s
+runs of the table in "Results" (133 runs, 3 jobs)       966 s        2,161 s
+======================================================  ===========  =========
 
-The complete ``make coverage JOBS=8`` was not run to its end, so we have no
-figure for it.
+The longest runs in CPU time were ``pwr_burst_overshoot`` (small, seed 406)
+at 251 s, ``droop_quiet_top`` (large) at 211 s, ``droop_quiet`` (large) at
+164 s and ``dvfs_random`` (large, seeds 1008, 1003, 324) at 96 to 135 s.
+Most other runs take 1 to 40 s. Verilator runs the small build at about
+5,300 cycles per CPU second. The burst conditions that are left out ran
+217 s (small, ``SHORT_SHIFT`` 5, two steps) and 242 s (small,
+``SHORT_SHIFT`` 4, four steps), and the large build's take several times
+the cycles of the small build's at a lower speed.
 
-Almost all of it is the C++ compile of the testbench. Verilator inlines every
-task into the process that calls it, so the testbench runs each test group's
-dispatch in a process of its own, which gives six smaller functions that
-build in parallel. A rebuild with unchanged sources is skipped.
+Before these changes both builds compiled with ``-Os`` and one job each.
+The small build's first testbench file (2.4 MB) took 107 s there and the
+second (8 MB, processes only) had not finished after four minutes. The
+second alone took 34 s at ``-O0`` and 399 s at ``-O1`` under the same load.
+
+The large build's other 50 runs were not measured in this run. Without
+them the target needs about 5,000 CPU seconds (2,880 of them to build), so
+it takes at least 11 minutes on eight cores and 42 on two, against the six
+minutes on eight cores aimed at. The compile of the large build's RTL at
+``-Os`` is the largest single part.
 
 Weaknesses
 ----------

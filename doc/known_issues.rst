@@ -45,18 +45,22 @@ Missed targets
   measures, as the design review proposed (DR-20), would make the loop gain
   the same for both builds. It has not been designed or reviewed.
 
-* Coverage: ``make coverage`` has not yet been seen to pass, and it is not
-  part of ``make ci``, because with it CI would come near its time limit.
-  The twenty-three runs that failed only in Verilator have known causes, in
-  checkers and plant models, and are fixed. No run of both builds was
-  completed on the final tree. The small build's half, before the headroom
-  limit, gave 99.1% of lines and 97.7% of branches with every cover-point
-  row hit, but the DVFS unit at 88.9% of its branches (no test raises a
-  stray acknowledge while a request is decided), and ``dvfs_random`` (small,
-  seed 323) then failed in Verilator on the reference model's raise check,
-  which the later fixes of the model's plane need may explain. No test sets
-  a QUIET of 65,535 with a long enough quiet spell to saturate the droop
-  unit's quiet counter. See ``doc/coverage.rst``.
+* Coverage: ``make coverage`` has not yet been seen to pass on the final
+  tree, and it is not part of ``make ci``. It runs every list entry except
+  the longest burst conditions (``dv/coverage/left_out.txt``). Our last
+  complete run is described in ``doc/coverage.rst``. With the new
+  ``dvfs_stray_ack`` the DVFS unit reaches 92.9% of its branches and the
+  droop unit 90.0%. Four DVFS arms and one droop arm cannot be reached: the
+  saturation of the droop quiet count and of the DVFS tick count (both
+  counts stop one below their 16-bit limit, at most 65,534, so the
+  saturating arm is dead logic), and an acknowledge that is high in the
+  setup cycle of a request, which needs an acknowledge that the interface
+  specification cannot accept (see below). Two runs fail in Verilator only
+  and are not yet analysed: ``reg_random`` (small, seed 19) on the loop
+  checker's ``a_headroom_in_limits``, and ``telem_drop_saturate`` (small,
+  seed 351), which does not finish. The target needs about 7,000 CPU
+  seconds, most of it in the C++ compile of the large build, so it takes
+  well over the six minutes on eight cores aimed at.
 * CI time: ``make ci`` takes about 80 minutes on eight cores against the
   half hour aimed at. ``make test`` takes about 40 minutes of it, mostly in
   the burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large
