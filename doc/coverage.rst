@@ -161,35 +161,30 @@ Results
 
 The table is the ``report.txt`` of::
 
-   make coverage JOBS=3 COVERAGE_SUBSET=<every small-build run of "Runs",
-                                         and the large build's runs of dvfs.list>
+   make coverage JOBS=3 COVERAGE_TIMEOUT=600
 
-which ran 110 runs of the small build and 23 of the large. It is not the
-whole target, because the large build's other 50 runs were left out to
-finish in the time we had (see "Run time"). A line counts as covered only
-when the points of every instance on it were entered, so the per-core lines
-of the large build, which only the DVFS list ran, are partly covered, and
-the allocator, register, duty, loop and pin units fall below 90% of lines
-here. Their branches, which are summed over instances, are all above 90%.
-The DVFS and droop units, which the DVFS list exercises, are complete.
+on this branch, with the 183 runs of "Runs" over both builds. Every unit is
+at 90% or more of its lines and of its branches, and every cover point row
+was hit. The target still failed, because two runs failed in Verilator only
+(see below).
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     128 / 225        56.9    0         59 / 60          98.3    0
+alloc     224 / 225        99.6    0         59 / 60          98.3    0
 common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 33          97.0    0         9 / 10           90.0    0
-duty      10 / 13          76.9    0         10 / 10          100.0   0
+duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      170 / 174        97.7    0         52 / 56          92.9    0
-loop      234 / 267        87.6    30        125 / 126        99.2    2
+loop      263 / 267        98.5    30        125 / 126        99.2    2
 macros    0 / 0            100.0   18        0 / 0            100.0   12
-pin       52 / 58          89.7    0         16 / 16          100.0   0
+pin       58 / 58          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
-reg       177 / 316        56.0    19        67 / 67          100.0   7
-resolve   124 / 125        99.2    0         56 / 56          100.0   0
-sensor    88 / 92          95.7    8         29 / 30          96.7    0
-telem     243 / 249        97.6    0         61 / 62          98.4    0
-total     1460 / 1755      83.2    75        535 / 545        98.2    21
+reg       314 / 316        99.4    19        67 / 67          100.0   7
+resolve   125 / 125        100.0   0         56 / 56          100.0   0
+sensor    90 / 92          97.8    8         29 / 30          96.7    0
+telem     246 / 249        98.8    0         61 / 62          98.4    0
+total     1737 / 1755      99.0    75        535 / 545        98.2    21
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``kpu_top`` holds only connections and continuous assignments, which
@@ -207,18 +202,18 @@ Three runs failed:
 
 * ``pwr_burst_alone`` (small, seed 419) fails as in the simulator and is a
   known issue.
-* ``reg_random`` (small, seed 19) stopped near cycle 2,045 on the loop checker's
-  ``a_headroom_in_limits``: "headroom 3667 outside 1174 to 3587". The
-  simulator passes the same entry (``make test TEST=reg_random``, five
-  passed), with other random numbers. The check compares the headroom
-  limit with the ceiling budget C of the cycle in which it is written, so a
-  commit that lowers C while the limit is being computed would give this.
-  We have not analysed it further, so a fault of the design is as possible
-  as a checker that needs the same exception as ``a_floor_with_budget``.
-* ``telem_drop_saturate`` (small, seed 351) had run 394 CPU seconds without
-  finishing, against about 51,000 cycles, or 10 s at the small build's
-  speed, when we stopped it. It passes in the simulator. Its cause is not
-  yet known.
+* ``reg_random`` (small, seed 19) stopped near cycle 2,045 on the loop
+  checker's ``a_headroom_in_limits``: "headroom 3667 outside 1174 to 3587".
+  The simulator passes the same entry (``make test TEST=reg_random``, five
+  passed), with other random numbers. The check compares the headroom limit
+  with the ceiling budget C of the cycle in which it is written, so a commit
+  that lowers C while the limit is being computed would give this. We have
+  not analysed it further, so a fault of the design is as possible as a
+  checker that needs the same exception as ``a_floor_with_budget``.
+* ``telem_drop_saturate`` (small, seed 351) does not finish in Verilator.
+  It needs about 51,000 cycles, 10 s at the small build's speed. We stopped
+  it after 67 CPU seconds in this run and after 394 in an earlier one. It
+  passes in the simulator. Its cause is not yet known.
 
 Cover points
 ------------
@@ -319,39 +314,41 @@ Run time
 --------
 
 We measured on the project machine, eight cores shared with other jobs, at
-``JOBS=3``. The load average rose from 0.1 to over 100 and fell to about 10
-during the runs below, so wall times say little, and we give the CPU time
-that each step used as well, which the load changes much less.
+``JOBS=3``. The load average rose from 0.1 to over 100 during the builds and
+was about 10 during the runs of "Results", so we give the CPU time of each
+step as well, which the load changes much less.
 
 ======================================================  ===========  =========
 Step                                                    Wall         CPU
 ======================================================  ===========  =========
 Verilator, small build                                  132 s        45 s
-Verilator, large build (small unchanged)                82 s         78 s
+Verilator, large build                                  82 s         78 s
 C++ compile, small build                                632 s        590 s
 C++ compile, large build                                956 s        2,170 s
-runs of the table in "Results" (133 runs, 3 jobs)       966 s        2,161 s
+runs of "Results", 110 small and 73 large, 3 jobs       1,207 s      3,433 s
 ======================================================  ===========  =========
 
-The longest runs in CPU time were ``pwr_burst_overshoot`` (small, seed 406)
-at 251 s, ``droop_quiet_top`` (large) at 211 s, ``droop_quiet`` (large) at
-164 s and ``dvfs_random`` (large, seeds 1008, 1003, 324) at 96 to 135 s.
-Most other runs take 1 to 40 s. Verilator runs the small build at about
-5,300 cycles per CPU second. The burst conditions that are left out ran
-217 s (small, ``SHORT_SHIFT`` 5, two steps) and 242 s (small,
-``SHORT_SHIFT`` 4, four steps), and the large build's take several times
-the cycles of the small build's at a lower speed.
+The large build's runs took 2,593 CPU seconds of that. The longest runs
+were ``pwr_burst_overshoot`` (small, seed 406) at 251 s, ``droop_quiet_top``
+(large) at 215 s, ``droop_quiet`` (large) at 189 s and ``dvfs_random``
+(large, seeds 324, 1003 and 1008) at about 100 s each. Most other runs take
+1 to 40 s. Verilator runs the small build at about 5,300 cycles per CPU
+second. The burst conditions that are left out took 217 s (small,
+``SHORT_SHIFT`` 5, two steps) and 242 s (small, ``SHORT_SHIFT`` 4, four
+steps), and those of the large build run several times as many cycles at a
+lower speed.
+
+The run of "Results" took 22 min 4 s of wall time (1,323 s in the script)
+with both builds already compiled. Built from nothing, the target needs
+about 6,300 CPU seconds, so it takes at least 13 minutes on eight cores and
+53 on two, against the six minutes on eight cores aimed at. The compile of
+the large build's RTL at ``-Os`` and the large build's runs are the largest
+parts.
 
 Before these changes both builds compiled with ``-Os`` and one job each.
 The small build's first testbench file (2.4 MB) took 107 s there and the
 second (8 MB, processes only) had not finished after four minutes. The
 second alone took 34 s at ``-O0`` and 399 s at ``-O1`` under the same load.
-
-The large build's other 50 runs were not measured in this run. Without
-them the target needs about 5,000 CPU seconds (2,880 of them to build), so
-it takes at least 11 minutes on eight cores and 42 on two, against the six
-minutes on eight cores aimed at. The compile of the large build's RTL at
-``-Os`` is the largest single part.
 
 Weaknesses
 ----------

@@ -47,20 +47,22 @@ Missed targets
 
 * Coverage: ``make coverage`` has not yet been seen to pass on the final
   tree, and it is not part of ``make ci``. It runs every list entry except
-  the longest burst conditions (``dv/coverage/left_out.txt``). Our last
-  complete run is described in ``doc/coverage.rst``. With the new
-  ``dvfs_stray_ack`` the DVFS unit reaches 92.9% of its branches and the
-  droop unit 90.0%. Four DVFS arms and one droop arm cannot be reached: the
-  saturation of the droop quiet count and of the DVFS tick count (both
-  counts stop one below their 16-bit limit, at most 65,534, so the
-  saturating arm is dead logic), and an acknowledge that is high in the
-  setup cycle of a request, which needs an acknowledge that the interface
-  specification cannot accept (see below). Two runs fail in Verilator only
-  and are not yet analysed: ``reg_random`` (small, seed 19) on the loop
-  checker's ``a_headroom_in_limits``, and ``telem_drop_saturate`` (small,
-  seed 351), which does not finish. The target needs about 7,000 CPU
-  seconds, most of it in the C++ compile of the large build, so it takes
-  well over the six minutes on eight cores aimed at.
+  the longest burst conditions (``dv/coverage/left_out.txt``). On this
+  branch it reached every unit's 90% of lines and branches (99.0% of lines
+  and 98.2% of branches in all) and hit every cover point row, but failed
+  on two runs that fail in Verilator only and are not yet analysed:
+  ``reg_random`` (small, seed 19) on the loop checker's
+  ``a_headroom_in_limits``, and ``telem_drop_saturate`` (small, seed 351),
+  which does not finish. With ``dvfs_stray_ack`` the DVFS unit reaches
+  92.9% of its branches, and the droop unit is at 90.0%. Four DVFS arms and
+  one droop arm cannot be reached: the saturation of the droop quiet count
+  and of the DVFS tick count (both counts stop one below their 16-bit
+  limit, at 65,534 at most, so the saturating arm is dead logic), and an
+  acknowledge that is high in the setup cycle of a request, which the
+  interface specification cannot accept (see the weaknesses below). Built
+  from nothing the target needs about 6,300 CPU seconds, at least 13
+  minutes on eight cores, against the six aimed at. See
+  ``doc/coverage.rst``.
 * CI time: ``make ci`` takes about 80 minutes on eight cores against the
   half hour aimed at. ``make test`` takes about 40 minutes of it, mostly in
   the burst limit's conditions at ``SHORT_SHIFT`` 5 and 6 in the large
