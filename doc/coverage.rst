@@ -109,34 +109,6 @@ carry into ``USEC_HI`` in                     needs 2^32 microsecond ticks, over
 ``kpu_timebase``                              hour of simulated time
 ============================================  =======================================
 
-Points that no test reaches
----------------------------
-
-These points stay counted as missed. None of them is excluded.
-
-Saturation of the droop quiet count
-   The count of quiet samples saturates at 65,535, but the release comes when
-   the count reaches ``QUIET``, which is at most 65,535, so the count stops at
-   65,534 and the saturating arm never runs. ``droop_quiet_top`` runs the
-   longest count there is (``QUIET`` of 65,535 with an unbroken quiet run)
-   and checks the release at edge 65,537, and a run one sample short that
-   must not release.
-
-Saturation of the DVFS tick count
-   For the same reason the sequencer's tick count stops one below
-   ``DVFS_HOLD`` or ``DVFS_TIMEOUT``, at 65,534 at most.
-
-Acknowledge high in the setup cycle
-   A sequencer that has put a VID on ``m_vr_vid`` holds the request back if
-   the synchronized acknowledge is high in the next cycle. This needs a stray
-   acknowledge that rises in exactly that cycle, in the boot wait, idle or
-   lowering clamp state (three arms). The interface specification cannot be
-   met then, because ``m_vr_vid`` has moved and no request follows one cycle
-   later (see the known issues), and the reference model reports it. No test
-   drives it. ``dvfs_stray_ack`` raises the acknowledge before a request is
-   decided, which the specification allows, and checks that the raise and the
-   lowering wait for it without a timeout.
-
 Runs
 ----
 
@@ -214,6 +186,34 @@ Three runs failed:
   It needs about 51,000 cycles, 10 s at the small build's speed. We stopped
   it after 67 CPU seconds in this run and after 394 in an earlier one. It
   passes in the simulator. Its cause is not yet known.
+
+Points that no test reaches
+---------------------------
+
+These points stay counted as missed. None of them is excluded.
+
+Saturation of the droop quiet count
+   The count of quiet samples saturates at 65,535, but the release comes when
+   the count reaches ``QUIET``, which is at most 65,535, so the count stops at
+   65,534 and the saturating arm never runs. ``droop_quiet_top`` runs the
+   longest count there is (``QUIET`` of 65,535 with an unbroken quiet run)
+   and checks the release at edge 65,537, and a run one sample short that
+   must not release.
+
+Saturation of the DVFS tick count
+   For the same reason the sequencer's tick count stops one below
+   ``DVFS_HOLD`` or ``DVFS_TIMEOUT``, at 65,534 at most.
+
+Acknowledge high in the setup cycle
+   A sequencer that has put a VID on ``m_vr_vid`` holds the request back if
+   the synchronized acknowledge is high in the next cycle. This needs a stray
+   acknowledge that rises in exactly that cycle, in the boot wait, idle or
+   lowering clamp state (three arms). The interface specification cannot be
+   met then, because ``m_vr_vid`` has moved and no request follows one cycle
+   later (see the known issues), and the reference model reports it. No test
+   drives it. ``dvfs_stray_ack`` raises the acknowledge before a request is
+   decided, which the specification allows, and checks that the raise and the
+   lowering wait for it without a timeout.
 
 Cover points
 ------------
