@@ -166,9 +166,12 @@ The DVFS unit is at 52 of 56 branches (92.9%). ``dvfs_stray_ack`` reaches
 the two arms that no test reached before, a raise decided while a stray
 acknowledge is high and the boot handshake retried after its timeout. The
 four missed arms are the three setup-cycle arms and the tick count's
-saturation (see "Points that no test reaches"). The droop unit is at 9 of
-10 branches (90.0%), and its one missed arm is the quiet count's
-saturation. Every cover point row was hit.
+saturation (see "Points that no test reaches"). The droop unit's quiet count
+had a saturating arm that could never run, because the count is held only
+below ``QUIET`` (at most 65,534). That arm is removed from the RTL.
+``droop_quiet_top`` runs the longest count there is (``QUIET`` of 65,535
+with an unbroken quiet run), checks the release at edge 65,537, and a run
+one sample short that must not release. Every cover point row was hit.
 
 Three runs failed:
 
@@ -192,17 +195,11 @@ Points that no test reaches
 
 These points stay counted as missed. None of them is excluded.
 
-Saturation of the droop quiet count
-   The count of quiet samples saturates at 65,535, but the release comes when
-   the count reaches ``QUIET``, which is at most 65,535, so the count stops at
-   65,534 and the saturating arm never runs. ``droop_quiet_top`` runs the
-   longest count there is (``QUIET`` of 65,535 with an unbroken quiet run)
-   and checks the release at edge 65,537, and a run one sample short that
-   must not release.
-
 Saturation of the DVFS tick count
-   For the same reason the sequencer's tick count stops one below
-   ``DVFS_HOLD`` or ``DVFS_TIMEOUT``, at 65,534 at most.
+   The sequencer's tick count saturates at 65,535. In the states that
+   compare it with ``DVFS_HOLD`` or ``DVFS_TIMEOUT`` it stops one below the
+   limit, and the states that wait without limit (a stray acknowledge, cores
+   that do not settle) would need 65,535 ticks to reach it.
 
 Acknowledge high in the setup cycle
    A sequencer that has put a VID on ``m_vr_vid`` holds the request back if

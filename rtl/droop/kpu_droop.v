@@ -48,8 +48,9 @@ module kpu_droop #(
       wire               below_heavy = margin_reg < cfg_droop_heavy;
       wire               droop = below_light || below_heavy;
 
-      // A QUIET of 0 needs no special case, because quiet_run is at least 1.
-      wire [WIDTH_W-1:0] quiet_run = (&quiet_reg) ? quiet_reg : quiet_reg + 1'b1;
+      // The count is held only below QUIET, so it never reaches all ones and
+      // needs no saturation. A QUIET of 0 acts as 1, because quiet_run is at least 1.
+      wire [WIDTH_W-1:0] quiet_run = quiet_reg + 1'b1;
       wire               quiet_done = quiet_run >= cfg_droop_quiet;
 
       reg                skip_next;
