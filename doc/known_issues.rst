@@ -17,17 +17,23 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Coverage: ``make coverage`` has not yet been seen to pass. It is part of
-  ``make ci``, so CI fails until it does. The twenty-three runs that failed
-  only in Verilator have known causes, in checkers and plant models, and are
-  fixed. No run of both builds was completed on the final tree. The small
-  build's half, before the headroom limit, gave 99.1% of lines and 97.7% of
-  branches with every cover-point row hit, but the DVFS unit at 88.9% of its
-  branches (no test raises a stray acknowledge while a request is decided),
-  and ``dvfs_random`` (small, seed 323) then failed in Verilator on the
-  reference model's raise check, which the later fixes of the model's plane
-  need may explain. No test sets a QUIET of 65,535 with a long enough quiet
-  spell to saturate the droop unit's quiet counter. See
+* Coverage: ``make coverage`` has not yet been seen to pass on the final
+  tree, and it is not part of ``make ci``. It runs every list entry except
+  the longest burst conditions (``dv/coverage/left_out.txt``). On this
+  branch it reached every unit's 90% of lines and branches (99.0% of lines
+  and 98.2% of branches in all) and hit every cover point row, but failed
+  on two runs that fail in Verilator only and are not yet analysed:
+  ``reg_random`` (small, seed 19) on the loop checker's
+  ``a_headroom_in_limits``, and ``telem_drop_saturate`` (small, seed 351),
+  which does not finish. With ``dvfs_stray_ack`` the DVFS unit reaches
+  92.9% of its branches, and the droop unit is at 90.0%. Four DVFS arms and
+  one droop arm cannot be reached: the saturation of the droop quiet count
+  and of the DVFS tick count (both counts stop one below their 16-bit
+  limit, at 65,534 at most, so the saturating arm is dead logic), and an
+  acknowledge that is high in the setup cycle of a request, which the
+  interface specification cannot accept (see the weaknesses below). Built
+  from nothing the target needs about 6,300 CPU seconds, at least 13
+  minutes on eight cores, against the six aimed at. See
   ``doc/coverage.rst``.
 * CI time: ``make ci``, coverage included, must take at most 30 minutes on
   eight cores and at most 100 minutes with ``JOBS=2`` on two cores. Neither
