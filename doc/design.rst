@@ -260,10 +260,14 @@ multipliers of the headroom limit see no more fan-out than before.
 
 The KP and KI products of the loop run each take two stages (four 16 by 8
 partial products, then one add), and the integrator update is split into the
-sum, the tracking choice and the clamp. The burst loop keeps ``-p`` beside
-``(LOOP_MARGIN << 8) - p`` and puts it in the tracking operand in the budget
-phase, when the burst output is at the budget and the applied sum is not
-short, so the tracking add itself is unchanged. The burst output min(u, H) is formed
+sum, the tracking choice and the clamp. The burst loop's margin
+``min(LOOP_MARGIN, H - B)`` needs no add of its own. H less ``LOOP_MARGIN``
+is registered ahead of the budget phase and compared with every loop's
+output beside the minimum tree, like the applied sum, which gives H less B
+below the margin. In that case the burst loop, when the applied sum is not
+short, takes H as its tracking point and ``-p`` as its operand in the budget
+phase, in place of B and ``(LOOP_MARGIN << 8) - p``, so the tracking add
+itself is unchanged. The burst output min(u, H) is formed
 beside the PI output in the burst loop's output phase: the integrator less
 ``H << 8`` is registered one phase ahead, so the compare with H is one add
 with the KP product, like the compares with F and C. The applied sum and the
@@ -477,19 +481,21 @@ Power estimator, loops and allocator
 * Anti-windup by tracking: a loop that is not the selected minimum, or whose
   budget the cores cannot use, holds its integrator at the applied budget less
   its proportional term plus ``LOOP_MARGIN``.
-* The burst loop that its own headroom limit holds at the budget tracks it
-  with no margin. With the margin, its PI output sat ``LOOP_MARGIN`` above
-  H, and once H rose past it after a fall of the workload the budget came
-  out that much higher. Whether H binds at a tick turns on a unit or two of
-  H, so the fixed-point and double-precision copies took the step at
-  different ticks and differed by up to 1.44% of the budget
-  (``pwr_quantization``). The margin is still added for a loop held by
-  another loop's output or by the applied sum. Forming Q from the short
-  average's 8 fraction bits, with H rounded to the nearest unit or not,
-  left the worst difference at 1.34%, because the step remained. With the
-  step gone, the fraction bits gave 1.07% and, with H rounded, 0.66%,
-  against 0.45% for the integer short average, so Q keeps the integer
-  ``PWR_SHORT``.
+* The burst loop tracks to ``min(B + LOOP_MARGIN, H)``. With the full
+  margin, its PI output sat ``LOOP_MARGIN`` above H, and once H rose past it
+  after a fall of the workload the budget came out that much higher. Whether
+  H binds at a tick turns on a unit or two of H, so the fixed-point and
+  double-precision copies took the step at different ticks and differed by
+  up to 1.44% of the budget (``pwr_quantization``). A margin of 0 whenever
+  H held the loop only moved the step, because one unit of H above B still
+  brought back the whole margin. The margin ``H - B``, limited to
+  ``LOOP_MARGIN``, leaves the budget continuous in H, and a loop held by
+  another loop's output well below H, or by the applied sum, keeps the full
+  margin. Forming Q from the short average's 8 fraction bits, with H
+  rounded to the nearest unit or not, left the worst difference at 1.34%,
+  because the step remained. With the step gone, the fraction bits gave
+  1.07% and, with H rounded, 0.66%, against 0.45% for the integer short
+  average, so Q keeps the integer ``PWR_SHORT``.
 * The allocator gives every core its floor, walks the priority classes from
   highest to lowest, and water-fills the first class that does not fit with a
   level found by successive approximation. The units left over after rounding

@@ -10,7 +10,9 @@ requirements and its own design notes, before its RTL was written, and gave
 DR-19 to DR-28. The burst error in budget units with the range of
 ``SHORT_SHIFT``, and the start of the allocator's run at a commit, were
 reviewed the same way, from the requirements and their own notes, before
-their RTL was changed, and gave DR-29 to DR-34.
+their RTL was changed, and gave DR-29 to DR-34. The burst loop's tracking
+with no margin while its own headroom limit holds it was reviewed the same
+way and gave DR-35 and DR-36.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -327,3 +329,27 @@ listed as failing in the known issues list is named there as well.
        allocation gives the run's busy cycles and the tick lengths (186 and
        88 and more) at which the flag never sets.
      - ``alloc_overrun`` (TICK_CYCLES of 186 and 185, 88 and 87)
+   * - DR-35
+     - medium
+     - The sustained loop holds B at 9,000, ``LOOP_MARGIN`` is 200 and the
+       burst error is steady at -250. With H at 9,000 (a tie) the budgets run
+       8,765, 8,750 and on to 8,656, and with H at 9,001 they run 8,965, 8,950
+       and on to 8,856. One unit of H moves the budget by the whole margin,
+       2.2% of B, which breaks the 1% bound of the double-precision copy
+       whenever ``LOOP_MARGIN`` is above 1% of B. The notes also gave two
+       outcomes at the tie.
+     - When only its output is above B, the burst loop tracks with the margin
+       ``min(LOOP_MARGIN, H - B)``, which is 0 while H holds it and covers the
+       tie. The datapath compares H less the margin with every output beside
+       the minimum tree and takes H as the tracking point when it is below B.
+     - ``pwr_track_margin`` (H from 1 below to 3 above the sustained output),
+       ``a_burst_tracked`` (loop checker)
+   * - DR-36
+     - low
+     - The specification said the burst loop's PI output stays at B where H
+       stops binding. In the small build with F at 512, H at 530 and eb at
+       +50, the tracked integrator is clamped to F, and the budget after H
+       releases is 558, not 533.
+     - The rule says the PI output stays at the tracked value unless the
+       integrator's clamp to F or C moved it.
+     - ``a_burst_tracked`` (loop checker), text only

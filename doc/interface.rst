@@ -843,11 +843,14 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   error, so a tracking loop whose error asks for less takes over within a few
   runs. Without the ``KI * e`` term its output would stay at X plus the margin
   for as long as its error is steady.
-* The burst loop whose output Ob equals B while only the first condition
-  holds is held at B by its own headroom limit. It tracks with a margin of
-  0, ``I = clamp((B << 8) - p + KI * e, F << 8, C << 8)``, so its PI output
-  stays at B where H stops binding and does not step up by
-  ``LOOP_MARGIN``.
+* When only the first condition holds for the burst loop, it tracks with a
+  margin of ``min(LOOP_MARGIN, H - B)``, that is to ``min(B + LOOP_MARGIN,
+  H)``. The margin is 0 while its own headroom limit holds it at B, a tie
+  with another loop's output included, and grows by one for every unit of H
+  above B up to ``LOOP_MARGIN``, so the next budget moves by at most one
+  unit for a unit of H. Its PI output then stays at the tracked value once
+  H stops binding, unless the integrator's clamp to F or C moved the tracked
+  value away from it.
 * A disabled loop holds ``I = C << 8`` and its output at C.
 * When an enabled loop whose output equals B has an unclamped output below F,
   the budget stays at F, ``STATUS.POWER_FLOOR`` is set and an event is logged,
