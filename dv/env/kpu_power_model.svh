@@ -620,8 +620,8 @@ class kpu_power_model;
       if (loop_en[l] && out[l] == budget && raw[l] < f) floor_flag = 1'b1;
 
     // Tracking anti-windup
-    // The burst loop held at B by its own headroom limit tracks B without
-    // the margin, so its PI output stays continuous where H stops binding.
+    // The burst loop tracks to min(B + LOOP_MARGIN, H), so the budget stays
+    // continuous in H where H stops binding.
     for (int l = 0; l < 3; l++) begin
       bit above, starved;
       longint x, margin;
@@ -631,17 +631,20 @@ class kpu_power_model;
       if (above || starved) begin
         x = (above && starved) ? ((a_sum < budget) ? a_sum : budget) :
             above ? budget : a_sum;
-        margin = (l == LOOP_BURST && out[l] == budget && !starved) ? 0 : loop_margin;
+        margin = loop_margin;
+        if (l == LOOP_BURST && !starved && headroom - budget < margin) margin = headroom - budget;
         integ[l] = clamp(((x + margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
       end
       above = pi_out_real[l] > budget_real;
       starved = real'(a_sum + loop_margin) < budget_real;
       if (above || starved) begin
-        real xr;
+        real xr, margin_real;
         xr = (above && starved) ? ((real'(a_sum) < budget_real) ? real'(a_sum) :
                                    budget_real) : above ? budget_real : real'(a_sum);
-        margin = (l == LOOP_BURST && out_real[l] == budget_real && !starved) ? 0 : loop_margin;
-        integ_real[l] = clamp_real(xr + real'(margin) - p_real[l] +
+        margin_real = real'(loop_margin);
+        if (l == LOOP_BURST && !starved && headroom_real - budget_real < margin_real)
+          margin_real = headroom_real - budget_real;
+        integ_real[l] = clamp_real(xr + margin_real - p_real[l] +
                                    real'(ki[l]) / 256.0 * e_real[l], real'(f), real'(c));
       end
     end
