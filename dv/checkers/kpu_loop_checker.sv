@@ -35,6 +35,9 @@ module kpu_loop_checker #(
     input logic                   saturated,
     input logic                   empty,
     input logic [           15:0] headroom,
+    input logic [           15:0] cfg_kp_burst,
+    input logic [           15:0] cfg_ki_burst,
+    input logic [           15:0] cfg_loop_margin,
     input logic [            4:0] scale_phase,
     input logic [           15:0] burst_error,
     input logic [           15:0] chip_budget,
@@ -376,6 +379,38 @@ module kpu_loop_checker #(
     if (run_active && run_phase == PhaseTrack) interval_run <= interval_reg;
   end
 
+  // BURST TRACKING
+  // Only the first tracking condition, so the burst loop tracks to
+  // min(B + LOOP_MARGIN, H).
+  logic burst_tracked;
+  longint burst_tracked_ref;
+
+  function automatic longint burst_tracked_value();
+    longint margin, eb, value;
+    margin = cfg_loop_margin;
+    if (longint'(headroom) - chip_budget < margin) margin = longint'(headroom) - chip_budget;
+    eb = longint'($signed(burst_error));
+    value = ((longint'(chip_budget) + margin) <<< 8) - longint'(cfg_kp_burst) * eb +
+        longint'(cfg_ki_burst) * eb;
+    if (value < (longint'(floor_sum) <<< 8)) value = longint'(floor_sum) <<< 8;
+    if (value > (longint'(ceiling_sum) <<< 8)) value = longint'(ceiling_sum) <<< 8;
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (run_active && run_phase == PhaseTrack) begin
+      burst_tracked <= loop_en[LoopBurst] && output_bus[16*LoopBurst+:16] > chip_budget &&
+          longint'(applied_reg) + cfg_loop_margin >= chip_budget;
+      burst_tracked_ref <= burst_tracked_value();
+    end
+  end
+
+  a_burst_tracked :
+  assert property (updated && calm >= CalmCycles && burst_tracked
+      |-> longint'(integ_bus[24*LoopBurst+:24]) == burst_tracked_ref)
+  else $error("burst integrator %0d after tracking, expected %0d", integ_bus[24*LoopBurst+:24],
+              burst_tracked_ref);
+
   for (genvar loop = 0; loop < 3; loop++) begin : g_loop
     logic [23:0] integ;
     logic [15:0] loop_output;
@@ -438,6 +473,9 @@ bind kpu_loop kpu_loop_checker #(
     .saturated(u_headroom.saturated_reg),
     .empty(u_headroom.empty_reg),
     .headroom(headroom),
+    .cfg_kp_burst(cfg_kp[16+:16]),
+    .cfg_ki_burst(cfg_ki[16+:16]),
+    .cfg_loop_margin(cfg_loop_margin),
     .scale_phase(u_scale.phase_reg),
     .burst_error(u_scale.burst_error),
     .chip_budget(chip_budget),

@@ -334,23 +334,47 @@ module kpu_loop_pi #(
 
   wire applied_short_next = (|loop_en) ? (&applied_below) : (applied_margin < {1'b0, ceiling_sum});
 
-  // The burst loop that its own headroom limit holds at B tracks B without
-  // the margin. With the margin its PI output would jump by LOOP_MARGIN
-  // where H stops binding.
-  wire burst_held_next = loop_en[LOOP_BURST] && at_budget[LOOP_BURST] && !applied_short_next;
+  // BURST TRACKING POINT
+  // The burst loop tracks to min(B + LOOP_MARGIN, H). H less the margin
+  // below B is found by comparing it with every output beside the minimum
+  // tree, so no subtract follows the budget. H is written by cycle 35 and
+  // the margin only changes in the first cycles after a commit, so the
+  // difference is registered at every cycle.
+  reg [BUDGET_W:0] headroom_less_margin_reg;  // H - LOOP_MARGIN, top bit the borrow
+
+  always @(posedge clk) begin
+    headroom_less_margin_reg <= {1'b0, headroom} - {1'b0, cfg_loop_margin};
+  end
+
+  wire [LOOPS-1:0] headroom_near;
+
+  generate
+    for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_headroom_near
+      assign headroom_near[loop] = !loop_en[loop] || headroom_less_margin_reg[BUDGET_W] ||
+          (headroom_less_margin_reg[BUDGET_W-1:0] < limited_bus[loop*BUDGET_W+:BUDGET_W]);
+    end
+  endgenerate
+
+  wire burst_to_headroom_next = (&headroom_near) && !applied_short_next;
 
   reg applied_short_reg;
   reg [BUDGET_W-1:0] track_point_reg;  // X
+  reg [BUDGET_W-1:0] burst_point_reg;  // X, or H when H is under B plus the margin
 
   always @(posedge clk) begin
     if (run_active && run_phase == PH_BUDGET) begin
       applied_short_reg <= applied_short_next;
       track_point_reg   <= applied_short_next ? applied : budget_next;
+      burst_point_reg   <= applied_short_next ? applied :
+                           burst_to_headroom_next ? headroom : budget_next;
     end
   end
 
   wire signed [UPDATE_W-1:0] track_point = {
     {(UPDATE_W - BUDGET_W - FRAC_W) {1'b0}}, track_point_reg, {FRAC_W{1'b0}}
+  };
+  wire signed [UPDATE_W-1:0] burst_point = {
+    {(UPDATE_W - BUDGET_W - FRAC_W) {1'b0}}, burst_point_reg, {FRAC_W{1'b0}}
   };
 
   // CLAMP STAGE ENABLE
@@ -371,7 +395,7 @@ module kpu_loop_pi #(
       reg below_reg;
       reg signed [WIDE_W-1:0] integ_sum_reg;  // I + KI * e
       reg signed [WIDE_W-1:0] ki_reg;
-      reg signed [WIDE_W-1:0] offset_reg;  // (LOOP_MARGIN << 8) - p, or -p when held
+      reg signed [WIDE_W-1:0] offset_reg;  // (LOOP_MARGIN << 8) - p, or -p at H
       reg signed [WIDE_W-1:0] minus_p_loop_reg;
       reg signed [UPDATE_W-1:0] update_reg;  // integrator before its clamp
       reg update_en_reg;  // the loop ran
@@ -385,7 +409,7 @@ module kpu_loop_pi #(
           offset_reg             <= margin_less_p_reg;
           minus_p_loop_reg       <= minus_p_reg;
         end else if (run_active && run_phase == PH_BUDGET && loop == LOOP_BURST &&
-                     burst_held_next) begin
+                     burst_to_headroom_next) begin
           offset_reg <= minus_p_loop_reg;
         end
       end
@@ -394,7 +418,8 @@ module kpu_loop_pi #(
       // The tracking value still integrates this run's error, so a loop held
       // at the operating point takes over once its error asks for less.
       wire track = (output_reg > budget_reg) || applied_short_reg;
-      wire signed [UPDATE_W-1:0] track_sum = track_point + {ki_reg[WIDE_W-1], ki_reg} +
+      wire signed [UPDATE_W-1:0] loop_point = (loop == LOOP_BURST) ? burst_point : track_point;
+      wire signed [UPDATE_W-1:0] track_sum = loop_point + {ki_reg[WIDE_W-1], ki_reg} +
           {offset_reg[WIDE_W-1], offset_reg};
 
       always @(posedge clk) begin
