@@ -342,8 +342,8 @@ listed as failing in the known issues list is named there as well.
        ``min(LOOP_MARGIN, H - B)``, which is 0 while H holds it and covers the
        tie. The datapath compares H less the margin with every output beside
        the minimum tree and takes H as the tracking point when it is below B.
-     - ``pwr_track_margin`` (H from 1 below to 3 above the sustained output),
-       ``a_burst_tracked`` (loop checker)
+     - ``a_burst_tracked`` (loop checker), ``pwr_track_margin`` (failing,
+       because its closed loop seldom brings H within 2 units of B)
    * - DR-36
      - low
      - The specification said the burst loop's PI output stays at B where H

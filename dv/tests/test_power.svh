@@ -1219,6 +1219,50 @@
     pwr_watch_report(1'b1);
   endtask
 
+  // PWR_TRACK_MARGIN
+  // With PL_BURST equal to PL_SUSTAINED, the budget that lands the short
+  // average on the limit is the one the sustained loop settles at, so H
+  // comes within a unit or two of the sustained output and the burst loop
+  // tracks with a margin of H - B. A margin taken whole at one unit of H
+  // above B would move the budget by LOOP_MARGIN between ticks.
+  task automatic pwr_track_margin();
+    int margin, near_ticks, worst_step, from;
+    longint gap_low, gap_high;
+    pwr_closed_loop_setup(4, 3);
+    margin = pwr_model.ceiling_budget() / 50;
+    reg_write(REG_LOOP_MARGIN, margin);
+    reg_write(REG_PL_BURST, PWR_PL_SUSTAINED);
+    pwr_commit();
+    pwr_demand(0.0);
+    pwr_watch(PWR_IDLE_TICKS);
+
+    pwr_demand(2.0);
+    pwr_watch(60);
+    from = pwr_log.size();
+    pwr_watch(120);
+    pwr_closed_loop_stop();
+
+    near_ticks = 0;
+    worst_step = 0;
+    gap_low = pwr_log[from].headroom - pwr_log[from].budget;
+    gap_high = gap_low;
+    for (int i = from; i < pwr_log.size(); i++) begin
+      int step;
+      if (pwr_log[i].headroom - pwr_log[i].budget < gap_low) gap_low = pwr_log[i].headroom - pwr_log[i].budget;
+      if (pwr_log[i].headroom - pwr_log[i].budget > gap_high) gap_high = pwr_log[i].headroom - pwr_log[i].budget;
+      if (pwr_log[i].headroom - pwr_log[i].budget <= 2) near_ticks++;
+      step = pwr_log[i].budget - pwr_log[i-1].budget;
+      if (step < 0) step = -step;
+      if (step > worst_step) worst_step = step;
+    end
+    tb_info($sformatf("margin %0d, H within 2 of the budget at %0d of %0d ticks (H - B from %0d to %0d), largest step %0d",
+                      margin, near_ticks, pwr_log.size() - from, gap_low, gap_high, worst_step));
+    tb_check(near_ticks >= 10, $sformatf("H came within 2 of the budget at only %0d ticks", near_ticks));
+    tb_check(worst_step < margin / 2,
+             $sformatf("budget step %0d, against a margin of %0d", worst_step, margin));
+    pwr_watch_report(1'b1);
+  endtask
+
   // PWR_FLOOR
   task automatic pwr_floor();
     bit [31:0] status;
@@ -1820,6 +1864,7 @@
       "pwr_burst_floor": pwr_burst_floor();
       "pwr_burst_dropped": pwr_burst_dropped();
       "pwr_windup": pwr_windup();
+      "pwr_track_margin": pwr_track_margin();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
       "alloc_rounding": alloc_rounding();
