@@ -341,7 +341,8 @@ listed as failing in the known issues list is named there as well.
      - When only its output is above B, the burst loop tracks with the margin
        ``min(LOOP_MARGIN, H - B)``, which is 0 while H holds it and covers the
        tie. The datapath compares H less the margin with every output beside
-       the minimum tree and takes H as the tracking point when it is below B.
+       the minimum tree and takes H as the tracking point when the difference
+       is below B.
      - ``a_burst_tracked`` (loop checker), ``pwr_track_margin`` (failing,
        because its closed loop seldom brings H within 2 units of B)
    * - DR-36
