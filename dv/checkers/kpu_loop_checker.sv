@@ -5,6 +5,7 @@ module kpu_loop_checker #(
     input logic                   clk,
     input logic                   rst_n,
     input logic                   tick,
+    input logic                   interval,
     input logic                   tick_taken,
     input logic                   interval_reg,
     input logic                   run_active,
@@ -103,6 +104,33 @@ module kpu_loop_checker #(
   assert property (tick_taken |-> since_taken >= TickGap)
   else $error("a tick %0d cycles after the last taken one was taken", since_taken);
 
+  // COMMIT AT A DROPPED TICK
+  // A commit loads the per-core limits at the end of its tick cycle and R0
+  // one cycle later, so a change in either of those cycles after a dropped
+  // interval tick marks a commit there. The run that such a commit crosses
+  // mixes the limits from before and after it, and its budget is not
+  // specified, so the budget checks below skip its report.
+  logic [NUM_CORES*16+7:0] limits, limits_prev;
+  logic dropped_interval, dropped_interval_prev, crossed;
+  logic core_limits_changed, floor_ratio_changed;
+
+  assign limits = {cfg_core_min, cfg_core_max, floor_ratio};
+  assign core_limits_changed = limits[NUM_CORES*16+7:8] != limits_prev[NUM_CORES*16+7:8];
+  assign floor_ratio_changed = limits[7:0] != limits_prev[7:0];
+
+  always_ff @(posedge clk) begin
+    limits_prev <= limits;
+  end
+
+  always_ff @(posedge clk) begin
+    dropped_interval <= rst_n && interval && !tick_taken;
+    dropped_interval_prev <= dropped_interval && !tick_taken;
+    if (!rst_n || tick_taken) crossed <= 1'b0;
+    else if ((dropped_interval && core_limits_changed) ||
+             (dropped_interval_prev && floor_ratio_changed))
+      crossed <= 1'b1;
+  end
+
   // BUDGET LIMITS
   // Outputs kept from an earlier interval may predate a change of the limits,
   // so the range is checked when every enabled loop ran at this tick.
@@ -113,18 +141,19 @@ module kpu_loop_checker #(
   assign all_ran   = (loop_en & ~loops_due) == 3'b000;
 
   a_budget_in_limits :
-  assert property (budget_valid && all_ran
+  assert property (budget_valid && all_ran && !crossed
       |-> chip_budget >= floor_sum && chip_budget <= ceiling_sum)
   else $error("budget %0d outside %0d to %0d", chip_budget, floor_sum, ceiling_sum);
 
   // A loop that did not run at this tick keeps the output and the below flag
   // of its last run, which may have been clamped to an earlier F.
   a_floor_with_budget :
-  assert property (evt_power_floor |-> budget_valid && (!all_ran || chip_budget == floor_sum))
+  assert property (evt_power_floor
+      |-> budget_valid && (!all_ran || crossed || chip_budget == floor_sum))
   else $error("floor event with budget %0d, floor %0d", chip_budget, floor_sum);
 
   a_budget_no_loop :
-  assert property (budget_valid && loop_en == 3'b000 |-> chip_budget == ceiling_sum)
+  assert property (budget_valid && loop_en == 3'b000 && !crossed |-> chip_budget == ceiling_sum)
   else $error("budget %0d with no loop enabled, C %0d", chip_budget, ceiling_sum);
 
   // REFERENCE SUMS
@@ -149,14 +178,10 @@ module kpu_loop_checker #(
     if (tick_taken) applied_at_tick <= applied_ref;
   end
 
-  logic [NUM_CORES*16+7:0] limits, limits_prev;
   int   quiet;
   logic settled;
 
-  assign limits = {cfg_core_min, cfg_core_max, floor_ratio};
-
   always_ff @(posedge clk) begin
-    limits_prev <= limits;
     if (!rst_n || limits != limits_prev) quiet <= 0;
     else if (quiet < SettleCycles) quiet <= quiet + 1;
   end
@@ -234,10 +259,17 @@ module kpu_loop_checker #(
     return quotient_ref;
   endfunction
 
+  // H is clamped with the F and C of the clamp cycle. They can change at the
+  // next edge only under a commit at a dropped tick, so they are kept here.
   logic headroom_written;
+  logic [15:0] clamp_floor, clamp_ceiling;
 
   always_ff @(posedge clk) begin
     headroom_written <= rst_n && headroom_phase == PhaseClamp;
+    if (headroom_phase == PhaseClamp) begin
+      clamp_floor   <= floor_sum;
+      clamp_ceiling <= ceiling_sum;
+    end
   end
 
   // Ticks closer than 16 cycles are outside the power estimate's range, and
@@ -262,17 +294,18 @@ module kpu_loop_checker #(
   else $error("no headroom limit %0d cycles after a tick", HeadroomLatency);
 
   a_headroom_in_limits :
-  assert property (headroom_written |-> headroom >= floor_sum && headroom <= ceiling_sum)
-  else $error("headroom %0d outside %0d to %0d", headroom, floor_sum, ceiling_sum);
+  assert property (headroom_written |-> headroom >= clamp_floor && headroom <= clamp_ceiling)
+  else $error("headroom %0d outside %0d to %0d", headroom, clamp_floor, clamp_ceiling);
 
   a_headroom_value :
-  assert property (headroom_written |-> longint'(headroom) == headroom_ref(floor_sum, ceiling_sum))
+  assert property (headroom_written
+      |-> longint'(headroom) == headroom_ref(clamp_floor, clamp_ceiling))
   else
     $error(
         "headroom %0d, expected %0d (E %0d, N %0d, S %0d, Pd %0d, Lk %0d)",
         headroom,
         headroom_ref(
-            floor_sum, ceiling_sum
+            clamp_floor, clamp_ceiling
         ),
         start_energy,
         start_count,
@@ -293,7 +326,7 @@ module kpu_loop_checker #(
   else $error("quotient %0d of %0d / %0d", quotient, dividend, divisor);
 
   a_burst_limited :
-  assert property (budget_valid && loop_en[LoopBurst]
+  assert property (budget_valid && loop_en[LoopBurst] && !crossed
       |-> burst_limited == ((output_bus[16*LoopBurst+:16] < headroom) ?
       output_bus[16*LoopBurst+:16] : headroom))
   else $error("burst output %0d, u %0d, H %0d", burst_limited, output_bus[16+:16], headroom);
@@ -408,6 +441,7 @@ bind kpu_loop kpu_loop_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .tick(tick),
+    .interval(interval),
     .tick_taken(tick_taken),
     .interval_reg(interval_reg),
     .run_active(run_active),
