@@ -72,6 +72,7 @@
   int tlm_queued;  // entries modelled since the log was last read
   longint tlm_burst_from;  // first write of the latest run of writes
   longint tlm_last_write;
+  longint unsigned tlm_stamped_usec;  // count given to the range by the last walk
   int unsigned tlm_dropped;
   bit [7:0] tlm_fired_codes[$];  // codes seen, for the coverage summary
 
@@ -167,8 +168,15 @@
   // write, and within a run of writes up to that long after its last write.
   // Sources reach the log with latencies of their own, so events that fire
   // a cycle or two apart can be written in another order than modelled.
+  //
+  // An entry is written with the current count, and the range only loses
+  // entries at its old end, so a walk under an unchanged count changes
+  // nothing and is left out. Walking every cycle made a long run of writes
+  // quadratic, which Verilator's queues could not finish.
   function automatic void tlm_stamp_close(longint at);
     bit in_burst;
+    if (tlm_usec == tlm_stamped_usec) return;
+    tlm_stamped_usec = tlm_usec;
     in_burst = at - tlm_last_write <= TLM_STAMP_SLACK;
     for (int i = tlm_exp.size() - 1; i >= 0; i--) begin
       if (tlm_exp[i].written < at - TLM_STAMP_SLACK &&
@@ -232,6 +240,7 @@
     tlm_res_en = 1'b1;
     tlm_log_en = 1'b1;
     tlm_usec = 0;
+    tlm_stamped_usec = 0;
     tlm_commits_seen = sb.model.commits;
     tlm_pend_fired.delete();
     tlm_new_keys.delete();
