@@ -177,18 +177,39 @@ Three runs failed:
 
 * ``pwr_burst_alone`` (small, seed 419) fails as in the simulator and is a
   known issue.
-* ``reg_random`` (small, seed 19) stopped near cycle 2,045 on the loop
+* ``reg_random`` (small, seed 19) stopped at cycle 2,045 on the loop
   checker's ``a_headroom_in_limits``: "headroom 3667 outside 1174 to 3587".
-  The simulator passes the same entry (``make test TEST=reg_random``, five
-  passed), with other random numbers. The check compares the headroom limit
-  with the ceiling budget C of the cycle in which it is written, so a commit
-  that lowers C while the limit is being computed would give this. We have
-  not analysed it further, so a fault of the design is as possible as a
-  checker that needs the same exception as ``a_floor_with_budget``.
-* ``telem_drop_saturate`` (small, seed 351) does not finish in Verilator.
-  It needs about 51,000 cycles, 10 s at the small build's speed. We stopped
-  it after 67 CPU seconds in this run and after 394 in an earlier one. It
-  passes in the simulator. Its cause is not yet known.
+  The checker was at fault. The test had committed ``TICK_CYCLES`` 8 with
+  ``INTERVAL_TICKS`` 2, so the loops took one tick in six, and it committed
+  again at cycle 2,042, a dropped tick 33 cycles after the last taken one.
+  The headroom limit of that run was clamped at cycle 2,044 with the old C
+  (3,667, which is also H because Pd was 0). The new F and C reached the
+  sums at cycle 2,045, the cycle in which the checker compared. The
+  interface specification leaves the run that a commit at a dropped tick
+  crosses unspecified (Budget allocation), and in every other run F and C
+  are the same in both cycles. The checker now compares H, and its expected
+  value, with the F and C of the clamp cycle.
+* Run on past its first error, the same run also failed at cycle 4,870 on
+  ``a_budget_in_limits``, ``a_floor_with_budget`` and ``a_burst_limited``.
+  That was the report of a run crossed by a commit at the dropped tick of
+  cycle 4,864 (``TICK_CYCLES`` 34), whose budget the specification leaves
+  open. These checks and ``a_budget_no_loop`` now skip such a report. The
+  checker marks the run when the per-core limits change in the cycle after
+  a dropped interval tick, or R0 in the cycle after that, which only a
+  commit at that tick can cause.
+* ``telem_drop_saturate`` (small, seed 351) did not finish in Verilator. The
+  event log model gave every entry of a run of writes a new upper stamp in
+  every cycle, walking back over the whole run. This test writes an entry
+  in every cycle for about 50,000 cycles, so the walk grew with the square
+  of the run, and a stack sample showed the Verilator run inside it. The
+  walk now runs only when the microsecond count has moved, because it
+  changes nothing otherwise. The test checks what it did before.
+
+With both fixes, the two entries pass in Verilator (``make coverage`` with
+``COVERAGE_SUBSET`` naming them, 1 and 96 CPU seconds) and in the simulator
+(``make test`` with ``TEST=reg_random`` and with ``LIST=telem``). The whole
+target has not been run again since, so the table above is from before the
+fixes.
 
 Points that no test reaches
 ---------------------------

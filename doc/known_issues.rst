@@ -44,10 +44,12 @@ Missed targets
   the longest burst conditions (``dv/coverage/left_out.txt``). On this
   branch it reached every unit's 90% of lines and branches (99.0% of lines
   and 98.2% of branches in all) and hit every cover point row, but failed
-  on two runs that fail in Verilator only and are not yet analysed:
-  ``reg_random`` (small, seed 19) on the loop checker's
-  ``a_headroom_in_limits``, and ``telem_drop_saturate`` (small, seed 351),
-  which does not finish. With ``dvfs_stray_ack`` the DVFS unit reaches
+  on two runs that failed in Verilator only. ``reg_random`` (small, seed
+  19) met a loop checker that did not allow for a commit at a dropped tick,
+  and ``telem_drop_saturate`` (small, seed 351) spent its time in a
+  quadratic walk of the event log model. Both are fixed and pass in
+  Verilator and the simulator, but the whole target has not been run again
+  since. With ``dvfs_stray_ack`` the DVFS unit reaches
   92.9% of its branches, and the droop unit is at 90.0%. Four DVFS arms and
   one droop arm cannot be reached: the saturation of the droop quiet count
   and of the DVFS tick count (both counts stop one below their 16-bit
@@ -175,9 +177,11 @@ Weaknesses
   settings from before and after the commit (design review DR-33), and the
   interface specification leaves it unspecified. The allocator applies it
   with the new per-core limits. The reference model forms it from the
-  settings after the commit, so no test commits loop settings at a dropped
-  tick, and ``alloc_commit_dropped`` keeps the loops disabled and C
-  constant.
+  settings after the commit, so no directed test commits loop settings at a
+  dropped tick, and ``alloc_commit_dropped`` keeps the loops disabled and C
+  constant. ``reg_random`` commits at random ticks, and the loop checker
+  skips the budget checks of the report of a run that such a commit crosses
+  when it changes the per-core limits or R0.
 * A commit that meets an allocator run discards it, which the checker's run
   tracking follows, but the power model predicts the caps of a run when it
   starts and cannot take them back. No test therefore commits while a run is
