@@ -7,8 +7,15 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_track_margin`` (small): the closed loop brings H within 2 units of the budget at only 1 of 120 settled ticks (H - B from 0 to 225), so the case of DR-35 is not reached often enough, although the budget matches the reference model at every tick and moves by at most 2 units
-* ``pwr_track_margin`` (large): the closed loop never brings H within 2 units of the budget in 120 settled ticks (H - B from 3 to 1,807), although the budget matches the reference model at every tick and moves by at most 2 units
+* ``pwr_track_margin`` (small): the test does not reach its case often
+  enough. Its closed loop brought H within 2 units of the budget at only 1
+  of 120 settled ticks (H - B from 0 to 225), against the 10 that its rule
+  asks for, so the continuity of the burst loop's tracking in H (design
+  review DR-35) is seen only in passing. The budget matched the reference
+  model at every tick and moved by at most 2 units. The case must be placed
+  on purpose, for example by a workload step computed from the model's H.
+* ``pwr_track_margin`` (large): as in the small build, with H never within
+  2 units of the budget in 120 settled ticks (H - B from 3 to 1,807).
 
 Missing features
 ----------------
@@ -77,8 +84,6 @@ Weaknesses
   checker alone saved no time outside that noise either (least of three
   runs 34.8 s and 39.6 s against 35.7 s), so the cost is spread over the
   checkers, and no check was cut to save it.
-* The simulator keeps no compiled image between runs when it starts from a
-  random two-state state, so every test compiles the whole design again.
 * The carry from ``USEC_LO`` into ``USEC_HI`` comes 2^32 ticks after reset,
   so ``reg_usec_carry`` loads the counter and the register model just below it
   from the testbench. It reads both words through the carry at one tick a
