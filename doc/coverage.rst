@@ -90,7 +90,9 @@ Exclusions
 Exclusions are listed in ``dv/coverage/waivers.txt``. Each names a file, or a
 line range whose first line must still hold the quoted text, and a reason.
 A file exclusion removes every point of the file. A range exclusion removes
-only points left uncovered.
+only points left uncovered. The carry into ``USEC_HI`` is no longer
+excluded, because ``reg_usec_carry`` loads the microsecond counter just
+below it.
 
 ============================================  =======================================
 Excluded                                      Reason
@@ -105,8 +107,6 @@ Excluded                                      Reason
 ``kpu_loop_headroom``,
 ``count_after``, ``stage_total`` and
 ``width_after`` in ``kpu_loop_sum``
-carry into ``USEC_HI`` in                     needs 2^32 microsecond ticks, over an
-``kpu_timebase``                              hour of simulated time
 ============================================  =======================================
 
 Runs
@@ -125,38 +125,37 @@ builds, and the small build's conditions at ``SHORT_SHIFT`` 0 to 3
 tests on both builds (``pwr_burst_first_tick``, ``pwr_burst_floor``,
 ``pwr_burst_headroom``, ``pwr_burst_leak``, ``pwr_burst_dropped``) still
 run it. The script checks that every left-out entry is in a list, and
-``report.txt`` names them. That leaves 183 runs, 110 of the small build and
-73 of the large.
+``report.txt`` names them. The small build's conditions at ``SHORT_SHIFT`` 7
+are left out for the same reason. That leaves 215 runs, with 14 entries left out.
 
 Results
 -------
 
-The table is the ``report.txt`` of::
-
-   make coverage JOBS=3 COVERAGE_TIMEOUT=600
-
-on this branch, with the 183 runs of "Runs" over both builds. Every unit is
-at 90% or more of its lines and of its branches, and every cover point row
-was hit. The target still failed, because two runs failed in Verilator only
-(see below).
+The table is the ``report.txt`` of ``make coverage JOBS=8``, run as part of
+the ``make ci`` targets on a clean clone of the final tree, with the 215
+runs of "Runs" over both builds (14 entries left out). Every unit is at 90%
+or more of its lines and of its branches, every cover point row was hit,
+and the target passed. The only failing runs were the two
+``pwr_track_margin`` entries, which fail in the simulator as well and are
+listed in the known issues.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     224 / 225        99.6    0         59 / 60          98.3    0
+alloc     227 / 228        99.6    0         62 / 62          100.0   0
 common    16 / 16          100.0   0         8 / 8            100.0   0
-droop     32 / 33          97.0    0         9 / 10           90.0    0
+droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      170 / 174        97.7    0         52 / 56          92.9    0
-loop      263 / 267        98.5    30        125 / 126        99.2    2
+loop      341 / 348        98.0    30        171 / 174        98.3    2
 macros    0 / 0            100.0   18        0 / 0            100.0   12
 pin       58 / 58          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
-reg       314 / 316        99.4    19        67 / 67          100.0   7
+reg       318 / 320        99.4    17        72 / 72          100.0   6
 resolve   125 / 125        100.0   0         56 / 56          100.0   0
 sensor    90 / 92          97.8    8         29 / 30          96.7    0
-telem     246 / 249        98.8    0         61 / 62          98.4    0
-total     1737 / 1755      99.0    75        535 / 545        98.2    21
+telem     246 / 249        98.8    0         62 / 62          100.0   0
+total     1822 / 1842      98.9    73        589 / 598        98.5    20
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``kpu_top`` holds only connections and continuous assignments, which
@@ -171,45 +170,23 @@ had a saturating arm that could never run, because the count is held only
 below ``QUIET`` (at most 65,534). That arm is removed from the RTL.
 ``droop_quiet_top`` runs the longest count there is (``QUIET`` of 65,535
 with an unbroken quiet run), checks the release at edge 65,537, and a run
-one sample short that must not release. Every cover point row was hit.
+one sample short that must not release.
 
-Three runs failed:
+Two runs had failed in Verilator only before this run, and both causes
+are fixed:
 
-* ``pwr_burst_alone`` (small, seed 419) fails as in the simulator and is a
-  known issue.
-* ``reg_random`` (small, seed 19) stopped at cycle 2,045 on the loop
-  checker's ``a_headroom_in_limits``: "headroom 3667 outside 1174 to 3587".
-  The checker was at fault. The test had committed ``TICK_CYCLES`` 8 with
-  ``INTERVAL_TICKS`` 2, so the loops took one tick in six, and it committed
-  again at cycle 2,042, a dropped tick 33 cycles after the last taken one.
-  The headroom limit of that run was clamped at cycle 2,044 with the old C
-  (3,667, which is also H because Pd was 0). The new F and C reached the
-  sums at cycle 2,045, the cycle in which the checker compared. The
-  interface specification leaves the run that a commit at a dropped tick
-  crosses unspecified (Budget allocation), and in every other run F and C
-  are the same in both cycles. The checker now compares H, and its expected
-  value, with the F and C of the clamp cycle.
-* Run on past its first error, the same run also failed at cycle 4,870 on
-  ``a_budget_in_limits``, ``a_floor_with_budget`` and ``a_burst_limited``.
-  That was the report of a run crossed by a commit at the dropped tick of
-  cycle 4,864 (``TICK_CYCLES`` 34), whose budget the specification leaves
-  open. These checks and ``a_budget_no_loop`` now skip such a report. The
-  checker marks the run when the per-core limits change in the cycle after
-  a dropped interval tick, or R0 in the cycle after that, which only a
-  commit at that tick can cause.
-* ``telem_drop_saturate`` (small, seed 351) did not finish in Verilator. The
-  event log model gave every entry of a run of writes a new upper stamp in
-  every cycle, walking back over the whole run. This test writes an entry
-  in every cycle for about 50,000 cycles, so the walk grew with the square
-  of the run, and a stack sample showed the Verilator run inside it. The
-  walk now runs only when the microsecond count has moved, because it
-  changes nothing otherwise. The test checks what it did before.
-
-With both fixes, the two entries pass in Verilator (``make coverage`` with
-``COVERAGE_SUBSET`` naming them, 1 and 96 CPU seconds) and in the simulator
-(``make test`` with ``TEST=reg_random`` and with ``LIST=telem``). The whole
-target has not been run again since, so the table above is from before the
-fixes.
+* ``reg_random`` (small, seed 19) stopped on the loop checker's
+  ``a_headroom_in_limits`` ("headroom 3667 outside 1174 to 3587"). The
+  checker was at fault. A commit at a dropped tick (``TICK_CYCLES`` 8, the
+  loops taking one tick in six) changed F and C one cycle after the
+  headroom limit of the run in progress was clamped, and the checker
+  compared with the new values. The interface specification leaves a run
+  that such a commit crosses unspecified (Budget allocation). The checker
+  now compares H with the F and C of its clamp cycle, and skips the budget
+  checks of a report whose run such a commit crossed.
+* ``telem_drop_saturate`` (small, seed 351) did not finish in Verilator,
+  because the event log model walked back over the whole run of writes in
+  every cycle. The walk now runs only when the microsecond count moves.
 
 Points that no test reaches
 ---------------------------
@@ -330,6 +307,15 @@ intra-assignment delays on one vector in a time step.
 
 Run time
 --------
+
+In the ``make ci`` run of "Results" (eight cores, ``JOBS=8``, with the
+mutation table running beside it for its last two minutes), ``make
+coverage`` took 1,594 s of wall time and 9,370 CPU seconds, the runs
+themselves 1,079 s. The longest runs in Verilator were ``pwr_burst_quiet``
+(small, seed 445) and ``alloc_burst_commit`` (small, seed 387), at about
+eight minutes each. The figures below are from an earlier run on a
+development branch.
+
 
 We measured on the project machine, eight cores shared with other jobs, at
 ``JOBS=3``. The load average rose from 0.1 to over 100 during the builds and

@@ -25,36 +25,36 @@ None. Every unit of the architecture is in the build.
 Missed targets
 --------------
 
-* Coverage: ``make coverage`` has not yet been seen to pass on the final
-  tree, and it is not part of ``make ci``. It runs every list entry except
-  the longest burst conditions (``dv/coverage/left_out.txt``). On this
-  branch it reached every unit's 90% of lines and branches (99.0% of lines
-  and 98.2% of branches in all) and hit every cover point row, but failed
-  on two runs that failed in Verilator only. ``reg_random`` (small, seed
-  19) met a loop checker that did not allow for a commit at a dropped tick,
-  and ``telem_drop_saturate`` (small, seed 351) spent its time in a
-  quadratic walk of the event log model. Both are fixed and pass in
-  Verilator and the simulator, but the whole target has not been run again
-  since. With ``dvfs_stray_ack`` the DVFS unit reaches
-  92.9% of its branches, and the droop unit is at 90.0%. Four DVFS arms and
-  one droop arm cannot be reached: the saturation of the droop quiet count
-  and of the DVFS tick count (both counts stop one below their 16-bit
-  limit, at 65,534 at most, so the saturating arm is dead logic), and an
-  acknowledge that is high in the setup cycle of a request, which the
-  interface specification cannot accept (see the weaknesses below). Built
-  from nothing the target needs about 6,300 CPU seconds, at least 13
-  minutes on eight cores, against the six aimed at. See
-  ``doc/coverage.rst``.
-* CI time: ``make ci``, coverage included, must take at most 30 minutes on
-  eight cores and at most 100 minutes with ``JOBS=2`` on two cores. Neither
-  has been measured on the final tree, and ``make coverage`` has not been
-  timed at all. We ran each other target once with ``JOBS=8`` on eight
-  cores shared with other work, at a load average of 75 to 118 (``make
-  test`` as its runner on the lists without the lines named), so the wall
-  times are several times those of a quiet machine and the CPU times are
-  the better guide.
+* CI time: ``make ci``, coverage included, should take at most 30 minutes
+  on eight cores and at most 100 minutes with ``JOBS=2`` on two cores. We
+  ran its targets once on a clean clone of the final tree on eight cores
+  (``JOBS=8``, the mutation table at ``JOBS=5`` beside the end of the
+  coverage run, other work on the machine at a load average of 5 to 10):
 
-  ================  ====  ==========  ===================================
+  ================  ==========  ==========
+  Target            Wall        CPU
+  ================  ==========  ==========
+  ``make test``     570 s       3,648 s
+  ``make coverage`` 1,594 s     9,370 s
+  ``make mutants``  103 s       about 500 s
+  ``make formal``   104 s       about 300 s
+  ``make elab``     2 s         2 s
+  ``make lint``     41 s        about 50 s
+  ================  ==========  ==========
+
+  One after another, as ``make ci`` runs them, that is about 40 minutes on
+  eight cores, against 30. Coverage takes two thirds of it: its C++ builds
+  of both testbenches take about 2,800 CPU seconds and its runs about
+  6,500. On two cores the CPU time of the targets, about 13,900 seconds,
+  gives at least 116 minutes, against 100 and close to CI's own limit of
+  120. The two-core run was not measured. This is the second attempt at
+  the CI time. The first cut the test lists' time from about 40 minutes to
+  under 10 (one compile per build, the large build's longer burst windows
+  in the release list) and the mutation table's from about 30 to under 2.
+  What remains to try is a Verilator build below ``-Os`` for the large
+  build, fewer coverage runs of the large build, and the bound checkers,
+  which take about 60% of the simulator's time in the large build.
+
 Weaknesses
 ----------
 

@@ -28,9 +28,11 @@ timing the faster tests of the unit's list against the row. A row whose
 test took under 5 seconds kept it, because the compile of a changed copy
 takes longer than that, and a surviving row keeps its test.
 
-The last run, ``make mutants JOBS=8`` on eight cores shared with other work
-(load average about 110), gave 25 killed, 4 equivalent and 1 waived rows in
-9 minutes, with 470 seconds of CPU time.
+The last run, ``make mutants JOBS=5`` on eight cores shared with a
+coverage run, gave 26 killed and 4 equivalent rows, none waived, in 103
+seconds. Row M034 went back to ``pwr_windup``, its first test, because the
+faster ``pwr_burst_dropped`` no longer kills it since the burst error is
+taken in budget units.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
