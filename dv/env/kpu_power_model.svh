@@ -38,7 +38,29 @@ typedef struct {
   longint          headroom;   // H, or -1 when the loops did not run
   longint          headroom_unclamped;  // Hq
   bit              uncertain;  // an input moved next to the tick, see note_change
+  int              usable_sum; // A*
+  int              unheld;     // U
+  longint          residual;   // d after the tick
 } kpu_power_tick;
+
+// Loop state that a tick's run changes, so the run can be repeated
+typedef struct {
+  longint integ[3];
+  int     out[3];
+  int     pi_out[3];
+  longint raw[3];
+  int     budget;
+  bit     floor_flag;
+  longint hq;
+  int     headroom;
+  real    headroom_real;
+  real    integ_real[3];
+  real    out_real[3];
+  real    pi_out_real[3];
+  real    budget_real;
+  real    worst_budget_diff;
+  real    worst_long_diff;
+} kpu_loop_state;
 
 // An allocation that the power caps must switch to inside a cycle window.
 typedef struct {
@@ -60,10 +82,13 @@ class kpu_power_model;
   localparam int GUARD = 6;  // cycles around a tick in which an input change is ambiguous
   localparam longint POWER_MAX = (64'd1 << 24) - 1;
   localparam longint BURST_ERROR_MAX = (64'd1 << 15) - 1;
+  localparam longint RESIDUAL_MAX = (64'd1 << 32) - 1;
+  localparam int HOLD_LAG = 3;  // tick to the step in which the scoreboard's model has its hold state
 
   int num_cores;
   int num_planes;
   int cores_per_plane;
+  int core_shift;  // log2 of NUM_CORES
 
   bit synced;
 
@@ -123,6 +148,26 @@ class kpu_power_model;
   int     budget;
   bit     floor_flag;
 
+  // EVENT HOLD
+  // Without a source the model runs alone, with every core unheld.
+  kpu_refmodel hold_source;
+  longint residual, residual_ref;  // d and Lr, 8 fraction bits
+  real    residual_real, residual_ref_real;
+  int     usable_sum;              // A* of the latest tick
+  int     unheld;                  // U of the latest tick
+  longint unsigned usable_seen;    // latest move of A* taken from the source
+  // A tick whose run waits for its hold state. Its run is made at once with
+  // every core unheld and made again from the saved state.
+  bit     hold_due;
+  longint unsigned hold_cycle;
+  bit     hold_interval, hold_ran;
+  int     hold_chip, hold_long_shift;
+  kpu_loop_state hold_saved;
+  int unsigned hold_unsure_ticks;  // ticks left uncertain by the hold state
+  int unsigned hold_loop_ticks;    // ticks with the hold state and a loop enabled
+  bit     hold_share_failed;
+  bit     hold_missing_failed;
+
   // ALLOCATOR
   int     caps[];
   int     last_run_budget;
@@ -179,6 +224,7 @@ class kpu_power_model;
     this.num_cores = num_cores;
     this.num_planes = num_planes;
     cores_per_plane = num_cores / num_planes;
+    core_shift = $clog2(num_cores);
     core_min = new[num_cores];
     core_max = new[num_cores];
     core_weight = new[num_cores];
@@ -333,6 +379,14 @@ class kpu_power_model;
     budget = ceiling_budget();
     budget_real = real'(budget);
     floor_flag = 1'b0;
+    residual = 0;
+    residual_ref = 0;
+    residual_real = 0.0;
+    residual_ref_real = 0.0;
+    usable_sum = 0;
+    unheld = num_cores;
+    usable_seen = 0;
+    hold_due = 1'b0;
     for (int n = 0; n < num_cores; n++) caps[n] = 255;
     last_run_valid = 1'b0;
     last_run_budget = 0;
@@ -542,10 +596,51 @@ class kpu_power_model;
     return clamp_real(scaled, -real'(BURST_ERROR_MAX), real'(BURST_ERROR_MAX));
   endfunction
 
+  // RESIDUAL OF A THROTTLE EVENT
+  // Updated at every tick with U and the LONG_SHIFT k that formed the tick's
+  // averages, before the loops read it.
+  function void update_residual(int unheld_cores, int k);
+    longint level;
+    level = longint'(pwr_long) <<< 8;
+    if (unheld_cores == num_cores) begin
+      residual -= (residual + (longint'(1) << k) - 1) >>> k;
+      residual_ref = level + residual;
+      if (residual_ref > RESIDUAL_MAX) residual_ref = RESIDUAL_MAX;
+      residual_real *= 1.0 - 1.0 / real'(longint'(1) << k);
+      residual_ref_real = long_real + residual_real;
+    end else begin
+      residual = (residual_ref > level) ? residual_ref - level : 0;
+      residual_real = (residual_ref_real > long_real) ? residual_ref_real - long_real : 0.0;
+    end
+  endfunction
+
+  // An error that asks for more acts with the unheld share of the cores,
+  // and the sustained loop's only beyond the residual.
+  function longint usable_error(int l, longint e, int unheld_cores);
+    longint e1;
+    if (e <= 0) return e;
+    if (l != LOOP_SUSTAINED) return (e * unheld_cores + num_cores / 2) >>> core_shift;
+    e1 = e - (residual >>> 8);
+    if (e1 < 0) e1 = 0;
+    if (unheld_cores == num_cores) return e1;
+    return e1 + (((e - e1) * unheld_cores + num_cores / 2) >>> core_shift);
+  endfunction
+
+  function real usable_error_real(int l, real e, int unheld_cores);
+    real e1, share;
+    if (e <= 0.0) return e;
+    share = real'(unheld_cores) / real'(num_cores);
+    if (l != LOOP_SUSTAINED) return e * share;
+    e1 = e - residual_real;
+    if (e1 < 0.0) e1 = 0.0;
+    return e1 + (e - e1) * share;
+  endfunction
+
   // LOOPS
-  // Runs the loops of one tick on the averages just formed. chip_temp is -1
+  // Runs the loops of one tick on the averages just formed. a_sum is the
+  // usable sum A* and unheld_cores is U, -1 for all of them. chip_temp is -1
   // when no sensor is valid.
-  function void run_loops(bit at_interval, int a_sum, int chip_temp);
+  function void run_loops(bit at_interval, int a_sum, int chip_temp, int unheld_cores = -1);
     longint f, c, e[3], p[3];
     real e_real[3], p_real[3];
     bit ran[3];
@@ -554,7 +649,9 @@ class kpu_power_model;
     int chip;
     longint sp;
     real sp_real;
+    int u;
 
+    u = (unheld_cores < 0) ? num_cores : unheld_cores;
     f = floor_budget();
     c = ceiling_budget();
     chip = (chip_temp < 0) ? 1023 : chip_temp;
@@ -570,6 +667,10 @@ class kpu_power_model;
     e_real[LOOP_BURST] = burst_budget_error_real(clamp_real(real'(pl_burst) - sp_real, -32768.0,
                                                             32767.0));
     e_real[LOOP_TEMP] = real'(e[LOOP_TEMP]);
+    for (int l = 0; l < 3; l++) begin
+      e[l] = usable_error(l, e[l], u);
+      e_real[l] = usable_error_real(l, e_real[l], u);
+    end
 
     ran[LOOP_SUSTAINED] = at_interval;
     ran[LOOP_BURST] = 1'b1;
@@ -662,6 +763,44 @@ class kpu_power_model;
         if (d > worst_long_diff) worst_long_diff = d;
       end
     end
+  endfunction
+
+  function kpu_loop_state save_loops();
+    kpu_loop_state k;
+    k.integ = integ;
+    k.out = out;
+    k.pi_out = pi_out;
+    k.raw = raw;
+    k.budget = budget;
+    k.floor_flag = floor_flag;
+    k.hq = hq;
+    k.headroom = headroom;
+    k.headroom_real = headroom_real;
+    k.integ_real = integ_real;
+    k.out_real = out_real;
+    k.pi_out_real = pi_out_real;
+    k.budget_real = budget_real;
+    k.worst_budget_diff = worst_budget_diff;
+    k.worst_long_diff = worst_long_diff;
+    return k;
+  endfunction
+
+  function void restore_loops(kpu_loop_state k);
+    integ = k.integ;
+    out = k.out;
+    pi_out = k.pi_out;
+    raw = k.raw;
+    budget = k.budget;
+    floor_flag = k.floor_flag;
+    hq = k.hq;
+    headroom = k.headroom;
+    headroom_real = k.headroom_real;
+    integ_real = k.integ_real;
+    out_real = k.out_real;
+    pi_out_real = k.pi_out_real;
+    budget_real = k.budget_real;
+    worst_budget_diff = k.worst_budget_diff;
+    worst_long_diff = k.worst_long_diff;
   endfunction
 
   // Starts the double-precision copy from the fixed-point state, so that its
@@ -850,6 +989,69 @@ class kpu_power_model;
     end
   endfunction
 
+  // A move of A* reported by the hold source, a few cycles after its cycle,
+  // counts like a move of a sampled input on either side of the tick.
+  function void note_change_at(longint unsigned at);
+    longint unsigned apart;
+    if (at > input_change_cycle) input_change_cycle = at;
+    if (ticks.size() == 0 || ticks[$].uncertain) return;
+    apart = (at >= ticks[$].cycle) ? at - ticks[$].cycle : ticks[$].cycle - at;
+    if (apart <= GUARD) begin
+      ticks[$].uncertain = 1'b1;
+      uncertain_ticks++;
+    end
+  endfunction
+
+  // HOLD STATE OF A TICK
+  // Repeats the tick's run with its A* and U, and updates the residual.
+  function void finish_hold(longint unsigned now);
+    kpu_hold_tick h;
+    hold_due = 1'b0;
+    if (!hold_source.hold_of_tick(hold_cycle, h)) begin
+      if (!hold_missing_failed)
+        tb_fail($sformatf("cycle %0d: the scoreboard's model has no hold state for the tick at cycle %0d",
+                          now, hold_cycle));
+      hold_missing_failed = 1'b1;
+      h.usable = applied_sum;
+      h.unheld = num_cores;
+      h.uncertain = 1'b1;
+    end
+    usable_sum = h.usable;
+    unheld = h.unheld;
+    update_residual(h.unheld, hold_long_shift);
+    if (hold_ran) begin
+      restore_loops(hold_saved);
+      run_loops(hold_interval, h.usable, hold_chip, h.unheld);
+      if (report_due && report_at == hold_cycle + BUDGET_LATENCY) report_budget = budget;
+    end
+    if (ticks.size() == 0 || ticks[$].cycle != hold_cycle) return;
+    if (hold_ran) begin
+      ticks[$].budget = budget;
+      ticks[$].floor_hit = floor_flag;
+      ticks[$].headroom = headroom;
+      ticks[$].headroom_unclamped = hq;
+    end
+    ticks[$].usable_sum = h.usable;
+    ticks[$].unheld = h.unheld;
+    ticks[$].residual = residual;
+    if (loop_en != 0) hold_loop_ticks++;
+    if (!h.uncertain) return;
+    hold_unsure_ticks++;
+    if (hold_unsure_ticks <= 5)
+      tb_info($sformatf("tick at cycle %0d: the hold state depends on an open fault flag, so the tick is not compared",
+                        hold_cycle));
+    if (!ticks[$].uncertain) begin
+      ticks[$].uncertain = 1'b1;
+      uncertain_ticks++;
+    end
+    if (loop_en != 0 && hold_unsure_ticks > 2 && hold_unsure_ticks * 50 > hold_loop_ticks &&
+        !hold_share_failed) begin
+      hold_share_failed = 1'b1;
+      tb_fail($sformatf("cycle %0d: %0d of %0d ticks left uncertain by the hold state", now,
+                        hold_unsure_ticks, hold_loop_ticks));
+    end
+  endfunction
+
   // STEP
   // Advances the model over cycle `now`, whose inputs are in s.
   function void step(input kpu_power_sample s, input longint unsigned now);
@@ -858,12 +1060,22 @@ class kpu_power_model;
     bit [31:0] data, mask;
     longint sum, p;
     int temps[], vids[];
+    int window_long_shift;
 
     if (s.rst_n !== 1'b1) begin
       reset_state();
       return;
     end
     if (!synced) return;
+
+    // HOLD STATE FROM THE SCOREBOARD'S MODEL
+    if (hold_source != null) begin
+      if (hold_due && now >= hold_cycle + HOLD_LAG) finish_hold(now);
+      if (hold_source.usable_moved != usable_seen) begin
+        usable_seen = hold_source.usable_moved;
+        if (longint'(hold_source.usable_sum) + loop_margin < ceiling_budget()) note_change_at(usable_seen);
+      end
+    end
 
     // TIMEBASE AND COMMIT
     tick = (tick_count + 1 >= tick_cycles);
@@ -887,10 +1099,12 @@ class kpu_power_model;
     end
     if (s.chip_max != last_chip_view) note_change(now);
     last_chip_view = s.chip_max;
-    // The applied sum only matters while it can trigger tracking.
+    // The tracking sum only matters while it can trigger tracking. With a
+    // hold source that is A*, whose moves are taken above.
     sum = 0;
     for (int n = 0; n < num_cores; n++) sum += s.m_clk_ratio[8*n+:8];
-    if (sum != last_sum && longint'(sum) + loop_margin < ceiling_budget()) note_change(now);
+    if (hold_source == null && sum != last_sum && longint'(sum) + loop_margin < ceiling_budget())
+      note_change(now);
     last_sum = sum;
 
     last_seen_cycle = now;
@@ -916,6 +1130,7 @@ class kpu_power_model;
       cycle_acc = 0;
     end
 
+    window_long_shift = long_shift;
     alloc_en_before = alloc_en;
     if (commit_now) load_active();
 
@@ -927,6 +1142,19 @@ class kpu_power_model;
 
       // A tick inside a loop run is dropped, and the loops keep their outputs.
       ran = !run_seen || (now - last_run_cycle >= LOOP_GAP);
+      if (hold_source == null) begin
+        usable_sum = applied_sum;
+        unheld = num_cores;
+        update_residual(num_cores, window_long_shift);
+      end else begin
+        hold_due = 1'b1;
+        hold_cycle = now;
+        hold_interval = at_interval;
+        hold_ran = ran;
+        hold_chip = s.chip_max;
+        hold_long_shift = window_long_shift;
+        if (ran) hold_saved = save_loops();
+      end
       if (ran) begin
         run_loops(at_interval, applied_sum, s.chip_max);
         last_run_cycle = now;
@@ -950,6 +1178,9 @@ class kpu_power_model;
       t.headroom_unclamped = hq;
       t.uncertain = (now - input_change_cycle <= GUARD);
       if (t.uncertain) uncertain_ticks++;
+      t.usable_sum = usable_sum;
+      t.unheld = unheld;
+      t.residual = residual;
       ticks.push_back(t);
       if (ticks.size() > max_ticks_kept) void'(ticks.pop_front());
       last_tick_cycle = now;

@@ -86,6 +86,14 @@ typedef struct {
   int ratio[16];
 } kpu_table_change;
 
+// Usable sum and unheld cores at a tick of the power estimate
+typedef struct {
+  longint unsigned cycle;
+  int usable;     // A*
+  int unheld;     // U
+  bit uncertain;  // a fault flag left open changes h or w of some core
+} kpu_hold_tick;
+
 class kpu_refmodel;
 
   int num_cores;
@@ -191,6 +199,22 @@ class kpu_refmodel;
   int ratio_alt[];          // ratio with the plane's next ceiling, while its window is open
   int d_out[];              // desired ratio behind ratio_out
   int power_cap[];
+
+  // EVENT HOLD, PER CORE
+  // hold_cap holds the own cap registered with T, with the event flag at bit
+  // 9. The pipe carries it with the catch-up compare at bit 8 to the cycle
+  // whose m_clk_ratio it is behind.
+  int hold_cap[];
+  int hold_pipe1[], hold_pipe2[];
+  bit hold[], hold_window[];
+  bit hold_alt[], window_alt[];  // with the other fault flag while one is open
+  bit hold_alt_on[];             // per plane
+  longint unsigned fault_open_until[];
+  bit hold_tick_last;
+  int usable_sum;                // A* of the latest cycle
+  longint unsigned usable_moved; // cycle in which A* last changed
+  kpu_hold_tick hold_records[$];
+  int unsigned hold_tick_count, hold_unsure_count;
 
   // POWER CAP EXPECTATION
   bit pcap_pending;
@@ -298,6 +322,15 @@ class kpu_refmodel;
     ratio_alt = new[num_cores];
     d_out = new[num_cores];
     power_cap = new[num_cores];
+    hold_cap = new[num_cores];
+    hold_pipe1 = new[num_cores];
+    hold_pipe2 = new[num_cores];
+    hold = new[num_cores];
+    hold_window = new[num_cores];
+    hold_alt = new[num_cores];
+    window_alt = new[num_cores];
+    hold_alt_on = new[num_planes];
+    fault_open_until = new[num_planes];
     pcap_next = new[num_cores];
     droop_en = new[num_cores];
     droop_en_q = new[num_cores];
@@ -601,6 +634,13 @@ class kpu_refmodel;
       ratio_alt[c] = 8;
       d_out[c] = 8;
       power_cap[c] = 255;
+      hold_cap[c] = 255;
+      hold_pipe1[c] = 0;
+      hold_pipe2[c] = 0;
+      hold[c] = 1'b0;
+      hold_window[c] = 1'b0;
+      hold_alt[c] = 1'b0;
+      window_alt[c] = 1'b0;
       margin_reg[c] = 63;
       skip_state[c] = 1'b0;
       heavy_state[c] = 1'b0;
@@ -649,7 +689,13 @@ class kpu_refmodel;
       unc_until[z] = 0;
       vid_moved[z] = 0;
       idle_step[z] = 0;
+      hold_alt_on[z] = 1'b0;
+      fault_open_until[z] = 0;
     end
+    hold_tick_last = 1'b0;
+    usable_sum = 0;
+    usable_moved = 0;
+    hold_records.delete();
     path_vid = vf_vid;
     path_ratio = vf_ratio;
     table_queue.delete();
@@ -685,6 +731,9 @@ class kpu_refmodel;
     bit [31:0] data;
     bit [31:0] mask;
     int hot_count;
+    int top_seen, top_next;
+    bit fault_main[KPU_MAX_PLANES], fault_alt[KPU_MAX_PLANES];
+    int usable_total, unheld;
 
     step_no++;
     if (s.rst_n !== 1'b1) begin
@@ -715,11 +764,16 @@ class kpu_refmodel;
         passed_count[z] = 0;
       end
     end
+    // Point 15 behind this sample's ratios, and the one that the own cap
+    // takes now, which reaches the sequencer one step before the ceiling path
+    top_seen = path_ratio[15];
     while (table_queue.size() > 0 && table_queue[0].at <= step_no) begin
       path_vid = table_queue[0].vid;
       path_ratio = table_queue[0].ratio;
       void'(table_queue.pop_front());
     end
+    top_next = (table_queue.size() > 0 && table_queue[0].at <= step_no + 1) ?
+        table_queue[0].ratio[15] : path_ratio[15];
 
     // TIMEBASE
     tick = (tick_count + 1 >= tick_cycles);
@@ -737,6 +791,16 @@ class kpu_refmodel;
     // covers this cycle's ratio.
     if (dvfs_unit) dvfs_step(s, tick);
 
+    // FAULT FLAG OF THE CEILING
+    // The sequencer's fault flag is only known to a few cycles, so h and w
+    // are also formed with the other value while it may still differ.
+    for (int z = 0; z < num_planes; z++) begin
+      fault_main[z] = dvfs_unit && pl_state[z] == DV_FAULT;
+      fault_alt[z] = (step_no <= fault_open_until[z]) ? !fault_main[z] : fault_main[z];
+    end
+    usable_total = 0;
+    unheld = 0;
+
     // RESOLVER
     for (int z = 0; z < num_planes; z++) extra_ceilings(z);
     for (int c = 0; c < num_cores; c++) begin
@@ -745,7 +809,30 @@ class kpu_refmodel;
       int td;
       int cause;
       bit heavy_on;
+      int own, event_ratio, event_duty;
       z = c / cores_per_plane;
+
+      // event hold of this sample's cycle
+      // The ceiling is below D exactly when the port shows less than D, and
+      // then the port shows the ceiling.
+      begin
+        int pend, seen;
+        bit level;
+        pend = hold_pipe2[c];
+        seen = int'(s.m_clk_ratio[c*8+:8]);
+        level = pend[8] && (seen == d_out[c] || seen >= top_seen);
+        hold[c] = pend[9] || (hold[c] && !(level || (pend[8] && fault_main[z])));
+        hold_window[c] = hold[c] || (hold_window[c] && !hold_tick_last);
+        if (hold_alt_on[z]) begin
+          hold_alt[c] = pend[9] || (hold_alt[c] && !(level || (pend[8] && fault_alt[z])));
+          window_alt[c] = hold_alt[c] || (window_alt[c] && !hold_tick_last);
+        end else begin
+          hold_alt[c] = hold[c];
+          window_alt[c] = hold_window[c];
+        end
+        usable_total += hold[c] ? pend[7:0] : seen;
+        if (!hold_window[c]) unheld++;
+      end
 
       d_out[c] = d_ratio[c];
       ratio_out[c] = min2(d_ratio[c], ceil_ratio(ceil_cur[z]));
@@ -762,30 +849,47 @@ class kpu_refmodel;
       raise_rule(tn_ratio[c], hyst, dn_ratio[c], rn_count[c], rn_low[c]);
       raise_rule(t_duty[c], 0, d_duty[c], u_count[c], u_low[c]);
 
+      // catch-up compare of the old T with the new D, on its way to h
+      begin
+        bit level;
+        level = (t_ratio[c] <= d_ratio[c] ||
+                 (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255)) && t_duty[c] <= d_duty[c];
+        hold_pipe2[c] = hold_pipe1[c];
+        hold_pipe1[c] = hold_cap[c] | (level ? 256 : 0);
+      end
+
       // targets without and with the droop cap
-      tr = min2(sw_ratio[c], power_cap[c]);
-      td = sw_duty[c];
+      event_ratio = 255;
+      event_duty = 32;
       if (ext) begin
-        tr = min2(tr, cap_prochot_ratio);
-        td = min2(td, cap_prochot_duty);
+        event_ratio = min2(event_ratio, cap_prochot_ratio);
+        event_duty = min2(event_duty, cap_prochot_duty);
       end
       if (vr_active[z]) begin
-        tr = min2(tr, cap_vrhot_ratio);
-        td = min2(td, cap_vrhot_duty);
+        event_ratio = min2(event_ratio, cap_vrhot_ratio);
+        event_duty = min2(event_duty, cap_vrhot_duty);
       end
       if (thermal[z]) begin
-        tr = min2(tr, cap_thermal_ratio);
-        td = min2(td, cap_thermal_duty);
+        event_ratio = min2(event_ratio, cap_thermal_ratio);
+        event_duty = min2(event_duty, cap_thermal_duty);
       end
       if (trip) begin
-        tr = min2(tr, trip_ratio_q);
-        td = 0;
+        event_ratio = min2(event_ratio, trip_ratio_q);
+        event_duty = 0;
       end
+      tr = min2(sw_ratio[c], power_cap[c]);
+      own = min2(tr, top_next);
+      tr = min2(tr, event_ratio);
+      td = min2(sw_duty[c], event_duty);
       tn_ratio[c] = tr;
       heavy_on = droop_unit && heavy_state[c];
-      if (heavy_on) tr = min2(tr, droop_ratio);
+      if (heavy_on) begin
+        tr = min2(tr, droop_ratio);
+        event_ratio = min2(event_ratio, droop_ratio);
+      end
       t_ratio[c] = tr;
       t_duty[c] = td;
+      hold_cap[c] = own | ((event_ratio < own || event_duty < sw_duty[c]) ? 512 : 0);
 
       // cause bits of the sources that set T or the target duty
       cause = 0;
@@ -798,6 +902,8 @@ class kpu_refmodel;
       if (trip && caps_target(trip_ratio_q, 0, tr, td)) cause |= 8'h40;
       t_cause[c] = cause;
     end
+
+    hold_step(tick, usable_total, unheld);
 
     // DROOP
     for (int c = 0; c < num_cores; c++) begin
@@ -1010,6 +1116,57 @@ class kpu_refmodel;
   function bit [31:0] plane_state_word(int plane);
     return {3'd0, pl_state[plane] == DV_FAULT, 4'(pl_state[plane]), 8'(ceil_value(plane)),
             8'(safe_vid[plane]), 8'(ack_vid[plane])};
+  endfunction
+
+  // EVENT HOLD
+  localparam int FAULT_OPEN = 6;  // steps in which the fault flag may still differ
+  localparam int HOLD_TICKS_KEPT = 8;
+
+  function void open_fault_flag(int z);
+    fault_open_until[z] = step_no + FAULT_OPEN;
+    hold_alt_on[z] = 1'b1;
+  endfunction
+
+  // A* and U of a tick, and the end of a plane's second branch once the
+  // flag is settled and both branches agree.
+  function void hold_step(bit tick, int usable_total, int unheld);
+    bit unsure;
+    if (usable_total != usable_sum) begin
+      usable_sum = usable_total;
+      usable_moved = now;
+    end
+    unsure = config_lost;
+    for (int z = 0; z < num_planes; z++) begin
+      bit same;
+      if (!hold_alt_on[z]) continue;
+      same = 1'b1;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+        if (hold_alt[c] != hold[c] || window_alt[c] != hold_window[c]) same = 1'b0;
+      if (!same) unsure = 1'b1;
+      else if (step_no > fault_open_until[z]) hold_alt_on[z] = 1'b0;
+    end
+    if (tick) begin
+      kpu_hold_tick t;
+      t.cycle = now;
+      t.usable = usable_total;
+      t.unheld = unheld;
+      t.uncertain = unsure;
+      hold_records.push_back(t);
+      if (hold_records.size() > HOLD_TICKS_KEPT) void'(hold_records.pop_front());
+      hold_tick_count++;
+      if (unsure) hold_unsure_count++;
+    end
+    hold_tick_last = tick;
+  endfunction
+
+  function bit hold_of_tick(longint unsigned cycle, output kpu_hold_tick t);
+    foreach (hold_records[i]) begin
+      if (hold_records[i].cycle == cycle) begin
+        t = hold_records[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // POWER CAPS
@@ -1260,6 +1417,7 @@ class kpu_refmodel;
     ack_vid[z] = min2(ack_vid[z], req_vid[z]);
     safe_vid[z] = ack_vid[z];
     pl_state[z] = DV_FAULT;
+    open_fault_flag(z);
     sts_vr_timeout = 1'b1;
     timeouts[z]++;
     ceiling_event(z, step_no, step_no + 2);
@@ -1450,6 +1608,7 @@ class kpu_refmodel;
         DV_FAULT: begin
           if (!sts_vr_timeout) begin
             pl_state[z] = DV_RELEASE;
+            open_fault_flag(z);
             wait_ticks[z] = 0;
           end
         end

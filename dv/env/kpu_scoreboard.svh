@@ -1,6 +1,7 @@
 class kpu_scoreboard;
 
   kpu_refmodel model;
+  kpu_power_model power;  // gives the commit cycle while the interrupt cannot
 
   bit enabled;               // compare outputs, not only track them
   int unsigned max_reports = 20;
@@ -47,7 +48,7 @@ class kpu_scoreboard;
     window.push_back(s);
     if (window.size() < 3) return;
 
-    commit_now = find_commit(window[0], window[1], window[2]);
+    commit_now = find_commit(window[0], window[1], window[2], now - 2);
     model.now = now - 2;
     model.checking = enabled;
     model.step(window[0], commit_now);
@@ -59,13 +60,15 @@ class kpu_scoreboard;
 
   // COMMIT DETECTION
   // A commit in cycle n sets COMMIT_DONE at the edge ending it, and the
-  // registered interrupt follows one cycle later.
+  // registered interrupt follows one cycle later. While the interrupt cannot
+  // show it, the power model's own commit cycle is taken.
   function bit find_commit(input kpu_port_sample now_s, input kpu_port_sample next_s,
-                           input kpu_port_sample after_s);
+                           input kpu_port_sample after_s, input longint unsigned at);
     bit rise;
     if (!model.synced || now_s.rst_n !== 1'b1 || next_s.rst_n !== 1'b1) return 1'b0;
     rise = (after_s.irq === 1'b1) && (next_s.irq === 1'b0);
     if (model.pending && !model.commit_observable()) begin
+      if (power != null && power.synced) return power.commits > 0 && power.last_commit_cycle == at;
       model.config_lost = 1'b1;
       return 1'b0;
     end

@@ -16,6 +16,20 @@
   localparam int NEED_LAG = 4;
 `endif
 
+  // The power model repeats each tick's loop run with the usable sum and the
+  // unheld cores that this model forms two cycles later, and gives this
+  // model the commits that the interrupt does not show.
+  initial begin
+    tb_top.pwr_model.hold_source = sb.model;
+    sb.power = tb_top.pwr_model;
+  end
+
+  final begin
+    if (tb_top.pwr_model.hold_loop_ticks != 0)
+      tb_info($sformatf("hold state: %0d of %0d ticks with a loop enabled left uncertain",
+                        tb_top.pwr_model.hold_unsure_ticks, tb_top.pwr_model.hold_loop_ticks));
+  end
+
   initial begin
     int on;
     sb.model.droop_unit = DROOP_IN_BUILD;
