@@ -104,15 +104,34 @@ Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
             per plane the lowest of the PROCHOT, VRHOT, thermal and
-            THERMTRIP caps with flags of which ones set it
-1           target ratio T, target duty TD, no-droop target T'
+            THERMTRIP caps with flags of which ones set it, the ceiling,
+            its top flag and the ratio of accepted point 15
+1           target ratio T, target duty TD, no-droop target T', event
+            flag (an event ratio cap below the own cap, or an event duty
+            cap below the software duty), own cap (lowest of power cap,
+            software cap and point 15)
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
-            ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``
+            ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
+            event hold bit h, window bit w, usable ratio (own cap while h
+            is set, else the applied ratio)
 3           ``core_clk_en`` in ``kpu_duty``
 ==========  ====================================================================
 
 The skip path has one register in the resolver, so the droop budget of three
 cycles is the droop unit's port register, its state register and this one.
+
+The event hold bit h of each core is set from the stage 1 event flag and
+cleared once the core has caught up. The catch-up test compares T with the
+next D, beside the ceiling compare of ``m_clk_ratio``, because the raise
+rule itself compares T with the present D. The sequencer registers a top
+flag per plane with its ceiling register, set when the next ceiling is at
+or above the ratio of accepted point 15 or the next state is the fault
+state, and the point 15 ratio with it. The flag, the own cap and the
+ceiling therefore always come from one table. The window bit w takes h and
+is cleared by the timebase tick, which reaches every slice without a
+register so that w of the tick cycle closes the window. The usable ratio
+and w go to the loop unit, which sums the first and counts the clear
+second at the tick.
 
 Droop path
 ~~~~~~~~~~
@@ -273,6 +292,47 @@ beside the PI output in the burst loop's output phase: the integrator less
 with the KP product, like the compares with F and C. The applied sum and the
 floor and ceiling budgets come from pipelined adder trees of eight inputs per
 stage.
+
+The usable sum A* comes from the adder tree that summed the applied ratios
+before, now fed with the resolver's usable ratios, and U from an adder tree
+over the clear window bits with the same stages, both in
+``kpu_loop_hold``. A copy of the tick delayed by the tree's stages (three
+in the large build, two in the small one) samples U at every tick for the
+residual, and the run's step of the same delay holds A* and U for the
+loops when the tick is taken. The loops run with the errors below in place
+of the old ones, so the multiplier operands, the products and the phases of
+the run are unchanged. ``NUM_CORES`` must be a power of two, which both
+builds are, and any other size fails at elaboration.
+
+=======  ==================================================================
+Cycle    Step
+=======  ==================================================================
+10       residual d, with the sustained error e and PWR_LONG
+11       reference Lr, e1 = max(0, e - (d >> 8)) and min(e, d >> 8)
+12       min(e, d >> 8) times U
+13       e' of the sustained loop
+14       sustained error register
+31       temperature error e, from the configuration of this cycle
+32       e times U, the halved error quotient times U, and the quotient's
+         low bit plus N / 2
+33       e' of the burst loop (in place of eb) and the temperature error
+         register
+=======  ==================================================================
+
+The residual and its reference are 32 bits and are updated at every
+averages of the power estimate, with U and ``LONG_SHIFT`` sampled at the
+tick of the same window. The decay step ``(d + 2^k - 1) >> k`` is formed
+as d shifted by k plus one when any bit shifted out is set, and it is
+registered in every cycle, so the update at the averages is one subtract.
+The rounded burst magnitude is the halved quotient plus its low bit, so its
+product with U is formed from the halved quotient beside the rounding, and
+the low bit times U joins N / 2 as the one addend of the last add. A
+saturated magnitude takes ``(32767 * U + N / 2) >> log2(N)``, which is
+registered from U in every cycle. Each of the three errors has its own 16
+by 8 multiplier with registered operands and product. The temperature
+error is now taken two cycles before its register is written, which only
+matters for a run that a commit at a dropped tick crosses, and its budget
+is not specified.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~

@@ -54,6 +54,8 @@ module kpu_dvfs_formal #(
       .m_vr_req        (m_vr_req),
       .m_vr_ack        (m_vr_ack),
       .plane_ceiling   (plane_ceiling),
+      .plane_ceiling_top(),
+      .plane_top_ratio (),
       .plane_vid       (plane_vid),
       .plane_state     (),
       .floor_ratio     (),

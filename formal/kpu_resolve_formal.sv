@@ -12,6 +12,9 @@ module kpu_resolve_formal (
     input wire       droop_heavy,
     input wire [7:0] power_ratio,
     input wire [7:0] plane_ceiling,
+    input wire       plane_ceiling_top,
+    input wire [7:0] plane_top_ratio,
+    input wire       tick,
     input wire       m_clk_ack,
 
     input wire [ 7:0] cfg_prochot_ratio,
@@ -34,6 +37,8 @@ module kpu_resolve_formal (
 
   wire [7:0] m_clk_ratio;
   wire [5:0] core_duty;
+  wire [7:0] usable_ratio;
+  wire       core_window;
 
   kpu_resolve #(
       .NUM_CORES (1),
@@ -50,6 +55,9 @@ module kpu_resolve_formal (
       .droop_heavy      (droop_heavy),
       .power_ratio      (power_ratio),
       .plane_ceiling    (plane_ceiling),
+      .plane_ceiling_top(plane_ceiling_top),
+      .plane_top_ratio  (plane_top_ratio),
+      .tick             (tick),
       .m_clk_ack        (m_clk_ack),
       .cfg_prochot_ratio(cfg_prochot_ratio),
       .cfg_prochot_duty (cfg_prochot_duty),
@@ -68,11 +76,14 @@ module kpu_resolve_formal (
       .core_skip        (),
       .core_cause       (),
       .plane_need_ratio (),
-      .core_settled     ()
+      .core_settled     (),
+      .usable_ratio     (usable_ratio),
+      .core_window      (core_window)
   );
 
   wire [7:0] desired_ratio = dut.g_plane[0].g_core[0].u_slice.desired_ratio_reg;
   wire [5:0] desired_duty = dut.g_plane[0].g_core[0].u_slice.desired_duty_reg;
+  wire       hold = dut.g_plane[0].g_core[0].u_slice.hold_reg;
 
   // RESET IN THE FIRST CYCLE
   reg        first = 1'b1;
@@ -130,6 +141,39 @@ module kpu_resolve_formal (
           cfg_sw_duty, NO_DUTY_CAP)
   );
 
+  // EVENT HOLD
+  // An event cap below the own cap, or an event duty cap below the
+  // software duty, sets h with the ratio that it caps.
+  function [5:0] clamp_duty;
+    input [5:0] duty;
+    begin
+      clamp_duty = (duty > NO_DUTY_CAP) ? NO_DUTY_CAP : duty;
+    end
+  endfunction
+
+  wire [7:0] own_cap = lower_ratio(plane_top_ratio, lower_ratio(power_ratio, cfg_sw_ratio));
+  wire [7:0] event_cap = lower_ratio(
+      lower_ratio(prochot_cap, vrhot_cap), lower_ratio(lower_ratio(thermal_cap, trip_cap), droop_cap)
+  );
+  wire [5:0] event_duty = lower_duty(
+      lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
+      lower_duty(clamp_duty(thermal_duty_cap), trip_duty_cap)
+  );
+  wire held = (event_cap < own_cap) || (event_duty < clamp_duty(cfg_sw_duty));
+
+  reg [1:LATENCY] held_back;
+  reg [7:0] own_cap_back[1:LATENCY];
+  integer held_step;
+
+  always @(posedge clk) begin
+    held_back[1]    <= held;
+    own_cap_back[1] <= own_cap;
+    for (held_step = 2; held_step <= LATENCY; held_step = held_step + 1) begin
+      held_back[held_step]    <= held_back[held_step-1];
+      own_cap_back[held_step] <= own_cap_back[held_step-1];
+    end
+  end
+
   // CAPS THREE CYCLES BACK, CEILING TWO
   reg [7:0] ratio_cap_back[1:LATENCY];
   reg [5:0] duty_cap_back[1:LATENCY];
@@ -167,7 +211,10 @@ module kpu_resolve_formal (
       if (ratio_cap_back[LATENCY] < desired_ratio_prev) assert (m_clk_ratio == ratio_bound);
       if (ratio_cap_back[LATENCY] < ratio_prev) assert (m_clk_ratio == ratio_bound);
       if (duty_cap_back[LATENCY] < desired_duty_prev) assert (core_duty == duty_cap_back[LATENCY]);
+      if (held_back[LATENCY]) assert (hold && core_window && usable_ratio == own_cap_back[LATENCY]);
     end
+    if (!first && !hold) assert (usable_ratio == m_clk_ratio);
+    if (!first && hold) assert (core_window);
   end
 
 endmodule

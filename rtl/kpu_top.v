@@ -168,6 +168,10 @@ module kpu_top #(
   wire [NUM_CORES-1:0] droop_heavy;
   wire [NUM_CORES-1:0] evt_droop_heavy;
   wire [NUM_PLANES*RATIO_W-1:0] plane_ceiling;
+  wire [NUM_PLANES-1:0] plane_ceiling_top;
+  wire [NUM_PLANES*RATIO_W-1:0] plane_top_ratio;
+  wire [NUM_CORES*RATIO_W-1:0] usable_ratio;
+  wire [NUM_CORES-1:0] core_window;
   wire [NUM_PLANES*VID_W-1:0] plane_vid;
   wire [NUM_PLANES*32-1:0] plane_state;
   wire [RATIO_W-1:0] floor_ratio;
@@ -426,6 +430,9 @@ module kpu_top #(
       .droop_heavy      (droop_heavy),
       .power_ratio      (power_ratio),
       .plane_ceiling    (plane_ceiling),
+      .plane_ceiling_top(plane_ceiling_top),
+      .plane_top_ratio  (plane_top_ratio),
+      .tick             (tick),
       .m_clk_ack        (m_clk_ack),
       .cfg_prochot_ratio(cfg_prochot_ratio),
       .cfg_prochot_duty (cfg_prochot_duty),
@@ -444,7 +451,9 @@ module kpu_top #(
       .core_skip        (core_skip),
       .core_cause       (core_cause),
       .plane_need_ratio (plane_need_ratio),
-      .core_settled     (core_settled)
+      .core_settled     (core_settled),
+      .usable_ratio     (usable_ratio),
+      .core_window      (core_window)
   );
 
   // DUTY-CYCLE MODULATORS
@@ -483,29 +492,31 @@ module kpu_top #(
       .NUM_CORES (NUM_CORES),
       .NUM_PLANES(NUM_PLANES)
   ) u_dvfs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .tick            (tick),
-      .commit          (commit),
-      .cfg_vf_vid      (cfg_vf_vid),
-      .cfg_vf_ratio    (cfg_vf_ratio),
-      .cfg_dvfs_hold   (cfg_dvfs_hold),
-      .cfg_dvfs_timeout(cfg_dvfs_timeout),
-      .sts_vr_timeout  (sts_value[STS_VR_TIMEOUT]),
-      .plane_need_ratio(plane_need_ratio),
-      .core_settled    (core_settled),
-      .m_clk_ratio     (m_clk_ratio),
-      .m_vr_ack        (m_vr_ack),
-      .m_vr_vid        (m_vr_vid),
-      .m_vr_req        (m_vr_req),
-      .plane_ceiling   (plane_ceiling),
-      .plane_vid       (plane_vid),
-      .plane_state     (plane_state),
-      .floor_ratio     (floor_ratio),
-      .evt_vf_reject   (evt_vf_reject),
-      .evt_vr_timeout  (evt_vr_timeout),
-      .evt_dvfs_raised (evt_dvfs_raised),
-      .evt_dvfs_lowered(evt_dvfs_lowered)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tick             (tick),
+      .commit           (commit),
+      .cfg_vf_vid       (cfg_vf_vid),
+      .cfg_vf_ratio     (cfg_vf_ratio),
+      .cfg_dvfs_hold    (cfg_dvfs_hold),
+      .cfg_dvfs_timeout (cfg_dvfs_timeout),
+      .sts_vr_timeout   (sts_value[STS_VR_TIMEOUT]),
+      .plane_need_ratio (plane_need_ratio),
+      .core_settled     (core_settled),
+      .m_clk_ratio      (m_clk_ratio),
+      .m_vr_ack         (m_vr_ack),
+      .m_vr_vid         (m_vr_vid),
+      .m_vr_req         (m_vr_req),
+      .plane_ceiling    (plane_ceiling),
+      .plane_ceiling_top(plane_ceiling_top),
+      .plane_top_ratio  (plane_top_ratio),
+      .plane_vid        (plane_vid),
+      .plane_state      (plane_state),
+      .floor_ratio      (floor_ratio),
+      .evt_vf_reject    (evt_vf_reject),
+      .evt_vr_timeout   (evt_vr_timeout),
+      .evt_dvfs_raised  (evt_dvfs_raised),
+      .evt_dvfs_lowered (evt_dvfs_lowered)
   );
 
   // POWER ESTIMATOR
@@ -596,10 +607,13 @@ module kpu_top #(
       .chip_max_valid  (chip_max_valid),
       .m_clk_ratio     (m_clk_ratio),
       .core_clk_en     (core_clk_en),
+      .usable_ratio    (usable_ratio),
+      .core_window     (core_window),
       .cfg_loop_en     (cfg_loop_en),
       .cfg_pl_sustained(cfg_pl_sustained),
       .cfg_pl_burst    (cfg_pl_burst),
       .cfg_short_shift (cfg_short_shift),
+      .cfg_long_shift  (cfg_long_shift),
       .cfg_temp_target (cfg_temp_target),
       .cfg_kp          (cfg_kp),
       .cfg_ki          (cfg_ki),

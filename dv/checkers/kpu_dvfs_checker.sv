@@ -14,6 +14,8 @@ module kpu_dvfs_checker #(
     input logic [   NUM_PLANES-1:0] m_vr_req,
     input logic [   NUM_PLANES-1:0] vr_ack,
     input logic [ NUM_PLANES*8-1:0] plane_ceiling,
+    input logic [   NUM_PLANES-1:0] plane_ceiling_top,
+    input logic [ NUM_PLANES*8-1:0] plane_top_ratio,
     input logic [ NUM_PLANES*8-1:0] plane_vid,
     input logic [NUM_PLANES*32-1:0] plane_state,
     input logic [              7:0] floor_ratio,
@@ -99,6 +101,18 @@ module kpu_dvfs_checker #(
   a_ack_sync_reset :
   assert property (rst_n && run == '0 |-> &vr_ack)
   else $error("acknowledge synchronizer did not reset high");
+
+  // The point 15 ratio and the flag that the ceiling cannot rise are
+  // registered with the ceiling, one cycle after the model table.
+  logic [7:0] table_top_prev;
+
+  always_ff @(posedge clk) begin
+    table_top_prev <= table_ratio[8*(Points-1)+:8];
+  end
+
+  a_top_ratio :
+  assert property (rst_n && run >= 1 |-> plane_top_ratio == {NUM_PLANES{table_top_prev}})
+  else $error("point 15 ratio to the resolver differs from the table's %0d", table_top_prev);
 
   a_floor_ratio :
   assert property (floor_ratio == table_ratio[7:0])
@@ -187,6 +201,19 @@ module kpu_dvfs_checker #(
     assert property (rst_n && run >= 1 |-> ceiling == limit_prev1)
     else
       $error("plane %0d: ceiling %0d, table allows %0d at safe VID", plane, ceiling, limit_prev1);
+
+    a_ceiling_top :
+    assert property (plane_ceiling_top[plane] ==
+        (ceiling >= plane_top_ratio[8*plane+:8] || state == StateFault))
+    else
+      $error(
+          "plane %0d: top flag %0d with ceiling %0d, point 15 %0d, state %0d",
+          plane,
+          plane_ceiling_top[plane],
+          ceiling,
+          plane_top_ratio[8*plane+:8],
+          state
+      );
 
     a_boot_ceiling :
     assert property (!booted |-> ceiling == BootRatio)
@@ -379,6 +406,8 @@ bind kpu_dvfs kpu_dvfs_checker #(
     .m_vr_req        (m_vr_req),
     .vr_ack          (vr_ack),
     .plane_ceiling   (plane_ceiling),
+    .plane_ceiling_top(plane_ceiling_top),
+    .plane_top_ratio (plane_top_ratio),
     .plane_vid       (plane_vid),
     .plane_state     (plane_state),
     .floor_ratio     (floor_ratio),

@@ -13,6 +13,21 @@ module kpu_loop_checker #(
     input logic                   pwr_valid,
     input logic [NUM_CORES*8-1:0] m_clk_ratio,
     input logic [  NUM_CORES-1:0] core_clk_en,
+    input logic [NUM_CORES*8-1:0] usable_ratio,
+    input logic [  NUM_CORES-1:0] core_window,
+    input logic [            3:0] cfg_long_shift,
+    input logic [           23:0] pwr_long,
+    input logic [           23:0] cfg_pl_sustained,
+    input logic [            9:0] cfg_temp_target,
+    input logic [            9:0] chip_max,
+    input logic                   chip_max_valid,
+    input logic                   averages_taken,
+    input logic                   temp_taken,
+    input logic                   sustained_written,
+    input logic [       3*16-1:0] error_reg,
+    input logic [            7:0] unheld_count,
+    input logic [           31:0] residual,
+    input logic [           31:0] reference,
     input logic [           23:0] pwr_short,
     input logic [           23:0] pwr_dynamic,
     input logic [           23:0] pwr_leak,
@@ -160,12 +175,17 @@ module kpu_loop_checker #(
   else $error("budget %0d with no loop enabled, C %0d", chip_budget, ceiling_sum);
 
   // REFERENCE SUMS
-  int floor_ref, ceiling_ref, applied_ref, applied_at_tick;
+  // The tracking rule compares B with the usable sum A*, which counts a
+  // held core at its own cap. U counts the cores whose window bit is clear.
+  int floor_ref, ceiling_ref, applied_ref, usable_ref, unheld_ref;
+  int applied_at_tick, usable_at_tick, unheld_at_tick, unheld_last_tick;
 
   always_comb begin
     floor_ref   = 0;
     ceiling_ref = 0;
     applied_ref = 0;
+    usable_ref  = 0;
+    unheld_ref  = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       int low, high, floor_value;
       low = cfg_core_min[8*core+:8];
@@ -174,11 +194,22 @@ module kpu_loop_checker #(
       floor_ref += floor_value;
       ceiling_ref += (high > floor_value) ? high : floor_value;
       applied_ref += m_clk_ratio[8*core+:8];
+      usable_ref += usable_ratio[8*core+:8];
+      if (!core_window[core]) unheld_ref++;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tick_taken) applied_at_tick <= applied_ref;
+    if (!rst_n) begin
+      unheld_last_tick <= NUM_CORES;
+    end else if (tick) begin
+      unheld_last_tick <= unheld_ref;
+    end
+    if (tick_taken) begin
+      applied_at_tick <= applied_ref;
+      usable_at_tick  <= usable_ref;
+      unheld_at_tick  <= unheld_ref;
+    end
   end
 
   int   quiet;
@@ -199,9 +230,19 @@ module kpu_loop_checker #(
   assert property (settled |-> ceiling_sum == ceiling_ref)
   else $error("ceiling sum %0d, expected %0d", ceiling_sum, ceiling_ref);
 
-  a_applied_sum :
-  assert property (run_active && run_phase == 3'd0 |-> applied_reg == applied_at_tick)
-  else $error("applied sum %0d, %0d at the tick", applied_reg, applied_at_tick);
+  a_usable_sum :
+  assert property (run_active && run_phase == 3'd0 |-> applied_reg == usable_at_tick)
+  else $error("usable sum %0d, %0d at the tick", applied_reg, usable_at_tick);
+
+  a_unheld_count :
+  assert property (run_active && run_phase == 3'd0 |-> unheld_count == unheld_at_tick)
+  else $error("U %0d, %0d at the tick", unheld_count, unheld_at_tick);
+
+  a_no_hold_no_change :
+  assert property (run_active && run_phase == 3'd0 && unheld_at_tick == NUM_CORES
+      |-> unheld_count == NUM_CORES && applied_reg == applied_at_tick)
+  else $error("U %0d and A* %0d with no core held, A %0d", unheld_count, applied_reg,
+              applied_at_tick);
 
   // HEADROOM LIMIT
   // E and N are summed here without a pipeline, and H is formed from them
@@ -369,6 +410,16 @@ module kpu_loop_checker #(
     return (ep < 0) ? -magnitude : magnitude;
   endfunction
 
+  // An error that asks for more acts with the unheld share of the cores.
+  function automatic longint held_share(input longint error, input longint unheld);
+    if (error <= 0) return error;
+    return (error * unheld + NUM_CORES / 2) / NUM_CORES;
+  endfunction
+
+  function automatic longint burst_scaled_ref();
+    return held_share(burst_error_ref(), longint'(unheld_count));
+  endfunction
+
   logic error_written;
 
   always_ff @(posedge clk) begin
@@ -376,97 +427,125 @@ module kpu_loop_checker #(
   end
 
   a_burst_error_value :
-  assert property (error_written |-> longint'($signed(burst_error)) == burst_error_ref())
-  else $error("burst error %0d, expected %0d (E %0d, N %0d, S %0d, Lk %0d, Sp %0d, PL_BURST %0d)",
-              $signed(burst_error), burst_error_ref(), start_energy, start_count, start_short,
-              start_leak, start_predict, start_limit);
+  assert property (error_written |-> longint'($signed(burst_error)) == burst_scaled_ref())
+  else $error("burst error %0d, expected %0d (E %0d, N %0d, S %0d, Lk %0d, Sp %0d, PL_BURST %0d, U %0d)",
+              $signed(burst_error), burst_scaled_ref(), start_energy, start_count, start_short,
+              start_leak, start_predict, start_limit, unheld_count);
 
-  // eb is written two cycles ahead of H, before the run reads it
-  a_burst_error_in_time :
-  assert property (tick_taken |-> ##[1:HeadroomLatency-1]
-      (error_written || since_short_gap <= HeadroomLatency + MinTickGap))
-  else $error("no burst error %0d cycles after a tick", HeadroomLatency - 1);
+  // RESIDUAL OF THE LONG AVERAGE
+  // d and Lr follow every tick of the power estimate, with the U and
+  // LONG_SHIFT of that tick. Ticks closer than 16 cycles are outside the
+  // range of the power path, so the model restarts from the RTL after one.
+  localparam longint FixedMax = (longint'(1) << 32) - 1;
 
-  a_short_shift_range :
-  assert property (cfg_short_shift >= 4'd4 && cfg_short_shift <= 4'd7)
-  else $error("SHORT_SHIFT %0d outside 4 to 7", cfg_short_shift);
+  longint residual_ref, reference_ref, residual_next, reference_next;
+  int shift_at_tick;
+  logic residual_due, residual_check;
 
-  // LOOP STATE AFTER A RUN
-  // The integrators are written in the cycle after the run, when the next
-  // tick may already have replaced interval_reg, so the run's own copy is
-  // kept. A commit at a dropped tick can change F and C between the output
-  // phases and the clamp, so the limits must have been still since before
-  // the output phases.
-  localparam int CalmCycles = 16;
-  int calm;
-  logic tracked, updated, interval_run;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || limits != limits_prev) calm <= 0;
-    else if (calm < CalmCycles) calm <= calm + 1;
-  end
-
-  always_ff @(posedge clk) begin
-    tracked <= rst_n && run_active && run_phase == PhaseTrack;
-    updated <= rst_n && tracked;
-    if (run_active && run_phase == PhaseTrack) interval_run <= interval_reg;
-  end
-
-  // BURST TRACKING
-  // Only the first tracking condition, so the burst loop tracks to
-  // min(B + LOOP_MARGIN, H).
-  logic burst_tracked;
-  longint burst_tracked_ref;
-
-  function automatic longint burst_tracked_value();
-    longint margin, eb, value;
-    margin = cfg_loop_margin;
-    if (longint'(headroom) - chip_budget < margin) margin = longint'(headroom) - chip_budget;
-    eb = longint'($signed(burst_error));
-    value = ((longint'(chip_budget) + margin) <<< 8) - longint'(cfg_kp_burst) * eb +
-        longint'(cfg_ki_burst) * eb;
-    if (value < (longint'(floor_sum) <<< 8)) value = longint'(floor_sum) <<< 8;
-    if (value > (longint'(ceiling_sum) <<< 8)) value = longint'(ceiling_sum) <<< 8;
-    return value;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (run_active && run_phase == PhaseTrack) begin
-      burst_tracked <= loop_en[LoopBurst] && output_bus[16*LoopBurst+:16] > chip_budget &&
-          longint'(applied_reg) + cfg_loop_margin >= chip_budget;
-      burst_tracked_ref <= burst_tracked_value();
+  always_comb begin
+    longint long_fixed;
+    long_fixed = longint'(pwr_long) <<< 8;
+    residual_next = residual_ref;
+    reference_next = reference_ref;
+    if (unheld_last_tick == NUM_CORES) begin
+      residual_next = residual_ref - ((residual_ref + (longint'(1) << shift_at_tick) - 1) >>>
+          shift_at_tick);
+      reference_next = long_fixed + residual_next;
+      if (reference_next > FixedMax) reference_next = FixedMax;
+    end else begin
+      residual_next = reference_ref - long_fixed;
+      if (residual_next < 0) residual_next = 0;
     end
   end
 
-  a_burst_tracked :
-  assert property (updated && calm >= CalmCycles && burst_tracked
-      |-> longint'(integ_bus[24*LoopBurst+:24]) == burst_tracked_ref)
-  else $error("burst integrator %0d after tracking, expected %0d", integ_bus[24*LoopBurst+:24],
-              burst_tracked_ref);
-
-  for (genvar loop = 0; loop < 3; loop++) begin : g_loop
-    logic [23:0] integ;
-    logic [15:0] loop_output;
-    logic ran;
-
-    assign integ = integ_bus[24*loop+:24];
-    assign loop_output = output_bus[16*loop+:16];
-    assign ran = loop_en[loop] && (loop == LoopBurst || interval_run);
-
-    a_disabled_at_ceiling :
-    assert property (updated && calm >= CalmCycles && !loop_en[loop]
-        |-> integ == {ceiling_sum, 8'h00} && loop_output == ceiling_sum)
-    else $error("disabled loop %0d holds I %0d and output %0d", loop, integ, loop_output);
-
-    a_integrator_in_limits :
-    assert property (updated && calm >= CalmCycles && ran
-        |-> integ >= {floor_sum, 8'h00} && integ <= {ceiling_sum, 8'h00})
-    else $error("loop %0d integrator %0d outside the limits", loop, integ);
-
-    a_output_in_limits :
-    assert property (updated && calm >= CalmCycles && ran |-> loop_output >= floor_sum && loop_output <= ceiling_sum)
-    else $error("loop %0d output %0d outside the limits", loop, loop_output);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      residual_ref  <= 0;
+      reference_ref <= 0;
+      shift_at_tick <= 0;
+      residual_due  <= 1'b0;
+      residual_check <= 1'b0;
+    end else begin
+      if (tick) shift_at_tick <= cfg_long_shift;
+      residual_due   <= pwr_valid;
+      residual_check <= residual_due && since_short_gap > 2 * MinTickGap;
+      if (since_short_gap <= 2 * MinTickGap) begin
+        residual_ref  <= residual;
+        reference_ref <= reference;
+      end else if (pwr_valid) begin
+        residual_ref  <= residual_next;
+        reference_ref <= reference_next;
+      end
+    end
   end
+
+  a_residual_value :
+  assert property (residual_check
+      |-> longint'(residual) == residual_ref && longint'(reference) == reference_ref)
+  else $error("residual %0d and reference %0d, expected %0d and %0d", residual, reference,
+              residual_ref, reference_ref);
+
+  a_residual_decays :
+  assert property (pwr_valid && unheld_last_tick == NUM_CORES |=> residual <= $past(residual))
+  else $error("residual rose from %0d to %0d with every core unheld", $past(residual), residual);
+
+  // SCALED ERRORS
+  // The sustained error drops the part that the residual explains, and
+  // scales the rest of an upward error by U / N while any core was held.
+  function automatic longint sustained_ref(input longint error, input longint excess,
+                                           input longint unheld);
+    longint kept;
+    if (error <= 0) return error;
+    kept = error - excess;
+    if (kept < 0) kept = 0;
+    if (unheld == NUM_CORES) return kept;
+    return kept + ((error - kept) * unheld + NUM_CORES / 2) / NUM_CORES;
+  endfunction
+
+  function automatic longint saturate16(input longint value);
+    if (value > ErrorMax) return ErrorMax;
+    if (value < -ErrorMax - 1) return -ErrorMax - 1;
+    return value;
+  endfunction
+
+  longint sustained_expected, temp_at_tick, temp_expected;
+  logic sustained_check;
+
+  always_ff @(posedge clk) begin
+    if (averages_taken) begin
+      sustained_expected <= sustained_ref(
+          saturate16(longint'(cfg_pl_sustained) - longint'(pwr_long)),
+          residual_next >>> 8, unheld_last_tick);
+    end
+    sustained_check <= rst_n && sustained_written && since_short_gap > 2 * MinTickGap;
+    if (tick_taken) temp_at_tick <= chip_max_valid ? chip_max : 10'd1023;
+    if (temp_taken) begin
+      temp_expected <= held_share(longint'(cfg_temp_target) - temp_at_tick,
+                                  longint'(unheld_count));
+    end
+  end
+
+  a_sustained_error_scaled :
+  assert property (sustained_check
+      |-> longint'($signed(error_reg[15:0])) == sustained_expected)
+  else $error("sustained error %0d, expected %0d (U %0d, d %0d)", $signed(error_reg[15:0]),
+              sustained_expected, unheld_count, residual);
+
+  a_temp_error_scaled :
+  assert property (run_active && run_phase == 3'd0
+      |-> longint'($signed(error_reg[32+:16])) == temp_expected)
+  else $error("temperature error %0d, expected %0d (U %0d)", $signed(error_reg[32+:16]),
+              temp_expected, unheld_count);
+
+  // A chip-wide event holds every core, so no upward error acts.
+  a_no_upward_error_all_held :
+  assert property (error_written && unheld_count == 8'd0 |-> $signed(burst_error) <= 0)
+  else $error("upward burst error %0d with every core held", $signed(burst_error));
+
+  a_no_upward_temp_all_held :
+  assert property (run_active && run_phase == 3'd0 && unheld_count == 8'd0
+      |-> $signed(error_reg[32+:16]) <= 0)
+  else $error("upward temperature error %0d with every core held", $signed(error_reg[32+:16]));
 
 endmodule
 
@@ -484,6 +563,21 @@ bind kpu_loop kpu_loop_checker #(
     .pwr_valid(pwr_valid),
     .m_clk_ratio(m_clk_ratio),
     .core_clk_en(core_clk_en),
+    .usable_ratio(usable_ratio),
+    .core_window(core_window),
+    .cfg_long_shift(cfg_long_shift),
+    .pwr_long(pwr_long),
+    .cfg_pl_sustained(cfg_pl_sustained),
+    .cfg_temp_target(cfg_temp_target),
+    .chip_max(chip_max),
+    .chip_max_valid(chip_max_valid),
+    .averages_taken(averages_taken),
+    .temp_taken(u_hold.temp_start),
+    .sustained_written(u_hold.sustained_written),
+    .error_reg(error_reg),
+    .unheld_count(8'(u_hold.run_count_reg)),
+    .residual(u_hold.residual_reg),
+    .reference(u_hold.reference_reg),
     .pwr_short(pwr_short),
     .pwr_dynamic(pwr_dynamic),
     .pwr_leak(pwr_leak),

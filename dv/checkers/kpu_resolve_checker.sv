@@ -4,11 +4,19 @@ module kpu_resolve_checker (
     input logic        rst_n,
     input logic        stage2_en,
     input logic [ 7:0] ceiling,
+    input logic        ceiling_top,
+    input logic [ 7:0] top_ratio,
+    input logic        tick,
     input logic [ 7:0] shared_ratio,
     input logic [ 5:0] shared_duty,
     input logic [ 3:0] shared_duty_cause,
     input logic [15:0] dwell_last,
     input logic [ 7:0] hyst,
+    input logic [ 7:0] droop_ratio,
+    input logic        droop_heavy,
+    input logic [ 7:0] power_ratio,
+    input logic [ 7:0] sw_ratio,
+    input logic [ 5:0] sw_duty,
     input logic        droop_skip,
     input logic [ 7:0] target_ratio,
     input logic [ 7:0] nodroop_target,
@@ -21,7 +29,10 @@ module kpu_resolve_checker (
     input logic [ 5:0] core_duty,
     input logic        core_skip,
     input logic [ 7:0] core_cause,
-    input logic        core_settled
+    input logic        core_settled,
+    input logic        hold,
+    input logic        window,
+    input logic [ 7:0] usable_ratio
 );
 
   localparam int CauseDroop = 0;
@@ -224,6 +235,79 @@ module kpu_resolve_checker (
   assert property (run >= 3 && ratio_held && ack_prev |-> core_settled)
   else $error("core_settled low after an acknowledge outside the window");
 
+
+  // EVENT HOLD
+  // The own cap and the event flag are formed here from the stage 0
+  // registers, and h two cycles later from the flag and the catch-up test
+  // of the cycle before.
+  logic [7:0] own_cap, event_ratio, own_cap_prev1, own_cap_prev2;
+  logic held, held_prev1, held_prev2;
+  logic [7:0] hyst_prev;
+  logic ceiling_top_prev, hold_prev, window_prev, tick_prev;
+
+  always_comb begin
+    own_cap = top_ratio;
+    if (power_ratio < own_cap) own_cap = power_ratio;
+    if (sw_ratio < own_cap) own_cap = sw_ratio;
+    event_ratio = shared_ratio;
+    if (droop_heavy && droop_ratio < event_ratio) event_ratio = droop_ratio;
+  end
+
+  assign held = event_ratio < own_cap || shared_duty < sw_duty;
+
+  always_ff @(posedge clk) begin
+    own_cap_prev1    <= own_cap;
+    own_cap_prev2    <= own_cap_prev1;
+    held_prev1       <= held;
+    held_prev2       <= held_prev1;
+    hyst_prev        <= hyst;
+    ceiling_top_prev <= ceiling_top;
+    hold_prev        <= hold;
+    window_prev      <= window;
+    tick_prev        <= tick;
+  end
+
+  // Caught up: the target of the cycle before does not count towards a
+  // raise of this D, the duty target is met, and the applied ratio is D or
+  // the ceiling cannot rise.
+  logic [7:0] rise_left;
+  logic caught_up;
+
+  assign rise_left = target_ratio_prev - desired_ratio;
+  assign caught_up = !(target_ratio_prev > desired_ratio &&
+      (rise_left >= hyst_prev || (&target_ratio_prev))) &&
+      target_duty_prev <= desired_duty && (m_clk_ratio == desired_ratio || ceiling_top_prev);
+
+  a_hold_on_event :
+  assert property (run >= 2 && held_prev2 |-> hold)
+  else $error("h clear while an event cap is below the own cap %0d", own_cap_prev2);
+
+  a_hold_until_caught_up :
+  assert property (run >= 2 && hold_prev && !caught_up |-> hold)
+  else $error("h cleared before the core caught up (T %0d, D %0d, ratio %0d)",
+              target_ratio_prev, desired_ratio, m_clk_ratio);
+
+  a_hold_released :
+  assert property (run >= 2 && hold_prev && caught_up && !held_prev2 |-> !hold)
+  else $error("h still set after the core caught up");
+
+  a_hold_has_reason :
+  assert property (run >= 2 && hold |-> held_prev2 || hold_prev)
+  else $error("h set with no event");
+
+  a_usable_when_clear :
+  assert property (!hold |-> usable_ratio == m_clk_ratio)
+  else $error("usable ratio %0d differs from m_clk_ratio %0d with h clear", usable_ratio,
+              m_clk_ratio);
+
+  a_usable_when_held :
+  assert property (run >= 2 && hold |-> usable_ratio == own_cap_prev2)
+  else $error("usable ratio %0d, own cap %0d with h set", usable_ratio, own_cap_prev2);
+
+  a_window :
+  assert property (run >= 1 |-> window == (hold || (window_prev && !tick_prev)))
+  else $error("window bit %0d, h %0d, tick %0d", window, hold, tick_prev);
+
 endmodule
 
 bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
@@ -231,11 +315,19 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .rst_n            (rst_n),
     .stage2_en        (stage2_en),
     .ceiling          (ceiling),
+    .ceiling_top      (ceiling_top),
+    .top_ratio        (top_ratio),
+    .tick             (tick),
     .shared_ratio     (shared_ratio),
     .shared_duty      (shared_duty),
     .shared_duty_cause(shared_duty_cause),
     .dwell_last       (dwell_last),
     .hyst             (hyst),
+    .droop_ratio      (droop_ratio),
+    .droop_heavy      (heavy_reg),
+    .power_ratio      (power_ratio_reg),
+    .sw_ratio         (sw_ratio_reg),
+    .sw_duty          (sw_duty_reg),
     .droop_skip       (droop_skip),
     .target_ratio     (target_ratio_reg),
     .nodroop_target   (nodroop_target_reg),
@@ -248,7 +340,10 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .core_duty        (core_duty),
     .core_skip        (core_skip),
     .core_cause       (core_cause),
-    .core_settled     (core_settled)
+    .core_settled     (core_settled),
+    .hold             (hold_reg),
+    .window           (window_reg),
+    .usable_ratio     (usable_ratio)
 );
 
 // Assertions on every core's caps, from the resolver inputs to its ratio and duty.

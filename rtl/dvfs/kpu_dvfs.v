@@ -26,6 +26,8 @@ module kpu_dvfs #(
     input  wire [  NUM_PLANES-1:0] m_vr_ack,
 
     output wire [NUM_PLANES*8-1:0] plane_ceiling,
+    output wire [NUM_PLANES-1:0] plane_ceiling_top,
+    output wire [NUM_PLANES*8-1:0] plane_top_ratio,
     output wire [NUM_PLANES*8-1:0] plane_vid,
     output wire [NUM_PLANES*32-1:0] plane_state,
     output wire [7:0] floor_ratio,
@@ -98,6 +100,8 @@ module kpu_dvfs #(
           .m_vr_req        (m_vr_req[plane]),
           .vr_ack          (vr_ack[plane]),
           .ceiling         (plane_ceiling[plane*RATIO_W+:RATIO_W]),
+          .ceiling_top     (plane_ceiling_top[plane]),
+          .top_ratio       (plane_top_ratio[plane*RATIO_W+:RATIO_W]),
           .ack_vid         (plane_vid[plane*VID_W+:VID_W]),
           .plane_state     (plane_state[plane*PLANE_STATE_W+:PLANE_STATE_W]),
           .evt_vr_timeout  (evt_vr_timeout[plane]),

@@ -24,6 +24,8 @@ module kpu_dvfs_plane #(
     input  wire       vr_ack,
 
     output wire [ 7:0] ceiling,
+    output wire        ceiling_top,     // ceiling cannot rise
+    output wire [ 7:0] top_ratio,       // accepted point 15
     output wire [ 7:0] ack_vid,
     output wire [31:0] plane_state,
     output wire        evt_vr_timeout,
@@ -102,14 +104,21 @@ module kpu_dvfs_plane #(
     ceiling_next = (booted_reg && allowed[0]) ? table_ceiling : BOOT_RATIO;
   end
 
-  wire             ceiling_moves = ceiling_next != ceiling_reg;
+  wire               ceiling_moves = ceiling_next != ceiling_reg;
+
+  // CEILING AT THE TOP
+  // Registered with the ceiling from the same table, so the resolver sees
+  // the flag, the point 15 ratio and the ceiling change together.
+  wire [RATIO_W-1:0] top_ratio_next = table_ratio[(VF_POINTS-1)*RATIO_W+:RATIO_W];
+  reg                ceiling_top_reg;
+  reg  [RATIO_W-1:0] top_ratio_reg;
 
   // CORE CHECK
   // One registered stage: every core acknowledged, outside its ignore
   // window and at or below the ceiling register.
-  wire [CORES-1:0] core_fits;
-  reg              plane_fits_reg;
-  reg  [AGE_W-1:0] ceiling_age_reg;
+  wire [  CORES-1:0] core_fits;
+  reg                plane_fits_reg;
+  reg  [  AGE_W-1:0] ceiling_age_reg;
 
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_core
@@ -318,6 +327,8 @@ module kpu_dvfs_plane #(
       ticks_reg         <= {WIDTH_W{1'b0}};
       clamp_reg         <= {CLAMP_W{1'b0}};
       fault_reg         <= 1'b0;
+      ceiling_top_reg   <= 1'b1;
+      top_ratio_reg     <= BOOT_RATIO;
       cleared_wait_reg  <= 1'b0;
       timeout_event_reg <= 1'b0;
       raised_event_reg  <= 1'b0;
@@ -333,6 +344,8 @@ module kpu_dvfs_plane #(
       booted_reg        <= booted_next;
       ticks_reg         <= ticks_next;
       fault_reg         <= state_next == ST_FAULT;
+      ceiling_top_reg   <= (ceiling_next >= top_ratio_next) || (state_next == ST_FAULT);
+      top_ratio_reg     <= top_ratio_next;
       cleared_wait_reg  <= cleared_wait_next;
       timeout_event_reg <= timeout_event_next;
       raised_event_reg  <= raised_event_next;
@@ -349,6 +362,8 @@ module kpu_dvfs_plane #(
   assign m_vr_vid = vid_reg;
   assign m_vr_req = req_reg;
   assign ceiling = ceiling_reg;
+  assign ceiling_top = ceiling_top_reg;
+  assign top_ratio = top_ratio_reg;
   assign ack_vid = ack_vid_reg;
   assign evt_vr_timeout = timeout_event_reg;
   assign evt_raised = raised_event_reg;

@@ -15,10 +15,13 @@ module kpu_loop #(
     chip_max_valid,
     m_clk_ratio,
     core_clk_en,
+    usable_ratio,
+    core_window,
     cfg_loop_en,
     cfg_pl_sustained,
     cfg_pl_burst,
     cfg_short_shift,
+    cfg_long_shift,
     cfg_temp_target,
     cfg_kp,
     cfg_ki,
@@ -73,6 +76,8 @@ module kpu_loop #(
   endfunction
 
   localparam [STEP_W-1:0] STEP_APPLIED = sum_stages(NUM_CORES);
+  localparam integer COUNT_W = $clog2(NUM_CORES) + 1;
+  localparam [STEP_W-1:0] STEP_TEMP = STEP_SETUP - 6'd2;  // temperature error taken
 
   input wire clk;
   input wire rst_n;
@@ -94,11 +99,16 @@ module kpu_loop #(
   input wire [NUM_CORES*RATIO_W-1:0] m_clk_ratio;
   input wire [NUM_CORES-1:0] core_clk_en;
 
+  // event hold from the resolver
+  input wire [NUM_CORES*RATIO_W-1:0] usable_ratio;
+  input wire [NUM_CORES-1:0] core_window;
+
   // active configuration
   input wire [LOOPS-1:0] cfg_loop_en;
   input wire [POWER_W-1:0] cfg_pl_sustained;
   input wire [POWER_W-1:0] cfg_pl_burst;
   input wire [3:0] cfg_short_shift;
+  input wire [3:0] cfg_long_shift;
   input wire [TEMP_W-1:0] cfg_temp_target;
   input wire [LOOPS*GAIN_W-1:0] cfg_kp;
   input wire [LOOPS*GAIN_W-1:0] cfg_ki;
@@ -179,7 +189,7 @@ module kpu_loop #(
       .SUM_W     (BUDGET_W)
   ) u_ratio_sum (
       .clk   (clk),
-      .values(m_clk_ratio),
+      .values(usable_ratio),
       .sum   (ratio_sum)
   );
 
@@ -217,7 +227,7 @@ module kpu_loop #(
     end
   end
 
-  // The ratio sum of the tick's cycle leaves its pipeline in this step.
+  // The usable sum of the tick's cycle leaves its pipeline in this step.
   always @(posedge clk) begin
     if (step_reg == STEP_APPLIED) begin
       applied_reg <= ratio_sum;
@@ -258,12 +268,63 @@ module kpu_loop #(
   wire averages_taken = pwr_valid && (step_reg != {STEP_W{1'b0}}) &&
       (step_reg <= STEP_AVERAGES_LAST);
 
+  // EVENT HOLD
+  // Every tick is delayed beside the sum pipelines, so the count of unheld
+  // cores is sampled from the tick's own cycle for the residual, and held
+  // for the run when the loops took the tick.
+  reg [STEP_APPLIED-1:0] tick_delay_reg;
+  wire [STEP_APPLIED-1:0] tick_delay_next;
+  wire tick_sampled = tick_delay_reg[STEP_APPLIED-1];
+  wire [COUNT_W-1:0] unheld_count;
+  wire sustained_written;
+  wire [ERROR_W-1:0] sustained_scaled;
+  wire [ERROR_W-1:0] temp_scaled;
+
+  generate
+    if (STEP_APPLIED == 6'd1) begin : g_delay_one
+      assign tick_delay_next = tick;
+    end else begin : g_delay_line
+      assign tick_delay_next = {tick_delay_reg[STEP_APPLIED-2:0], tick};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_delay_reg <= {STEP_APPLIED{1'b0}};
+    end else begin
+      tick_delay_reg <= tick_delay_next;
+    end
+  end
+
+  kpu_loop_hold #(
+      .NUM_CORES(NUM_CORES)
+  ) u_hold (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tick             (tick),
+      .tick_sampled     (tick_sampled),
+      .run_sampled      (step_reg == STEP_APPLIED),
+      .core_window      (core_window),
+      .cfg_long_shift   (cfg_long_shift),
+      .pwr_valid        (pwr_valid),
+      .pwr_long         (pwr_long),
+      .sustained_start  (averages_taken),
+      .sustained_error  (sustained_error),
+      .temp_start       (step_reg == STEP_TEMP),
+      .temp_error       (temp_error),
+      .unheld_count     (unheld_count),
+      .sustained_written(sustained_written),
+      .sustained_scaled (sustained_scaled),
+      .temp_scaled      (temp_scaled)
+  );
+
+  // Each error register takes the scaled error, so the run is unchanged.
   assign error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
-      averages_taken ? sustained_error : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
+      sustained_written ? sustained_scaled : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
   assign error_next[LOOP_BURST*ERROR_W+:ERROR_W] =
       burst_due ? burst_error : error_reg[LOOP_BURST*ERROR_W+:ERROR_W];
   assign error_next[LOOP_TEMP*ERROR_W+:ERROR_W] =
-      (step_reg == STEP_SETUP) ? temp_error : error_reg[LOOP_TEMP*ERROR_W+:ERROR_W];
+      (step_reg == STEP_SETUP) ? temp_scaled : error_reg[LOOP_TEMP*ERROR_W+:ERROR_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -330,9 +391,12 @@ module kpu_loop #(
   // BURST ERROR IN BUDGET UNITS
   // Started with the headroom limit, eb is ready by step 34 and read in
   // PHASE_BURST_ERROR.
-  kpu_loop_scale u_scale (
+  kpu_loop_scale #(
+      .NUM_CORES(NUM_CORES)
+  ) u_scale (
       .clk         (clk),
       .rst_n       (rst_n),
+      .unheld_count(unheld_count),
       .start       (headroom_start),
       .pwr_short   (pwr_short),
       .pwr_leak    (pwr_leak),

@@ -1,7 +1,10 @@
 // Burst error in budget units from the short average's power per unit of enabled ratio.
-module kpu_loop_scale (
+module kpu_loop_scale #(
+    parameter integer NUM_CORES = 128
+) (
     clk,
     rst_n,
+    unheld_count,
     start,
     pwr_short,
     pwr_leak,
@@ -33,6 +36,13 @@ module kpu_loop_scale (
   localparam [MAGNITUDE_W-1:0] NEGATIVE_MAX = 16'd32768;
   localparam [ERROR_W-1:0] ERROR_MAX = 16'd32767;
 
+  // scaling of a positive eb by U / N
+  localparam integer CORE_SHIFT = $clog2(NUM_CORES);
+  localparam integer UNHELD_W = CORE_SHIFT + 1;
+  localparam integer SCALED_W = ERROR_W + UNHELD_W;
+  localparam integer HALF_CORES = NUM_CORES / 2;
+  localparam [SCALED_W-1:0] CORES_HALF = HALF_CORES[SCALED_W-1:0];
+
   // PHASES
   // Counted from the cycle after the start, each named by the result
   // registered at its end.
@@ -49,6 +59,7 @@ module kpu_loop_scale (
 
   input wire clk;
   input wire rst_n;
+  input wire [UNHELD_W-1:0] unheld_count;  // U of the run, held through it
   input wire start;
 
   // averages taken at the start, window and prediction from the cycle after
@@ -265,13 +276,42 @@ module kpu_loop_scale (
     end
   end
 
+  // HELD SHARE
+  // A positive eb is scaled by U / N. Its rounded magnitude is the halved
+  // quotient plus the quotient's low bit, so the product is taken from the
+  // halved quotient beside the rounding, and the low bit joins the half
+  // unit of the rounding as one addend. The saturated magnitude has its
+  // own scaled value.
+  reg  [SCALED_W-1:0] half_product_reg;
+  reg  [SCALED_W-1:0] round_addend_reg;
+
+  // Both sums are below 2^23, and their low bits are the fraction that the
+  // rounding drops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [SCALED_W-1:0] max_scaled_reg;  // 32767 U + N / 2
+  wire [SCALED_W-1:0] scaled_sum = half_product_reg + round_addend_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SCALED_W-1:0] unheld_wide = {{ERROR_W{1'b0}}, unheld_count};
+  wire [SCALED_W-1:0] max_product = {1'b0, unheld_count, {(ERROR_W - 1) {1'b0}}} - unheld_wide;
+
+  always @(posedge clk) begin
+    max_scaled_reg <= max_product + CORES_HALF;
+    if (phase_reg == PH_ROUND) begin
+      half_product_reg <= {1'b0, quotient_reg[QUOTIENT_W-1:1]} * unheld_count;
+      round_addend_reg <= (quotient_reg[0] ? unheld_wide : {SCALED_W{1'b0}}) + CORES_HALF;
+    end
+  end
+
   // SIGN
   // With no power per unit a positive error saturates and a negative one
   // gives 0.
   wire error_zero = (magnitude_reg == {MAGNITUDE_W{1'b0}}) || (empty_reg && negative_reg);
+  wire error_max = empty_reg || saturated_reg || rounded_reg[QUOTIENT_W];
   wire [ERROR_W-1:0] magnitude_out = error_zero ? {ERROR_W{1'b0}} :
-      (empty_reg || saturated_reg || rounded_reg[QUOTIENT_W]) ? ERROR_MAX :
-      rounded_reg[QUOTIENT_W:1];
+      error_max ? ERROR_MAX : rounded_reg[QUOTIENT_W:1];
+  wire [ERROR_W-1:0] positive_out = error_zero ? {ERROR_W{1'b0}} :
+      error_max ? max_scaled_reg[CORE_SHIFT+:ERROR_W] : scaled_sum[CORE_SHIFT+:ERROR_W];
 
   reg [ERROR_W-1:0] error_reg;
 
@@ -279,7 +319,7 @@ module kpu_loop_scale (
     if (!rst_n) begin
       error_reg <= {ERROR_W{1'b0}};
     end else if (phase_reg == PH_SIGN) begin
-      error_reg <= negative_reg ? ({ERROR_W{1'b0}} - magnitude_out) : magnitude_out;
+      error_reg <= negative_reg ? ({ERROR_W{1'b0}} - magnitude_out) : positive_out;
     end
   end
 

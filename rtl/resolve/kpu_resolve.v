@@ -16,6 +16,9 @@ module kpu_resolve #(
     input wire [   NUM_CORES-1:0] droop_heavy,
     input wire [ NUM_CORES*8-1:0] power_ratio,
     input wire [NUM_PLANES*8-1:0] plane_ceiling,
+    input wire [  NUM_PLANES-1:0] plane_ceiling_top,
+    input wire [NUM_PLANES*8-1:0] plane_top_ratio,
+    input wire                    tick,
 
     // clock generator acknowledge
     input wire [NUM_CORES-1:0] m_clk_ack,
@@ -40,7 +43,11 @@ module kpu_resolve #(
     output wire [   NUM_CORES-1:0] core_skip,
     output wire [ NUM_CORES*8-1:0] core_cause,
     output wire [NUM_PLANES*8-1:0] plane_need_ratio,
-    output wire [   NUM_CORES-1:0] core_settled
+    output wire [   NUM_CORES-1:0] core_settled,
+
+    // event hold, per core
+    output wire [NUM_CORES*8-1:0] usable_ratio,
+    output wire [  NUM_CORES-1:0] core_window
 );
 
   `include "kpu_defs.vh"
@@ -151,6 +158,8 @@ module kpu_resolve #(
       reg [ DUTY_W-1:0] shared_duty_reg;
       reg [ SHARED-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
+      reg               ceiling_top_reg;
+      reg [RATIO_W-1:0] top_ratio_reg;
       reg [RATIO_W-1:0] droop_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
       reg [RATIO_W-1:0] hyst_reg;
@@ -162,6 +171,8 @@ module kpu_resolve #(
           shared_duty_reg        <= DUTY_FULL;
           shared_duty_cause_reg  <= {SHARED{1'b0}};
           ceiling_reg            <= RATIO_MAX;
+          ceiling_top_reg        <= 1'b1;
+          top_ratio_reg          <= BOOT_RATIO;
           droop_ratio_reg        <= RST_CAP_RATIO;
           dwell_last_reg         <= RST_DWELL - 1'b1;
           hyst_reg               <= RST_HYST_RATIO;
@@ -171,6 +182,8 @@ module kpu_resolve #(
           shared_duty_reg        <= duty_min;
           shared_duty_cause_reg  <= duty_low & duty_capped;
           ceiling_reg            <= plane_ceiling[plane*RATIO_W+:RATIO_W];
+          ceiling_top_reg        <= plane_ceiling_top[plane];
+          top_ratio_reg          <= plane_top_ratio[plane*RATIO_W+:RATIO_W];
           droop_ratio_reg        <= cfg_droop_ratio;
           dwell_last_reg         <= dwell_last;
           hyst_reg               <= cfg_hyst;
@@ -190,6 +203,9 @@ module kpu_resolve #(
             .shared_duty       (shared_duty_reg),
             .shared_duty_cause (shared_duty_cause_reg),
             .ceiling           (ceiling_reg),
+            .ceiling_top       (ceiling_top_reg),
+            .top_ratio         (top_ratio_reg),
+            .tick              (tick),
             .droop_ratio       (droop_ratio_reg),
             .dwell_last        (dwell_last_reg),
             .hyst              (hyst_reg),
@@ -204,7 +220,9 @@ module kpu_resolve #(
             .core_skip         (core_skip[CORE]),
             .core_cause        (core_cause[CORE*CAUSE_W+:CAUSE_W]),
             .need_ratio        (need_ratio[CORE*RATIO_W+:RATIO_W]),
-            .core_settled      (core_settled[CORE])
+            .core_settled      (core_settled[CORE]),
+            .usable_ratio      (usable_ratio[CORE*RATIO_W+:RATIO_W]),
+            .core_window       (core_window[CORE])
         );
       end
     end

@@ -10,6 +10,9 @@ module kpu_resolve_slice (
     input wire [ 5:0] shared_duty,
     input wire [ 3:0] shared_duty_cause,
     input wire [ 7:0] ceiling,
+    input wire        ceiling_top,         // the plane's ceiling cannot rise
+    input wire [ 7:0] top_ratio,           // accepted point 15
+    input wire        tick,
     input wire [ 7:0] droop_ratio,
     input wire [15:0] dwell_last,
     input wire [ 7:0] hyst,
@@ -29,7 +32,11 @@ module kpu_resolve_slice (
     output wire       core_skip,
     output wire [7:0] core_cause,
     output wire [7:0] need_ratio,
-    output wire       core_settled
+    output wire       core_settled,
+
+    // event hold
+    output wire [7:0] usable_ratio,
+    output wire       core_window
 );
 
   `include "kpu_defs.vh"
@@ -123,6 +130,12 @@ module kpu_resolve_slice (
       shared_ratio, min_ratio(power_ratio_reg, sw_ratio_reg)
   );
 
+  // STAGE 1: EVENT FLAG
+  // The own cap is what the core would run at without a throttle event.
+  wire [RATIO_W-1:0] own_cap_next = min_ratio(top_ratio, min_ratio(power_ratio_reg, sw_ratio_reg));
+  wire event_next = (shared_ratio < own_cap_next) || (droop_cap < own_cap_next) ||
+      (shared_duty < sw_duty_reg);
+
   // STAGE 1: SOURCES AT THE TARGET
   // An input at the minimum and below 255 (or 32) is at a capped target.
   wire [SOURCES-1:0] source_cause_next;
@@ -149,6 +162,8 @@ module kpu_resolve_slice (
   reg [RATIO_W-1:0] nodroop_target_reg;
   reg [ DUTY_W-1:0] target_duty_reg;
   reg [SOURCES-1:0] source_cause_reg;
+  reg [RATIO_W-1:0] own_cap_reg;
+  reg               event_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -156,11 +171,15 @@ module kpu_resolve_slice (
       nodroop_target_reg <= BOOT_RATIO;
       target_duty_reg    <= DUTY_FULL;
       source_cause_reg   <= {SOURCES{1'b0}};
+      own_cap_reg        <= BOOT_RATIO;
+      event_reg          <= 1'b0;
     end else begin
       target_ratio_reg   <= target_ratio_next;
       nodroop_target_reg <= nodroop_target_next;
       target_duty_reg    <= target_duty_next;
       source_cause_reg   <= source_cause_next;
+      own_cap_reg        <= own_cap_next;
+      event_reg          <= event_next;
     end
   end
 
@@ -223,9 +242,26 @@ module kpu_resolve_slice (
   assign cause_next[CAUSE_THERMTRIP:CAUSE_PROCHOT] = source_cause_reg[CAUSE_THERMTRIP:CAUSE_PROCHOT];
   assign cause_next[CAUSE_CEILING] = ceiling_below;
 
+  // STAGE 2: EVENT HOLD
+  reg hold_reg;
+  reg window_reg;  // hold seen since the last tick
+  reg [RATIO_W-1:0] usable_reg;
+
+  // The core has caught up when its target no longer counts towards a
+  // raise of the next D, its duty target is met, and the ceiling either
+  // lets D through or can rise no further.
+  wire [RATIO_W-1:0] rise_left = target_ratio_reg - desired_ratio_next;
+  wire ratio_pending = (target_ratio_reg > desired_ratio_next) &&
+      ((rise_left >= hyst) || (&target_ratio_reg));
+  wire duty_pending = target_duty_reg > desired_duty_next;
+  wire caught_up = !ratio_pending && !duty_pending && (!ceiling_below || ceiling_top);
+  wire hold_next = event_reg || (hold_reg && !caught_up);
+  wire window_next = hold_next || (window_reg && !tick);
+  wire [RATIO_W-1:0] usable_next = hold_next ? own_cap_reg : m_clk_ratio_next;
+
   reg [RATIO_W-1:0] m_clk_ratio_reg;
   reg [CAUSE_W-1:0] cause_reg;
-  reg               skip_reg;
+  reg skip_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,6 +271,9 @@ module kpu_resolve_slice (
       m_clk_ratio_reg   <= BOOT_RATIO;
       cause_reg         <= {CAUSE_W{1'b0}};
       skip_reg          <= 1'b0;
+      hold_reg          <= 1'b0;
+      window_reg        <= 1'b0;
+      usable_reg        <= BOOT_RATIO;
     end else begin
       desired_ratio_reg <= desired_ratio_next;
       nodroop_ratio_reg <= nodroop_ratio_next;
@@ -242,6 +281,9 @@ module kpu_resolve_slice (
       m_clk_ratio_reg   <= m_clk_ratio_next;
       cause_reg         <= cause_next;
       skip_reg          <= droop_skip;
+      hold_reg          <= hold_next;
+      window_reg        <= window_next;
+      usable_reg        <= usable_next;
     end
   end
 
@@ -273,5 +315,7 @@ module kpu_resolve_slice (
   assign core_cause   = cause_reg;
   assign need_ratio   = nodroop_ratio_reg;
   assign core_settled = settled_reg;
+  assign usable_ratio = usable_reg;
+  assign core_window  = window_reg;
 
 endmodule
