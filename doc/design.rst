@@ -309,30 +309,37 @@ Cycle    Step
 =======  ==================================================================
 10       residual d, with the sustained error e and PWR_LONG
 11       reference Lr, e1 = max(0, e - (d >> 8)) and min(e, d >> 8)
-12       min(e, d >> 8) times U
-13       e' of the sustained loop
-14       sustained error register
-31       temperature error e, from the configuration of this cycle
-32       e times U, the halved error quotient times U, and the quotient's
-         low bit plus N / 2
+12       partial products of min(e, d >> 8) and U
+13       their sum with N / 2
+14       e' of the sustained loop
+15       sustained error register
+30       temperature error e, from the configuration of this cycle
+31       partial products of e and U
+32       their sum with N / 2, partial products of the halved error
+         quotient and U, and the quotient's low bit times U plus N / 2
 33       e' of the burst loop (in place of eb) and the temperature error
          register
 =======  ==================================================================
 
-The residual and its reference are 32 bits and are updated at every
-averages of the power estimate, with U and ``LONG_SHIFT`` sampled at the
-tick of the same window. The decay step ``(d + 2^k - 1) >> k`` is formed
-as d shifted by k plus one when any bit shifted out is set, and it is
-registered in every cycle, so the update at the averages is one subtract.
-The rounded burst magnitude is the halved quotient plus its low bit, so its
-product with U is formed from the halved quotient beside the rounding, and
-the low bit times U joins N / 2 as the one addend of the last add. A
-saturated magnitude takes ``(32767 * U + N / 2) >> log2(N)``, which is
-registered from U in every cycle. Each of the three errors has its own 16
-by 8 multiplier with registered operands and product. The temperature
-error is now taken two cycles before its register is written, which only
-matters for a run that a commit at a dropped tick crosses, and its budget
-is not specified.
+The residual and its reference are 32 bits and are updated whenever the
+averages of a tick arrive, with U and ``LONG_SHIFT`` sampled at that tick.
+The decay step ``(d + 2^k - 1) >> k`` is formed as d shifted by k, plus one
+when any bit shifted out is set, and it is registered in every cycle, so
+the update at the averages is one subtract.
+
+Each error is multiplied by U in two partial products, of its low byte and
+of its upper seven bits. U below N fits in ``log2(N)`` bits, and a U of N
+passes the error through unscaled. The partial products are registered
+and added in the next cycle, and each multiplier has its own copy of U,
+because a whole 15 by 7 product driven from one U register missed the
+cycle at the slow corner by 40 ps. The rounded burst magnitude is the
+halved quotient plus its low bit, so its partial products are taken from
+the halved quotient beside the rounding, and the low bit times U joins
+N / 2 as the third addend of the last add. A saturated magnitude takes
+``(32767 * U + N / 2) >> log2(N)``, which is registered from U in every
+cycle. The temperature error is taken three cycles before its register is
+written, which only matters for a run that a commit at a dropped tick
+crosses, whose budget is not specified.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~

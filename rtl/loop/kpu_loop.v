@@ -77,7 +77,7 @@ module kpu_loop #(
 
   localparam [STEP_W-1:0] STEP_APPLIED = sum_stages(NUM_CORES);
   localparam integer COUNT_W = $clog2(NUM_CORES) + 1;
-  localparam [STEP_W-1:0] STEP_TEMP = STEP_SETUP - 6'd2;  // temperature error taken
+  localparam [STEP_W-1:0] STEP_TEMP = STEP_SETUP - 6'd3;  // temperature error taken
 
   input wire clk;
   input wire rst_n;

@@ -39,7 +39,7 @@ module kpu_loop_scale #(
   // scaling of a positive eb by U / N
   localparam integer CORE_SHIFT = $clog2(NUM_CORES);
   localparam integer UNHELD_W = CORE_SHIFT + 1;
-  localparam integer SCALED_W = ERROR_W + UNHELD_W;
+  localparam integer SCALED_W = MAGNITUDE_W - 1 + CORE_SHIFT;
   localparam integer HALF_CORES = NUM_CORES / 2;
   localparam [SCALED_W-1:0] CORES_HALF = HALF_CORES[SCALED_W-1:0];
 
@@ -279,26 +279,39 @@ module kpu_loop_scale #(
   // HELD SHARE
   // A positive eb is scaled by U / N. Its rounded magnitude is the halved
   // quotient plus the quotient's low bit, so the product is taken from the
-  // halved quotient beside the rounding, and the low bit joins the half
-  // unit of the rounding as one addend. The saturated magnitude has its
-  // own scaled value.
-  reg  [SCALED_W-1:0] half_product_reg;
-  reg  [SCALED_W-1:0] round_addend_reg;
+  // halved quotient beside the rounding, in two partial products of its low
+  // byte and upper seven bits, and the low bit joins the half unit of the
+  // rounding as a third addend. U is at most N, so below N it fits in the
+  // low bits, and U of N passes the magnitude through unscaled. The
+  // saturated magnitude has its own scaled value. U is copied here, because
+  // synthesis times fan-out before it buffers.
+  localparam integer HALF_LOW_W = 8;
+  localparam integer HALF_HIGH_W = QUOTIENT_W - 1 - HALF_LOW_W;
 
-  // Both sums are below 2^23, and their low bits are the fraction that the
+  reg [CORE_SHIFT-1:0] unheld_part_reg;
+  reg unheld_full_reg;
+  reg [HALF_LOW_W+CORE_SHIFT-1:0] half_low_reg;
+  reg [HALF_HIGH_W+CORE_SHIFT-1:0] half_high_reg;
+  reg [SCALED_W-1:0] round_addend_reg;
+
+  // Both sums are below 2^22, and their low bits are the fraction that the
   // rounding drops.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [SCALED_W-1:0] max_scaled_reg;  // 32767 U + N / 2
-  wire [SCALED_W-1:0] scaled_sum = half_product_reg + round_addend_reg;
+  reg [SCALED_W-1:0] max_scaled_reg;  // 32767 U + N / 2
+  wire [    SCALED_W-1:0] scaled_sum = {{(SCALED_W - HALF_LOW_W - CORE_SHIFT) {1'b0}}, half_low_reg} +
+      {half_high_reg, {HALF_LOW_W{1'b0}}} + round_addend_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [SCALED_W-1:0] unheld_wide = {{ERROR_W{1'b0}}, unheld_count};
-  wire [SCALED_W-1:0] max_product = {1'b0, unheld_count, {(ERROR_W - 1) {1'b0}}} - unheld_wide;
+  wire [SCALED_W-1:0] unheld_wide = {{(MAGNITUDE_W - 1) {1'b0}}, unheld_part_reg};
+  wire [SCALED_W-1:0] max_product = {unheld_part_reg, {(MAGNITUDE_W - 1) {1'b0}}} - unheld_wide;
 
   always @(posedge clk) begin
-    max_scaled_reg <= max_product + CORES_HALF;
+    unheld_part_reg <= unheld_count[CORE_SHIFT-1:0];
+    unheld_full_reg <= unheld_count[CORE_SHIFT];
+    max_scaled_reg  <= max_product + CORES_HALF;
     if (phase_reg == PH_ROUND) begin
-      half_product_reg <= {1'b0, quotient_reg[QUOTIENT_W-1:1]} * unheld_count;
+      half_low_reg     <= quotient_reg[HALF_LOW_W:1] * unheld_part_reg;
+      half_high_reg    <= quotient_reg[QUOTIENT_W-1:HALF_LOW_W+1] * unheld_part_reg;
       round_addend_reg <= (quotient_reg[0] ? unheld_wide : {SCALED_W{1'b0}}) + CORES_HALF;
     end
   end
@@ -310,8 +323,10 @@ module kpu_loop_scale #(
   wire error_max = empty_reg || saturated_reg || rounded_reg[QUOTIENT_W];
   wire [ERROR_W-1:0] magnitude_out = error_zero ? {ERROR_W{1'b0}} :
       error_max ? ERROR_MAX : rounded_reg[QUOTIENT_W:1];
-  wire [ERROR_W-1:0] positive_out = error_zero ? {ERROR_W{1'b0}} :
-      error_max ? max_scaled_reg[CORE_SHIFT+:ERROR_W] : scaled_sum[CORE_SHIFT+:ERROR_W];
+  wire [ERROR_W-1:0] positive_scaled = error_max ? {1'b0, max_scaled_reg[CORE_SHIFT+:ERROR_W-1]} :
+      {1'b0, scaled_sum[CORE_SHIFT+:ERROR_W-1]};
+  wire [ERROR_W-1:0] positive_out = (error_zero || unheld_full_reg) ? magnitude_out :
+      positive_scaled;
 
   reg [ERROR_W-1:0] error_reg;
 
