@@ -48,12 +48,13 @@ test: tools-check
 	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/tests \
 	  $(if $(LIST),--list $(LIST)) $(if $(TEST),--test $(TEST))
 
-# Longer test conditions, outside ci
+# Longer test conditions and coverage of every entry on both builds, outside ci
 RELEASE_LISTS := burst_large chip_seeds random_seeds
 
 release: tools-check
 	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/release \
 	  --list $(addprefix release/,$(RELEASE_LISTS))
+	$(MAKE) --no-print-directory coverage-full
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))

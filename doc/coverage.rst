@@ -14,16 +14,18 @@ one by one with a written reason, and every cover point of the test plan hit.
 Running it
 ----------
 
-``make coverage`` builds the testbench twice (small and large build) with
-``--coverage-line --coverage-user``, runs every entry of the lists in
-``dv/tests`` (not those under ``dv/tests/release``) on its build with its
-seed and plusargs, and lets ``verilator_coverage`` merge the runs and
-annotate the sources. ``dv/coverage/coverage.py`` then reads the annotated
-RTL and the merged branch points, applies the exclusions and checks the
-limits. Each build is compiled once and every run of that build uses the
-same binary.
+``make coverage``, which CI runs, builds the small build's testbench with
+``--coverage-line --coverage-user``, runs every small build entry of the
+lists in ``dv/tests`` (not those under ``dv/tests/release``) with its seed
+and plusargs, and lets ``verilator_coverage`` merge the runs and annotate
+the sources. ``dv/coverage/coverage.py`` then reads the annotated RTL and
+the merged branch points, applies the exclusions and checks the limits.
+``make coverage-full`` does the same on both builds, with every entry of
+those lists, and ``make release`` runs it after the release lists. Its
+report is placed in ``build/coverage-full``. Each build is compiled once
+and every run of that build uses the same binary.
 
-Both builds compile under one ``make``, so they share its ``JOBS`` slots.
+When both builds are compiled they share the ``JOBS`` slots of one ``make``.
 The C++ files that hold only testbench processes are compiled without
 optimization, as Verilator compiles its slow (initialisation) files. Every
 task that a test calls is inlined into the process that calls it, so these
@@ -45,7 +47,7 @@ The target fails when:
 * a tool is missing, or a line of the annotation or of the merged data cannot
   be read.
 
-Its results are placed in ``build/coverage``:
+The results of ``make coverage`` are placed in ``build/coverage``:
 
 ==================  ==========================================================
 File                Contents
@@ -61,8 +63,8 @@ File                Contents
 ==================  ==========================================================
 
 ``COVERAGE_SUBSET`` may name a file of ``<test> <build> <seed>`` lines to run
-in place of the whole lists, and ``LIST`` and ``TEST`` select as for
-``make test``. A partial run will normally miss the limits.
+in place of the whole lists, on either build, and ``LIST`` and ``TEST``
+select as for ``make test``. A partial run will normally miss the limits.
 
 How points are counted
 ----------------------
@@ -112,51 +114,77 @@ Excluded                                      Reason
 Runs
 ----
 
-Coverage runs every entry of the lists in ``dv/tests`` on its build, seed
-and plusargs, except the burst limit conditions named in
+CI measures the small build only. The large build differs from it in its
+parameters (128 cores, 8 planes, 64 sensors), and its C++ compile alone takes
+about 2,000 CPU seconds at ``-Os``, against about 600 for the small build.
+The small build's runs alone keep every unit above 90% of its lines and
+branches and hit every cover point row (see "Results"). The rule is
+``CI_BUILDS`` in ``dv/coverage/coverage.py``, so a new entry of the small
+build joins the CI run by itself.
+
+The points that only the large build has are these:
+
+* the second stage of the resolver's plane need (``g_two_stages`` in
+  ``kpu_resolve``, one line and two branches), built when a plane has more
+  than eight cores,
+* the then-arm of the ``DROOP_EN`` word index in ``kpu_reg_apb``, taken only
+  with more than one ``DROOP_EN`` word, which the small build counts as a
+  missed branch,
+* the 128-word RAM model, which is excluded.
+
+We did not add a few short large build runs to CI instead. A line is covered
+only when every point on it was entered in both builds, so runs that skip a
+unit mark its lines missed. With the 22 shortest large build runs added,
+the allocator fell to 57.5% of its lines. ``make coverage-full`` counts the
+large build's points with all its runs.
+
+Both targets leave out the burst limit conditions named in
 ``dv/coverage/left_out.txt``. These are every ``pwr_burst_overshoot`` and
-``pwr_burst_alone`` entry of the large build (seeds 407 to 418 and 421), and
-those of the small build at ``SHORT_SHIFT`` 4 to 6 (seeds 401 to 405 and
-420). Their tick windows run 0.5 to 3 million cycles each, which costs
-minutes of CPU time per run in Verilator (see "Run time"), and ``make test``
-runs them in the simulator anyway. The burst loop's RTL is the same in both
-builds, and the small build's conditions at ``SHORT_SHIFT`` 0 to 3
-(``pwr_burst_overshoot`` 406, ``pwr_burst_alone`` 419) and the other burst
-tests on both builds (``pwr_burst_first_tick``, ``pwr_burst_floor``,
-``pwr_burst_headroom``, ``pwr_burst_leak``, ``pwr_burst_dropped``) still
-run it. The script checks that every left-out entry is in a list, and
-``report.txt`` names them. The small build's conditions at ``SHORT_SHIFT`` 7
-are left out for the same reason. That leaves 215 runs, with 14 entries left out.
+``pwr_burst_alone`` entry of the large build at ``SHORT_SHIFT`` 4 (seeds 407,
+408 and 421), and those of the small build at ``SHORT_SHIFT`` 4 to 7 (seeds
+401 to 406, 420 and 434 to 436, and ``pwr_burst_leak`` 438). Their tick
+windows run 0.5 to 4 million cycles each, which costs minutes of CPU time per
+run in Verilator, and ``make test`` runs them in the simulator anyway. The
+burst loop's RTL is the same in both builds, and the shorter windows and the
+other burst tests (``pwr_burst_first_tick``, ``pwr_burst_floor``,
+``pwr_burst_headroom``, ``pwr_burst_leak``, ``pwr_burst_dropped``,
+``pwr_burst_quiet``) still run it. The script checks that every left-out
+entry is in a list, and ``report.txt`` names them.
 
 Results
 -------
 
-The table is the ``report.txt`` of ``make coverage JOBS=8``, run as part of
-the ``make ci`` targets on a clean clone of the final tree, with the 215
-runs of "Runs" over both builds (14 entries left out). Every unit is at 90%
-or more of its lines and of its branches, every cover point row was hit,
-and the target passed. The only failing runs were the two
-``pwr_track_margin`` entries, which fail in the simulator as well and are
-listed in the known issues.
+The table is the ``report.txt`` of ``make coverage JOBS=4`` on the present
+tree, with the 143 runs of the small build (14 entries left out). Every unit
+is at 90% or more of its lines and of its branches and every cover point row
+was hit. The target failed on its runs: 13 of the 14 new ``pwr_hold`` runs,
+``chip_random`` (seed 6039) and ``pwr_windup`` (seed 331) stopped on their
+own checks, on a loop hold rule still in progress, and add no data.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     227 / 228        99.6    0         62 / 62          100.0   0
+alloc     228 / 228        100.0   0         62 / 62          100.0   0
 common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
-dvfs      170 / 174        97.7    0         52 / 56          92.9    0
-loop      341 / 348        98.0    30        171 / 174        98.3    2
-macros    0 / 0            100.0   18        0 / 0            100.0   12
+dvfs      174 / 178        97.8    0         52 / 56          92.9    0
+loop      410 / 417        98.3    30        224 / 228        98.2    2
+macros    0 / 0            100.0   9         0 / 0            100.0   6
 pin       58 / 58          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
-reg       318 / 320        99.4    17        72 / 72          100.0   6
-resolve   125 / 125        100.0   0         56 / 56          100.0   0
-sensor    90 / 92          97.8    8         29 / 30          96.7    0
-telem     246 / 249        98.8    0         62 / 62          100.0   0
-total     1822 / 1842      98.9    73        589 / 598        98.5    20
+reg       319 / 320        99.7    17        71 / 72          98.6    6
+resolve   134 / 134        100.0   0         56 / 56          100.0   0
+sensor    91 / 92          98.9    8         29 / 30          96.7    0
+telem     247 / 249        99.2    0         62 / 62          100.0   0
+total     1908 / 1924      99.2    64        641 / 652        98.3    14
 ========  ===============  ======  ========  ===============  ======  ========
+
+The last run over both builds (``make coverage-full`` before it had that
+name, on an earlier tree, 215 runs) gave 98.9% of the lines and 98.5% of the
+branches, with the DVFS unit lowest at 92.9% of its branches. The waiver of
+the 128-word RAM model is not judged stale when only the small build is
+measured.
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
@@ -308,51 +336,37 @@ intra-assignment delays on one vector in a time step.
 Run time
 --------
 
-In the ``make ci`` run of "Results" (eight cores, ``JOBS=8``, with the
-mutation table running beside it for its last two minutes), ``make
-coverage`` took 1,594 s of wall time and 9,370 CPU seconds, the runs
-themselves 1,079 s. The longest runs in Verilator were ``pwr_burst_quiet``
-(small, seed 445) and ``alloc_burst_commit`` (small, seed 387), at about
-eight minutes each. The figures below are from an earlier run on a
-development branch.
+We measured on the project machine, eight cores shared with other work at a
+load average of 8 to 14, at ``JOBS=4``. We give CPU time, which the load
+changes much less than wall time.
 
+==============================================================  =========
+Step                                                            CPU
+==============================================================  =========
+Verilator, both builds                                          109 s
+C++ compile, small build, ``-Os``                               553 s
+C++ compile, large build, ``-Os``                               2,004 s
+C++ compile, large build, ``-O0`` (tried, not used)             638 s
+runs of the small build, as in CI                               3,477 s
+runs of the large build (earlier full run, estimated)           about 4,300 s
+==============================================================  =========
 
-We measured on the project machine, eight cores shared with other jobs, at
-``JOBS=3``. The load average rose from 0.1 to over 100 during the builds and
-was about 10 during the runs of "Results", so we give the CPU time of each
-step as well, which the load changes much less.
+The last ``make ci`` run before this change took 1,594 s of wall time and
+9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them
+in the builds. The CI target now takes 4,211 CPU seconds
+(Verilator 52, the C++ compile 679, the runs 3,477, of which the 14 new
+``pwr_hold`` runs took about 790), against about 3,000 aimed at. ``make coverage-full`` still takes about 9,000
+CPU seconds.
 
-======================================================  ===========  =========
-Step                                                    Wall         CPU
-======================================================  ===========  =========
-Verilator, small build                                  132 s        45 s
-Verilator, large build                                  82 s         78 s
-C++ compile, small build                                632 s        590 s
-C++ compile, large build                                956 s        2,170 s
-runs of "Results", 110 small and 73 large, 3 jobs       1,207 s      3,433 s
-======================================================  ===========  =========
+The longest runs in Verilator are ``pwr_burst_quiet`` (small, seed 445,
+638 CPU seconds) and ``alloc_burst_commit`` (small, seed 387, 554). They start first, ordered by the simulator's durations in
+``dv/tests/durations.txt``, and the first of them bounds the target's wall
+time on eight cores to its compile and that one run. Verilator runs the
+small build at about 5,300 cycles per CPU second.
 
-The large build's runs took 2,593 CPU seconds of that. The longest runs
-were ``pwr_burst_overshoot`` (small, seed 406) at 251 s, ``droop_quiet_top``
-(large) at 215 s, ``droop_quiet`` (large) at 189 s and ``dvfs_random``
-(large, seeds 324, 1003 and 1008) at about 100 s each. Most other runs take
-1 to 40 s. Verilator runs the small build at about 5,300 cycles per CPU
-second. The burst conditions that are left out took 217 s (small,
-``SHORT_SHIFT`` 5, two steps) and 242 s (small, ``SHORT_SHIFT`` 4, four
-steps), and those of the large build run several times as many cycles at a
-lower speed.
-
-The run of "Results" took 22 min 4 s of wall time (1,323 s in the script)
-with both builds already compiled. Built from nothing, the target needs
-about 6,300 CPU seconds, so it takes at least 13 minutes on eight cores and
-53 on two, against the six minutes on eight cores aimed at. The compile of
-the large build's RTL at ``-Os`` and the large build's runs are the largest
-parts.
-
-Before these changes both builds compiled with ``-Os`` and one job each.
-The small build's first testbench file (2.4 MB) took 107 s there and the
-second (8 MB, processes only) had not finished after four minutes. The
-second alone took 34 s at ``-O0`` and 399 s at ``-O1`` under the same load.
+Before the compile of testbench processes moved to ``-O0``, the small
+build's second testbench file (8 MB, processes only) had not finished after
+four minutes at ``-Os``, and took 34 s at ``-O0`` and 399 s at ``-O1``.
 
 Weaknesses
 ----------

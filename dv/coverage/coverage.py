@@ -3,7 +3,8 @@
 
 Builds the testbench for each build, runs the test lists, lets
 verilator_coverage merge and annotate the runs, and checks its totals against
-the goal and the waivers. Run it through `make coverage`.
+the goal and the waivers. Run it through `make coverage` (the small build's
+entries) or `make coverage-full` (every entry on both builds).
 """
 
 import argparse
@@ -38,6 +39,14 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--top-module", "tb_top",
 ]
+# CI runs every entry of the small build and none of the large build, whose
+# C++ compile alone takes about 2,000 CPU s. The builds differ in parameters
+# only, and the small build's runs keep every unit above the goal. Points that
+# only the large build has are the second stage of the resolver's plane need,
+# the then-arm of the DROOP_EN word index and the 128-word RAM model, and the
+# full run counts them.
+CI_BUILDS = ("small",)
+
 # Verilator sets the initial state of the testbench and checkers too, not
 # only of kpu_top, and the checkers' arming registers must start at 0, so
 # every run starts from zeros.
@@ -169,19 +178,24 @@ def write_opt_makefile(model_dir):
 # leave idle.
 def compile_models(model_dirs, out_dir, jobs):
     makefile = out_dir / "models.mk"
-    lines = [f"all: {' '.join(model_dirs)}", f".PHONY: all {' '.join(model_dirs)}"]
+    lines = ["SHELL := /bin/bash", "export TIMEFORMAT := %U %S",
+             f"all: {' '.join(model_dirs)}", f".PHONY: all {' '.join(model_dirs)}"]
     for build, model_dir in model_dirs.items():
         count = write_opt_makefile(model_dir)
         print(f"{build} build: {count} files of testbench processes unoptimized", flush=True)
         lines += [f"{build}:",
-                  f"\t+$(MAKE) -C {model_dir} -f coverage_opt.mk "
-                  f">> {out_dir / f'build-{build}.log'} 2>&1"]
+                  f"\t+{{ time $(MAKE) -C {model_dir} -f coverage_opt.mk "
+                  f">> {out_dir / f'build-{build}.log'} 2>&1; }} 2> {model_dir}.cpu"]
     makefile.write_text("\n".join(lines) + "\n")
     log_path = out_dir / "build.log"
     log_path.write_text("")
     if run(["make", "-f", makefile, "-j", str(jobs), "--no-print-directory"], out_dir,
            log_path) != 0:
         fail(f"C++ compile failed, see {log_path} and the build logs")
+    for build, model_dir in model_dirs.items():
+        words = Path(f"{model_dir}.cpu").read_text().split()
+        print(f"{build} build: C++ compile {sum(float(word) for word in words[-2:]):.0f} CPU s",
+              flush=True)
     return {build: model_dir / "Vtb_top" for build, model_dir in model_dirs.items()}
 
 
@@ -207,7 +221,7 @@ def read_left_out(path, entries):
     return left_out
 
 
-def select(entries, subset_path, only_list, only_test, left_out):
+def select(entries, subset_path, only_list, only_test, left_out, builds):
     if subset_path:
         wanted = set()
         for raw in Path(subset_path).read_text().splitlines():
@@ -225,6 +239,7 @@ def select(entries, subset_path, only_list, only_test, left_out):
     else:
         entries = [entry for entry in entries
                    if (entry["name"], entry["build"], entry["seed"]) not in left_out]
+        entries = [entry for entry in entries if entry["build"] in builds]
     if only_list:
         entries = [entry for entry in entries if entry["list"] == only_list]
     else:
@@ -474,6 +489,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=2400,
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--full", action="store_true",
+                        help="run both builds, not only the small one")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -497,8 +514,10 @@ def main():
     except run_tests.ListError as error:
         fail(str(error))
     left_out = read_left_out(HERE / "left_out.txt", entries)
-    entries = select(entries, args.subset, args.list, args.test, left_out)
+    builds = BUILDS if args.full else CI_BUILDS
+    entries = select(entries, args.subset, args.list, args.test, left_out, builds)
     print(f"{len(entries)} runs" + ("" if args.subset else
+                                    f" of the {' and '.join(builds)} build"
                                     f", {len(left_out)} entries left out (left_out.txt)"),
           flush=True)
     known = run_tests.read_known_issues(ROOT / args.known)
@@ -515,8 +534,11 @@ def main():
     print(f"compiled {', '.join(needed)} in {built - verilated:.0f} s "
           f"({cpu_seconds():.0f} CPU s so far)", flush=True)
 
-    # Large build first, since its runs are the longest.
-    entries.sort(key=lambda entry: entry["build"] != "large")
+    # Large build first, since its runs are the longest, then the longest
+    # runs of the simulator's last durations.
+    durations = run_tests.read_durations(ROOT / "dv" / "tests" / "durations.txt")
+    entries.sort(key=lambda entry: (entry["build"] != "large",
+                                    -durations.get(entry["id"], float("inf"))))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, entry, binaries[entry["build"]], out_dir,
@@ -530,6 +552,10 @@ def main():
     results.sort(key=lambda result: result["id"])
     print(f"ran {len(results)} tests in {time.monotonic() - built:.0f} s "
           f"({cpu_seconds():.0f} CPU s so far)", flush=True)
+    for build in needed:
+        mine = [result for result in results if result["build"] == build]
+        print(f"  {build} build: {len(mine)} runs, "
+              f"{sum(result['cpu'] for result in mine):.0f} CPU s", flush=True)
 
     new_failures = []
     for result in (result for result in results if not result["passed"]):
@@ -549,14 +575,16 @@ def main():
         fail("no run passed, nothing to merge")
     merged, annotated = merge(data, out_dir)
     arms, covers = read_points(merged, rtl_dir)
-    units, total, missed = tally(read_lines(annotated, rtl_dir), arms, waivers)
+    lines = read_lines(annotated, rtl_dir)
+    units, total, missed = tally(lines, arms, waivers)
     rows = cover_rows(covers)
-    text = report(units, total, rows, version, {} if args.subset else left_out)
+    scope = "subset" if args.subset else "both builds" if args.full else "small build"
+    text = report(units, total, rows, f"{version}, {scope}", {} if args.subset else left_out)
     print(text, end="")
     (out_dir / "report.txt").write_text(text)
     (out_dir / "missed.txt").write_text("".join(entry + "\n" for entry in missed))
     (out_dir / "summary.json").write_text(json.dumps({
-        "tool": version, "goal": GOAL, "units": units, "total": total,
+        "tool": version, "scope": scope, "goal": GOAL, "units": units, "total": total,
         "cover": dict(rows),
         "left_out": [] if args.subset else [" ".join(str(word) for word in key)
                                             for key in sorted(left_out)],
@@ -569,8 +597,12 @@ def main():
             value = percent(*row[kind][:2])
             if value < GOAL:
                 problems.append(f"{unit}: {kind} coverage {value:.1f}% is below {GOAL:.0f}%")
+    # A file that no measured build elaborates (the 128-word RAM model in the
+    # small build) cannot show whether its waiver is stale.
+    measured = {key[0] for key in arms} | {key[0] for key in lines}
     problems += [f"stale waiver {waiver['where']}: it matches nothing uncovered"
-                 for waiver in waivers if not waiver["used"]]
+                 for waiver in waivers if not waiver["used"]
+                 and (waiver["file"] in measured or len(needed) == len(BUILDS))]
     problems += [f"cover point row not hit: {row}"
                  for row, labels in rows if not all(labels.values())]
     print(f"{len(missed)} uncovered lines and branches without a waiver (missed.txt)")
