@@ -299,10 +299,8 @@ over the clear window bits with the same stages, both in
 ``kpu_loop_hold``. A copy of the tick delayed by the tree's stages (three
 in the large build, two in the small one) samples U at every tick for the
 residual, and the run's step of the same delay holds A* and U for the
-loops when the tick is taken. The loops run with the errors below in place
-of the old ones, so the multiplier operands, the products and the phases of
-the run are unchanged. ``NUM_CORES`` must be a power of two, which both
-builds are, and any other size fails at elaboration.
+loops when the tick is taken. ``NUM_CORES`` must be a power of two, which
+both builds are, and any other size fails at elaboration.
 
 =======  ==================================================================
 Cycle    Step
@@ -317,8 +315,8 @@ Cycle    Step
 31       partial products of e and U
 32       their sum with N / 2, partial products of the halved error
          quotient and U, and the quotient's low bit times U plus N / 2
-33       e' of the burst loop (in place of eb) and the temperature error
-         register
+33       eb and e' of the burst loop, and the temperature error
+         registers (e and e')
 =======  ==================================================================
 
 The residual and its reference are 32 bits and are updated whenever the
@@ -340,6 +338,15 @@ N / 2 as the third addend of the last add. A saturated magnitude takes
 cycle. The temperature error is taken three cycles before its register is
 written, which only matters for a run that a commit at a dropped tick
 crosses, whose budget is not specified.
+
+The error registers of the run hold e', which every KI product takes. The
+KP products have an error operand of their own, registered beside the KI
+operand in the phase before each loop's products start. It takes e for the
+burst and temperature loops and e' for the sustained loop. eb is registered
+beside e' at the end of the scale module, and the temperature error taken
+at cycle 30 is kept beside its scaled value, so both errors of a loop are
+ready in the same cycle and the phases of the run are unchanged. Each
+operand register now drives two partial products where it drove four.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~

@@ -56,6 +56,8 @@ module kpu_loop_checker #(
     input logic [           15:0] cfg_loop_margin,
     input logic [            4:0] scale_phase,
     input logic [           15:0] burst_error,
+    input logic [           15:0] kp_error,
+    input logic [           15:0] ki_error,
     input logic [           15:0] chip_budget,
     input logic                   budget_valid,
     input logic                   evt_power_floor
@@ -177,8 +179,8 @@ module kpu_loop_checker #(
   // REFERENCE SUMS
   // The tracking rule compares B with the usable sum A*, which counts a
   // held core at its own cap. U counts the cores whose window bit is clear.
-  int floor_ref, ceiling_ref, applied_ref, usable_ref, unheld_ref;
-  int applied_at_tick, usable_at_tick, unheld_at_tick, unheld_last_tick;
+  int floor_ref, ceiling_ref, applied_ref, usable_ref, unheld_ref, counted_ref;
+  int applied_at_tick, usable_at_tick, unheld_at_tick, unheld_last_tick, counted_at_tick;
 
   always_comb begin
     floor_ref   = 0;
@@ -186,6 +188,7 @@ module kpu_loop_checker #(
     applied_ref = 0;
     usable_ref  = 0;
     unheld_ref  = 0;
+    counted_ref = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       int low, high, floor_value;
       low = cfg_core_min[8*core+:8];
@@ -196,6 +199,7 @@ module kpu_loop_checker #(
       applied_ref += m_clk_ratio[8*core+:8];
       usable_ref += usable_ratio[8*core+:8];
       if (!core_window[core]) unheld_ref++;
+      counted_ref += core_window[core] ? usable_ratio[8*core+:8] : m_clk_ratio[8*core+:8];
     end
   end
 
@@ -209,6 +213,7 @@ module kpu_loop_checker #(
       applied_at_tick <= applied_ref;
       usable_at_tick  <= usable_ref;
       unheld_at_tick  <= unheld_ref;
+      counted_at_tick <= counted_ref;
     end
   end
 
@@ -229,6 +234,13 @@ module kpu_loop_checker #(
   a_ceiling_sum :
   assert property (settled |-> ceiling_sum == ceiling_ref)
   else $error("ceiling sum %0d, expected %0d", ceiling_sum, ceiling_ref);
+
+  // A core whose window bit is clear was not held at the tick, so the run
+  // counts it at its applied ratio.
+  a_applied_sum :
+  assert property (run_active && run_phase == 3'd0 |-> applied_reg == counted_at_tick)
+  else $error("applied sum %0d, %0d at the tick with the held cores at their own caps",
+              applied_reg, counted_at_tick);
 
   a_usable_sum :
   assert property (run_active && run_phase == 3'd0 |-> applied_reg == usable_at_tick)
@@ -432,6 +444,16 @@ module kpu_loop_checker #(
               $signed(burst_error), burst_scaled_ref(), start_energy, start_count, start_short,
               start_leak, start_predict, start_limit, unheld_count);
 
+  // eb and e' are written two cycles ahead of H, before the run reads them
+  a_burst_error_in_time :
+  assert property (tick_taken |-> ##[1:HeadroomLatency-1]
+      (error_written || since_short_gap <= HeadroomLatency + MinTickGap))
+  else $error("no burst error %0d cycles after a tick", HeadroomLatency - 1);
+
+  a_short_shift_range :
+  assert property (cfg_short_shift >= 4'd4 && cfg_short_shift <= 4'd7)
+  else $error("SHORT_SHIFT %0d outside 4 to 7", cfg_short_shift);
+
   // RESIDUAL OF THE LONG AVERAGE
   // d and Lr follow every tick of the power estimate, with the U and
   // LONG_SHIFT of that tick. Ticks closer than 16 cycles are outside the
@@ -508,7 +530,7 @@ module kpu_loop_checker #(
     return value;
   endfunction
 
-  longint sustained_expected, temp_at_tick, temp_expected;
+  longint sustained_expected, temp_at_tick, temp_expected, temp_whole_expected;
   logic sustained_check;
 
   always_ff @(posedge clk) begin
@@ -522,6 +544,7 @@ module kpu_loop_checker #(
     if (temp_taken) begin
       temp_expected <= held_share(longint'(cfg_temp_target) - temp_at_tick,
                                   longint'(unheld_count));
+      temp_whole_expected <= longint'(cfg_temp_target) - temp_at_tick;
     end
   end
 
@@ -546,6 +569,132 @@ module kpu_loop_checker #(
   assert property (run_active && run_phase == 3'd0 && unheld_count == 8'd0
       |-> $signed(error_reg[32+:16]) <= 0)
   else $error("upward temperature error %0d with every core held", $signed(error_reg[32+:16]));
+
+  // MULTIPLIER OPERANDS
+  // Each loop's operands are registered in the phase before its issue phase
+  // (temperature 0, sustained 1, burst 2). The KP term of the burst and
+  // temperature loops takes the error as it is, and every KI term takes e'.
+  localparam int PhaseIssueBurst = 2;
+
+  logic operand_due;
+  longint kp_expected, ki_expected;
+
+  always_comb begin
+    operand_due = run_active && run_phase <= PhaseIssueBurst &&
+        since_short_gap > HeadroomLatency + MinTickGap;
+    case (run_phase)
+      3'd0: begin
+        kp_expected = temp_whole_expected;
+        ki_expected = temp_expected;
+      end
+      3'd1: begin
+        kp_expected = longint'($signed(error_reg[15:0]));
+        ki_expected = kp_expected;
+      end
+      default: begin
+        kp_expected = burst_error_ref();
+        ki_expected = burst_scaled_ref();
+      end
+    endcase
+  end
+
+  a_proportional_error :
+  assert property (operand_due |-> longint'($signed(kp_error)) == kp_expected)
+  else $error("KP operand %0d in run phase %0d, expected the error %0d (U %0d)",
+              $signed(kp_error), run_phase, kp_expected, unheld_count);
+
+  a_integral_error :
+  assert property (operand_due |-> longint'($signed(ki_error)) == ki_expected)
+  else $error("KI operand %0d in run phase %0d, expected e' %0d (U %0d)", $signed(ki_error),
+              run_phase, ki_expected, unheld_count);
+
+  // LOOP STATE AFTER A RUN
+  // The integrators are written in the cycle after the run, when the next
+  // tick may already have replaced interval_reg, so the run's own copy is
+  // kept. A commit at a dropped tick can change F and C between the output
+  // phases and the clamp, so the limits must have been still since before
+  // the output phases.
+  localparam int CalmCycles = 16;
+  int calm;
+  logic tracked, updated, interval_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || limits != limits_prev) calm <= 0;
+    else if (calm < CalmCycles) calm <= calm + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    tracked <= rst_n && run_active && run_phase == PhaseTrack;
+    updated <= rst_n && tracked;
+    if (run_active && run_phase == PhaseTrack) interval_run <= interval_reg;
+  end
+
+  // BURST TRACKING
+  // Only the first tracking condition, against the usable sum A*, so the
+  // burst loop tracks to min(B + LOOP_MARGIN, H). Its p is formed from eb
+  // and its KI term from e'.
+  logic burst_tracked;
+  longint burst_tracked_ref;
+
+  function automatic longint burst_tracked_value();
+    longint margin, value;
+    margin = cfg_loop_margin;
+    if (longint'(headroom) - chip_budget < margin) margin = longint'(headroom) - chip_budget;
+    value = ((longint'(chip_budget) + margin) <<< 8) - longint'(cfg_kp_burst) * burst_error_ref() +
+        longint'(cfg_ki_burst) * burst_scaled_ref();
+    if (value < (longint'(floor_sum) <<< 8)) value = longint'(floor_sum) <<< 8;
+    if (value > (longint'(ceiling_sum) <<< 8)) value = longint'(ceiling_sum) <<< 8;
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (run_active && run_phase == PhaseTrack) begin
+      burst_tracked <= loop_en[LoopBurst] && output_bus[16*LoopBurst+:16] > chip_budget &&
+          longint'(usable_at_tick) + cfg_loop_margin >= chip_budget;
+      burst_tracked_ref <= burst_tracked_value();
+    end
+  end
+
+  a_burst_tracked :
+  assert property (updated && calm >= CalmCycles && burst_tracked
+      |-> longint'(integ_bus[24*LoopBurst+:24]) == burst_tracked_ref)
+  else $error("burst integrator %0d after tracking, expected %0d", integ_bus[24*LoopBurst+:24],
+              burst_tracked_ref);
+
+  // INTEGRATORS AND OUTPUTS
+  // One bit per loop, formed at module scope.
+  logic [2:0] loops_ran, disabled_held, integ_inside, output_inside;
+
+  always_comb begin
+    for (int loop = 0; loop < 3; loop++) begin
+      logic [23:0] integ;
+      logic [15:0] loop_output;
+      integ = integ_bus[24*loop+:24];
+      loop_output = output_bus[16*loop+:16];
+      loops_ran[loop] = loop_en[loop] && (loop == LoopBurst || interval_run);
+      disabled_held[loop] = loop_en[loop] ||
+          (integ == {ceiling_sum, 8'h00} && loop_output == ceiling_sum);
+      integ_inside[loop] = !loops_ran[loop] ||
+          (integ >= {floor_sum, 8'h00} && integ <= {ceiling_sum, 8'h00});
+      output_inside[loop] = !loops_ran[loop] ||
+          (loop_output >= floor_sum && loop_output <= ceiling_sum);
+    end
+  end
+
+  a_disabled_at_ceiling :
+  assert property (updated && calm >= CalmCycles |-> &disabled_held)
+  else $error("disabled loops %b do not hold C %0d (I %h, outputs %h)", ~disabled_held,
+              ceiling_sum, integ_bus, output_bus);
+
+  a_integrator_in_limits :
+  assert property (updated && calm >= CalmCycles |-> &integ_inside)
+  else $error("integrators of loops %b outside %0d to %0d (I %h)", ~integ_inside, floor_sum,
+              ceiling_sum, integ_bus);
+
+  a_output_in_limits :
+  assert property (updated && calm >= CalmCycles |-> &output_inside)
+  else $error("outputs of loops %b outside %0d to %0d (outputs %h)", ~output_inside, floor_sum,
+              ceiling_sum, output_bus);
 
 endmodule
 
@@ -606,6 +755,8 @@ bind kpu_loop kpu_loop_checker #(
     .cfg_loop_margin(cfg_loop_margin),
     .scale_phase(u_scale.phase_reg),
     .burst_error(u_scale.burst_error),
+    .kp_error(u_pi.kp_error_reg),
+    .ki_error(u_pi.ki_error_reg),
     .chip_budget(chip_budget),
     .budget_valid(budget_valid),
     .evt_power_floor(evt_power_floor)

@@ -18,7 +18,8 @@ module kpu_loop_hold #(
     unheld_count,
     sustained_written,
     sustained_scaled,
-    temp_scaled
+    temp_scaled,
+    temp_whole
 );
 
   `include "kpu_defs.vh"
@@ -58,6 +59,7 @@ module kpu_loop_hold #(
   output wire sustained_written;
   output wire [ERROR_W-1:0] sustained_scaled;
   output wire [ERROR_W-1:0] temp_scaled;
+  output wire [ERROR_W-1:0] temp_whole;  // e of the proportional term
 
   // The shifts and rounding below divide by NUM_CORES.
   generate
@@ -265,5 +267,6 @@ module kpu_loop_hold #(
   assign sustained_scaled = sustained_scaled_reg;
   assign temp_scaled = (temp_up && !run_full) ?
       {1'b0, temp_rounded_reg[COUNT_SHIFT+:MAGNITUDE_W]} : temp_raw_reg;
+  assign temp_whole = temp_raw_reg;
 
 endmodule

@@ -9,6 +9,7 @@ module kpu_loop_pi #(
     loop_en,
     loop_ran,
     error_next,
+    proportional_next,
     cfg_kp,
     cfg_ki,
     cfg_loop_margin,
@@ -72,7 +73,8 @@ module kpu_loop_pi #(
   input wire [LOOPS-1:0] loop_ran;  // enabled and due at this tick
 
   // errors as written this cycle, and gains, loop l at [16l+:16]
-  input wire [LOOPS*ERROR_W-1:0] error_next;
+  input wire [LOOPS*ERROR_W-1:0] error_next;  // e' of the KI terms
+  input wire [LOOPS*ERROR_W-1:0] proportional_next;  // error of the KP terms
   input wire [LOOPS*GAIN_W-1:0] cfg_kp;
   input wire [LOOPS*GAIN_W-1:0] cfg_ki;
   input wire [GAIN_W-1:0] cfg_loop_margin;
@@ -115,15 +117,17 @@ module kpu_loop_pi #(
   wire signed [UPDATE_W-1:0] ceiling_update = {ceiling_fixed[WIDE_W-1], ceiling_fixed};
 
   // MULTIPLIER OPERANDS
-  // The gains and the error are registered one phase ahead, so the
-  // multipliers start from flops. The error comes from the next value of
-  // each error register, so one written in the phase before is already
+  // The gains and the errors are registered one phase ahead, so the
+  // multipliers start from flops. Each error comes from the next value of
+  // its error register, so one written in the phase before is already
   // taken. While no run is under way the operands of the first phase of the
-  // next run are held.
+  // next run are held. The KP and KI products have an error operand each,
+  // because the burst and temperature loops take e' only in the KI term.
   reg [LOOPS-1:0] next_select;
   reg [GAIN_W-1:0] kp_gain_reg;
   reg [GAIN_W-1:0] ki_gain_reg;
-  reg [ERROR_W-1:0] error_operand_reg;
+  reg [ERROR_W-1:0] kp_error_reg;
+  reg [ERROR_W-1:0] ki_error_reg;
   wire [PHASE_W-1:0] next_phase = run_active ? run_phase + 1'b1 : PH_ISSUE_TEMP;
 
   always @(*) begin
@@ -143,32 +147,39 @@ module kpu_loop_pi #(
       ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
       ({GAIN_W{next_select[LOOP_BURST]}} & cfg_ki[LOOP_BURST*GAIN_W+:GAIN_W]) |
       ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_ki[LOOP_TEMP*GAIN_W+:GAIN_W]);
-  wire [ERROR_W-1:0] next_error =
+  wire [ERROR_W-1:0] next_kp_error =
+      ({ERROR_W{next_select[LOOP_SUSTAINED]}} &
+       proportional_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_BURST]}} & proportional_next[LOOP_BURST*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_TEMP]}} & proportional_next[LOOP_TEMP*ERROR_W+:ERROR_W]);
+  wire [ERROR_W-1:0] next_ki_error =
       ({ERROR_W{next_select[LOOP_SUSTAINED]}} & error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
       ({ERROR_W{next_select[LOOP_BURST]}} & error_next[LOOP_BURST*ERROR_W+:ERROR_W]) |
       ({ERROR_W{next_select[LOOP_TEMP]}} & error_next[LOOP_TEMP*ERROR_W+:ERROR_W]);
 
   always @(posedge clk) begin
-    kp_gain_reg       <= next_kp;
-    ki_gain_reg       <= next_ki;
-    error_operand_reg <= next_error;
+    kp_gain_reg  <= next_kp;
+    ki_gain_reg  <= next_ki;
+    kp_error_reg <= next_kp_error;
+    ki_error_reg <= next_ki_error;
   end
 
   // MULTIPLIER STAGE 1: PARTIAL PRODUCTS
   // Each gain is split into bytes. A 16-bit signed error times an unsigned
   // byte always fits in 24 signed bits, so the top bit of each result is
   // dropped.
-  wire signed [ERROR_W-1:0] operand = error_operand_reg;
+  wire signed [ERROR_W-1:0] kp_error = kp_error_reg;
+  wire signed [ERROR_W-1:0] ki_error = ki_error_reg;
   wire signed [HALF_W:0] kp_gain_low = {1'b0, kp_gain_reg[0+:HALF_W]};
   wire signed [HALF_W:0] kp_gain_high = {1'b0, kp_gain_reg[HALF_W+:HALF_W]};
   wire signed [HALF_W:0] ki_gain_low = {1'b0, ki_gain_reg[0+:HALF_W]};
   wire signed [HALF_W:0] ki_gain_high = {1'b0, ki_gain_reg[HALF_W+:HALF_W]};
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PART_W:0] kp_low = operand * kp_gain_low;
-  wire signed [PART_W:0] kp_high = operand * kp_gain_high;
-  wire signed [PART_W:0] ki_low = operand * ki_gain_low;
-  wire signed [PART_W:0] ki_high = operand * ki_gain_high;
+  wire signed [PART_W:0] kp_low = kp_error * kp_gain_low;
+  wire signed [PART_W:0] kp_high = kp_error * kp_gain_high;
+  wire signed [PART_W:0] ki_low = ki_error * ki_gain_low;
+  wire signed [PART_W:0] ki_high = ki_error * ki_gain_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [PART_W-1:0] kp_low_reg;
@@ -404,10 +415,10 @@ module kpu_loop_pi #(
       // CANDIDATES
       always @(posedge clk) begin
         if (run_active && out_active && out_loop == loop) begin
-          integ_sum_reg          <= out_integ_sum;
-          ki_reg                 <= ki_wide;
-          offset_reg             <= margin_less_p_reg;
-          minus_p_loop_reg       <= minus_p_reg;
+          integ_sum_reg    <= out_integ_sum;
+          ki_reg           <= ki_wide;
+          offset_reg       <= margin_less_p_reg;
+          minus_p_loop_reg <= minus_p_reg;
         end else if (run_active && run_phase == PH_BUDGET && loop == LOOP_BURST &&
                      burst_to_headroom_next) begin
           offset_reg <= minus_p_loop_reg;

@@ -12,7 +12,8 @@ module kpu_loop_scale #(
     cfg_pl_burst,
     energy,
     count,
-    burst_error
+    burst_error,
+    burst_whole
 );
 
   `include "kpu_defs.vh"
@@ -70,7 +71,8 @@ module kpu_loop_scale #(
   input wire [ENERGY_W-1:0] energy;  // E
   input wire [COUNT_W-1:0] count;  // N
 
-  output wire [ERROR_W-1:0] burst_error;
+  output wire [ERROR_W-1:0] burst_error;  // e', a positive eb scaled by U / N
+  output wire [ERROR_W-1:0] burst_whole;  // eb
 
   // SEQUENCE
   reg [PHASE_W-1:0] phase_reg;
@@ -328,16 +330,23 @@ module kpu_loop_scale #(
   wire [ERROR_W-1:0] positive_out = (error_zero || unheld_full_reg) ? magnitude_out :
       positive_scaled;
 
+  // The proportional term takes eb as it is, so both are registered.
+  wire [ERROR_W-1:0] negative_out = {ERROR_W{1'b0}} - magnitude_out;
+
   reg [ERROR_W-1:0] error_reg;
+  reg [ERROR_W-1:0] whole_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       error_reg <= {ERROR_W{1'b0}};
+      whole_reg <= {ERROR_W{1'b0}};
     end else if (phase_reg == PH_SIGN) begin
-      error_reg <= negative_reg ? ({ERROR_W{1'b0}} - magnitude_out) : positive_out;
+      error_reg <= negative_reg ? negative_out : positive_out;
+      whole_reg <= negative_reg ? negative_out : magnitude_out;
     end
   end
 
   assign burst_error = error_reg;
+  assign burst_whole = whole_reg;
 
 endmodule
