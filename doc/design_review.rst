@@ -14,6 +14,13 @@ their RTL was changed, and gave DR-29 to DR-34. The burst loop's tracking
 with no margin while its own headroom limit holds it was reviewed the same
 way and gave DR-35 and DR-36.
 
+DR-37 is a finding of the review of the power brake's plan, which showed
+that tracking to the applied sum already fails for PROCHOT_N, VRHOT_N and
+thermal caps. Its fix, the loops' hold during throttle events, was reviewed
+three times from the requirements and its own notes before its RTL was
+written. The first two versions failed, and DR-38 to DR-47 are the cases
+that broke them or the third, with the fix that the present rule carries.
+
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
 
@@ -343,8 +350,7 @@ listed as failing in the known issues list is named there as well.
        tie. The datapath compares H less the margin with every output beside
        the minimum tree and takes H as the tracking point when the difference
        is below B.
-     - ``a_burst_tracked`` (loop checker), ``pwr_track_margin`` (failing,
-       because its closed loop seldom brings H within 2 units of B)
+     - ``a_burst_tracked`` (loop checker), ``pwr_track_margin``
    * - DR-36
      - low
      - The specification said the burst loop's PI output stays at B where H
@@ -354,3 +360,128 @@ listed as failing in the known issues list is named there as well.
      - The rule says the PI output stays at the tracked value unless the
        integrator's clamp to F or C moved it.
      - ``a_burst_tracked`` (loop checker), text only
+   * - DR-37
+     - high
+     - INTERVAL_TICKS 1,000 and a PROCHOT_N pulse of a few microseconds that
+       spans the sustained loop's run. Tracking pulled the integrator to the
+       throttled applied sum, clamped at F, so the loop reported about F for
+       the next interval, and because PWR_LONG hardly moved its error stayed
+       near 0. VRHOT_N, thermal caps and THERMTRIP did the same.
+     - The hold during throttle events (Control loops): a held core counts at
+       its own cap in the usable sum A* that tracking uses, and an upward
+       error acts only with the unheld share of the cores.
+     - ``pwr_hold_prochot``, ``pwr_hold_vrhot``, ``pwr_hold_thermal`` at
+       ``INTERVAL_TICKS`` 1 and 1,000
+   * - DR-38
+     - high
+     - First version (a chip-wide hold with no upward integration while any
+       core is held). After a 2 ms PROCHOT_N under load the cores caught up
+       within 25 ticks of the release, but PWR_LONG still showed the event,
+       so the next run integrated an error of +9,083 left over from it and
+       PWR_LONG peaked 12.6% over the sustained limit (up to 21% with other
+       gains).
+     - The sustained loop keeps the event's residual d in the long average,
+       decaying like the average, and answers only ``e - d`` once every core
+       has caught up. The burst loop's headroom limit already lands the
+       short average on the limit.
+     - ``pwr_hold_long``, ``pwr_windup``
+   * - DR-39
+     - high
+     - First version. One plane in a long VRHOT_N, or one core with heavy
+       droop every 400 cycles (D never rises within DWELL plus QUIET), held
+       every run of the chip, so the integrators could only fall. After a
+       workload step PWR_LONG stayed at 64% of the limit for as long as the
+       event lasted.
+     - Per-core hold bits. The upward error is scaled by U/N, the unheld
+       share, and only held cores count at their own cap in A*.
+     - ``pwr_hold_partial`` (VRHOT_N on plane 0, chattering droop)
+   * - DR-40
+     - medium
+     - An event longer than DVFS_HOLD lowers a plane, and its regulator's
+       acknowledge then rises with no request and stays high. On release
+       the raise waits without limit, the plane never enters its fault
+       state, and its cores keep h set, so U stays below N and B rises
+       towards C while those cores run at the lowered ceiling.
+     - None. The sequencer's rule that a high acknowledge with no request
+       delays a raise without limit is older than the hold and is kept. The
+       specification states the consequence, and it is listed as a
+       weakness in the known issues.
+     - none
+   * - DR-41
+     - medium
+     - Second version (gains scaled by the unheld share). With KP and KI of 1
+       and one held core of 16, ``(1 * 15) >> 4`` is 0, so the loop lost
+       every upward gain, and PWR_LONG stayed at 77% of the limit after a
+       step down.
+     - The error is scaled, with rounding to the nearest unit, in place of
+       the gains: ``e' = (e * U + N / 2) >> log2(N)``.
+     - ``pwr_hold_partial`` (KP 1, KI 1, one chattering core)
+   * - DR-42
+     - medium
+     - Second version (a recovery window of ``3 * 2^LONG_SHIFT`` ticks with
+       no upward action). At INTERVAL_TICKS 1,000 and LONG_SHIFT 8 the
+       window ended with 4.4% of the dip still in the average, and at
+       INTERVAL_TICKS 1 a workload step right after a pulse was not answered
+       for 49 ticks, which broke the 50-interval settling.
+     - The window is replaced by the residual d, so a real step acts at once
+       and the event's dip never reaches the sustained loop.
+     - ``pwr_hold_step``, ``pwr_hold_phase``
+   * - DR-43
+     - medium
+     - Second version. A flag "raise blocked by a high acknowledge" was also
+       true in the normal wait for the acknowledge to fall between two
+       raises, so h cleared in mid-raise, a run tracked the applied sum,
+       and the budget fell by 20% of C.
+     - The flag is dropped. Only a ceiling at the top point or a plane in its
+       fault state counts as caught up (see DR-40).
+     - ``pwr_hold_long`` (runs inside the raise after the release)
+   * - DR-44
+     - medium
+     - Second version. Software parks a plane at SW_CAP 8 and its zone turns
+       warm with a thermal cap of 10. The cap is below the power cap, so
+       every core of the plane counted as held although no ratio or duty
+       changed, and the upward error was halved for the whole warm period.
+     - A core is held only by an event cap below its own cap (power cap,
+       SW_CAP ratio and point 15), or an event duty below its SW_CAP
+       duty.
+     - resolver checker (event flag against the own cap)
+   * - DR-45
+     - high
+     - Third version. h clears in the middle of a window, and the next tick
+       saw U equal to N, so d decayed as if the whole window had drawn full
+       power. After a 3 us pulse the sustained loop saw 3.2% of the limit
+       left over, and a PROCHOT_N that chatters (300 cycles in 1,275) lowered
+       Lr at every event-free tick until the loop saw 20%.
+     - Per-core window bit w, set while h is set and cleared after each tick
+       of the power estimate. U counts the cores with w clear, and A* still
+       uses h of the tick's cycle.
+     - ``pwr_hold_phase`` (release phases over one tick, chattering)
+   * - DR-46
+     - medium
+     - Third version. d decayed at the loops' ticks with the LONG_SHIFT after
+       a commit, while the average uses the shift of its window and every
+       tick of the estimate. A commit of LONG_SHIFT 8 to 4 after a release
+       left 2.4% of the limit to the loop, 4 to 8 hid a real deficit for 47
+       runs, and at TICK_CYCLES 40 d hid 23% of the gap 32 ticks after an
+       event.
+     - d and Lr are updated at every tick of the power estimate, with the
+       LONG_SHIFT that formed the window's averages.
+     - ``pwr_hold_phase`` (LONG_SHIFT commit); ticks the loops drop: none
+   * - DR-47
+     - medium
+     - Third version. A chip-wide event makes U 0, so a sustained loop that
+       was still settling with e of +1,500 lost its proportional term for
+       the run that the pulse spans, and the budget fell by 3.7% of C for
+       the next 1 ms at INTERVAL_TICKS 1,000.
+     - The sustained loop's e1 keeps the error that the event did not cause
+       in full during the event, and only the dip part is scaled by U/N.
+     - ``pwr_hold_prochot`` (INTERVAL_TICKS 1,000)
+   * - DR-48
+     - low
+     - The reviews found the rule open to several readings for a cycle-exact
+       model: which T and D the catch-up test takes, the power cap while
+       the power source is inactive, which table gives point 15 after a
+       commit, the order of h and a commit at the tick, the widths of d and
+       Lr, and whether d moves while the sustained loop is disabled.
+     - The specification now states each one.
+     - text only

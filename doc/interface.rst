@@ -838,7 +838,9 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   every core's ``m_clk_ratio`` at the tick) plus ``LOOP_MARGIN`` is below B,
   sets ``I = clamp(((X + LOOP_MARGIN) << 8) - p + KI * e, F << 8, C << 8)``
   in place of the plain integration, where X is B when only the first holds, A
-  when only the second holds, and the lower of the two when both do. Tracking
+  when only the second holds, and the lower of the two when both do. Throttle
+  events replace A by the usable sum A* and scale the gains of an error that
+  asks for more (Hold during throttle events). Tracking
   moves the integrator to the operating point and still integrates this run's
   error, so a tracking loop whose error asks for less takes over within a few
   runs. Without the ``KI * e`` term its output would stay at X plus the margin
@@ -859,9 +861,132 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   tick, including a commit at the tick.
 * ``CHIP_BUDGET`` shows B.
 * Because the tracking value is clamped to F, a loop that tracks while the
-  applied sum A is below F (for example while PROCHOT_N holds every core at a
-  low ratio) keeps B at F plus its proportional term, above A plus the
-  margin. The integrator still does not wind up.
+  applied sum A is below F (for example while the software caps hold every
+  core at a low ratio) keeps B at F plus its proportional term, above A plus
+  the margin. The integrator still does not wind up.
+
+Hold during throttle events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tracking to the applied sum is meant for cores that cannot use their power
+caps because of their own limits: ``MAX``, the software caps and the top of
+the V-F table. A throttle event that holds cores down must neither pull the
+loops to the throttled sum nor let them wind up on the power that the held
+cores do not draw. Before this rule, a PROCHOT_N pulse of a few
+microseconds spanning the sustained loop's run at ``INTERVAL_TICKS`` 1,000
+pulled its integrator to the throttled sum, and the loop reported about F
+for the next interval with an error near 0.
+
+The throttle events are heavy droop, PROCHOT, VRHOT, thermal and
+THERMTRIP, the sources of Sources and caps other than the power cap, the
+software caps and the ceiling. A core's own cap is the lowest of its power
+cap (255 while the power source is not active), its ``SW_CAP`` ratio and the
+ratio of accepted point 15. Each core keeps an event hold bit h, registered
+with ``m_clk_ratio`` and 0 after reset:
+
+* The core is held by an event in a cycle when the lowest ratio cap of its
+  active events is below its own cap, or the lowest duty cap of its active
+  events is below its ``SW_CAP`` duty. Both are taken from the same
+  registered caps as the target T behind that cycle's ``m_clk_ratio``, so h
+  is set in the cycle in which ``m_clk_ratio`` first shows the event's cap,
+  and stays set while the event holds the core.
+* Once no event holds it, h stays set until the core has caught up. h of
+  cycle c is cleared when all of these hold for D, DD and ``m_clk_ratio``
+  of cycle c and for the targets T and TD of cycle c - 1 behind them: T
+  does not count towards a raise of D (T is at or below D, or above it by
+  less than ``HYST`` and below 255), TD is at or below DD, and the applied
+  ratio equals D or the plane's ceiling cannot rise. A core held by an
+  event in cycle c keeps h set, whatever the catch-up test gives.
+* The plane's ceiling cannot rise when it is at or above the ratio of
+  accepted point 15, or when the plane is in its fault state. The
+  sequencer registers this flag with its ceiling register, and the point
+  15 ratio of the own cap with it, all from the table that the ceiling
+  register uses, so a table commit in cycle C changes them at C + 3.
+
+Each core also keeps a window bit w, set in every cycle in which h is
+set and cleared in the cycle after each tick of the power estimate, so w in
+the cycle of a tick says whether h was set in any cycle of the window that
+the tick closes. At every tick of the power estimate, two sums over the
+cores are taken from the cycle of the tick, the cycle whose
+``m_clk_ratio`` forms A:
+
+* The usable sum A* counts a core with h clear at its ``m_clk_ratio`` and a
+  core with h set at its own cap, the ratio it would run at without the
+  event. The tracking rule compares A* plus ``LOOP_MARGIN`` with B and
+  tracks to A* in place of A. Without events A* equals A.
+* U is the number of cores with w clear, out of N, the number of cores, so
+  a core counts as held for the whole window in which its h cleared.
+
+The loops that run after a tick use its A* and U. After an event the long
+average still shows the power that the held cores did not draw, for
+several time constants of the average, so the sustained loop would answer a
+dip that the event caused. It therefore keeps the event's residual d in the
+long average, in units of ``PWR_LONG`` with 8 fraction bits like the
+average, and a reference Lr. Both are updated at every tick of the power
+estimate, whether the loops take it or not and whatever ``LOOP_EN`` holds,
+with the ``LONG_SHIFT`` k that formed that window's averages (the shift
+active in the tick's cycle, before a commit at the tick):
+
+* With U equal to N: ``d = d - ((d + 2^k - 1) >> k)``, the decay of the
+  average, and then ``Lr = min(2^32 - 1, (PWR_LONG << 8) + d)``.
+* With U below N: Lr holds, and ``d = max(0, Lr - (PWR_LONG << 8))``.
+* Both are 32-bit unsigned values, 0 after reset.
+
+In a run, an error e above 0 (one that asks for more) is replaced by e'
+in the ``KI * e`` term of the plain update and of the tracking update. The
+proportional term is ``KP * e'`` while U is N. While U is below N, the
+proportional term of an error above 0 is the loop's proportional term of
+its last run with U equal to N (0 after reset and while the loop is
+disabled), in the output, the floor rule and the tracking update alike. An
+error of 0 or below is used as it is, with ``KP * e``, and B and the clamps
+are unchanged.
+
+A loop whose output is above B holds its integrator at B plus the margin
+less its proportional term, so any fall of that term during an event would
+drop its output below B and pull every loop down with it. The burst loop's
+error in budget units falls with E while the cores are held, although the
+power error grows, so its proportional term is held as well, not only
+scaled. An error that asks for less still cuts at once.
+
+* Burst and temperature loops: ``e' = (e * U + N / 2) >> log2(N)``, so an
+  upward error acts only with the unheld share of the cores.
+* Sustained loop: with ``e1 = max(0, e - (d >> 8))``, the error that the
+  event did not cause (formed in 25 signed bits, so it fits in 16), e' is
+  e1 while U is N, and ``e1 + (((e - e1) * U + N / 2) >> log2(N))`` while U
+  is below N. During an event the unheld cores take up the share of the
+  dip that they can, and the error that was there before the event still
+  acts in full. Once every core has caught up, only e1 acts, and d decays
+  with the average.
+
+Without events U is N and d is 0, so e' is e. A chip-wide event (PROCHOT,
+THERMTRIP, or a thermal cap on every zone) makes U 0, so no loop integrates
+the power that the held cores do not draw, and after it the sustained loop
+answers only what the event did not cause. The burst loop needs no
+residual, because its headroom limit computes the budget that lands the
+short average on ``PL_BURST`` from the short average as it is, and the
+temperature loop's error is the die's real temperature. An event on one
+plane of eight scales the upward error of the burst and temperature loops,
+and the dip part of the sustained loop's, by 7/8, so the other planes take
+up the budget, and a single held core changes them by one part in N.
+
+A DVFS raise that spans a run belongs to the event when it follows one:
+after an event that lasted longer than ``DVFS_HOLD``, the planes have
+lowered their voltage, D rises before the ceiling on release, and h stays
+set through the raise until the ceiling reaches D. A raise that follows a
+budget increase, with no event, leaves h clear, and the tracking rule keeps
+the budget within ``LOOP_MARGIN`` and one integral step of what the cores
+run at, as before. A plane in its fault state or at the top point
+counts as caught up, so a core whose ceiling no raise will lift never keeps
+h set.
+
+A commit at a tick gives the loops the new configuration, while h, w, A*,
+U and the residual of that tick were formed with the caps and the
+``LONG_SHIFT`` before the commit. A regulator acknowledge that stays high
+with no request delays a raise without limit (Voltage sequencing), so the
+cores of such a plane keep h set, and the upward errors stay scaled by
+their share, until the acknowledge falls. THERMTRIP holds
+every core until reset, so after a trip U is 0. The later power brake joins
+the events as one more chip-scope source.
 
 Headroom limit
 ~~~~~~~~~~~~~~

@@ -7,15 +7,7 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``pwr_track_margin`` (small): the test does not reach its case often
-  enough. Its closed loop brought H within 2 units of the budget at only 1
-  of 120 settled ticks (H - B from 0 to 225), against the 10 that its rule
-  asks for, so the continuity of the burst loop's tracking in H (design
-  review DR-35) is seen only in passing. The budget matched the reference
-  model at every tick and moved by at most 2 units. The case must be placed
-  on purpose, for example by a workload step computed from the model's H.
-* ``pwr_track_margin`` (large): as in the small build, with H never within
-  2 units of the budget in 120 settled ticks (H - B from 3 to 1,807).
+None.
 
 Missing features
 ----------------
