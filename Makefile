@@ -49,7 +49,7 @@ test: tools-check
 	  $(if $(LIST),--list $(LIST)) $(if $(TEST),--test $(TEST))
 
 # Longer test conditions and coverage of every entry on both builds, outside ci
-RELEASE_LISTS := burst_large chip_seeds random_seeds
+RELEASE_LISTS := burst_large chip_seeds random_seeds hold_large
 
 release: tools-check
 	python3 dv/run_tests.py --jobs $(JOBS) --rtl $(RTL) --out $(BUILD)/release \

@@ -513,7 +513,10 @@ def main():
         entries = run_tests.read_lists(ROOT / "dv" / "tests")
     except run_tests.ListError as error:
         fail(str(error))
+    # The full run takes every entry back, so its figure covers every list.
     left_out = read_left_out(HERE / "left_out.txt", entries)
+    if args.full:
+        left_out = {}
     builds = BUILDS if args.full else CI_BUILDS
     entries = select(entries, args.subset, args.list, args.test, left_out, builds)
     print(f"{len(entries)} runs" + ("" if args.subset else
