@@ -315,8 +315,8 @@ Cycle    Step
 31       partial products of e and U
 32       their sum with N / 2, partial products of the halved error
          quotient and U, and the quotient's low bit times U plus N / 2
-33       eb and e' of the burst loop, and the temperature error
-         registers (e and e')
+33       e' of the burst loop and its hold choice, and the temperature
+         error register
 =======  ==================================================================
 
 The residual and its reference are 32 bits and are updated whenever the
@@ -339,14 +339,21 @@ cycle. The temperature error is taken three cycles before its register is
 written, which only matters for a run that a commit at a dropped tick
 crosses, whose budget is not specified.
 
-The error registers of the run hold e', which every KI product takes. The
-KP products have an error operand of their own, registered beside the KI
-operand in the phase before each loop's products start. It takes e for the
-burst and temperature loops and e' for the sustained loop. eb is registered
-beside e' at the end of the scale module, and the temperature error taken
-at cycle 30 is kept beside its scaled value, so both errors of a loop are
-ready in the same cycle and the phases of the run are unchanged. Each
-operand register now drives two partial products where it drove four.
+The error registers of the run hold e', which both products take. While
+U is below N, an upward error keeps the proportional term of the loop's
+last run with U equal to N. We keep that term as its operands: each loop
+has a register of its KP gain and error operand, written in its issue
+phase of every run that it makes with U equal to N, and cleared while the
+loop is disabled. A run with U below N and an error above 0 loads the
+held pair into the KP operand registers in place of the gain and e'. The
+held product then reaches the output sum, the floor compare and both
+tracking offsets through the multiplier, so the output stage, which is
+the worst path of the design, has no select in front of its adder. The
+choice is a register per loop, written beside the loop's e' (in the scale
+module for eb, at cycle 14 for the sustained error and at cycle 32 for the
+temperature error), so the operand select is driven from flops. The KP
+and KI errors keep a register each, because the held pair replaces only
+the KP operands, and each register drives two partial products.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~
@@ -555,6 +562,16 @@ Power estimator, loops and allocator
 * Anti-windup by tracking: a loop that is not the selected minimum, or whose
   budget the cores cannot use, holds its integrator at the applied budget less
   its proportional term plus ``LOOP_MARGIN``.
+* While cores are held by a throttle event, a loop above B tracks to B
+  plus the margin less its proportional term, so any fall of that term
+  pulls the budget down. The burst loop's error in budget units falls with
+  E while the cores are held, although the power error grows. With its
+  term taken from the whole error, a 3-tick PROCHOT_N pulse still lowered
+  the budget by 7.3% of C, and the sustained loop tracked down with it. An
+  upward error therefore keeps the term of the loop's last run with every
+  core unheld, which leaves the budget within 0.1% of C across the same
+  pulse (``pwr_hold_prochot``, ``pwr_hold_phase``). An error that asks for
+  less still acts at once.
 * The burst loop tracks to ``min(B + LOOP_MARGIN, H)``. With the full
   margin, its PI output sat ``LOOP_MARGIN`` above H, and once H rose past it
   after a fall of the workload the budget came out that much higher. Whether

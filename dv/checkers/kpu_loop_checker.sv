@@ -58,6 +58,7 @@ module kpu_loop_checker #(
     input logic [           15:0] burst_error,
     input logic [           15:0] kp_error,
     input logic [           15:0] ki_error,
+    input logic [           31:0] kp_product,
     input logic [           15:0] chip_budget,
     input logic                   budget_valid,
     input logic                   evt_power_floor
@@ -530,21 +531,22 @@ module kpu_loop_checker #(
     return value;
   endfunction
 
-  longint sustained_expected, temp_at_tick, temp_expected, temp_whole_expected;
-  logic sustained_check;
+  longint sustained_expected, temp_at_tick, temp_expected;
+  logic sustained_check, sustained_upward, temp_upward;
 
   always_ff @(posedge clk) begin
     if (averages_taken) begin
       sustained_expected <= sustained_ref(
           saturate16(longint'(cfg_pl_sustained) - longint'(pwr_long)),
           residual_next >>> 8, unheld_last_tick);
+      sustained_upward <= longint'(cfg_pl_sustained) > longint'(pwr_long);
     end
     sustained_check <= rst_n && sustained_written && since_short_gap > 2 * MinTickGap;
     if (tick_taken) temp_at_tick <= chip_max_valid ? chip_max : 10'd1023;
     if (temp_taken) begin
       temp_expected <= held_share(longint'(cfg_temp_target) - temp_at_tick,
                                   longint'(unheld_count));
-      temp_whole_expected <= longint'(cfg_temp_target) - temp_at_tick;
+      temp_upward <= longint'(cfg_temp_target) > temp_at_tick;
     end
   end
 
@@ -572,41 +574,85 @@ module kpu_loop_checker #(
 
   // MULTIPLIER OPERANDS
   // Each loop's operands are registered in the phase before its issue phase
-  // (temperature 0, sustained 1, burst 2). The KP term of the burst and
-  // temperature loops takes the error as it is, and every KI term takes e'.
+  // (temperature 0, sustained 1, burst 2). Both terms take e', except that a
+  // run with U below N and an upward error keeps the KP term of the loop's
+  // last run with U of N.
   localparam int PhaseIssueBurst = 2;
 
-  logic operand_due;
-  longint kp_expected, ki_expected;
+  logic operand_due, operand_held;
+  logic [2:0] upward;  // e above 0, per loop
+  longint ki_expected;
 
   always_comb begin
+    upward[0] = sustained_upward;
+    upward[LoopBurst] = burst_error_ref() > 0;
+    upward[2] = temp_upward;
     operand_due = run_active && run_phase <= PhaseIssueBurst &&
         since_short_gap > HeadroomLatency + MinTickGap;
     case (run_phase)
       3'd0: begin
-        kp_expected = temp_whole_expected;
-        ki_expected = temp_expected;
+        ki_expected  = temp_expected;
+        operand_held = upward[2];
       end
       3'd1: begin
-        kp_expected = longint'($signed(error_reg[15:0]));
-        ki_expected = kp_expected;
+        ki_expected  = longint'($signed(error_reg[15:0]));
+        operand_held = upward[0];
       end
       default: begin
-        kp_expected = burst_error_ref();
-        ki_expected = burst_scaled_ref();
+        ki_expected  = burst_scaled_ref();
+        operand_held = upward[LoopBurst];
       end
     endcase
+    operand_held = operand_held && unheld_count < NUM_CORES;
   end
 
   a_proportional_error :
-  assert property (operand_due |-> longint'($signed(kp_error)) == kp_expected)
-  else $error("KP operand %0d in run phase %0d, expected the error %0d (U %0d)",
-              $signed(kp_error), run_phase, kp_expected, unheld_count);
+  assert property (operand_due && !operand_held |-> longint'($signed(kp_error)) == ki_expected)
+  else $error("KP operand %0d in run phase %0d, expected e' %0d (U %0d)", $signed(kp_error),
+              run_phase, ki_expected, unheld_count);
 
   a_integral_error :
   assert property (operand_due |-> longint'($signed(ki_error)) == ki_expected)
   else $error("KI operand %0d in run phase %0d, expected e' %0d (U %0d)", $signed(ki_error),
               run_phase, ki_expected, unheld_count);
+
+  // HELD PROPORTIONAL TERM
+  // Each loop's KP product is registered in its output phase (temperature 2,
+  // sustained 3, burst 4). A run with U of N records it, and a disabled loop
+  // holds 0.
+  localparam int PhaseOutTemp = 2;
+  localparam int PhaseOutBurst = 4;
+
+  logic product_due, product_ran, product_held;
+  int product_loop;
+  longint held_term[3];
+
+  always_comb begin
+    case (run_phase)
+      3'd2: product_loop = 2;
+      3'd3: product_loop = 0;
+      default: product_loop = LoopBurst;
+    endcase
+    product_due = run_active && run_phase >= PhaseOutTemp && run_phase <= PhaseOutBurst;
+    product_ran = product_due && loop_en[product_loop] &&
+        (product_loop == LoopBurst || interval_reg);
+    product_held = product_ran && unheld_count < NUM_CORES && upward[product_loop] &&
+        since_short_gap > HeadroomLatency + MinTickGap;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int loop = 0; loop < 3; loop++) begin
+      if (!rst_n || !loop_en[loop]) held_term[loop] <= 0;
+      else if (product_ran && product_loop == loop && unheld_count == NUM_CORES)
+        held_term[loop] <= longint'($signed(kp_product));
+    end
+  end
+
+  a_proportional_held :
+  assert property (product_held |-> longint'($signed(kp_product)) == held_term[product_loop])
+  else $error("KP term %0d of loop %0d with U %0d, expected the held term %0d",
+              $signed($sampled(kp_product)), $sampled(product_loop), $sampled(unheld_count),
+              $sampled(held_term[product_loop]));
 
   // LOOP STATE AFTER A RUN
   // The integrators are written in the cycle after the run, when the next
@@ -631,16 +677,18 @@ module kpu_loop_checker #(
 
   // BURST TRACKING
   // Only the first tracking condition, against the usable sum A*, so the
-  // burst loop tracks to min(B + LOOP_MARGIN, H). Its p is formed from eb
-  // and its KI term from e'.
+  // burst loop tracks to min(B + LOOP_MARGIN, H). Its p is the held term
+  // for an upward eb with U below N, and KP * e' otherwise.
   logic burst_tracked;
   longint burst_tracked_ref;
 
   function automatic longint burst_tracked_value();
-    longint margin, value;
+    longint margin, proportional, value;
     margin = cfg_loop_margin;
     if (longint'(headroom) - chip_budget < margin) margin = longint'(headroom) - chip_budget;
-    value = ((longint'(chip_budget) + margin) <<< 8) - longint'(cfg_kp_burst) * burst_error_ref() +
+    proportional = (unheld_count < NUM_CORES && upward[LoopBurst]) ? held_term[LoopBurst] :
+        longint'(cfg_kp_burst) * burst_scaled_ref();
+    value = ((longint'(chip_budget) + margin) <<< 8) - proportional +
         longint'(cfg_ki_burst) * burst_scaled_ref();
     if (value < (longint'(floor_sum) <<< 8)) value = longint'(floor_sum) <<< 8;
     if (value > (longint'(ceiling_sum) <<< 8)) value = longint'(ceiling_sum) <<< 8;
@@ -757,6 +805,7 @@ bind kpu_loop kpu_loop_checker #(
     .burst_error(u_scale.burst_error),
     .kp_error(u_pi.kp_error_reg),
     .ki_error(u_pi.ki_error_reg),
+    .kp_product(u_pi.kp_product_reg),
     .chip_budget(chip_budget),
     .budget_valid(budget_valid),
     .evt_power_floor(evt_power_floor)

@@ -256,7 +256,6 @@ module kpu_loop #(
 
   wire [ERROR_W-1:0] sustained_error = saturate_error(sustained_diff);
   wire [ERROR_W-1:0] burst_error;  // e' in budget units, from kpu_loop_scale
-  wire [ERROR_W-1:0] burst_whole;  // eb, unscaled
   wire [ERROR_W-1:0] temp_error = saturate_error(temp_diff);
   wire burst_due = run_active && run_phase == PHASE_BURST_ERROR;
 
@@ -280,7 +279,7 @@ module kpu_loop #(
   wire sustained_written;
   wire [ERROR_W-1:0] sustained_scaled;
   wire [ERROR_W-1:0] temp_scaled;
-  wire [ERROR_W-1:0] temp_whole;
+  wire [LOOPS-1:0] proportional_held;  // the run keeps the loop's held KP term
 
   generate
     if (STEP_APPLIED == 6'd1) begin : g_delay_one
@@ -317,35 +316,18 @@ module kpu_loop #(
       .unheld_count     (unheld_count),
       .sustained_written(sustained_written),
       .sustained_scaled (sustained_scaled),
+      .sustained_held   (proportional_held[LOOP_SUSTAINED]),
       .temp_scaled      (temp_scaled),
-      .temp_whole       (temp_whole)
+      .temp_held        (proportional_held[LOOP_TEMP])
   );
 
-  // The error registers hold e', which every KI term takes.
+  // The error registers hold e', which the KP and KI terms take.
   assign error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
       sustained_written ? sustained_scaled : error_reg[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
   assign error_next[LOOP_BURST*ERROR_W+:ERROR_W] =
       burst_due ? burst_error : error_reg[LOOP_BURST*ERROR_W+:ERROR_W];
   assign error_next[LOOP_TEMP*ERROR_W+:ERROR_W] =
       (step_reg == STEP_SETUP) ? temp_scaled : error_reg[LOOP_TEMP*ERROR_W+:ERROR_W];
-
-  // PROPORTIONAL ERRORS
-  // The KP term of the burst and temperature loops takes e as it is, and
-  // that of the sustained loop takes e'. Each is written with its e'.
-  reg [ERROR_W-1:0] burst_whole_reg;
-  reg [ERROR_W-1:0] temp_whole_reg;
-  wire [LOOPS*ERROR_W-1:0] proportional_next;
-
-  assign proportional_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W] =
-      error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W];
-  assign proportional_next[LOOP_BURST*ERROR_W+:ERROR_W] = burst_due ? burst_whole : burst_whole_reg;
-  assign proportional_next[LOOP_TEMP*ERROR_W+:ERROR_W] =
-      (step_reg == STEP_SETUP) ? temp_whole : temp_whole_reg;
-
-  always @(posedge clk) begin
-    burst_whole_reg <= proportional_next[LOOP_BURST*ERROR_W+:ERROR_W];
-    temp_whole_reg  <= proportional_next[LOOP_TEMP*ERROR_W+:ERROR_W];
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -426,7 +408,7 @@ module kpu_loop #(
       .energy      (window_energy),
       .count       (window_count),
       .burst_error (burst_error),
-      .burst_whole (burst_whole)
+      .burst_held  (proportional_held[LOOP_BURST])
   );
 
   // PI DATAPATH
@@ -440,7 +422,8 @@ module kpu_loop #(
       .loop_en          (loop_en_reg),
       .loop_ran         (loop_en_reg & loop_due),
       .error_next       (error_next),
-      .proportional_next(proportional_next),
+      .proportional_held(proportional_held),
+      .unheld_full      (unheld_count[COUNT_W-1]),
       .cfg_kp           (cfg_kp),
       .cfg_ki           (cfg_ki),
       .cfg_loop_margin  (cfg_loop_margin),

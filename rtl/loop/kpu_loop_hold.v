@@ -18,8 +18,9 @@ module kpu_loop_hold #(
     unheld_count,
     sustained_written,
     sustained_scaled,
+    sustained_held,
     temp_scaled,
-    temp_whole
+    temp_held
 );
 
   `include "kpu_defs.vh"
@@ -58,8 +59,9 @@ module kpu_loop_hold #(
   output wire [COUNT_W-1:0] unheld_count;  // U of the run
   output wire sustained_written;
   output wire [ERROR_W-1:0] sustained_scaled;
+  output wire sustained_held;  // e above 0 with U below N
   output wire [ERROR_W-1:0] temp_scaled;
-  output wire [ERROR_W-1:0] temp_whole;  // e of the proportional term
+  output wire temp_held;
 
   // The shifts and rounding below divide by NUM_CORES.
   generate
@@ -180,6 +182,7 @@ module kpu_loop_hold #(
   reg [LOW_PRODUCT_W-1:0] sustained_low_reg;
   reg [HIGH_PRODUCT_W-1:0] sustained_high_reg;
   reg [ERROR_W-1:0] sustained_scaled_reg;
+  reg sustained_held_reg;
 
   // The rounded product is below 2^22, and its low bits are the fraction
   // that the rounding drops.
@@ -230,6 +233,7 @@ module kpu_loop_hold #(
   // value is a slice of a register in the write cycle.
   reg [1:0] temp_stage_reg;
   reg [ERROR_W-1:0] temp_raw_reg;
+  reg temp_held_reg;
   reg [LOW_PRODUCT_W-1:0] temp_low_reg;
   reg [HIGH_PRODUCT_W-1:0] temp_high_reg;
 
@@ -262,11 +266,29 @@ module kpu_loop_hold #(
     end
   end
 
+  // HELD PROPORTIONAL TERMS
+  // An upward error with U below N keeps the proportional term of the
+  // loop's last run with U of N. Each choice is registered with its error.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sustained_held_reg <= 1'b0;
+      temp_held_reg      <= 1'b0;
+    end else begin
+      if (sustained_stage_reg[3]) begin
+        sustained_held_reg <= sustained_up && !run_full;
+      end
+      if (temp_stage_reg[1]) begin
+        temp_held_reg <= temp_up && !run_full;
+      end
+    end
+  end
+
   assign unheld_count = run_count_reg;
   assign sustained_written = sustained_stage_reg[4];
   assign sustained_scaled = sustained_scaled_reg;
+  assign sustained_held = sustained_held_reg;
   assign temp_scaled = (temp_up && !run_full) ?
       {1'b0, temp_rounded_reg[COUNT_SHIFT+:MAGNITUDE_W]} : temp_raw_reg;
-  assign temp_whole = temp_raw_reg;
+  assign temp_held = temp_held_reg;
 
 endmodule

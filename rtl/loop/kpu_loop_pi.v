@@ -9,7 +9,8 @@ module kpu_loop_pi #(
     loop_en,
     loop_ran,
     error_next,
-    proportional_next,
+    proportional_held,
+    unheld_full,
     cfg_kp,
     cfg_ki,
     cfg_loop_margin,
@@ -73,8 +74,9 @@ module kpu_loop_pi #(
   input wire [LOOPS-1:0] loop_ran;  // enabled and due at this tick
 
   // errors as written this cycle, and gains, loop l at [16l+:16]
-  input wire [LOOPS*ERROR_W-1:0] error_next;  // e' of the KI terms
-  input wire [LOOPS*ERROR_W-1:0] proportional_next;  // error of the KP terms
+  input wire [LOOPS*ERROR_W-1:0] error_next;  // e'
+  input wire [LOOPS-1:0] proportional_held;  // upward error with U below N
+  input wire unheld_full;  // U of the run is N
   input wire [LOOPS*GAIN_W-1:0] cfg_kp;
   input wire [LOOPS*GAIN_W-1:0] cfg_ki;
   input wire [GAIN_W-1:0] cfg_loop_margin;
@@ -121,8 +123,8 @@ module kpu_loop_pi #(
   // multipliers start from flops. Each error comes from the next value of
   // its error register, so one written in the phase before is already
   // taken. While no run is under way the operands of the first phase of the
-  // next run are held. The KP and KI products have an error operand each,
-  // because the burst and temperature loops take e' only in the KI term.
+  // next run are held. The KP and KI errors have a register each, because a
+  // held KP term replaces only the KP operands.
   reg [LOOPS-1:0] next_select;
   reg [GAIN_W-1:0] kp_gain_reg;
   reg [GAIN_W-1:0] ki_gain_reg;
@@ -139,19 +141,52 @@ module kpu_loop_pi #(
     endcase
   end
 
+  // HELD PROPORTIONAL TERMS
+  // Each loop keeps the KP operands of its latest run with U of N, and a
+  // run with U below N and an upward error issues them in place of the
+  // fresh ones. The held product then reaches the output sum, the floor
+  // compare and the tracking offset through the multiplier like any other,
+  // so no select follows the products. The choice is a register, written
+  // with each loop's error.
+  reg  [ LOOPS*GAIN_W-1:0] held_gain_reg;
+  reg  [LOOPS*ERROR_W-1:0] held_error_reg;
+  wire [ LOOPS*GAIN_W-1:0] kp_source;
+  wire [LOOPS*ERROR_W-1:0] kp_error_source;
+
+  generate
+    for (loop = 0; loop < LOOPS; loop = loop + 1) begin : g_held
+      localparam [PHASE_W-1:0] ISSUE = (loop == LOOP_SUSTAINED) ? PH_ISSUE_SUSTAINED :
+                                      (loop == LOOP_BURST) ? PH_ISSUE_BURST : PH_ISSUE_TEMP;
+
+      assign kp_source[loop*GAIN_W+:GAIN_W] = proportional_held[loop] ?
+          held_gain_reg[loop*GAIN_W+:GAIN_W] : cfg_kp[loop*GAIN_W+:GAIN_W];
+      assign kp_error_source[loop*ERROR_W+:ERROR_W] = proportional_held[loop] ?
+          held_error_reg[loop*ERROR_W+:ERROR_W] : error_next[loop*ERROR_W+:ERROR_W];
+
+      always @(posedge clk) begin
+        if (!rst_n || !loop_en[loop]) begin
+          held_gain_reg[loop*GAIN_W+:GAIN_W]    <= {GAIN_W{1'b0}};
+          held_error_reg[loop*ERROR_W+:ERROR_W] <= {ERROR_W{1'b0}};
+        end else if (run_active && run_phase == ISSUE && unheld_full && loop_ran[loop]) begin
+          held_gain_reg[loop*GAIN_W+:GAIN_W]    <= kp_gain_reg;
+          held_error_reg[loop*ERROR_W+:ERROR_W] <= kp_error_reg;
+        end
+      end
+    end
+  endgenerate
+
   wire [GAIN_W-1:0] next_kp =
-      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_kp[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
-      ({GAIN_W{next_select[LOOP_BURST]}} & cfg_kp[LOOP_BURST*GAIN_W+:GAIN_W]) |
-      ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_kp[LOOP_TEMP*GAIN_W+:GAIN_W]);
+      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & kp_source[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_BURST]}} & kp_source[LOOP_BURST*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_TEMP]}} & kp_source[LOOP_TEMP*GAIN_W+:GAIN_W]);
   wire [GAIN_W-1:0] next_ki =
       ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
       ({GAIN_W{next_select[LOOP_BURST]}} & cfg_ki[LOOP_BURST*GAIN_W+:GAIN_W]) |
       ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_ki[LOOP_TEMP*GAIN_W+:GAIN_W]);
   wire [ERROR_W-1:0] next_kp_error =
-      ({ERROR_W{next_select[LOOP_SUSTAINED]}} &
-       proportional_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
-      ({ERROR_W{next_select[LOOP_BURST]}} & proportional_next[LOOP_BURST*ERROR_W+:ERROR_W]) |
-      ({ERROR_W{next_select[LOOP_TEMP]}} & proportional_next[LOOP_TEMP*ERROR_W+:ERROR_W]);
+      ({ERROR_W{next_select[LOOP_SUSTAINED]}} & kp_error_source[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_BURST]}} & kp_error_source[LOOP_BURST*ERROR_W+:ERROR_W]) |
+      ({ERROR_W{next_select[LOOP_TEMP]}} & kp_error_source[LOOP_TEMP*ERROR_W+:ERROR_W]);
   wire [ERROR_W-1:0] next_ki_error =
       ({ERROR_W{next_select[LOOP_SUSTAINED]}} & error_next[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
       ({ERROR_W{next_select[LOOP_BURST]}} & error_next[LOOP_BURST*ERROR_W+:ERROR_W]) |

@@ -13,7 +13,7 @@ module kpu_loop_scale #(
     energy,
     count,
     burst_error,
-    burst_whole
+    burst_held
 );
 
   `include "kpu_defs.vh"
@@ -72,7 +72,7 @@ module kpu_loop_scale #(
   input wire [COUNT_W-1:0] count;  // N
 
   output wire [ERROR_W-1:0] burst_error;  // e', a positive eb scaled by U / N
-  output wire [ERROR_W-1:0] burst_whole;  // eb
+  output wire burst_held;  // eb above 0 with U below N
 
   // SEQUENCE
   reg [PHASE_W-1:0] phase_reg;
@@ -330,23 +330,22 @@ module kpu_loop_scale #(
   wire [ERROR_W-1:0] positive_out = (error_zero || unheld_full_reg) ? magnitude_out :
       positive_scaled;
 
-  // The proportional term takes eb as it is, so both are registered.
-  wire [ERROR_W-1:0] negative_out = {ERROR_W{1'b0}} - magnitude_out;
-
+  // A run with U below N and eb above 0 keeps the proportional term of the
+  // last run with U of N, so that choice is registered with e'.
   reg [ERROR_W-1:0] error_reg;
-  reg [ERROR_W-1:0] whole_reg;
+  reg held_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       error_reg <= {ERROR_W{1'b0}};
-      whole_reg <= {ERROR_W{1'b0}};
+      held_reg  <= 1'b0;
     end else if (phase_reg == PH_SIGN) begin
-      error_reg <= negative_reg ? negative_out : positive_out;
-      whole_reg <= negative_reg ? negative_out : magnitude_out;
+      error_reg <= negative_reg ? ({ERROR_W{1'b0}} - magnitude_out) : positive_out;
+      held_reg  <= !negative_reg && (|magnitude_out) && !unheld_full_reg;
     end
   end
 
   assign burst_error = error_reg;
-  assign burst_whole = whole_reg;
+  assign burst_held  = held_reg;
 
 endmodule
