@@ -20,6 +20,8 @@ thermal caps. Its fix, the loops' hold during throttle events, was reviewed
 three times from the requirements and its own notes before its RTL was
 written. The first two versions failed, and DR-38 to DR-47 are the cases
 that broke them or the third, with the fix that the present rule carries.
+DR-49 and DR-50 were not found by a review but by the hold tests on the
+first RTL of the rule, and changed the rule in the same way.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -485,3 +487,25 @@ listed as failing in the known issues list is named there as well.
        Lr, and whether d moves while the sustained loop is disabled.
      - The specification now states each one.
      - text only
+   * - DR-49
+     - high
+     - Small build, the sustained loop at B = 1,125 and the burst loop above
+       it, tracking to B with a positive error, so most of its output is its
+       proportional term and its integrator holds 721. A 3-tick PROCHOT_N
+       makes U 0, its scaled error 0 and its output 721, which becomes B, and
+       the sustained loop tracks down to it. The budget after the pulse was
+       721.
+     - Only the integral terms take the scaled error. The proportional term
+       keeps the whole error.
+     - ``pwr_hold_prochot``, ``pwr_windup``
+   * - DR-50
+     - high
+     - With the whole error in the proportional term, the burst error in
+       budget units still fell during the pulse (eb 240, 177, 48), because
+       it is scaled by E, the enabled ratio sum, which the held cores shrink.
+       The budget fell by 7.3% of C across a 3-tick pulse.
+     - While U is below N, the proportional term of an upward error is the
+       loop's term of its last run with U equal to N. An error that asks for
+       less still acts at once.
+     - ``pwr_hold_prochot``, ``pwr_hold_phase``, ``a_proportional_held``
+       (loop checker)

@@ -985,8 +985,14 @@ U and the residual of that tick were formed with the caps and the
 with no request delays a raise without limit (Voltage sequencing), so the
 cores of such a plane keep h set, and the upward errors stay scaled by
 their share, until the acknowledge falls. THERMTRIP holds
-every core until reset, so after a trip U is 0. The later power brake joins
-the events as one more chip-scope source.
+every core until reset, so after a trip U is 0. After reset the external
+PROCHOT state is asserted through the release-blanking window, and its
+duty cap holds every core like any other PROCHOT assertion, so the first
+runs see U of 0 until every core has caught up. While an event lasts, Lr
+holds, so d also takes in a fall of the long average that a workload step
+causes during the event, and the sustained loop answers such a step with
+the unheld share of its integral gain until the event ends. The later power
+brake joins the events as one more chip-scope source.
 
 Headroom limit
 ~~~~~~~~~~~~~~

@@ -60,6 +60,8 @@ typedef struct {
   real    budget_real;
   real    worst_budget_diff;
   real    worst_long_diff;
+  longint p_free[3];
+  real    p_free_real[3];
 } kpu_loop_state;
 
 // An allocation that the power caps must switch to inside a cycle window.
@@ -145,6 +147,8 @@ class kpu_power_model;
   int     out[3];
   int     pi_out[3];    // u, the output before the headroom limit
   longint raw[3];   // unclamped output of the latest run
+  longint p_free[3];  // proportional term of the latest run with every core unheld
+  real    p_free_real[3];
   int     budget;
   bit     floor_flag;
 
@@ -343,6 +347,8 @@ class kpu_power_model;
     long_real = 0.0;
     prev_short_real = 0.0;
     for (int l = 0; l < 3; l++) begin
+      p_free[l] = 0;
+      p_free_real[l] = 0.0;
       integ[l] = longint'(ceiling_budget()) << 8;
       out[l] = ceiling_budget();
       pi_out[l] = ceiling_budget();
@@ -643,6 +649,7 @@ class kpu_power_model;
   function void run_loops(bit at_interval, int a_sum, int chip_temp, int unheld_cores = -1);
     longint f, c, e[3], p[3];
     real e_real[3], p_real[3];
+    bit upward[3];
     bit ran[3];
     longint lowest;
     real lowest_real;
@@ -667,7 +674,10 @@ class kpu_power_model;
     e_real[LOOP_BURST] = burst_budget_error_real(clamp_real(real'(pl_burst) - sp_real, -32768.0,
                                                             32767.0));
     e_real[LOOP_TEMP] = real'(e[LOOP_TEMP]);
+    // While a core is held, an upward error keeps the proportional term of
+    // the loop's last run with every core unheld.
     for (int l = 0; l < 3; l++) begin
+      upward[l] = e[l] > 0;
       e[l] = usable_error(l, e[l], u);
       e_real[l] = usable_error_real(l, e_real[l], u);
     end
@@ -682,6 +692,8 @@ class kpu_power_model;
       p_real[l] = 0.0;
       if (!loop_en[l]) begin
         ran[l] = 1'b0;
+        p_free[l] = 0;
+        p_free_real[l] = 0.0;
         integ[l] = c <<< 8;
         out[l] = int'(c);
         pi_out[l] = int'(c);
@@ -690,12 +702,15 @@ class kpu_power_model;
         out_real[l] = real'(c);
         pi_out_real[l] = real'(c);
       end else if (ran[l]) begin
-        p[l] = kp[l] * e[l];
+        p[l] = (u < num_cores && upward[l]) ? p_free[l] : kp[l] * e[l];
+        if (u == num_cores) p_free[l] = p[l];
         raw[l] = (integ[l] + p[l]) >>> 8;
         pi_out[l] = int'(clamp(raw[l], f, c));
         out[l] = pi_out[l];
         integ[l] = clamp(integ[l] + ki[l] * e[l], f <<< 8, c <<< 8);
-        p_real[l] = real'(kp[l]) / 256.0 * e_real[l];
+        p_real[l] = (u < num_cores && upward[l]) ? p_free_real[l] :
+            real'(kp[l]) / 256.0 * e_real[l];
+        if (u == num_cores) p_free_real[l] = p_real[l];
         pi_out_real[l] = clamp_real(integ_real[l] + p_real[l], real'(f), real'(c));
         out_real[l] = pi_out_real[l];
         integ_real[l] = clamp_real(integ_real[l] + real'(ki[l]) / 256.0 * e_real[l], real'(f),
@@ -782,6 +797,8 @@ class kpu_power_model;
     k.budget_real = budget_real;
     k.worst_budget_diff = worst_budget_diff;
     k.worst_long_diff = worst_long_diff;
+    k.p_free = p_free;
+    k.p_free_real = p_free_real;
     return k;
   endfunction
 
@@ -801,6 +818,8 @@ class kpu_power_model;
     budget_real = k.budget_real;
     worst_budget_diff = k.worst_budget_diff;
     worst_long_diff = k.worst_long_diff;
+    p_free = k.p_free;
+    p_free_real = k.p_free_real;
   endfunction
 
   // Starts the double-precision copy from the fixed-point state, so that its
