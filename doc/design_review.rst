@@ -446,7 +446,8 @@ listed as failing in the known issues list is named there as well.
      - A core is held only by an event cap below its own cap (power cap,
        SW_CAP ratio and point 15), or an event duty below its SW_CAP
        duty.
-     - resolver checker (event flag against the own cap)
+     - ``a_hold_on_event``, ``a_hold_has_reason`` (resolver checker, which
+       forms the event flag against the own cap)
    * - DR-45
      - high
      - Third version. h clears in the middle of a window, and the next tick
@@ -477,7 +478,8 @@ listed as failing in the known issues list is named there as well.
        the next 1 ms at INTERVAL_TICKS 1,000.
      - The sustained loop's e1 keeps the error that the event did not cause
        in full during the event, and only the dip part is scaled by U/N.
-     - ``pwr_hold_prochot`` (INTERVAL_TICKS 1,000)
+     - ``pwr_hold_prochot`` at INTERVAL_TICKS 1,000, with the loop settled.
+       A pulse while the loop still settles is not run.
    * - DR-48
      - low
      - The reviews found the rule open to several readings for a cycle-exact

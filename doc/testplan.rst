@@ -202,7 +202,15 @@ Anti-windup
 
 ``pwr_windup`` runs the sustained and burst loops at ``SHORT_SHIFT`` 4 and
 steps from idle, where both integrators sit at ``C << 8``, to twice the
-demand. It then runs the same step with the sustained loop alone, because
+demand. PROCHOT_N then holds every core for 20 ticks. The loops must
+neither follow the applied sum nor wind up, so no budget under PROCHOT may
+be more than 2% of C above the last budget before the assertion. The rule
+is one-sided because ``PWR_LONG`` can still be above the limit 30 ticks
+after the step, and the interface specification lets an error that asks
+for less act in full during an event. At least 10 of those runs
+must see the applied sum plus ``LOOP_MARGIN`` below the budget, and after
+the release ``PWR_SHORT`` may exceed ``PL_BURST`` by at most 5%. It then
+runs the idle-to-busy step with the sustained loop alone, because
 with the burst loop enabled the headroom limit cuts the budget before
 either PI output does and hides an integrator above ``C << 8``. Without
 windup the integrators stay at ``C << 8`` until the first run in which a
@@ -222,6 +230,152 @@ specification's arithmetic alone:
 With the integrator's upper clamp moved from ``C << 8`` to ``4C << 8`` on a
 copy of the RTL, the sustained step left C at tick 4 against the expected 3
 and the test failed.
+
+Burst tracking point
+--------------------
+
+``pwr_track_margin`` runs the sustained and burst loops at ``SHORT_SHIFT``
+4, with six times the weights of ``pwr_sustained_settle`` and its limit and
+gains scaled to match, so that a unit of ``PL_BURST`` moves H by about two
+thirds of a budget unit. While the sustained loop settles, ``PL_BURST`` sits
+3.5% above ``PL_SUSTAINED``. Once ``PWR_SHORT`` has stayed within 2 of the
+limit for 16 ticks, the test takes for each of those ticks the lowest
+``PL_BURST`` whose Hq, from the reference model's E, N, Pd, Lk and S,
+reaches B + 2, and commits their mean. Over the next 120 ticks H - B must be
+2 or less at 10 ticks or more with the burst PI output above B, and no
+budget step may reach half of ``LOOP_MARGIN``. A 3% lighter demand then
+lets the tracked burst output set the budget, which is compared with the
+model. In ``make test`` H came within 2 of B at 120 of 120 ticks in the
+small build (H - B from 1 to 2) and at 113 of 120 in the large build (1 to
+3). On a copy of the RTL whose burst loop tracks to B + ``LOOP_MARGIN``
+(a deliberate test bug), both builds failed on the budget after the
+release.
+
+Hold during throttle events
+---------------------------
+
+The hold tests run the closed loop of ``pwr_sustained_settle`` (sustained
+and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4, ``TICK_CYCLES`` 425,
+its gains, limits and ``LOOP_MARGIN``) under a steady workload of 1.6 times
+the sustained demand, so the sustained loop holds the budget. Once
+``PWR_LONG`` has settled, one event holds the cores for three ticks,
+centred on a tick at which the sustained loop runs:
+
+* a PROCHOT_N pulse from the other socket, with ``CAP_PROCHOT`` at the
+  ratio of accepted point 0 and a duty of 16;
+* a VRHOT_N pulse on plane 0, with ``CAP_VRHOT`` the same;
+* a thermal cap on zone 0 (zone 0 above ``THERM_T0`` for three ticks),
+  with ``CAP_THERMAL`` the same.
+
+Each runs at ``INTERVAL_TICKS`` 1 and 1,000. At 1,000 the loops settle at
+an interval of 1 first, and the event spans the first sustained run after
+the commit of the longer interval. Two rules are checked against the
+interface specification's figures:
+
+* The budget reported by the first loop run whose tick comes after the
+  event's release at the pin is within 2% of C of the budget reported by
+  the last run whose tick came before the event's assertion.
+* At ``INTERVAL_TICKS`` 1, ``PWR_LONG`` is within 2% of ``PL_SUSTAINED``
+  at every interval from at most 50 intervals after the release. At
+  ``INTERVAL_TICKS`` 1,000, 50 intervals are 21 million cycles, which the
+  simulator cannot run in a test, so ``PWR_LONG`` must instead be within 2%
+  of ``PL_SUSTAINED`` at every tick from 64 to 200 ticks after the release.
+
+The band cannot apply from the release itself, because the event takes its
+own power out of the long average, and a 3-tick PROCHOT leaves ``PWR_LONG``
+about 15% low at the release whatever the loops do. At ``LONG_SHIFT`` 4 the
+average keeps (15/16)^64, 1.6%, of that dip after 64 ticks, so a design
+that holds its budget passes and one that moved it does not.
+
+Every budget is also compared with the reference model at every tick by
+the scoreboard, as in the other closed-loop tests.
+
+Throttle events and the loops
+-----------------------------
+
+These tests take the cases that the design review worked through the hold
+rule and run them in the closed loop of ``pwr_sustained_settle`` at
+``INTERVAL_TICKS`` 1. PROCHOT and VRHOT cap the cores at the ratio of
+accepted point 0 with a duty of 16. Before an event the loop settles on 1.6
+times the sustained demand until ``PWR_LONG`` has stayed within 2% of
+``PL_SUSTAINED`` for 20 intervals, and the test fails if that takes more
+than 300 intervals. The rules are those of the requirements:
+
+* Budget continuity: a budget is within 2% of C of the budget reported by
+  the last run whose tick came before the first assertion at the pin.
+* Settling: ``PWR_LONG`` is within 2% of ``PL_SUSTAINED`` at every interval
+  from at most 50 intervals after the release or the step, and 60 intervals
+  are watched. The 50 intervals apply to stepped workloads with no event
+  holding cores.
+* Burst bound: ``PWR_SHORT`` stays at most 5% over ``PL_BURST`` for the 60
+  ticks after the release.
+
+While the rule holds the budget, ``PWR_LONG`` comes back after the release
+by the decay of the average alone, 1/16 of the gap a tick at ``LONG_SHIFT``
+4. It therefore reaches the 2% band within 50 intervals only from a gap
+below 2% times (16/15)^50, about 50% of the limit. An event of n ticks at
+about a tenth of the power opens a gap of about 0.9 (1 - (15/16)^n), so an
+event that must settle can last up to about 12 ticks, the DVFS raise after
+the release included. The events here last 3 to 7 ticks.
+
+While an event holds cores, the interface specification scales the
+integral term of an upward error by U/N, so a workload step during the
+event settles at that share of the gain. ``pwr_hold_partial`` therefore
+allows ceil(50 N / U) intervals after each step, with U the lowest unheld
+count of the reference model during the step, and watches 10 intervals
+more. In the small build plane 0 holds 8 of the 16 cores, core 1 among
+them, so U is 8 in every case and the bound is 100 intervals. The settling
+is also printed against 50 intervals as information.
+
+=====================  ====================================================  =================================
+Test                   Stimulus                                              Rules and evidence
+=====================  ====================================================  =================================
+``pwr_hold_long``      V-F table with point i at VID 0x40 + 12i,             continuity at every run from the
+                       ``DVFS_HOLD`` 1, PROCHOT_N for 5 ticks, regulator     assertion to the end of the
+                       slew of 12 cycles a VID step from just before the     raise, burst bound, settling;
+                       release                                               every plane lowered, at least
+                                                                             one run inside a raise
+``pwr_hold_partial``   VRHOT_N on plane 0 for the whole test, demand steps   settling after each step within
+                       of 1.6, 1.0 and 1.6 times                             ceil(50 N / U) intervals
+``pwr_hold_partial``   the same with a heavy droop on core 1 from the step   settling after the steps to 1.0
+(droop)                to 1.0 on (margin 5 for 3 cycles, 150 cycles after    and back to 1.6; the droop
+                       every tick, ``HEAVY`` 10, ``QUIET`` 4)                capped core 1
+``pwr_hold_partial``   the droop case with sustained gains of 1.0 (KP and    settling after the step from 1.6
+(gain)                 KI 256), step from 1.6 to 1.0                         to 1.0, which needs a higher
+                                                                             budget
+``pwr_hold_phase``     PROCHOT_N for 3 ticks, released 0, 100, 200, 300      continuity at the first run
+                       and 424 cycles after a tick                           after each release, settling
+``pwr_hold_phase``     PROCHOT_N asserted for 300 cycles of every 1,275,     continuity at the first run
+(chatter)              from 60 cycles after a tick, seven times (20 ticks),  after the last release, settling
+                       so no tick sees the throttled ratios, and the
+                       test requires the applied sum at the ports to fall
+                       in some cycle and the model's U to fall below N at
+                       some tick
+``pwr_hold_phase``     a 3-tick pulse with a ``LONG_SHIFT`` commit from 4    continuity at the first run
+(shift)                to 6 at the first tick after its release, then one    after the commit and after the
+                       from 6 to 4                                           release; settling printed
+``pwr_hold_step``      PROCHOT_N for 20 ticks from idle, demand step to 1.6  burst bound, settling
+                       times 5 ticks after the assertion
+=====================  ====================================================  =================================
+
+The droop and the chatter are placed in the middle of the windows, because
+a tick that samples a moving applied sum cannot be compared with the model.
+The chatter keeps the gap near that of a 3-tick pulse, because the cores
+run unthrottled for three quarters of every period. After a step from idle
+the long average has no event residual to keep, so ``pwr_hold_step`` settles
+as the idle-to-busy step of ``pwr_sustained_settle`` does.
+
+At ``LONG_SHIFT`` 6 the average decays by 1/64 a tick, so the gap of a
+3-tick pulse (about 16%) reaches 2% only after about 130 intervals when the
+loop leaves it to the average. A 64-tick average does not settle within 50
+intervals after any disturbance, and the specification's settling figure
+holds for ``LONG_SHIFT`` 4, so the shift case keeps budget continuity and
+the comparison with the model as its rules and prints its settling.
+
+Each test prints every figure on a ``MEASURE`` line, and the runs that the
+event spans with the lowest applied sum during it. A test fails when an
+event spans no loop run, does not lower the applied sum, or, in
+``pwr_hold_long``, lowers no plane or leaves no run inside a raise.
 
 Quantization
 ------------

@@ -179,6 +179,8 @@ module tb_top;
 `include "test_resolve.svh"
 `include "test_dvfs.svh"
 `include "test_power.svh"
+`include "test_hold.svh"
+`include "test_hold_cases.svh"
 `include "test_telem.svh"
 
   // WATCHDOG

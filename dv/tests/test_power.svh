@@ -1152,10 +1152,11 @@
   // PWR_WINDUP
   // From idle the integrators sit at the ceiling budget, and the budget must
   // leave it at the first run that asks for less from there. While PROCHOT
-  // holds the cores down the loops track the applied sum, so the budget
-  // never builds up run after run and the release needs no unwinding.
+  // holds every core the loops neither follow the applied sum nor wind up,
+  // so the budget does not rise and the release needs no unwinding.
   task automatic pwr_windup();
-    int from, ceiling, applied_hot, tracked_runs;
+    int from, ceiling, applied_hot, below_runs, reference, worst_index, lowest;
+    real worst;
     pwr_closed_loop_setup(4, 3);
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
@@ -1171,36 +1172,32 @@
     pwr_check_first_cut(from, "idle to busy");
 
     // PROCHOT under load, then its release
+    // PWR_LONG can still be above the limit here, and an error that asks
+    // for less acts in full during an event, so only a rise is windup.
+    reference = pwr_log.size() - 1;
     u_prochot.other_drive(1'b1);
     from = pwr_log.size();
     pwr_watch(20);
     applied_hot = pwr_log[$].applied;
-    tracked_runs = 0;
-    for (int i = from + 1; i < pwr_log.size(); i++) begin
-      longint bound;
-      if (pwr_log[i-1].applied + PWR_MARGIN >= pwr_log[i-1].budget) continue;
-      tracked_runs++;
-      bound = pwr_tracking_bound(i);
-      tb_check(pwr_log[i].budget <= bound,
-               $sformatf("budget %0d under PROCHOT at cycle %0d is above the tracking bound %0d (applied sum %0d)",
-                         pwr_log[i].budget, pwr_log[i].cycle, bound, pwr_log[i-1].applied));
+    below_runs = 0;
+    worst_index = from;
+    lowest = pwr_log[from].budget;
+    for (int i = from; i < pwr_log.size(); i++) begin
+      if (i > from && pwr_log[i-1].applied + PWR_MARGIN < pwr_log[i-1].budget) below_runs++;
+      if (pwr_log[i].budget > pwr_log[worst_index].budget) worst_index = i;
+      if (pwr_log[i].budget < lowest) lowest = pwr_log[i].budget;
     end
-    tb_info($sformatf("under PROCHOT %0d runs tracked the applied sum %0d, last budget %0d",
-                      tracked_runs, applied_hot, pwr_log[$].budget));
-    tb_check(tracked_runs >= 10,
-             $sformatf("only %0d runs under PROCHOT had the applied sum below the budget", tracked_runs));
+    worst = 100.0 * (pwr_log[worst_index].budget - pwr_log[reference].budget) / ceiling;
+    tb_info($sformatf("under PROCHOT %0d runs had the applied sum %0d below the budget; budget %0d before, highest %0d at the tick at cycle %0d, lowest %0d",
+                      below_runs, applied_hot, pwr_log[reference].budget, pwr_log[worst_index].budget,
+                      pwr_log[worst_index].cycle, lowest));
+    pwr_measure_pct("budget rise under PROCHOT in % of C", worst, 2.0);
+    tb_check(below_runs >= 10,
+             $sformatf("only %0d runs under PROCHOT had the applied sum below the budget", below_runs));
     pwr_after_tick(100);
     u_prochot.other_drive(1'b0);
     from = pwr_log.size();
     pwr_watch(30);
-    begin
-      int jump;
-      jump = 0;
-      for (int i = from; i < from + 3; i++)
-        if (pwr_log[i].budget - applied_hot > jump) jump = pwr_log[i].budget - applied_hot;
-      tb_info($sformatf("after the release the budget rose at most %0d over the applied sum %0d",
-                        jump, applied_hot));
-    end
     pwr_measure_pct("burst overshoot after the PROCHOT release", pwr_worst_overshoot(from), 5.0);
 
     // Sustained loop alone, idle to busy
@@ -1220,33 +1217,115 @@
   endtask
 
   // PWR_TRACK_MARGIN
-  // With PL_BURST equal to PL_SUSTAINED, the budget that lands the short
-  // average on the limit is the one the sustained loop settles at, so H
-  // comes within a unit or two of the sustained output and the burst loop
-  // tracks with a margin of H - B. A margin taken whole at one unit of H
-  // above B would move the budget by LOOP_MARGIN between ticks.
+  // The sustained loop holds the budget B while the burst loop tracks above
+  // it, with H placed two units over B. The weights are six times those of
+  // the other closed-loop tests, so a budget unit draws about 24 power units
+  // and a unit of PL_BURST, which moves the allowance by 2^SHORT_SHIFT, moves
+  // H by about two thirds of a unit. The sustained limit and gains scale with
+  // the weights, which keeps the loop's dynamics in budget units.
+  localparam int PWR_TRACK_SCALE = 6;
+  localparam int PWR_TRACK_GAP = 2;           // H - B placed
+  localparam int PWR_TRACK_SETTLE_MAX = 400;  // ticks after the step
+
+  // Hq of the window that tick t closed, computed with PL_BURST at `limit`.
+  function automatic longint pwr_headroom_at(input kpu_power_tick t, input longint limit);
+    longint allowance, room;
+    allowance = longint'(t.short_avg) + ((limit - longint'(t.short_avg)) <<< pwr_model.short_shift);
+    if (allowance < 0) allowance = 0;
+    if (allowance > kpu_power_model::ALLOWANCE_MAX) allowance = kpu_power_model::ALLOWANCE_MAX;
+    room = (allowance > t.leak) ? allowance - t.leak : 0;
+    return (t.ratio_sum * room) / (t.dynamic * t.cycles);
+  endfunction
+
   task automatic pwr_track_margin();
-    int margin, near_ticks, worst_step, from;
-    longint gap_low, gap_high;
+    int margin, sustained, settle_ticks, from, last;
+    int near_ticks, tracked_ticks, release_ticks, worst_step;
+    longint limit, gap_low, gap_high;
+    longint limits[$];
+    kpu_power_tick t;
     pwr_closed_loop_setup(4, 3);
     margin = pwr_model.ceiling_budget() / 50;
+    sustained = PWR_TRACK_SCALE * PWR_PL_SUSTAINED;
+    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_TRACK_SCALE * PWR_WEIGHT_EACH)}});
+    reg_write(REG_PL_SUSTAINED, sustained);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(pwr_kp_sustained / PWR_TRACK_SCALE,
+                                           pwr_ki_sustained / PWR_TRACK_SCALE));
+    // PL_BURST starts 3.5 % above PL_SUSTAINED, so the burst error stays
+    // positive and the sustained loop takes B. A sustained loop that tracks
+    // comes back once KI times its error outweighs the margin, at 2.7 %. The
+    // placement sets the burst error to 0, and KP - KI times the error it
+    // drops pulls the tracked burst output under B from 4.7 % on.
+    reg_write(REG_PL_BURST, sustained + sustained * 7 / 200);
     reg_write(REG_LOOP_MARGIN, margin);
-    reg_write(REG_PL_BURST, PWR_PL_SUSTAINED);
     pwr_commit();
     pwr_demand(0.0);
     pwr_watch(PWR_IDLE_TICKS);
 
+    // Settling and placement
+    // For each tick of a short window with PWR_SHORT within 2 of
+    // PL_SUSTAINED, the lowest PL_BURST at which Hq of that window reaches
+    // B + PWR_TRACK_GAP. One unit of PWR_SHORT moves H by about 0.6, and the
+    // mean over the window evens out the ticks that differ by one. The next
+    // windows repeat these, so their H lands near B + PWR_TRACK_GAP too.
     pwr_demand(2.0);
-    pwr_watch(60);
+    settle_ticks = 0;
+    while (limits.size() < (1 << pwr_model.short_shift) && settle_ticks < PWR_TRACK_SETTLE_MAX) begin
+      pwr_watch(1);
+      settle_ticks++;
+      void'(pwr_model.tick_before(pwr_log[$].cycle, t));
+      if (!t.ran || t.short_avg < sustained - 2 || t.short_avg > sustained + 2 ||
+          t.dynamic <= 0 || t.ratio_sum <= 0) begin
+        limits.delete();
+        continue;
+      end
+      limit = t.short_avg;
+      while (pwr_headroom_at(t, limit) >= t.budget + PWR_TRACK_GAP) limit--;
+      while (pwr_headroom_at(t, limit) < t.budget + PWR_TRACK_GAP) limit++;
+      limits.push_back(limit);
+    end
+    if (limits.size() < (1 << pwr_model.short_shift)) begin
+      tb_fail($sformatf("PWR_SHORT did not settle within 2 of %0d in %0d ticks", sustained,
+                        settle_ticks));
+      pwr_closed_loop_stop();
+      return;
+    end
+    limit = (limits.sum() + limits.size() / 2) / limits.size();
+    tb_info($sformatf("settled after %0d ticks at B %0d; PL_BURST %0d, H at the last tick %0d",
+                      settle_ticks, t.budget, limit, pwr_headroom_at(t, limit)));
+    reg_write(REG_PL_BURST, int'(limit));
+    pwr_commit();
+
+    // Placed ticks
     from = pwr_log.size();
-    pwr_watch(120);
+    tracked_ticks = 0;
+    repeat (120) begin
+      pwr_watch(1);
+      if (pwr_log[$].headroom - pwr_log[$].budget <= 2 &&
+          pwr_model.pi_out[kpu_power_model::LOOP_BURST] > pwr_log[$].budget)
+        tracked_ticks++;
+    end
+    last = pwr_log.size();
+
+    // Release
+    // About 3 % less demand lifts H and the sustained output over the
+    // tracked burst output, so the tracking point sets the next budgets.
+    // Tracking to B + LOOP_MARGIN would leave them to the sustained loop.
+    pwr_after_tick(100);
+    pwr_demand(1.9);
+    release_ticks = 0;
+    repeat (8) begin
+      pwr_watch(1);
+      if (pwr_model.pi_out[kpu_power_model::LOOP_BURST] == pwr_log[$].budget &&
+          pwr_log[$].headroom > pwr_log[$].budget)
+        release_ticks++;
+    end
     pwr_closed_loop_stop();
 
     near_ticks = 0;
     worst_step = 0;
     gap_low = pwr_log[from].headroom - pwr_log[from].budget;
     gap_high = gap_low;
-    for (int i = from; i < pwr_log.size(); i++) begin
+    for (int i = from; i < last; i++) begin
       int step;
       if (pwr_log[i].headroom - pwr_log[i].budget < gap_low) gap_low = pwr_log[i].headroom - pwr_log[i].budget;
       if (pwr_log[i].headroom - pwr_log[i].budget > gap_high) gap_high = pwr_log[i].headroom - pwr_log[i].budget;
@@ -1255,11 +1334,20 @@
       if (step < 0) step = -step;
       if (step > worst_step) worst_step = step;
     end
-    tb_info($sformatf("margin %0d, H within 2 of the budget at %0d of %0d ticks (H - B from %0d to %0d), largest step %0d",
-                      margin, near_ticks, pwr_log.size() - from, gap_low, gap_high, worst_step));
+    tb_info($sformatf("margin %0d, H within 2 of the budget at %0d of %0d ticks (H - B from %0d to %0d), %0d of them with the burst PI output above B, largest step %0d",
+                      margin, near_ticks, last - from, gap_low, gap_high, tracked_ticks,
+                      worst_step));
     tb_check(near_ticks >= 10, $sformatf("H came within 2 of the budget at only %0d ticks", near_ticks));
+    tb_check(tracked_ticks >= 10,
+             $sformatf("the burst loop tracked above B at only %0d of the ticks with H within 2 of B",
+                       tracked_ticks));
     tb_check(worst_step < margin / 2,
              $sformatf("budget step %0d, against a margin of %0d", worst_step, margin));
+    tb_info($sformatf("after the release the tracked burst output set %0d of 8 budgets",
+                      release_ticks));
+    tb_check(release_ticks >= 4,
+             $sformatf("the tracked burst output set only %0d of 8 budgets after the release",
+                       release_ticks));
     pwr_watch_report(1'b1);
   endtask
 
@@ -1865,6 +1953,13 @@
       "pwr_burst_dropped": pwr_burst_dropped();
       "pwr_windup": pwr_windup();
       "pwr_track_margin": pwr_track_margin();
+      "pwr_hold_prochot": pwr_hold_prochot();
+      "pwr_hold_vrhot": pwr_hold_vrhot();
+      "pwr_hold_thermal": pwr_hold_thermal();
+      "pwr_hold_long": pwr_hold_long();
+      "pwr_hold_partial": pwr_hold_partial();
+      "pwr_hold_phase": pwr_hold_phase();
+      "pwr_hold_step": pwr_hold_step();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
       "alloc_rounding": alloc_rounding();
