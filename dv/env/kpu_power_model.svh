@@ -191,6 +191,7 @@ class kpu_power_model;
   bit     report_due;      // a loop run has yet to report its budget
   longint unsigned report_at;
   int     report_budget;   // budget of the loop run that has yet to report
+  bit     report_unsure;   // that budget comes from a tick whose hold state is uncertain
   int     reported_budget; // CHIP_BUDGET after the latest report
   int unsigned overruns;
   int unsigned discarded_runs;  // runs in flight at a commit, not timed by the model
@@ -379,6 +380,7 @@ class kpu_power_model;
     report_due = 1'b0;
     report_at = 0;
     report_budget = 0;
+    report_unsure = 1'b0;
     reported_budget = 0;
     overruns = 0;
     discarded_runs = 0;
@@ -1055,9 +1057,10 @@ class kpu_power_model;
     ticks[$].residual = residual;
     if (loop_en != 0) hold_loop_ticks++;
     if (!h.uncertain) return;
+    if (hold_ran && report_due && report_at == hold_cycle + BUDGET_LATENCY) report_unsure = 1'b1;
     hold_unsure_ticks++;
     if (hold_unsure_ticks <= 5)
-      tb_info($sformatf("tick at cycle %0d: the hold state depends on an open fault flag, so the tick is not compared",
+      tb_info($sformatf("tick at cycle %0d: the hold state depends on an open fault flag, so the tick and the allocations it starts are not compared",
                         hold_cycle));
     if (!ticks[$].uncertain) begin
       ticks[$].uncertain = 1'b1;
@@ -1209,6 +1212,7 @@ class kpu_power_model;
         report_due = 1'b1;
         report_at = now + BUDGET_LATENCY;
         report_budget = budget;
+        report_unsure = 1'b0;
       end
     end
 
@@ -1221,6 +1225,10 @@ class kpu_power_model;
       if (report_now) begin
         report_due = 1'b0;
         reported_budget = report_budget;
+        // Every allocation that this budget can start, or hold back, is
+        // left to the scoreboard's model as unchecked.
+        if (report_unsure && hold_source != null)
+          hold_source.unsure_power_caps(now, now + 2 * alloc_cycles + longint'(cap_offset) + 2);
       end
       if (commit_now) commit_alloc(now, alloc_en_before);
       alloc_cycle(now, commit_now, report_now);

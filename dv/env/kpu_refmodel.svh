@@ -209,7 +209,11 @@ class kpu_refmodel;
   bit hold[], hold_window[];
   bit hold_alt[], window_alt[];  // with the other fault flag while one is open
   bit hold_alt_on[];             // per plane
-  longint unsigned fault_open_until[];
+  // Fault state of the sequencer by cycle, newest at bit 0, in the timing
+  // taken and in the latest one that the specification allows
+  bit [2:0] fault_hist[], fault_hist_alt[];
+  bit fault_next[];
+  longint unsigned fault_at[], fault_alt_at[];
   bit hold_tick_last;
   int usable_sum;                // A* of the latest cycle
   longint unsigned usable_moved; // cycle in which A* last changed
@@ -221,6 +225,8 @@ class kpu_refmodel;
   int pcap_next[];
   longint pcap_earliest, pcap_latest;
   bit pcap_reported;
+  longint unsigned pcap_unsure_from, pcap_unsure_to;  // switches from a budget left uncertain
+  int unsigned pcap_unsure_switches;
 
   // DROOP
   int margin_reg[];
@@ -330,7 +336,11 @@ class kpu_refmodel;
     hold_alt = new[num_cores];
     window_alt = new[num_cores];
     hold_alt_on = new[num_planes];
-    fault_open_until = new[num_planes];
+    fault_hist = new[num_planes];
+    fault_hist_alt = new[num_planes];
+    fault_next = new[num_planes];
+    fault_at = new[num_planes];
+    fault_alt_at = new[num_planes];
     pcap_next = new[num_cores];
     droop_en = new[num_cores];
     droop_en_q = new[num_cores];
@@ -652,6 +662,8 @@ class kpu_refmodel;
     end
     pcap_pending = 1'b0;
     pcap_reported = 1'b0;
+    pcap_unsure_from = 1;
+    pcap_unsure_to = 0;
     sts_vr_timeout = 1'b0;
     sts_vf_reject = 1'b0;
 
@@ -690,7 +702,11 @@ class kpu_refmodel;
       vid_moved[z] = 0;
       idle_step[z] = 0;
       hold_alt_on[z] = 1'b0;
-      fault_open_until[z] = 0;
+      fault_hist[z] = '0;
+      fault_hist_alt[z] = '0;
+      fault_next[z] = 1'b0;
+      fault_at[z] = 0;
+      fault_alt_at[z] = 0;
     end
     hold_tick_last = 1'b0;
     usable_sum = 0;
@@ -792,11 +808,21 @@ class kpu_refmodel;
     if (dvfs_unit) dvfs_step(s, tick);
 
     // FAULT FLAG OF THE CEILING
-    // The sequencer's fault flag is only known to a few cycles, so h and w
-    // are also formed with the other value while it may still differ.
+    // The flag is registered with the ceiling register and reaches h with
+    // the ceiling two cycles later. A fault that m_vr_req shows has an exact
+    // cycle. A timeout in the release wait and the end of a fault do not,
+    // so h and w are also formed with the latest cycle while it may differ.
     for (int z = 0; z < num_planes; z++) begin
-      fault_main[z] = dvfs_unit && pl_state[z] == DV_FAULT;
-      fault_alt[z] = (step_no <= fault_open_until[z]) ? !fault_main[z] : fault_main[z];
+      bit state, state_alt;
+      state = fault_hist[z][0];
+      state_alt = fault_hist_alt[z][0];
+      if (now >= fault_at[z]) state = fault_next[z];
+      if (now >= fault_alt_at[z]) state_alt = fault_next[z];
+      fault_hist[z] = {fault_hist[z][1:0], state};
+      fault_hist_alt[z] = {fault_hist_alt[z][1:0], state_alt};
+      fault_main[z] = fault_hist[z][2];
+      fault_alt[z] = fault_hist_alt[z][2];
+      if (fault_hist[z] != fault_hist_alt[z]) hold_alt_on[z] = 1'b1;
     end
     usable_total = 0;
     unheld = 0;
@@ -1101,6 +1127,14 @@ class kpu_refmodel;
     pcap_pending = 1'b1;
   endfunction
 
+  // The allocator may switch its caps in [from, to] for a budget whose tick
+  // the power model could not decide. A switch there is taken as it comes,
+  // and counted, in place of being compared.
+  function void unsure_power_caps(longint unsigned from, longint unsigned to);
+    if (pcap_unsure_to + 1 < from) pcap_unsure_from = from;
+    pcap_unsure_to = to;
+  endfunction
+
   function int predicted_cause(int core);
     return cause_out[core];
   endfunction
@@ -1119,12 +1153,14 @@ class kpu_refmodel;
   endfunction
 
   // EVENT HOLD
-  localparam int FAULT_OPEN = 6;  // steps in which the fault flag may still differ
   localparam int HOLD_TICKS_KEPT = 8;
 
-  function void open_fault_flag(int z);
-    fault_open_until[z] = step_no + FAULT_OPEN;
-    hold_alt_on[z] = 1'b1;
+  // The sequencer's state takes the fault state, or leaves it, from cycle
+  // `at`, or at the latest from `latest`.
+  function void fault_change(int z, bit fault, longint unsigned at, longint unsigned latest);
+    fault_next[z] = fault;
+    fault_at[z] = at;
+    fault_alt_at[z] = latest;
   endfunction
 
   // A* and U of a tick, and the end of a plane's second branch once the
@@ -1143,7 +1179,7 @@ class kpu_refmodel;
       for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
         if (hold_alt[c] != hold[c] || window_alt[c] != hold_window[c]) same = 1'b0;
       if (!same) unsure = 1'b1;
-      else if (step_no > fault_open_until[z]) hold_alt_on[z] = 1'b0;
+      else if (fault_hist[z] == fault_hist_alt[z] && now >= fault_alt_at[z]) hold_alt_on[z] = 1'b0;
     end
     if (tick) begin
       kpu_hold_tick t;
@@ -1180,6 +1216,15 @@ class kpu_refmodel;
       seen = int'(s.power_ratio[c*8+:8]);
       if (seen != power_cap[c]) all_old = 1'b0;
       if (pcap_pending && seen != pcap_next[c]) all_new = 1'b0;
+    end
+    if (now >= pcap_unsure_from && now <= pcap_unsure_to) begin
+      if (!all_old) begin
+        for (int c = 0; c < num_cores; c++) power_cap[c] = int'(s.power_ratio[c*8+:8]);
+        pcap_unsure_switches++;
+      end
+      if (pcap_pending && (!all_old || now >= pcap_latest) && pcap_latest <= pcap_unsure_to)
+        pcap_pending = 1'b0;
+      return;
     end
     if (all_new) begin
       if (!all_old && now < pcap_earliest)
@@ -1413,11 +1458,11 @@ class kpu_refmodel;
     req_reported[z] = 1'b0;
   endfunction
 
-  function void enter_fault(int z);
+  function void enter_fault(int z, longint unsigned at, longint unsigned latest);
     ack_vid[z] = min2(ack_vid[z], req_vid[z]);
     safe_vid[z] = ack_vid[z];
     pl_state[z] = DV_FAULT;
-    open_fault_flag(z);
+    fault_change(z, 1'b1, at, latest);
     sts_vr_timeout = 1'b1;
     timeouts[z]++;
     ceiling_event(z, step_no, step_no + 2);
@@ -1551,7 +1596,8 @@ class kpu_refmodel;
             if (wait_ticks[z] + 1 < low || wait_ticks[z] > high + 1)
               model_error($sformatf("%s request dropped without an acknowledge after %0d ticks, timeout %0d",
                                     where, wait_ticks[z], timeout_ticks));
-            enter_fault(z);
+            // the state enters the fault as m_vr_req drops
+            enter_fault(z, now, now);
           end
         end else begin
           model_error($sformatf("%s request dropped in state %0d", where, pl_state[z]));
@@ -1600,15 +1646,17 @@ class kpu_refmodel;
             hold_count[z] = 0;
             due_steps[z] = 0;
             wait_ticks[z] = 0;
-          end else if (tick) begin
-            wait_ticks[z]++;
-            if (wait_ticks[z] >= timeout_ticks) enter_fault(z);
+          end else begin
+            // A commit that lowers the limit to the count times out in the
+            // next cycle, as at a tick, so the count is compared in every cycle.
+            if (tick) wait_ticks[z]++;
+            if (wait_ticks[z] >= timeout_ticks) enter_fault(z, now + 1, now + 2);
           end
         end
         DV_FAULT: begin
           if (!sts_vr_timeout) begin
             pl_state[z] = DV_RELEASE;
-            open_fault_flag(z);
+            fault_change(z, 1'b0, now + 1, now + 2);
             wait_ticks[z] = 0;
           end
         end

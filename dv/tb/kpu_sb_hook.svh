@@ -28,6 +28,9 @@
     if (tb_top.pwr_model.hold_loop_ticks != 0)
       tb_info($sformatf("hold state: %0d of %0d ticks with a loop enabled left uncertain",
                         tb_top.pwr_model.hold_unsure_ticks, tb_top.pwr_model.hold_loop_ticks));
+    if (sb.model.pcap_unsure_switches != 0)
+      tb_info($sformatf("power caps: %0d switches after a budget left uncertain by the hold state taken without a compare",
+                        sb.model.pcap_unsure_switches));
   end
 
   initial begin
