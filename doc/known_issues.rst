@@ -50,6 +50,42 @@ Missed targets
 Weaknesses
 ----------
 
+* A regulator acknowledge that rises with no request and stays high after
+  a lowering delays the plane's next raise without limit, as the voltage
+  sequencing rules say, and no fault is raised. The plane's cores then keep
+  their event hold bits set, so U stays below N and the usable sum counts
+  them at their own caps, and the budget can rise towards C while those
+  cores run at the lowered ceiling (design review DR-40). No test runs this
+  case.
+* While an event holds part of the chip, the residual of the long average
+  also takes in a fall that a workload step causes, so the sustained loop
+  answers such a step with the unheld share of its integral gain until the
+  event ends. With VRHOT_N held on one of the small build's two planes,
+  ``pwr_hold_partial`` settled in 48 to 95 intervals against its bound of
+  100 (50 times N/U), and four of its six steps took more than the 50
+  intervals that the requirements give for steps with no event.
+* The hold's residual is updated at every tick of the power estimate, but
+  no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
+  (design review DR-46), and no test places a pulse while the sustained loop
+  is still settling (DR-47).
+* Two moves of the sequencer's fault state have no cycle that a port shows:
+  a timeout in the release wait and the end of a fault after
+  ``STATUS.VR_TIMEOUT`` is cleared. The reference model follows both
+  outcomes for one cycle there and does not compare the budget of a tick
+  whose hold state depends on it, nor the power caps that such a budget
+  starts. It counts and prints both. No run of the present lists reaches
+  the skipped cap path, and ``chip_random``'s own ``CHIP_BUDGET`` readback
+  does not look at the tick's uncertain flag.
+* The window bit of every core is cleared by the timebase tick with no
+  register between, so the tick fans out to every resolver slice. Synthesis
+  of the large build and layout of the small build meet timing with it, but
+  the large build has not been laid out.
+* After a ``LONG_SHIFT`` commit from 4 to 6 right after an event,
+  ``PWR_LONG`` was still outside 2% of ``PL_SUSTAINED`` 61 intervals later
+  (``pwr_hold_phase``, printed as information). A 64-tick average settles
+  more slowly than the 50 intervals that the requirements give for the
+  16-tick average, whatever the hold does, so the test checks only the
+  budget's continuity there.
 * ``make test`` compiles each build once and runs every test on that image.
   The compiled start state is drawn from seed 1, and each test draws its
   own random two-state start again at time 0 from its seed, the same start
@@ -138,9 +174,13 @@ Weaknesses
 * ``chip_random`` commits each V-F table while raises that its lead table
   started are held up, so a table commit during a lowering request is left
   to chance.
-* ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so the
-  tracking by the applied sum is only exercised by ``pwr_windup``. Its bound
-  monitor checks ratios, not duties, against the caps in force.
+* ``chip_random`` holds ``LOOP_MARGIN`` above every ceiling budget, so it
+  never tracks by the usable sum. ``pwr_windup`` no longer tracks by it
+  either, because under the hold rule its PROCHOT segment holds the loops.
+  Tracking by the usable sum is compared with the reference model wherever
+  a closed-loop test reaches it, but no directed test now places cores
+  under their own limits below B on purpose. The bound monitor of
+  ``chip_random`` checks ratios, not duties, against the caps in force.
 * Verilator 5.052 takes wrong sampled values for ``$past``, ``$rose``,
   ``$stable``, ``$changed`` and ``|=>`` of a signal declared inside a generate
   block, after the block's first iteration. A checker written that way passes

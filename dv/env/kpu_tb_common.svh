@@ -18,10 +18,11 @@ function automatic void tb_info(input string msg);
 endfunction
 
 // A measured figure against its bound, printed for the results table.
-function automatic void tb_measure(input string name, input longint value, input longint bound);
+function automatic void tb_measure(input string name, input longint value, input longint bound,
+                                   input string unit = "cycles");
   tb_checks++;
-  $display("MEASURE %s = %0d cycles (bound %0d)", name, value, bound);
-  if (value > bound) tb_fail($sformatf("%s took %0d cycles, bound %0d", name, value, bound));
+  $display("MEASURE %s = %0d %s (bound %0d)", name, value, unit, bound);
+  if (value > bound) tb_fail($sformatf("%s took %0d %s, bound %0d", name, value, unit, bound));
 endfunction
 
 function automatic void tb_summary(input string name);

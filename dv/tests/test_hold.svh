@@ -230,7 +230,7 @@
                $sformatf("PWR_LONG outside 2 %% at the last of %0d intervals after the release",
                          pwr_log.size() - first_after));
       tb_measure($sformatf("%s hold, sustained settle, control intervals after the release", kind),
-                 bad + 1 - first_after, HOLD_SETTLE_BOUND);
+                 bad + 1 - first_after, HOLD_SETTLE_BOUND, "intervals");
     end else begin
       real worst;
       // The event takes its own power out of the long average, so the band

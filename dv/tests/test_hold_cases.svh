@@ -84,7 +84,7 @@
     tb_check(count >= 0, $sformatf("%s: PWR_LONG %0d outside 2 %% at the last of %0d intervals", what,
                                    pwr_log[$].long_avg, pwr_log.size() - first));
     tb_measure($sformatf("%s, intervals until PWR_LONG stays within 2 %%", what),
-               (count < 0) ? pwr_log.size() - first : count, bound);
+               (count < 0) ? pwr_log.size() - first : count, bound, "intervals");
   endfunction
 
   // Settling printed without a bound.

@@ -406,7 +406,8 @@
         worst_error = final_error < 0 ? -final_error : final_error;
       tb_check(bad + 1 < last, $sformatf("step %0d never settled within 2 %%", i));
     end
-    tb_measure("sustained settle, control intervals after a step", longint'(worst_settle), 50);
+    tb_measure("sustained settle, control intervals after a step", longint'(worst_settle), 50,
+               "intervals");
     pwr_measure_pct("sustained final error", worst_error, 2.0);
     pwr_watch_report(1'b1);
   endtask
@@ -1143,7 +1144,7 @@
     end
     tb_check(expected_cut >= 0, $sformatf("%s: no loop asks for less than the ceiling", what));
     tb_measure($sformatf("%s, ticks until the budget leaves the ceiling", what),
-               first_cut < 0 ? 99 : first_cut, expected_cut);
+               first_cut < 0 ? 99 : first_cut, expected_cut, "ticks");
     tb_check(first_cut == expected_cut,
              $sformatf("%s: budget left the ceiling %0d ticks after the step, expected exactly %0d",
                        what, first_cut, expected_cut));
