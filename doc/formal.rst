@@ -42,7 +42,10 @@ lowest T of the dwell
 every active ratio and duty cap holds 3        kpu_resolve         one slice and its plane's cap      smtbmc yices     k-induction, k=5   pass
 cycles after it reaches the resolver (the                          stage (1 core, 1 plane)
 ceiling 2), and a lowest cap below D is
-taken exactly
+taken exactly; an event cap below the own
+cap sets the hold and window bits with the
+own cap as the usable ratio, and a clear
+hold bit gives the applied ratio
 every frame with a steady duty d and slot      kpu_duty            start slot 31, SLOT_CYCLES 0 to 3  smtbmc yices     200 cycles         pass
 length k enables exactly d times k cycles
 request starts only with the synchronized      kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass
@@ -144,7 +147,9 @@ deglitch filter                    ``a_flip``, ``a_no_early_flip``, ``a_hold`` (
 raise rule                         ``a_ratio_lowered_at_once``, ``a_ratio_raise_after_dwell``,
                                    ``a_ratio_raise_on_time`` and the duty set (resolver)
 resolver caps                      ``a_cap_bound``, ``a_duty_cap_bound``, ``a_cap_taken``,
-                                   ``a_duty_cap_taken`` (resolver caps)
+                                   ``a_duty_cap_taken`` (resolver caps), ``a_hold_on_event``,
+                                   ``a_usable_when_clear``, ``a_usable_when_held``,
+                                   ``a_window`` (resolver)
 duty frame                         ``a_frame_count`` (duty)
 DVFS handshake                     ``a_request_ack_low``, ``a_vid_stable`` (DVFS)
 VID lead                           ``a_vid_setup`` (DVFS)

@@ -290,6 +290,15 @@ that holds its budget passes and one that moved it does not.
 Every budget is also compared with the reference model at every tick by
 the scoreboard, as in the other closed-loop tests.
 
+On a copy of the RTL with the old tracking (a deliberate test bug: the
+usable-sum tree fed with ``m_clk_ratio`` and U held at N, so the loops
+track the applied sum and d stays 0), every run of the three tests failed
+its own rule as well as the loop checker and the scoreboard: the budget
+moved by 15.6% to 15.7% of C across the PROCHOT_N pulse, 12.0% to 12.2% for
+VRHOT_N and the thermal cap in the small build and 2.46% in the large
+build, and at ``INTERVAL_TICKS`` 1,000 ``PWR_LONG`` was 20% away from the
+limit in the ticks after 64.
+
 Throttle events and the loops
 -----------------------------
 
