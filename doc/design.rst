@@ -507,6 +507,14 @@ DVFS sequencer
   ``STATUS.VR_TIMEOUT``, and the acknowledged VID is replaced by the lower of
   the old acknowledged VID and the requested VID. Only a later completed
   handshake raises it again.
+* Every wait for a low acknowledge before a request (the boot wait, a raise
+  due in idle, the lowering clamp and a held-back setup cycle) counts the
+  ticks in which the acknowledge stays high and times out at
+  ``DVFS_TIMEOUT`` like a handshake phase, with the safe VID as the
+  acknowledged VID. A regulator that holds its acknowledge high with no
+  request is therefore flagged, and the plane counts as caught up for the
+  hold, where it would otherwise keep its cores' hold bits set and let the
+  budget climb while they run at a lowered ceiling.
 * After reset the voltage is unknown. The ceiling is the boot ratio, and the
   ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled from the
   pin after reset permits the first request. Before the boot request, the

@@ -112,7 +112,8 @@ Regulator
    after reset only a low level sampled from the pin permits the first
    request. The regulator is not reset with the PCU and may hold any VID, and
    a high acknowledge, when ``rst_n`` rises. Each phase has the timeout
-   ``DVFS_TIMEOUT``.
+   ``DVFS_TIMEOUT``, and so has a wait for the acknowledge to fall before a
+   request.
 
 PROCHOT_N
    PROCHOT_N is an open-drain line with a pull-up, shared with other
@@ -690,11 +691,13 @@ the sequencer has committed to.
   acknowledge to be low, with the same limit, before any request.
 * The wait for the acknowledge to rise after ``m_vr_req`` rises, and the wait
   for it to fall after ``m_vr_req`` drops, have their limits, counted from the
-  edge of ``m_vr_req``. A request is only made while the synchronized
-  acknowledge is low, and an acknowledge that is high with no request (after
-  reset, or a spurious one) delays the request without limit. An acknowledge
-  seen in the cycle in which a limit runs out wins over the timeout. While the
-  cores of a lowering plane do not settle, the lowering waits without limit.
+  edge of ``m_vr_req``. An acknowledge seen in the cycle in which a limit runs
+  out wins over the timeout. While the cores of a lowering plane do not
+  settle, the lowering waits without limit.
+* A request is only made while the synchronized acknowledge is low. An
+  acknowledge that is high with no request (after reset, or a spurious one)
+  holds a waiting request back for at most ``DVFS_TIMEOUT`` ticks, as
+  described under Waits for a low acknowledge below.
 * A lowering goes out when its target is put on ``m_vr_vid``, one cycle before
   ``m_vr_req`` rises. A need that rises after that cycle no longer abandons
   it. ``PLANE_STATE`` shows the previous state during that setup cycle.
@@ -720,6 +723,55 @@ the sequencer has committed to.
   5 lowering request, 6 release wait, 7 fault) and the fault flag.
 * A completed raise or lowering logs an event with the plane's index. A timeout
   logs one as well.
+
+Waits for a low acknowledge
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A request is waiting in these cases, and only in them:
+
+==========================  ==================================================
+State                       A request is waiting while
+==========================  ==================================================
+0 boot wait                 always
+2 idle                      the need VID is above the acknowledged VID, or a
+                            setup cycle is held back by the acknowledge
+4 lowering clamp            always
+==========================  ==================================================
+
+The limit of a waiting request counts ticks from the first cycle in which a
+request is waiting and the synchronized acknowledge is high. It restarts from
+0 in every cycle in which the synchronized acknowledge is low or no request
+is waiting, and in every change of state. As for every other limit, a tick
+in the first cycle of the count counts, and the limit runs out in the cycle
+in which the count reaches ``DVFS_TIMEOUT`` (0 acts as 1), or in the cycle
+after a commit lowers ``DVFS_TIMEOUT`` to the count or below. A low
+acknowledge seen in the cycle in which the limit runs out wins, and the
+request goes ahead as usual. The limit counts whether or not the cores of
+the plane are settled, because a high acknowledge with no request is a
+regulator fault whatever the cores do.
+
+When the limit runs out, nothing is requested and ``m_vr_req`` stays low:
+
+* The plane enters its fault state (``PLANE_STATE`` state 7 with the fault
+  flag) from the next cycle, ``STATUS.VR_TIMEOUT`` is set and a timeout
+  event with the plane's index is logged, as for any timeout.
+* The acknowledged VID and the safe VID both take the safe VID of that
+  cycle. In idle this is the acknowledged VID, so neither changes. In the
+  lowering clamp it is the lowering's target, so the acknowledged VID falls
+  to it and the lowering is dropped. In the boot wait both stay 0. The
+  ceiling therefore never rises at such a timeout, and it falls only in the
+  cycle that a lowering's target already set.
+* ``m_vr_vid`` keeps its value. A VID that a held-back setup cycle presented
+  stays on it, with ``m_vr_req`` low.
+* The fault state ends as for any other timeout, once software clears
+  ``STATUS.VR_TIMEOUT``. The plane then waits in the release wait, with its
+  own limit, for the acknowledge to be low. A boot wait that timed out
+  returns to the boot wait, and any other to idle, where a need above the
+  acknowledged VID raises the plane with a full handshake.
+
+An acknowledge that is high with no request in idle while no raise is
+needed is not a fault and starts no count. The count starts when a raise
+becomes needed.
 
 The sequencer's internal steps have these latencies. A cycle c is the first
 in which a port or register shows its new value.
@@ -857,8 +909,16 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 * When an enabled loop whose output equals B has an unclamped output below F,
   the budget stays at F, ``STATUS.POWER_FLOOR`` is set and an event is logged,
   at every run in which this holds.
-* The loops that run after a tick use the configuration active after that
-  tick, including a commit at the tick.
+* A loop run takes every setting that it uses as it is active in the cycle
+  after its own tick, a commit at that tick included, and keeps it until its
+  report: ``LOOP_EN``, ``PL_SUSTAINED``, ``PL_BURST``, ``SHORT_SHIFT``,
+  ``TEMP_TARGET``, ``KP``, ``KI``, ``LOOP_MARGIN``, and F and C, which come
+  from every core's ``MIN`` and ``MAX`` and from R0. A commit at a tick that
+  the loops drop therefore changes nothing in the run in progress, and acts
+  from the next tick that the loops take. This holds over the specified
+  range of ``TICK_CYCLES``, 16 or more. The hold's residual is not a
+  setting of a run. It moves at every tick of the power estimate with the
+  ``LONG_SHIFT`` of its window (Hold during throttle events).
 * ``CHIP_BUDGET`` shows B.
 * Because the tracking value is clamped to F, a loop that tracks while the
   applied sum A is below F (for example while the software caps hold every
@@ -1176,11 +1236,12 @@ starts no run of its own:
   starts in the next cycle, once the commit's ``ALLOC_EN`` and configuration
   are active. The caps reach ``m_clk_ratio`` within 231 (large) or 133
   (small) cycles of the commit's tick.
-* The loop run that a commit at a dropped tick crosses takes some of its
-  settings before the commit and some after it (Control loops), so the
-  budget of its report is not specified. The run of the commit applies it
-  with the new per-core limits, and the next taken tick reports a budget
-  formed with the new configuration throughout.
+* The loop run that a commit at a dropped tick crosses keeps the settings
+  of its own tick throughout (Control loops), so its report is the budget
+  that the configuration before the commit gives. The run of the commit
+  applies that budget with the new per-core limits, so every core's cap
+  still lies between its new floor and its new cap, and the next taken tick
+  reports a budget formed with the new configuration.
 * A commit during a run discards it, and the caps keep their values until
   the commit's run ends. A budget that waits for the end of the discarded
   run is dropped, because the commit's run takes the next report. Commits
