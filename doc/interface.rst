@@ -738,17 +738,26 @@ State                       A request is waiting while
 4 lowering clamp            always
 ==========================  ==================================================
 
-The limit of a waiting request counts ticks from the first cycle in which a
-request is waiting and the synchronized acknowledge is high. It restarts from
-0 in every cycle in which the synchronized acknowledge is low or no request
-is waiting, and in every change of state. As for every other limit, a tick
-in the first cycle of the count counts, and the limit runs out in the cycle
-in which the count reaches ``DVFS_TIMEOUT`` (0 acts as 1), or in the cycle
-after a commit lowers ``DVFS_TIMEOUT`` to the count or below. A low
-acknowledge seen in the cycle in which the limit runs out wins, and the
-request goes ahead as usual. The limit counts whether or not the cores of
-the plane are settled, because a high acknowledge with no request is a
-regulator fault whatever the cores do.
+A setup cycle that the acknowledge holds back keeps its state and the VID
+it put on ``m_vr_vid``. The request goes out with that VID in the first
+cycle in which the synchronized acknowledge is low, also when the need has
+changed since, and no lowering starts from idle while it waits.
+
+Each plane has one acknowledge count, in ticks. It counts the ticks at
+which a request is waiting and the synchronized acknowledge is high, holds
+its value while no request is waiting, and restarts from 0 in every cycle
+in which the synchronized acknowledge is low and at every entry to the
+fault state. A need that falls and rises again, or a lowering that is
+abandoned and started again, therefore does not restart it while the
+acknowledge stays high. As for every other limit, a tick in the first cycle
+of the count counts, and the limit runs out in the cycle in which a
+waiting request finds the count at ``DVFS_TIMEOUT`` or above (0 acts as 1),
+which includes the cycle after a commit lowers ``DVFS_TIMEOUT`` to the count
+or below. A low acknowledge seen in the cycle in which the limit runs out
+wins, and the request goes ahead as usual. The limit runs out whether or
+not the cores of the plane are settled, because a high acknowledge with no
+request is a regulator fault whatever the cores do. In the lowering clamp
+it wins over an abandon seen in the same cycle.
 
 When the limit runs out, nothing is requested and ``m_vr_req`` stays low:
 
@@ -764,14 +773,16 @@ When the limit runs out, nothing is requested and ``m_vr_req`` stays low:
 * ``m_vr_vid`` keeps its value. A VID that a held-back setup cycle presented
   stays on it, with ``m_vr_req`` low.
 * The fault state ends as for any other timeout, once software clears
-  ``STATUS.VR_TIMEOUT``. The plane then waits in the release wait, with its
-  own limit, for the acknowledge to be low. A boot wait that timed out
-  returns to the boot wait, and any other to idle, where a need above the
+  ``STATUS.VR_TIMEOUT``. The plane then waits in the release wait, with the
+  limit of that wait counted from its first cycle, for the acknowledge to be
+  low. A plane on which no handshake has completed since reset then returns
+  to the boot wait, and any other to idle, where a need above the
   acknowledged VID raises the plane with a full handshake.
 
-An acknowledge that is high with no request in idle while no raise is
-needed is not a fault and starts no count. The count starts when a raise
-becomes needed.
+An acknowledge that is high in idle while no raise is needed is not a
+fault, and the count holds. A clear of ``STATUS.VR_TIMEOUT`` in the cycle in
+which another plane times out leaves the bit set (Requests that meet), so
+no plane leaves its fault state at that clear.
 
 The sequencer's internal steps have these latencies. A cycle c is the first
 in which a port or register shows its new value.
@@ -905,20 +916,25 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   unit for a unit of H. Its PI output then stays at the tracked value once
   H stops binding, unless the integrator's clamp to F or C moved the tracked
   value away from it.
-* A disabled loop holds ``I = C << 8`` and its output at C.
+* A disabled loop holds ``I = C << 8`` and its output at C. Whether a loop
+  is disabled is a setting of the run, so the integrator of a loop whose
+  ``LOOP_EN`` bit is cleared and set again by commits between two runs is
+  not reset to C.
 * When an enabled loop whose output equals B has an unclamped output below F,
   the budget stays at F, ``STATUS.POWER_FLOOR`` is set and an event is logged,
   at every run in which this holds.
 * A loop run takes every setting that it uses as it is active in the cycle
   after its own tick, a commit at that tick included, and keeps it until its
-  report: ``LOOP_EN``, ``PL_SUSTAINED``, ``PL_BURST``, ``SHORT_SHIFT``,
+  integrators are updated in cycle 42: ``LOOP_EN``, ``PL_SUSTAINED``, ``PL_BURST``, ``SHORT_SHIFT``,
   ``TEMP_TARGET``, ``KP``, ``KI``, ``LOOP_MARGIN``, and F and C, which come
   from every core's ``MIN`` and ``MAX`` and from R0. A commit at a tick that
   the loops drop therefore changes nothing in the run in progress, and acts
   from the next tick that the loops take. This holds over the specified
   range of ``TICK_CYCLES``, 16 or more. The hold's residual is not a
   setting of a run. It moves at every tick of the power estimate with the
-  ``LONG_SHIFT`` of its window (Hold during throttle events).
+  ``LONG_SHIFT`` of its window (Hold during throttle events), and a run uses
+  the residual d of its own tick, after that tick's update, as it uses the
+  tick's A* and U.
 * ``CHIP_BUDGET`` shows B.
 * Because the tracking value is clamped to F, a loop that tracks while the
   applied sum A is below F (for example while the software caps hold every
@@ -1042,9 +1058,11 @@ h set.
 A commit at a tick gives the loops the new configuration, while h, w, A*,
 U and the residual of that tick were formed with the caps and the
 ``LONG_SHIFT`` before the commit. A regulator acknowledge that stays high
-with no request delays a raise without limit (Voltage sequencing), so the
-cores of such a plane keep h set, and the upward errors stay scaled by
-their share, until the acknowledge falls. THERMTRIP holds
+with no request holds a raise back for at most ``DVFS_TIMEOUT`` ticks
+(Voltage sequencing, Waits for a low acknowledge). Until then the cores of
+such a plane keep h set, and the upward errors stay scaled by their share.
+At the limit the plane enters its fault state, counts as caught up, and its
+cores' h clears. THERMTRIP holds
 every core until reset, so after a trip U is 0. After reset the external
 PROCHOT state is asserted through the release-blanking window, and its
 duty cap holds every core like any other PROCHOT assertion, so the first
