@@ -194,8 +194,17 @@ class kpu_power_model;
   bit     report_unsure;   // that budget comes from a tick whose hold state is uncertain
   int     reported_budget; // CHIP_BUDGET after the latest report
   int unsigned overruns;
-  int unsigned discarded_runs;  // runs in flight at a commit, not timed by the model
+  int unsigned discarded_runs;  // runs in flight at a commit
   int     caps_at_commit[];  // allocation in force when the latest commit came
+  // A run's caps are published to the scoreboard only in its last cycle,
+  // because a commit up to that cycle discards them.
+  int     caps_out[];        // caps on the allocator output
+  int     run_caps[];        // allocation of the run in flight
+  int     run_budget;
+  longint unsigned run_start;
+  longint unsigned run_switch;   // cycle at which the run's caps switch
+  int     discard_offsets[$];    // cycles from a discarded run's start to its commit
+  int unsigned discarded_changes;  // discarded runs whose caps differed from those in force
 
   // DOUBLE-PRECISION COPY
   real    short_real, long_real, prev_short_real;
@@ -235,6 +244,8 @@ class kpu_power_model;
     core_weight = new[num_cores];
     core_class = new[num_cores];
     caps = new[num_cores];
+    caps_out = new[num_cores];
+    run_caps = new[num_cores];
     synced = 1'b0;
     worst_budget_diff = 0.0;
     worst_long_diff = 0.0;
@@ -384,6 +395,11 @@ class kpu_power_model;
     reported_budget = 0;
     overruns = 0;
     discarded_runs = 0;
+    discarded_changes = 0;
+    discard_offsets.delete();
+    run_start = 0;
+    run_switch = 0;
+    run_budget = 0;
     budget = ceiling_budget();
     budget_real = real'(budget);
     floor_flag = 1'b0;
@@ -396,6 +412,7 @@ class kpu_power_model;
     usable_seen = 0;
     hold_due = 1'b0;
     for (int n = 0; n < num_cores; n++) caps[n] = 255;
+    caps_out = caps;
     last_run_valid = 1'b0;
     last_run_budget = 0;
     overrun_seen = 1'b0;
@@ -908,21 +925,24 @@ class kpu_power_model;
     return sum;
   endfunction
 
-  function void start_run(int chip_budget, longint unsigned earliest, longint unsigned latest);
-    int next[];
-    allocate(chip_budget, next);
+  // The allocation is formed at the start, and caps holds it from then on.
+  function void start_run(longint unsigned now, int chip_budget, longint unsigned switch_at);
+    allocate(chip_budget, run_caps);
+    caps = run_caps;
     last_run_budget = chip_budget;
     last_run_valid = 1'b1;
-    push_caps(next, chip_budget, earliest, latest);
+    run_budget = chip_budget;
+    run_start = now;
+    run_switch = switch_at;
   endfunction
 
   function void push_caps(int next[], int chip_budget, longint unsigned earliest,
                           longint unsigned latest);
     bit same;
     same = 1'b1;
-    foreach (next[n]) if (next[n] != caps[n]) same = 1'b0;
+    foreach (next[n]) if (next[n] != caps_out[n]) same = 1'b0;
     if (same) return;
-    caps = next;
+    caps_out = next;
     begin
       kpu_cap_expect ev;
       ev.caps = next;
@@ -933,13 +953,21 @@ class kpu_power_model;
     end
   endfunction
 
-  // A commit discards the run in flight and any budget that waits for it,
-  // and the next report starts the commit's run. A cleared ALLOC_EN lifts
-  // every cap from the edge after the commit.
+  // A commit discards the run in flight, its last cycle included, and any
+  // budget that waits for it, and the next report starts the commit's run.
+  // A cleared ALLOC_EN lifts every cap from the edge after the commit.
   function void commit_alloc(longint unsigned now, bit alloc_en_before);
     alloc_wait = 1'b1;
-    caps_at_commit = caps;
-    if (alloc_en_before && run_busy && now < run_finish) discarded_runs++;
+    caps_at_commit = caps_out;
+    if (run_busy) begin
+      bit same;
+      same = 1'b1;
+      foreach (run_caps[n]) if (run_caps[n] != caps_out[n]) same = 1'b0;
+      if (!same) discarded_changes++;
+      discarded_runs++;
+      discard_offsets.push_back(int'(now - run_start));
+      caps = caps_out;
+    end
     run_busy = 1'b0;
     run_pending = 1'b0;
     if (alloc_en_before && !alloc_en) begin
@@ -947,6 +975,7 @@ class kpu_power_model;
       next = new[num_cores];
       foreach (next[n]) next[n] = 255;
       push_caps(next, budget, now, now + 2);
+      caps = next;
     end
   endfunction
 
@@ -978,15 +1007,17 @@ class kpu_power_model;
       if (finish && run_pending) start = 1'b1;
     end
     late_report = commit_now && report_now;
-    if (finish) run_busy = 1'b0;
+    if (finish) begin
+      run_busy = 1'b0;
+      push_caps(run_caps, run_budget, run_switch, run_switch);
+    end
     if (!start) return;
 
     // The run takes the budget of the latest report.
     run_pending = 1'b0;
     run_busy = 1'b1;
     run_finish = now + alloc_cycles - 1;
-    start_run(reported_budget, now + alloc_cycles + longint'(cap_offset) + 1,
-              now + alloc_cycles + longint'(cap_offset) + 1);
+    start_run(now, reported_budget, now + alloc_cycles + longint'(cap_offset) + 1);
   endfunction
 
   // PORT-SIDE HELPERS
