@@ -106,6 +106,7 @@ commit starts one run at the report      ``alloc_commit``, ``alloc_commit_stream
                                          ``alloc_commit_dropped``
 burst step with a commit at its tick     ``alloc_burst_commit``
 overrun boundary and chained runs        ``alloc_overrun``
+commit during an allocator run           ``alloc_commit_run``
 residency counters                       ``telem_residency``, ``telem_read_race``,
                                          ``telem_carry``
 event log, order and drops               ``telem_log``, ``telem_drop_saturate``
@@ -401,6 +402,53 @@ The burst loop runs at KP 480 and KI 32, the closed-loop gains of the power
 tests. The plant draws about two power units per budget unit, so these
 give the loop on its error in budget units the gain that the loop on the
 power error had at KP 240 and KI 16.
+
+Commits during allocator runs
+-----------------------------
+
+``alloc_commit_run`` commits while an allocator run is in progress, on both
+builds. Every core gets a random class, weight (1 to 255), MIN (0 to 40) and
+MAX (150 to 255). The sustained loop runs alone, and tracking sets the budget
+to 110 per core while every core is held at the ratio of point 0. The gains
+are then 0 and ``LOOP_MARGIN`` is 65,535, so the budget stays between F and C
+and is water-filled. Each commit lowers the MAX of the core with the highest
+cap in force to 8 to 15 below that cap, and gives one other core a new class,
+weight and MIN (20 to 60). A discarded run that landed would therefore move
+the caps.
+
+A run starts at the report 40 cycles after a taken tick and is in progress
+for the next R cycles (186 large, 88 small). Each case commits at ticks g
+cycles apart, with ``TICK_CYCLES`` g and ``INTERVAL_TICKS`` 1, so every tick
+is taken and each commit lands g - 40 cycles after the start of the run of
+the commit before it:
+
+==============================  ==========  ==========  ===================
+Case                            g (large)   g (small)   cycle of the run
+==============================  ==========  ==========  ===================
+last cycle, two commits         226         128         R
+middle, two commits             133         84          R / 2
+first cycle, two commits        41          41          1
+five commits                    41          41          1, four times
+budget waiting, two commits     41          41          42
+==============================  ==========  ==========  ===================
+
+In the last case the commits are two ticks apart. The first also sets KI to
+1, so the report of the tick between them brings a budget 127 units higher,
+which waits for the run and sets ``ALLOC_OVERRUN``, and the second sets KI
+back to 0. The rules are:
+
+* Every core's ``m_clk_ratio`` keeps the cap in force at the first commit of
+  a case until 229 (large) or 131 (small) cycles after the tick of its last
+  commit. The cores whose cap falls show the new cap within 231 or 133
+  cycles of that tick. No commit follows the last one for longer than that.
+* The power model discards exactly the planned runs, at the planned cycle,
+  and each of them would have changed the caps.
+* ``ALLOC_OVERRUN`` stays clear through the first four cases and is set
+  after the fifth, whose last run takes the budget of its own tick and not
+  the one that waited.
+* The scoreboard compares the allocator output in every cycle with the
+  power model, which hands a run's caps over only in its last cycle, and
+  every core's ratio with the reference model.
 
 Random tests
 ------------

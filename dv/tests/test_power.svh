@@ -1873,6 +1873,252 @@
     sb_finish("alloc_overrun");
   endtask
 
+  // ALLOC_COMMIT_RUN
+  // Commits that land while an allocator run is in progress. The sustained
+  // loop runs alone at zero gains with LOOP_MARGIN above every budget, so
+  // the budget stays where tracking left it, below C, and is water-filled
+  // over random classes and weights. Every commit lowers the MAX of a core
+  // under its cap in force and changes another core's weight, class and MIN.
+  // Each case takes TICK_CYCLES equal to the gap between its commits and
+  // INTERVAL_TICKS 1, so a commit lands gap - 40 cycles after the start of
+  // the run of the commit before it.
+  localparam int ALLOC_RUN_BUSY = (NUM_CORES > 16) ? 186 : 88;  // cycles a run is in progress
+  localparam int ALLOC_LAND = ALLOC_LATE - 1;  // taken tick to the caps on m_clk_ratio
+  localparam int ALLOC_RUN_RATIO = 110;  // budget per core
+
+  longint unsigned alloc_hold_end;   // last cycle in which the caps in force must show
+  longint unsigned alloc_last_tick;  // tick of the commit whose caps land
+  int alloc_lowered[$];
+
+  function automatic bit alloc_was_lowered(input int core);
+    foreach (alloc_lowered[i]) if (alloc_lowered[i] == core) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The core lowered is the one with the highest cap in force that sits at
+  // its own cap, so C falls by a few units only.
+  task automatic alloc_run_change();
+    int lowered, other;
+    bit [31:0] word;
+    lowered = -1;
+    for (int pass = 0; pass < 2 && lowered < 0; pass++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (alloc_was_lowered(c)) continue;
+        if (pass == 0 && pwr_model.caps_out[c] != pwr_model.core_cap(c)) continue;
+        if (lowered < 0 || pwr_model.caps_out[c] > pwr_model.caps_out[lowered]) lowered = c;
+      end
+    end
+    alloc_lowered.push_back(lowered);
+    word = pwr_model.shadow[reg_core_alloc(lowered)];
+    word[15:8] = 8'(pwr_model.caps_out[lowered] - 8 - $urandom_range(7));
+    reg_write(reg_core_alloc(lowered), word);
+
+    do other = $urandom_range(NUM_CORES - 1); while (other == lowered);
+    word = pwr_model.shadow[reg_core_alloc(other)];
+    word[7:0] = 8'($urandom_range(20, 60));
+    word[23:16] = 8'($urandom_range(1, 255));
+    word[25:24] = 2'(word[25:24] + 1 + $urandom_range(2));
+    reg_write(reg_core_alloc(other), word);
+  endtask
+
+  // Every core's ratio holds its cap in force until alloc_hold_end, and then
+  // the cores whose cap falls take the model's new cap. The latency is
+  // counted from alloc_last_tick.
+  task automatic alloc_run_watch(input int held[], output int wrong, output int latency);
+    int fresh[];
+    int falling[$];
+    wrong = 0;
+    latency = -1;
+    forever begin
+      bit shown;
+      @(negedge clk);
+      if (cycle <= alloc_hold_end) begin
+        int moved;
+        moved = -1;
+        for (int c = 0; c < NUM_CORES; c++) if (m_clk_ratio[c*8+:8] !== 8'(held[c])) moved = c;
+        if (moved >= 0) begin
+          wrong++;
+          if (wrong <= 4)
+            tb_fail($sformatf("cycle %0d: core %0d ratio %0d while its cap in force is %0d", cycle,
+                              moved, m_clk_ratio[moved*8+:8], held[moved]));
+        end
+        continue;
+      end
+
+      if (fresh.size() == 0) begin
+        fresh = pwr_model.caps;
+        for (int c = 0; c < NUM_CORES; c++) if (fresh[c] < held[c]) falling.push_back(c);
+        if (falling.size() == 0) break;
+      end
+      shown = 1'b1;
+      foreach (falling[i]) if (m_clk_ratio[falling[i]*8+:8] !== 8'(fresh[falling[i]])) shown = 1'b0;
+      if (shown) begin
+        latency = int'(cycle - alloc_last_tick);
+        break;
+      end
+      if (cycle > alloc_last_tick + 2 * ALLOC_LATE) begin
+        tb_fail($sformatf("caps of the commit at cycle %0d not on m_clk_ratio by cycle %0d",
+                          alloc_last_tick, cycle));
+        latency = int'(cycle - alloc_last_tick);
+        break;
+      end
+    end
+  endtask
+
+  task automatic alloc_run_commit(input longint unsigned planned, input string what);
+    int commits;
+    commits = pwr_model.commits;
+    reg_write(REG_STATUS, 32'h1);
+    reg_write(REG_COMMIT, 32'h1);
+    while (pwr_model.commits == commits) @(posedge clk);
+    if (planned != 0)
+      tb_check(pwr_model.last_commit_cycle == planned,
+               $sformatf("%s: a commit landed at cycle %0d, planned at %0d", what,
+                         pwr_model.last_commit_cycle, planned));
+  endtask
+
+  // Commits at `count` ticks, `gap` cycles apart. With `waiting` set there
+  // are two, two ticks apart: the first sets KI 1, so the report of the tick
+  // between them brings a new budget that waits for the run, and the second
+  // sets KI 0 again.
+  task automatic alloc_run_case(input string what, input int gap, input int count,
+                                input bit waiting, output int latency);
+    int held[];
+    int wrong, discards, changes, overruns, step;
+    longint unsigned first, last;
+
+    alloc_lowered.delete();
+    discards = pwr_model.discard_offsets.size();
+    changes = pwr_model.discarded_changes;
+    overruns = pwr_model.overruns;
+    step = waiting ? 2 * gap : gap;
+    alloc_hold_end = 64'hFFFF_FFFF_FFFF_FFFF;
+    alloc_last_tick = 0;
+
+    reg_write(REG_TIMEBASE, {6'd0, 10'd1, 6'd0, 10'(gap)});
+    if (waiting) reg_write(REG_GAIN_SUSTAINED, pwr_gain(0, 1));
+    alloc_run_change();
+    alloc_run_commit(0, what);
+    first = pwr_model.last_commit_cycle;
+    last = first;
+    held = pwr_model.caps_at_commit;
+
+    fork
+      alloc_run_watch(held, wrong, latency);
+      begin
+        for (int i = 1; i < count; i++) begin
+          if (waiting) begin
+            while (pwr_model.last_tick_cycle < last + gap) @(posedge clk);
+            reg_write(REG_GAIN_SUSTAINED, 32'd0);
+          end
+          alloc_run_change();
+          alloc_run_commit(last + step, what);
+          last = pwr_model.last_commit_cycle;
+        end
+        alloc_last_tick = last;
+        alloc_hold_end = last + ALLOC_LAND - 1;
+      end
+    join
+
+    tb_check(wrong == 0, $sformatf("%s: ratios left the caps in force in %0d cycles before cycle %0d",
+                                   what, wrong, alloc_hold_end + 1));
+    tb_check(latency >= 0, $sformatf("%s: the last commit lowered no cap", what));
+    tb_check(pwr_model.discard_offsets.size() - discards == count - 1,
+             $sformatf("%s: %0d runs discarded, planned %0d", what,
+                       pwr_model.discard_offsets.size() - discards, count - 1));
+    for (int i = discards; i < pwr_model.discard_offsets.size(); i++)
+      tb_check(pwr_model.discard_offsets[i] == step - kpu_power_model::BUDGET_LATENCY,
+               $sformatf("%s: a commit came %0d cycles after the start of the run it discards, planned %0d",
+                         what, pwr_model.discard_offsets[i], step - kpu_power_model::BUDGET_LATENCY));
+    tb_check(pwr_model.discarded_changes - changes == count - 1,
+             $sformatf("%s: only %0d discarded runs would have changed the caps", what,
+                       pwr_model.discarded_changes - changes));
+    tb_check(pwr_model.overruns - overruns == int'(waiting),
+             $sformatf("%s: %0d budgets waited for a run", what, pwr_model.overruns - overruns));
+
+    // The waiting budget is dropped, and the last commit's run takes the
+    // budget of its own tick.
+    if (waiting) begin
+      kpu_power_tick opening, between, closing;
+      void'(pwr_model.tick_before(first, opening));
+      void'(pwr_model.tick_before(first + gap, between));
+      void'(pwr_model.tick_before(last, closing));
+      tb_check(opening.budget != between.budget && between.budget != closing.budget,
+               $sformatf("%s: budgets %0d, %0d and %0d at the three ticks", what, opening.budget,
+                         between.budget, closing.budget));
+      tb_check(pwr_model.run_budget == closing.budget,
+               $sformatf("%s: the commit's run took budget %0d, its tick reported %0d", what,
+                         pwr_model.run_budget, closing.budget));
+    end
+
+    repeat (16) @(posedge clk);
+    alloc_check_caps(what);
+    tb_info($sformatf("%s: commits at cycles %0d to %0d, caps held until %0d, lowered caps after %0d cycles",
+                      what, first, last, alloc_hold_end, latency));
+  endtask
+
+  task automatic alloc_commit_run();
+    int latency, worst;
+    bit [31:0] status;
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+
+    // Budget by tracking, with every core at the ratio of point 0
+    pwr_base_config(PWR_TICK, 1);
+    for (int c = 0; c < NUM_CORES; c++)
+      reg_write(reg_core_alloc(c), {6'd0, 2'($urandom_range(3)), 8'($urandom_range(1, 255)),
+                                    8'($urandom_range(150, 255)), 8'($urandom_range(40))});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 8, 1, 1'b1));
+    reg_write(REG_PL_SUSTAINED, 32'hFF_FFFF);
+    reg_write(REG_GAIN_SUSTAINED, 32'd0);
+    reg_write(REG_LOOP_MARGIN, 32'hFFFF);
+    pwr_commit();
+    pwr_watch(3);
+    alloc_sw_caps(PWR_R0);
+    reg_write(REG_LOOP_MARGIN, NUM_CORES * (ALLOC_RUN_RATIO - PWR_R0));
+    pwr_commit();
+    pwr_watch(4);
+    alloc_sw_caps(255);
+    reg_write(REG_LOOP_MARGIN, 32'hFFFF);
+    pwr_commit();
+    pwr_watch(3);
+    tb_check(pwr_model.budget == NUM_CORES * ALLOC_RUN_RATIO,
+             $sformatf("budget %0d after tracking, expected %0d", pwr_model.budget,
+                       NUM_CORES * ALLOC_RUN_RATIO));
+    alloc_check_caps("before the commits");
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_model.overruns = 0;
+
+    worst = -1;
+    alloc_run_case("commit in the last cycle of a run", ALLOC_RUN_BUSY + 40, 2, 1'b0, latency);
+    if (latency > worst) worst = latency;
+    alloc_run_case("commit in the middle of a run", ALLOC_RUN_BUSY / 2 + 40, 2, 1'b0, latency);
+    if (latency > worst) worst = latency;
+    alloc_run_case("commit in the first cycle of a run", 41, 2, 1'b0, latency);
+    if (latency > worst) worst = latency;
+    alloc_run_case("five commits at ticks of 41 cycles", 41, 5, 1'b0, latency);
+    if (latency > worst) worst = latency;
+    reg_read(REG_STATUS, status);
+    tb_check(!status[STS_ALLOC_OVERRUN], "ALLOC_OVERRUN set at a constant budget");
+    alloc_run_case("commit with a budget waiting for the run", 41, 2, 1'b1, latency);
+    if (latency > worst) worst = latency;
+    reg_read(REG_STATUS, status);
+    tb_check(status[STS_ALLOC_OVERRUN], "ALLOC_OVERRUN clear after a budget waited for a run");
+    tb_measure("commit after discarded runs to the lowered caps, no commit following", worst,
+               ALLOC_LATE);
+
+    tb_check(pwr_model.budget > pwr_model.floor_budget() &&
+             pwr_model.budget < pwr_model.ceiling_budget(),
+             $sformatf("budget %0d outside the floor %0d and ceiling %0d budgets", pwr_model.budget,
+                       pwr_model.floor_budget(), pwr_model.ceiling_budget()));
+    reg_write(REG_TIMEBASE, {6'd0, 10'd1, 6'd0, 10'(PWR_TICK)});
+    pwr_commit();
+    pwr_watch(3);
+    alloc_check_caps("after the commits");
+    pwr_watch_report(1'b1);
+    sb_finish("alloc_commit_run");
+  endtask
+
   // ALLOC_BURST_COMMIT
   // The burst limit's condition with a commit: from a steady idle a step to
   // 2 times PL_BURST, and at the tick that closes the step's window a commit
@@ -1970,6 +2216,7 @@
       "alloc_commit_dropped": alloc_commit_dropped();
       "alloc_burst_commit": alloc_burst_commit();
       "alloc_overrun": alloc_overrun();
+      "alloc_commit_run": alloc_commit_run();
       default: found = 1'b0;
     endcase
   endtask
