@@ -205,11 +205,11 @@ Weaknesses
   constant. ``reg_random`` commits at random ticks, and the loop checker
   skips the budget checks of the report of a run that such a commit crosses
   when it changes the per-core limits or R0.
-* A commit that meets an allocator run discards it, which the checker's run
-  tracking follows, but the power model predicts the caps of a run when it
-  starts and cannot take them back. No test therefore commits while a run is
-  in progress, which needs ticks shorter than 231 cycles (large) or 133
-  (small) with commits closer than that.
+* ``alloc_commit_run`` places commits inside allocator runs only at ticks
+  that the loops take, at a constant budget or with one budget waiting. The
+  power model follows the same rule for a commit at a dropped tick inside a
+  run and for one that clears ``ALLOC_EN`` during a run, but no test places
+  either.
 * ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear, so the cores' ratios
   under dropped ticks are only checked without allocation. The power model
   now times runs that chain when ticks are shorter than a run
