@@ -158,6 +158,7 @@ module kpu_dvfs_plane #(
   reg                setup_reg;  // VID presented, request due next cycle
   reg                req_reg;
   reg  [WIDTH_W-1:0] ticks_reg;  // hold or timeout ticks in this state
+  reg  [WIDTH_W-1:0] wait_ticks_reg;  // ticks a high acknowledge has held a request back
   reg  [CLAMP_W-1:0] clamp_reg;
   reg                fault_reg;
   reg                cleared_wait_reg;  // fault state has seen VR_TIMEOUT set
@@ -168,11 +169,24 @@ module kpu_dvfs_plane #(
   wire [WIDTH_W-1:0] ticks_run = (&ticks_reg) ? ticks_reg : ticks_reg + 1'b1;
   wire               hold_done = ticks_run >= cfg_dvfs_hold;
 
+  // WAIT FOR A LOW ACKNOWLEDGE
+  // Its own count, so the lowering hold in idle never sees it.
+  wire               request_waiting = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_LOWER_CLAMP) ||
+      ((state_reg == ST_IDLE) && (setup_reg || (need_vid_reg > ack_vid_reg)));
+  wire               ack_blocks = request_waiting && vr_ack;
+  wire               low_wait_state = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_IDLE) ||
+      (state_reg == ST_LOWER_CLAMP);
+  wire [WIDTH_W-1:0] wait_run = (&wait_ticks_reg) ? wait_ticks_reg : wait_ticks_reg + 1'b1;
+  wire [WIDTH_W-1:0] wait_now = tick ? wait_run : wait_ticks_reg;
+
   // The timeout is compared in every cycle, not only at a tick, so a commit
   // that lowers DVFS_TIMEOUT below the ticks already waited fires in the next
   // cycle. A count of 0 never times out, which makes a limit of 0 act as 1.
+  // Both counts share the compare, selected by the state alone.
   wire [WIDTH_W-1:0] ticks_now = tick ? ticks_run : ticks_reg;
-  wire               time_up = (ticks_now != {WIDTH_W{1'b0}}) && (ticks_now >= cfg_dvfs_timeout);
+  wire [WIDTH_W-1:0] limit_now = low_wait_state ? wait_now : ticks_now;
+  wire               time_up = (limit_now != {WIDTH_W{1'b0}}) && (limit_now >= cfg_dvfs_timeout);
+  wire               wait_up = ack_blocks && time_up;
   wire [  VID_W-1:0] lowest_vid = (vid_reg < ack_vid_reg) ? vid_reg : ack_vid_reg;
 
   reg  [STATE_W-1:0] state_next;
@@ -184,6 +198,7 @@ module kpu_dvfs_plane #(
   reg                req_next;
   reg                booted_next;
   reg  [WIDTH_W-1:0] ticks_next;
+  reg  [WIDTH_W-1:0] wait_ticks_next;
   reg                cleared_wait_next;
   reg                timeout_event_next;
   reg                raised_event_next;
@@ -199,6 +214,7 @@ module kpu_dvfs_plane #(
     req_next           = req_reg;
     booted_next        = booted_reg;
     ticks_next         = tick ? ticks_run : ticks_reg;
+    wait_ticks_next    = {WIDTH_W{1'b0}};
     cleared_wait_next  = 1'b0;
     timeout_event_next = 1'b0;
     raised_event_next  = 1'b0;
@@ -312,6 +328,21 @@ module kpu_dvfs_plane #(
         end
       end
     endcase
+
+    // WAIT LIMIT
+    // The limit wins over an abandon in the same cycle. The safe VID is the
+    // acknowledged one in idle and the target in the clamp, so the ceiling
+    // never rises here.
+    if (wait_up) begin
+      state_next         = ST_FAULT;
+      ack_vid_next       = safe_vid_reg;
+      safe_vid_next      = safe_vid_reg;
+      setup_next         = 1'b0;
+      ticks_next         = {WIDTH_W{1'b0}};
+      timeout_event_next = 1'b1;
+    end else if (ack_blocks && (state_next == state_reg)) begin
+      wait_ticks_next = wait_now;
+    end
   end
 
   always @(posedge clk) begin
@@ -325,6 +356,7 @@ module kpu_dvfs_plane #(
       req_reg           <= 1'b0;
       booted_reg        <= 1'b0;
       ticks_reg         <= {WIDTH_W{1'b0}};
+      wait_ticks_reg    <= {WIDTH_W{1'b0}};
       clamp_reg         <= {CLAMP_W{1'b0}};
       fault_reg         <= 1'b0;
       ceiling_top_reg   <= 1'b1;
@@ -343,6 +375,7 @@ module kpu_dvfs_plane #(
       req_reg           <= req_next;
       booted_reg        <= booted_next;
       ticks_reg         <= ticks_next;
+      wait_ticks_reg    <= wait_ticks_next;
       fault_reg         <= state_next == ST_FAULT;
       ceiling_top_reg   <= (ceiling_next >= top_ratio_next) || (state_next == ST_FAULT);
       top_ratio_reg     <= top_ratio_next;
