@@ -158,7 +158,7 @@ module kpu_dvfs_plane #(
   reg                setup_reg;  // VID presented, request due next cycle
   reg                req_reg;
   reg  [WIDTH_W-1:0] ticks_reg;  // hold or timeout ticks in this state
-  reg  [WIDTH_W-1:0] wait_ticks_reg;  // ticks a high acknowledge has held a request back
+  reg  [WIDTH_W-1:0] wait_ticks_reg;  // ticks a high acknowledge has held requests back
   reg  [CLAMP_W-1:0] clamp_reg;
   reg                fault_reg;
   reg                cleared_wait_reg;  // fault state has seen VR_TIMEOUT set
@@ -170,7 +170,9 @@ module kpu_dvfs_plane #(
   wire               hold_done = ticks_run >= cfg_dvfs_hold;
 
   // WAIT FOR A LOW ACKNOWLEDGE
-  // Its own count, so the lowering hold in idle never sees it.
+  // The count has its own register, so the lowering hold in idle never sees
+  // it. It holds while no request waits, so a need that falls and rises again
+  // or an abandoned lowering does not restart it under a high acknowledge.
   wire               request_waiting = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_LOWER_CLAMP) ||
       ((state_reg == ST_IDLE) && (setup_reg || (need_vid_reg > ack_vid_reg)));
   wire               ack_blocks = request_waiting && vr_ack;
@@ -214,7 +216,7 @@ module kpu_dvfs_plane #(
     req_next           = req_reg;
     booted_next        = booted_reg;
     ticks_next         = tick ? ticks_run : ticks_reg;
-    wait_ticks_next    = {WIDTH_W{1'b0}};
+    wait_ticks_next    = wait_ticks_reg;
     cleared_wait_next  = 1'b0;
     timeout_event_next = 1'b0;
     raised_event_next  = 1'b0;
@@ -332,15 +334,19 @@ module kpu_dvfs_plane #(
     // WAIT LIMIT
     // The limit wins over an abandon in the same cycle. The safe VID is the
     // acknowledged one in idle and the target in the clamp, so the ceiling
-    // never rises here.
+    // never rises here. The other timeouts find the count at 0, because a
+    // request only goes out once the acknowledge is low.
     if (wait_up) begin
       state_next         = ST_FAULT;
       ack_vid_next       = safe_vid_reg;
       safe_vid_next      = safe_vid_reg;
       setup_next         = 1'b0;
       ticks_next         = {WIDTH_W{1'b0}};
+      wait_ticks_next    = {WIDTH_W{1'b0}};
       timeout_event_next = 1'b1;
-    end else if (ack_blocks && (state_next == state_reg)) begin
+    end else if (!vr_ack) begin
+      wait_ticks_next = {WIDTH_W{1'b0}};
+    end else if (request_waiting) begin
       wait_ticks_next = wait_now;
     end
   end
