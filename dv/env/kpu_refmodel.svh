@@ -257,6 +257,14 @@ class kpu_refmodel;
   int need_hist[KPU_MAX_PLANES][8];  // need VID, newest first
   int need_ratio_hist[KPU_MAX_PLANES][8];  // plane's highest no-droop desired ratio behind it
   int raised[], lowered[], timeouts[], boots[];
+  // Acknowledge count of a waiting request
+  int low_wait_ticks[];
+  bit setup_held[];       // m_vr_vid presented with the request held back
+  bit low_wait_on[];      // counting since the last restart
+  bit fault_exit_due[];
+  longint unsigned low_wait_start[];  // first cycle of the latest count
+  longint unsigned low_wait_limit[];  // cycle in which the latest such limit ran out
+  int low_wait_timeouts[];
   int settled_vid[];
   // Ceiling as the ratio path sees it, held as the safe VID it comes from, with
   // a window in which either value is taken
@@ -376,6 +384,13 @@ class kpu_refmodel;
     lowered = new[num_planes];
     timeouts = new[num_planes];
     boots = new[num_planes];
+    low_wait_ticks = new[num_planes];
+    fault_exit_due = new[num_planes];
+    setup_held = new[num_planes];
+    low_wait_on = new[num_planes];
+    low_wait_start = new[num_planes];
+    low_wait_limit = new[num_planes];
+    low_wait_timeouts = new[num_planes];
     settled_vid = new[num_planes];
     ceil_cur = new[num_planes];
     ceil_next = new[num_planes];
@@ -687,6 +702,10 @@ class kpu_refmodel;
       req_q[z] = 1'b0;
       vid_q[z] = BOOT_VID;
       req_reported[z] = 1'b0;
+      low_wait_ticks[z] = 0;
+      setup_held[z] = 1'b0;
+      low_wait_on[z] = 1'b0;
+      fault_exit_due[z] = 1'b0;
       for (int k = 0; k < 8; k++) begin
         need_hist[z][k] = BOOT_VID;
         need_ratio_hist[z][k] = BOOT_RATIO;
@@ -1465,7 +1484,48 @@ class kpu_refmodel;
     fault_change(z, 1'b1, at, latest);
     sts_vr_timeout = 1'b1;
     timeouts[z]++;
+    low_wait_ticks[z] = 0;
+    low_wait_on[z] = 1'b0;
+    setup_held[z] = 1'b0;
     ceiling_event(z, step_no, step_no + 2);
+  endfunction
+
+  // The plane's acknowledge count. It counts the ticks of a waiting request
+  // while the synchronized acknowledge of this cycle is high, holds while no
+  // request waits, and restarts while the acknowledge is low and at every
+  // fault entry. A waiting request that finds it at the limit takes the
+  // plane to its fault state from the next cycle, and 1 is returned.
+  function bit low_wait_step(int z, bit tick, bit ack_now, int need_vid);
+    bit waiting;
+    case (pl_state[z])
+      DV_BOOT_WAIT, DV_CLAMP: waiting = 1'b1;
+      DV_IDLE: waiting = need_vid > ack_vid[z] || setup_held[z];
+      default: waiting = 1'b0;
+    endcase
+    if (!ack_now) begin
+      low_wait_ticks[z] = 0;
+      low_wait_on[z] = 1'b0;
+    end
+    if (!waiting || !ack_now) return 1'b0;
+    if (!low_wait_on[z]) low_wait_start[z] = now;
+    low_wait_on[z] = 1'b1;
+    if (tick) low_wait_ticks[z]++;
+    if (low_wait_ticks[z] < timeout_ticks) return 1'b0;
+
+    // The safe VID of this cycle becomes the acknowledged VID, so the
+    // ceiling keeps its value. m_vr_vid keeps its value too.
+    ack_vid[z] = safe_vid[z];
+    pl_state[z] = DV_FAULT;
+    low_wait_ticks[z] = 0;
+    low_wait_on[z] = 1'b0;
+    setup_held[z] = 1'b0;
+    due_steps[z] = 0;
+    fault_change(z, 1'b1, now + 1, now + 1);
+    sts_vr_timeout = 1'b1;
+    timeouts[z]++;
+    low_wait_timeouts[z]++;
+    low_wait_limit[z] = now;
+    return 1'b1;
   endfunction
 
   function void dvfs_step(input kpu_port_sample s, input bit tick);
@@ -1494,9 +1554,11 @@ class kpu_refmodel;
       vid = int'(s.m_vr_vid[z*8+:8]);
       req_rise = req && !req_q[z];
       req_fall = !req && req_q[z];
-      // the VID leads the request by one cycle
-      if (vid_moved[z] == step_no - 1 && !req_rise)
-        model_error($sformatf("%s m_vr_vid moved without a request following", where));
+      // the VID leads the request by one cycle, unless the acknowledge holds it back
+      if (vid_moved[z] == step_no - 1 && !req_rise) begin
+        if (ack_s1[z] || ack_s2[z]) setup_held[z] = 1'b1;
+        else model_error($sformatf("%s m_vr_vid moved without a request following", where));
+      end
       if (!req_rise && vid != vid_q[z]) begin
         if (req) model_error($sformatf("%s m_vr_vid moved from 0x%02h to 0x%02h during a request", where,
                                        vid_q[z], vid));
@@ -1516,7 +1578,8 @@ class kpu_refmodel;
           end
           DV_IDLE: begin
             if (vid > ack_vid[z]) begin
-              if (!recent_need(z, vid))
+              // a held-back setup goes out with its own VID
+              if (!recent_need(z, vid) && !setup_held[z])
                 model_error($sformatf("%s raise to VID 0x%02h, need is 0x%02h", where, vid, need_l));
               if (idle_step[z] + 2 > step_no)
                 model_error($sformatf("%s raise before the acknowledge fall was synchronized", where));
@@ -1563,6 +1626,7 @@ class kpu_refmodel;
           end
         endcase
         low_seen[z] = 1'b0;
+        setup_held[z] = 1'b0;
       end
 
       // REQUEST END
@@ -1615,6 +1679,13 @@ class kpu_refmodel;
         low_first[z] = step_no;
       end
 
+      // WAIT FOR A LOW ACKNOWLEDGE
+      if (low_wait_step(z, tick, ack_out, need_l)) begin
+        req_q[z] = req;
+        vid_q[z] = vid;
+        continue;
+      end
+
       // STATE
       case (pl_state[z])
         DV_BOOT_REQ, DV_RAISE, DV_LOWER_REQ: begin
@@ -1653,15 +1724,8 @@ class kpu_refmodel;
             if (wait_ticks[z] >= timeout_ticks) enter_fault(z, now + 1, now + 2);
           end
         end
-        DV_FAULT: begin
-          if (!sts_vr_timeout) begin
-            pl_state[z] = DV_RELEASE;
-            fault_change(z, 1'b0, now + 1, now + 2);
-            wait_ticks[z] = 0;
-          end
-        end
+        DV_FAULT: fault_exit_due[z] = 1'b1;
         DV_BOOT_WAIT: begin
-          // the first wait for a low acknowledge after reset has no limit
           if (ack_s2[z]) begin
             due_steps[z] = 0;
           end else if (cores_settled(z, BOOT_RATIO)) begin
@@ -1672,8 +1736,8 @@ class kpu_refmodel;
           end
         end
         DV_IDLE: begin
-          // An acknowledge that is high with no request holds a request back
-          // without limit, so nothing is due while it is seen high.
+          // Nothing is due while the acknowledge is high, and the wait limit
+          // covers that case.
           if (need_l > ack_vid[z] && !ack_s2[z]) begin
             due_steps[z]++;
             if (due_steps[z] == DUE_LIMIT)
@@ -1684,7 +1748,8 @@ class kpu_refmodel;
           end
           // The hold is judged at a tick with the hold in force in that
           // cycle, so a lowered DVFS_HOLD counts from the tick after its commit.
-          if (tick) begin
+          // No lowering starts while a held-back setup waits.
+          if (tick && !setup_held[z]) begin
             int lowest, highest;
             lowest = 255;
             highest = 0;
@@ -1741,6 +1806,18 @@ class kpu_refmodel;
 
       req_q[z] = req;
       vid_q[z] = vid;
+    end
+
+    // A clear that meets a timeout of another plane leaves the bit set, so
+    // the fault state is left only once every plane's timeouts of the cycle
+    // are known.
+    for (int z = 0; z < num_planes; z++) begin
+      if (fault_exit_due[z] && !sts_vr_timeout) begin
+        pl_state[z] = DV_RELEASE;
+        fault_change(z, 1'b0, now + 1, now + 2);
+        wait_ticks[z] = 0;
+      end
+      fault_exit_due[z] = 1'b0;
     end
   endfunction
 

@@ -1774,6 +1774,11 @@
       "dvfs_table_reject": dvfs_table_reject();
       "dvfs_random": dvfs_random();
       "dvfs_hold_commit": dvfs_hold_commit();
+      "dvfs_ack_limit_boot": dvfs_ack_limit_boot();
+      "dvfs_ack_limit_raise": dvfs_ack_limit_raise();
+      "dvfs_ack_limit_zero": dvfs_ack_limit_zero();
+      "dvfs_ack_limit_top": dvfs_ack_limit_top();
+      "dvfs_ack_limit_clamp": dvfs_ack_limit_clamp();
       default: found = 1'b0;
     endcase
   endtask
@@ -1822,8 +1827,8 @@
 
   // DVFS_STRAY_ACK
   // A boot handshake that times out is retried after the clear. Then a stray
-  // acknowledge on plane 0 holds back a raise and a lowering for longer than
-  // DVFS_TIMEOUT, and each goes out once it falls.
+  // acknowledge on plane 0 holds back a raise and a lowering for most of
+  // DVFS_TIMEOUT, and each goes out once it falls before the limit.
   task automatic dvfs_stray_ack();
     int waited, low_vid, top_vid;
     longint unsigned vid_cycle, ack_rise;
@@ -1874,7 +1879,7 @@
     wait_cycles(8);
     dv_sw_caps(0, NUM_CORES, 255);
     dv_commit();
-    dv_stray_watch(0, low_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT + 4), "raise");
+    dv_stray_watch(0, low_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT - 6), "raise");
     dv_read_plane(0, word);
     tb_check(word[27:24] == DV_IDLE && word[7:0] == low_vid && word[15:8] == low_vid,
              $sformatf("PLANE_STATE 0x%08h with the raise held", word));
@@ -1904,7 +1909,7 @@
     dv_sw_caps(0, NUM_CORES, 40);
     dv_commit();
     dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), "lowering held by a stray acknowledge");
-    dv_stray_watch(0, top_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT + 4), "lowering");
+    dv_stray_watch(0, top_vid, dv_ceiling_of(low_vid), DV_TICK * (DV_TIMEOUT - 6), "lowering");
     dv_read_plane(0, word);
     tb_check(word[27:24] == DV_CLAMP && word[7:0] == top_vid && word[15:8] == low_vid &&
              word[23:16] == dv_ceiling_of(low_vid), $sformatf("PLANE_STATE 0x%08h with the lowering held", word));
@@ -1991,4 +1996,463 @@
     tb_check(dv_core_ratio(first) == 255 && dv_core_ratio(second) == 255,
              $sformatf("ratios %0d and %0d after the release", dv_core_ratio(first), dv_core_ratio(second)));
     sb_finish("droop_quiet_top");
+  endtask
+
+  // WAITS FOR A LOW ACKNOWLEDGE
+  // The power model is declared with the power tests, so it is named from
+  // the top here.
+  localparam int DV_LIMIT_TICK = 64;  // above the loops' 40-cycle gap, so every tick runs them
+  localparam int DV_EVT_VR_TIMEOUT = 8'h40;
+  localparam int DV_TEMP_CODE = 100;
+  localparam int DV_TEMP_ERROR = 380 - DV_TEMP_CODE;  // reset TEMP_TARGET less every sensor
+  localparam int DV_LOW_RATIO = 40;
+
+  // The synchronized acknowledge of planes first..first+count-1 takes
+  // `level` first in cycle `at`. The regulator model drives its pin at the
+  // edge after the mode is set, and the synchronizer adds two cycles.
+  task automatic dv_ack_edge_at(input int first, input int count, input bit level, input longint unsigned at,
+                                input string why);
+    do @(negedge clk); while (cycle + 3 < at);
+    tb_check(cycle + 3 == at, $sformatf("%s: acknowledge edge for cycle %0d placed at cycle %0d", why, at, cycle + 3));
+    for (int z = first; z < first + count; z++) u_vr.set_ack_stuck(z, level ? 1 : 2);
+    if (!level) begin
+      @(negedge clk);
+      for (int z = first; z < first + count; z++) u_vr.set_ack_stuck(z, 0);
+    end
+  endtask
+
+  // First tick at or after cycle `at`, on the grid of the power model's
+  // timebase.
+  function automatic longint unsigned dv_tick_from(input longint unsigned at, input int tick_cycles);
+    longint offset;
+    offset = (longint'(tb_top.pwr_model.last_tick_cycle) - longint'(at)) % tick_cycles;
+    if (offset < 0) offset += tick_cycles;
+    return at + offset;
+  endfunction
+
+  // Timeout events of the event log since the last mark, by plane.
+  task automatic dv_log_timeouts(output int planes[$]);
+    bit [31:0] word;
+    int next;
+    planes.delete();
+    wait_cycles(8);
+    reg_read(REG_LOG_STATUS, word);
+    next = word[5:0];
+    while (dv_log_ptr != next) begin
+      reg_read(reg_event_log(dv_log_ptr) + 16'd8, word);
+      if (word[7:0] == DV_EVT_VR_TIMEOUT) planes.push_back(int'(word[23:16]));
+      dv_log_ptr = (dv_log_ptr + 1) % 64;
+    end
+  endtask
+
+  // The fault state starts in the cycle after the limit, and irq follows
+  // STATUS by a cycle. The specification gives no cycle for the STATUS set
+  // itself, so one further register stage is accepted.
+  function automatic bit dv_irq_after_limit(input longint unsigned rise, input longint unsigned limit);
+    return rise == limit + 2 || rise == limit + 3;
+  endfunction
+
+  function automatic int dv_boots();
+    int total;
+    total = 0;
+    for (int z = 0; z < NUM_PLANES; z++) total += sb.model.boots[z];
+    return total;
+  endfunction
+
+  function automatic int dv_wait_limits();
+    int total;
+    total = 0;
+    for (int z = 0; z < NUM_PLANES; z++) total += sb.model.low_wait_timeouts[z];
+    return total;
+  endfunction
+
+  // Records the first rise of irq while armed until cycle `stop`, or until done is set, and
+  // any request of planes first..first+count-1 before cycle req_until.
+  task automatic dv_limit_watch(input int first, input int count, input longint unsigned stop,
+                                input longint unsigned req_until, ref bit done, ref bit armed,
+                                output longint unsigned irq_rise, output longint unsigned req_seen);
+    irq_rise = 0;
+    req_seen = 0;
+    while (cycle < stop && !done) begin
+      @(negedge clk);
+      if (irq === 1'b1 && irq_rise == 0 && armed) irq_rise = cycle;
+      for (int z = first; z < first + count; z++)
+        if (m_vr_req[z] !== 1'b0 && req_seen == 0 && cycle < req_until) req_seen = cycle;
+    end
+  endtask
+
+  // Fault after a wait limit: PLANE_STATE against the model and the given
+  // VIDs, VR_TIMEOUT and one timeout event for each plane.
+  task automatic dv_check_limit_fault(input int first, input int count, input int vid, input int ceiling,
+                                      input string why);
+    bit value;
+    int planes[$];
+    for (int z = first; z < first + count; z++) begin
+      bit [31:0] word;
+      dv_read_plane(z, word);
+      tb_check(word[28] && word[27:24] == DV_FAULT && word[7:0] == vid && word[15:8] == vid &&
+               word[23:16] == ceiling,
+               $sformatf("%s: plane %0d PLANE_STATE 0x%08h, expected fault with VID 0x%02h and ceiling %0d", why,
+                         z, word, vid, ceiling));
+      dv_check_plane(z, why);
+    end
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(value, $sformatf("%s: VR_TIMEOUT not set", why));
+    dv_log_timeouts(planes);
+    tb_check(planes.size() == count, $sformatf("%s: %0d timeout events, expected %0d", why, planes.size(), count));
+    foreach (planes[i])
+      tb_check(i < count && planes[i] == first + i,
+               $sformatf("%s: timeout event %0d names plane %0d", why, i, planes[i]));
+  endtask
+
+  // DVFS_ACK_LIMIT_BOOT
+  // The acknowledge of every plane is high through reset, so the boot wait
+  // counts from the first cycle. Its synchronized level falls one tick
+  // before the limit, in the cycle of the limit, one cycle after it and one
+  // tick after it. The first two boot normally, the others fault, and boot
+  // once VR_TIMEOUT is cleared.
+  task automatic dvfs_ack_limit_boot();
+    int offsets[4] = '{-DV_TICK, 0, 1, DV_TICK};
+    foreach (offsets[trial]) begin
+      longint unsigned released, commit_at, limit, fall, irq_rise, req_seen;
+      int limits_before, boots_before, waited;
+      bit fault, done, armed, value;
+      string why;
+      why = $sformatf("boot wait, acknowledge low from limit %0s %0d", (offsets[trial] < 0) ? "-" : "+",
+                      (offsets[trial] < 0) ? -offsets[trial] : offsets[trial]);
+      fault = offsets[trial] > 0;
+
+      for (int z = 0; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 1);
+      do_reset(4);
+      released = cycle;
+      if (trial == 0) sb_start();
+      dv_setup();
+      dv_log_mark();
+      limits_before = dv_wait_limits();
+      boots_before = dv_boots();
+
+      // The commit lands at the first tick, which is the first one counted.
+      commit_at = tb_top.pwr_model.last_commit_cycle;
+      tb_check(commit_at == released + 424, $sformatf("%s: setup committed %0d cycles after reset", why,
+                                                      commit_at - released));
+      limit = commit_at + longint'(DV_TIMEOUT - 1) * DV_TICK;
+      fall = longint'(limit) + longint'(offsets[trial]);
+      reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+      done = 1'b0;
+      armed = 1'b1;
+      fork
+        dv_limit_watch(0, NUM_PLANES, fall + 8, fall, done, armed, irq_rise, req_seen);
+        dv_ack_edge_at(0, NUM_PLANES, 1'b0, fall, why);
+      join
+      tb_check(req_seen == 0, $sformatf("%s: request at cycle %0d with the acknowledge high", why, req_seen));
+
+      if (fault) begin
+        tb_check(dv_wait_limits() == limits_before + NUM_PLANES,
+                 $sformatf("%s: model timed out %0d planes", why, dv_wait_limits() - limits_before));
+        for (int z = 0; z < NUM_PLANES; z++)
+          tb_check(sb.model.low_wait_limit[z] == limit,
+                   $sformatf("%s: plane %0d limit in cycle %0d of the model, expected %0d", why, z,
+                             sb.model.low_wait_limit[z], limit));
+        tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why,
+                                                  irq_rise, limit));
+        $display("MEASURE boot wait limit: acknowledge low at limit + %0d, limit at reset + %0d cycles, irq at limit + %0d (2 or 3)",
+                 offsets[trial], limit - released, irq_rise - limit);
+        tb_check(dv_ratios_at_most(0, NUM_CORES, 8), $sformatf("%s: a core above the boot ratio", why));
+        dv_check_limit_fault(0, NUM_PLANES, 0, 8, why);
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+      end else begin
+        tb_check(dv_wait_limits() == limits_before, $sformatf("%s: model timed out", why));
+        tb_check(irq_rise == 0, $sformatf("%s: irq rose in cycle %0d", why, irq_rise));
+        dv_status(STS_VR_TIMEOUT, 1'b0, value);
+        tb_check(!value, $sformatf("%s: VR_TIMEOUT set", why));
+        $display("MEASURE boot wait limit: acknowledge low at limit - %0d, no timeout, irq low",
+                 -offsets[trial]);
+      end
+
+      reg_write(REG_IRQ_EN, 32'h1);
+      dv_wait_idle(4000, why);
+      tb_check(dv_boots() == boots_before + NUM_PLANES,
+               $sformatf("%s: %0d boot handshakes completed", why, dv_boots() - boots_before));
+      for (int z = 0; z < NUM_PLANES; z++) dv_check_plane(z, why);
+    end
+    sb_finish("dvfs_ack_limit_boot");
+  endtask
+
+  // DVFS_ACK_LIMIT_RAISE
+  // VRHOT_N on plane 0 caps its cores at ratio 40 long enough to lower the
+  // plane. A stray acknowledge then rises with no raise needed, and stays
+  // high through the release, so the raise waits. The temperature loop runs
+  // alone with KP 0, KI 1.0 and LOOP_MARGIN 0, with no activity and every
+  // sensor at code 100, so a run that tracks sets the next budget to the
+  // usable sum A* plus the error scaled by U/N. While plane 0's cores hold
+  // h, A* counts them at 255 and the budget stays at C, and once the fault
+  // clears h it falls to A plus the scaled error and then to A plus the
+  // whole error. With `fast` the count runs at TICK_CYCLES 1 until 40 ticks
+  // before the limit, and the limit comes at DV_LIMIT_TICK again.
+  task automatic dv_ack_limit_raise(input int timeout, input bit fast, input string name);
+    int top_vid, low_vid, low_ratio, limit_ticks, waited, limits_before, ceiling_budget, applied, unheld_held;
+    longint unsigned limit, start, irq_rise, req_seen, cap;
+    int budget_cycle[$], budget_seen[$];
+    int reads;
+    bit [31:0] word;
+    bit done, armed, value;
+
+    sb_start();
+    dv_setup(DV_LIMIT_TICK);
+    reg_write(REG_CAP_VRHOT, {18'd0, 6'd32, 8'(DV_LOW_RATIO)});
+    reg_write(REG_SENSOR_STALE, 0);
+    reg_write(REG_GAIN_TEMP, {16'd256, 16'd0});
+    reg_write(REG_LOOP_MARGIN, 0);
+    reg_write(REG_PWR_CTRL, {7'd0, 1'b0, 5'd0, 3'd4, 4'd0, 4'd8, 4'd0, 4'd4});
+    u_sensors.send_all(DV_TEMP_CODE);
+    dv_commit();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+    limit_ticks = (timeout == 0) ? 1 : timeout;
+    ceiling_budget = 255 * NUM_CORES;
+    applied = low_ratio * DV_CPP + 255 * (NUM_CORES - DV_CPP);
+    unheld_held = NUM_CORES - DV_CPP;
+
+    // lowering under the event
+    u_vr.set_vrhot(0, 1'b1);
+    waited = 0;
+    do begin
+      wait_cycles(DV_LIMIT_TICK);
+      dv_read_plane(0, word);
+      waited += DV_LIMIT_TICK;
+    end while (!(word[27:24] == DV_IDLE && word[7:0] == low_vid) && waited < 8000);
+    tb_check(word[27:24] == DV_IDLE && word[7:0] == low_vid,
+             $sformatf("%s: plane 0 PLANE_STATE 0x%08h under VRHOT_N, expected idle at 0x%02h", name, word, low_vid));
+    dv_check_plane(0, $sformatf("%s: lowered", name));
+
+    // The handshakes above and the final raise take longer than one tick, so
+    // the limit under test is committed only for the wait.
+    reg_write(REG_DVFS_TIMEOUT, timeout);
+    dv_commit();
+
+    // stray acknowledge with no raise needed starts no count
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(DV_LIMIT_TICK * ((limit_ticks < 100) ? limit_ticks + 2 : 4));
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(!value && m_vr_req[0] === 1'b0, $sformatf("%s: timeout or request with no raise needed", name));
+    dv_check_plane(0, $sformatf("%s: stray acknowledge, no raise needed", name));
+    dv_log_mark();
+    limits_before = dv_wait_limits();
+
+    // release, the raise waits
+    if (!fast) reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+    u_vr.set_vrhot(0, 1'b0);
+    cap = cycle + longint'(limit_ticks) * DV_LIMIT_TICK + 4000;
+    done = 1'b0;
+    armed = !fast;
+    reads = 0;
+    fork
+      begin
+        dv_limit_watch(0, 1, cap, cap, done, armed, irq_rise, req_seen);
+      end
+      begin
+        if (fast) begin
+          while (!sb.model.low_wait_on[0] && cycle < cap) @(posedge clk);
+          reg_write(REG_TIMEBASE, {16'd1, 16'd1});
+          dv_commit();
+          while (sb.model.low_wait_ticks[0] + 40 < limit_ticks && sb.model.low_wait_on[0]) @(posedge clk);
+          reg_write(REG_TIMEBASE, {16'd1, 16'(DV_LIMIT_TICK)});
+          dv_commit();
+          reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+          armed = 1'b1;
+        end
+        // budget of every tick until four ticks after the limit
+        while (cycle < cap) begin
+          longint unsigned tick, at;
+          int seen;
+          tick = tb_top.pwr_model.last_tick_cycle;
+          while (tb_top.pwr_model.last_tick_cycle == tick) @(posedge clk);
+          tick = tb_top.pwr_model.last_tick_cycle;
+          while (cycle < tick + 44) @(posedge clk);
+          pwr_read_at(REG_CHIP_BUDGET, seen, at);
+          // A* moves a few cycles after the tick of the limit, which leaves
+          // that tick alone out of the comparison.
+          // The power model is exact from TICK_CYCLES 16 on, so after the
+          // fast count its integrators are given 24 ticks to agree again.
+          pwr_lost = 1'b0;
+          reads++;
+          if (!fast || reads > 24) pwr_compare("CHIP_BUDGET", seen, at, 2);
+          budget_cycle.push_back(int'(tick));
+          budget_seen.push_back(seen);
+          if (dv_wait_limits() > limits_before && tick >= sb.model.low_wait_limit[0] + 4 * DV_LIMIT_TICK) break;
+        end
+        done = 1'b1;
+      end
+    join
+    tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", name,
+                                                             dv_wait_limits() - limits_before));
+    limit = sb.model.low_wait_limit[0];
+    start = sb.model.low_wait_start[0];
+    tb_check(req_seen == 0, $sformatf("%s: plane 0 request at cycle %0d", name, req_seen));
+    tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", name,
+                                              irq_rise, limit));
+    if (!fast)
+      tb_check(limit == dv_tick_from(start, DV_LIMIT_TICK) + longint'(limit_ticks - 1) * DV_LIMIT_TICK,
+               $sformatf("%s: count from cycle %0d ran out in cycle %0d, not at tick %0d of it", name, start, limit,
+                         limit_ticks));
+    $display("MEASURE %s: DVFS_TIMEOUT %0d, count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (2 or 3)",
+             name, timeout, start, limit, limit - start, irq_rise - limit);
+    dv_check_limit_fault(0, 1, low_vid, low_ratio, name);
+    for (int c = 0; c < DV_CPP; c++)
+      tb_check(!sb.model.hold[c], $sformatf("%s: core %0d of the faulted plane keeps h in the model", name, c));
+    tb_check(sb.model.hold_records.size() > 0 && sb.model.hold_records[$].unheld == NUM_CORES,
+             $sformatf("%s: U of the model's last tick is not N", name));
+
+    // Budgets by the loop rule, run by run. While h holds, A* counts the
+    // plane's cores at 255, so A* is C up to the tick of the limit and A
+    // from the next one, and U is N only from the second tick after it. A
+    // run tracks to A* when A* is below its budget, and integrates
+    // otherwise.
+    for (int i = 1; i < budget_cycle.size(); i++) begin
+      longint unsigned tick;
+      int usable, unheld, scaled, expected;
+      tick = longint'(budget_cycle[i - 1]);
+      if (tick < start || tick > limit + 3 * DV_LIMIT_TICK) continue;
+      if (fast && tick < limit - 30 * DV_LIMIT_TICK) continue;
+      if (longint'(budget_cycle[i]) != tick + DV_LIMIT_TICK) continue;
+      usable = (tick <= limit) ? ceiling_budget : applied;
+      unheld = (tick <= limit + DV_LIMIT_TICK) ? unheld_held : NUM_CORES;
+      scaled = (DV_TEMP_ERROR * unheld + NUM_CORES / 2) / NUM_CORES;
+      expected = (usable < budget_seen[i - 1]) ? usable + scaled : budget_seen[i - 1] + scaled;
+      if (expected > ceiling_budget) expected = ceiling_budget;
+      tb_check(budget_seen[i] == expected,
+               $sformatf("%s: CHIP_BUDGET %0d after the tick at cycle %0d (limit + %0d), expected %0d from %0d, A* %0d, U %0d",
+                         name, budget_seen[i], budget_cycle[i], longint'(budget_cycle[i]) - longint'(limit), expected,
+                         budget_seen[i - 1], usable, unheld));
+      if (tick >= limit)
+        $display("MEASURE %s: budget of the tick at limit + %0d = %0d (C %0d, A %0d, U %0d before it)", name,
+                 budget_cycle[i] - limit, budget_seen[i], ceiling_budget, applied, unheld);
+    end
+
+    // acknowledge low, clear, and a full raise
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_DVFS_TIMEOUT, DV_TIMEOUT);
+    dv_commit();
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_req(0, 1'b1, 400, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+             $sformatf("%s: raise request %0b for VID 0x%02h after the clear", name, m_vr_req[0], m_vr_vid[7:0]));
+    dv_wait_idle(4000, $sformatf("%s: raise after the clear", name));
+    dv_wait_ratio(0, DV_CPP, 255, 500, $sformatf("%s: raise after the clear", name));
+    tb_check(u_vr.vid_of(0) == top_vid, $sformatf("%s: rail at 0x%02h after the raise", name, u_vr.vid_of(0)));
+    dv_check_plane(0, $sformatf("%s: raise after the clear", name));
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(!value, $sformatf("%s: VR_TIMEOUT set again", name));
+    sb_finish(name);
+  endtask
+
+  // DVFS_ACK_LIMIT_CLAMP
+  // A lowering waits in its clamp while the acknowledge is high. First a
+  // slow core holds the clamp and the acknowledge rises in a placed cycle,
+  // then the acknowledge is already high when the clamp begins and the
+  // cores settle while it waits. Both time out at the limit with the
+  // lowering's target as the acknowledged VID and the rail untouched.
+  task automatic dvfs_ack_limit_clamp();
+    int top_vid, low_vid, low_ratio;
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+
+    for (int trial = 0; trial < 2; trial++) begin
+      longint unsigned rise, limit, start, irq_rise, req_seen;
+      int limits_before, waited;
+      bit done, armed, value, vid_moved;
+      string why;
+      why = (trial == 0) ? "clamp held by a slow core" : "clamp with settled cores";
+      limits_before = dv_wait_limits();
+      if (trial == 0) begin
+        dv_sw_caps(0, NUM_CORES, DV_LOW_RATIO);
+        dv_commit();
+        u_clkgen.set_settle(3000);
+        dv_sw_caps(1, 1, 24);
+        dv_commit();
+        dv_wait_state(0, DV_CLAMP, DV_TICK * (DV_HOLD + 4), why);
+        wait_cycles(DV_TICK + $urandom_range(DV_TICK - 1));
+        rise = cycle + 4;
+        dv_ack_edge_at(0, 1, 1'b1, rise, why);
+      end else begin
+        u_vr.set_ack_stuck(0, 1);
+        wait_cycles(8);
+        dv_sw_caps(0, NUM_CORES, DV_LOW_RATIO);
+        dv_commit();
+      end
+      dv_log_mark();
+      reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+      done = 1'b0;
+      armed = 1'b1;
+      vid_moved = 1'b0;
+      fork
+        dv_limit_watch(0, 1, cycle + DV_TICK * (DV_HOLD + DV_TIMEOUT + 8), cycle + DV_TICK * (DV_HOLD + DV_TIMEOUT + 8),
+                       done, armed, irq_rise, req_seen);
+        while (!done) begin
+          @(negedge clk);
+          if (m_vr_vid[7:0] != top_vid) vid_moved = 1'b1;
+          if (dv_wait_limits() > limits_before && cycle > sb.model.low_wait_limit[0] + 8) done = 1'b1;
+        end
+      join
+      tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", why,
+                                                               dv_wait_limits() - limits_before));
+      limit = sb.model.low_wait_limit[0];
+      start = sb.model.low_wait_start[0];
+      if (trial == 0)
+        tb_check(start == rise, $sformatf("%s: count from cycle %0d, acknowledge high from %0d", why, start, rise));
+      tb_check(limit == dv_tick_from(start, DV_TICK) + longint'(DV_TIMEOUT - 1) * DV_TICK,
+               $sformatf("%s: count from cycle %0d ran out in cycle %0d, not at tick %0d of it", why, start, limit,
+                         DV_TIMEOUT));
+      tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why,
+                                                irq_rise, limit));
+      tb_check(req_seen == 0 && !vid_moved, $sformatf("%s: request at cycle %0d or m_vr_vid moved", why, req_seen));
+      $display("MEASURE %s: count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (2 or 3)",
+               why, start, limit, limit - start, irq_rise - limit);
+      dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+      tb_check(u_vr.vid_of(0) == top_vid && dv_ratios_at_most(0, DV_CPP, low_ratio),
+               $sformatf("%s: rail at 0x%02h, or a core above ratio %0d", why, u_vr.vid_of(0), low_ratio));
+
+      // clear with the acknowledge low: idle at the target, no request
+      u_clkgen.set_settle(3);
+      u_vr.set_ack_stuck(0, 0);
+      wait_cycles(10);
+      reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+      reg_write(REG_IRQ_EN, 32'h1);
+      wait_cycles(DV_TICK * 2);
+      tb_check(m_vr_req[0] === 1'b0, $sformatf("%s: request after the clear", why));
+      dv_wait_idle(2000, why);
+      dv_check_plane(0, $sformatf("%s: idle at the target after the clear", why));
+
+      // a raise with a full handshake
+      dv_sw_caps(0, NUM_CORES, 255);
+      dv_commit();
+      dv_wait_req(0, 1'b1, 400, waited);
+      tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+               $sformatf("%s: raise request %0b for VID 0x%02h", why, m_vr_req[0], m_vr_vid[7:0]));
+      dv_wait_idle(4000, $sformatf("%s: raise", why));
+      dv_wait_ratio(0, NUM_CORES, 255, 500, $sformatf("%s: raise", why));
+      dv_check_plane(0, $sformatf("%s: raise", why));
+      dv_status(STS_VR_TIMEOUT, 1'b0, value);
+      tb_check(!value, $sformatf("%s: VR_TIMEOUT set again", why));
+    end
+    sb_finish("dvfs_ack_limit_clamp");
+  endtask
+
+  task automatic dvfs_ack_limit_raise();
+    dv_ack_limit_raise(DV_TIMEOUT, 1'b0, "dvfs_ack_limit_raise");
+  endtask
+
+  task automatic dvfs_ack_limit_zero();
+    dv_ack_limit_raise(0, 1'b0, "dvfs_ack_limit_zero");
+  endtask
+
+  task automatic dvfs_ack_limit_top();
+    dv_ack_limit_raise(65535, 1'b1, "dvfs_ack_limit_top");
   endtask
