@@ -404,11 +404,14 @@ listed as failing in the known issues list is named there as well.
        the raise waits without limit, the plane never enters its fault
        state, and its cores keep h set, so U stays below N and B rises
        towards C while those cores run at the lowered ceiling.
-     - None. The sequencer's rule that a high acknowledge with no request
-       delays a raise without limit is older than the hold and is kept. The
-       specification states the consequence, and it is listed as a
-       weakness in the known issues.
-     - none
+     - Every wait for a low acknowledge before a request (boot wait, a raise
+       due in idle, a held-back setup cycle and the lowering clamp) times
+       out at ``DVFS_TIMEOUT``. The plane then enters its fault state with
+       the safe VID as its acknowledged VID, counts as caught up, and its
+       cores' h clears.
+     - ``dvfs_ack_limit_raise``, ``dvfs_ack_limit_zero``,
+       ``dvfs_ack_limit_top`` (budget back to the usable sum with U of N
+       after the limit), ``dvfs_ack_limit_boot``, ``dvfs_ack_limit_clamp``
    * - DR-41
      - medium
      - Second version (gains scaled by the unheld share). With KP and KI of 1

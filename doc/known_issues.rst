@@ -57,13 +57,6 @@ release`` runs the full coverage of both builds. The bound checkers, about
 Weaknesses
 ----------
 
-* A regulator acknowledge that rises with no request and stays high after
-  a lowering delays the plane's next raise without limit, as the voltage
-  sequencing rules say, and no fault is raised. The plane's cores then keep
-  their event hold bits set, so U stays below N and the usable sum counts
-  them at their own caps, and the budget can rise towards C while those
-  cores run at the lowered ceiling (design review DR-40). No test runs this
-  case.
 * While an event holds part of the chip, the residual of the long average
   also takes in a fall that a workload step causes, so the sustained loop
   answers such a step with the unheld share of its integral gain until the
@@ -174,6 +167,23 @@ Weaknesses
   holds an acknowledge high only after a handshake has raised it. Seen in
   development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
   core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
+* The interface specification gives the cycle in which a plane enters its
+  fault state at a wait limit (the cycle after the limit), but not the cycle
+  in which ``STATUS.VR_TIMEOUT`` is set. The design shows ``irq`` three
+  cycles after the limit, one later than a status bit set with the fault
+  state would give. The wait-limit tests accept two or three cycles and pin
+  the limit itself by the acknowledge falling in the cycle of the limit and
+  in the cycle after it (``dvfs_ack_limit_boot``).
+* ``dvfs_ack_limit_top`` counts at ``TICK_CYCLES`` 1 until 40 ticks before
+  the limit, below the power path's specified range. The power model's
+  budget then differs from the design for about a dozen ticks after the
+  return to 64 cycles, so the test compares ``CHIP_BUDGET`` with the model
+  only from the 25th tick on, and with the budget rule's arithmetic
+  throughout.
+* A held-back setup cycle, whose VID is on ``m_vr_vid`` with the request
+  held by the acknowledge, is modelled but placed by no directed test. The
+  reference model accepts it when the synchronized acknowledge is high in
+  the cycle after the VID moved.
 * ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read

@@ -87,6 +87,8 @@ boot handshake                           ``dvfs_boot``
 voltage and frequency order              ``dvfs_raise_lower``
 abandoned lowering                       ``dvfs_raise_lower``, ``dvfs_abandon``
 regulator timeout and fault              ``dvfs_timeout``
+limit on a wait for a low acknowledge    ``dvfs_ack_limit_boot``, ``dvfs_ack_limit_raise``,
+                                         ``dvfs_ack_limit_clamp``
 DVFS_HOLD lowered in mid-count           ``dvfs_hold_commit``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
@@ -126,6 +128,8 @@ pulses one cycle shorter and longer than the filter    ``pin_filter_pulses``
 droop during a frequency step                          ``dvfs_droop_leading``, ``droop_plane``, ``chip_random``
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
 stray acknowledge holding a raise or a lowering        ``dvfs_stray_ack``
+acknowledge low in the cycle of its wait limit         ``dvfs_ack_limit_boot``
+wait limit at ``DVFS_TIMEOUT`` 0 and 65,535            ``dvfs_ack_limit_zero``, ``dvfs_ack_limit_top``
 boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
 quiet run one sample short of a QUIET of 65,535        ``droop_quiet_top``
@@ -385,6 +389,51 @@ Each test prints every figure on a ``MEASURE`` line, and the runs that the
 event spans with the lowest applied sum during it. A test fails when an
 event spans no loop run, does not lower the applied sum, or, in
 ``pwr_hold_long``, lowers no plane or leaves no run inside a raise.
+
+Waits for a low acknowledge
+---------------------------
+
+Every wait for a low regulator acknowledge before a request has the limit
+``DVFS_TIMEOUT``. The reference model counts the plane's acknowledge ticks
+as the interface specification states them and gives the cycle of each
+limit, and every test checks the fault against that cycle: the plane
+state, the acknowledged and safe VIDs, the ceiling, ``STATUS.VR_TIMEOUT``,
+``irq`` and one timeout event with the plane's index. ``m_vr_req`` must stay
+low through the wait, and after the acknowledge falls and the status is
+cleared the plane completes a full handshake.
+
+=========================  ====================================================  ================================
+Test                       Stimulus                                              Rules
+=========================  ====================================================  ================================
+``dvfs_ack_limit_boot``    every acknowledge high through reset, its             no fault when the acknowledge
+                           synchronized level low one tick before the limit,     is low by the cycle of the
+                           in the cycle of the limit, one cycle after it and     limit, a fault at the model's
+                           one tick after it                                     cycle otherwise, boot after the
+                                                                                 clear
+``dvfs_ack_limit_raise``   VRHOT_N lowers plane 0, a stray acknowledge rises,    limit at the tick the count
+                           and the release needs a raise                         gives, every budget by the loop
+                                                                                 rule with the A* and U of the
+                                                                                 hold rule
+``dvfs_ack_limit_zero``    the same at ``DVFS_TIMEOUT`` 0                        as above
+``dvfs_ack_limit_top``     the same at 65,535, counted at ``TICK_CYCLES`` 1      as above
+                           until 40 ticks before the limit
+``dvfs_ack_limit_clamp``   acknowledge high in a clamp held by a slow core,      limit from the placed rise, the
+                           and high before a clamp whose cores settle            target as acknowledged VID, rail
+                                                                                 and ``m_vr_vid`` untouched
+=========================  ====================================================  ================================
+
+The raise tests run the temperature loop alone with KP 0, KI 1.0 and
+``LOOP_MARGIN`` 0, no activity and every sensor at code 100, so a run that
+tracks sets the next budget to the usable sum A* plus the upward error
+scaled by U/N, and a run that does not track adds that error to the
+budget. The held plane's cores count at their own cap of 255 while h is
+set, so A* is C through the wait, and the test takes A* as A only from the
+tick after the limit and U as N from the tick after that. Each budget is
+checked against the one before it by this rule, so a plane whose cores kept
+h after the limit would fail. In ``dvfs_ack_limit_raise`` (small build) the
+budget falls from C to 2,500 (A plus the error at U of 8) and then 2,640 (A
+plus the whole error). Every budget is also compared with the power
+model.
 
 Quantization
 ------------
