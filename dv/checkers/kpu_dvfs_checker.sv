@@ -5,9 +5,12 @@ module kpu_dvfs_checker #(
 ) (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     tick,
     input logic                     commit,
     input logic [            127:0] cfg_vf_vid,
     input logic [            127:0] cfg_vf_ratio,
+    input logic [             15:0] cfg_dvfs_timeout,
+    input logic [ NUM_PLANES*8-1:0] plane_need_ratio,
     input logic [    NUM_CORES-1:0] core_settled,
     input logic [  NUM_CORES*8-1:0] m_clk_ratio,
     input logic [ NUM_PLANES*8-1:0] m_vr_vid,
@@ -29,8 +32,11 @@ module kpu_dvfs_checker #(
   localparam int CoresPerPlane = NUM_CORES / NUM_PLANES;
   localparam logic [7:0] BootRatio = 8'd8;
   localparam logic [7:0] BootVid = 8'h40;
+  localparam logic [3:0] StateBootWait = 4'd0;
+  localparam logic [3:0] StateIdle = 4'd2;
   localparam logic [3:0] StateLowerClamp = 4'd4;
   localparam logic [3:0] StateLowerReq = 4'd5;
+  localparam logic [3:0] StateRelease = 4'd6;
   localparam logic [3:0] StateFault = 4'd7;
   localparam int ClampLatency = 2;  // ceiling register to m_clk_ratio
 
@@ -92,6 +98,20 @@ module kpu_dvfs_checker #(
     end
   endfunction
 
+  // VID of the lowest point whose ratio covers ratio, or of point 15 when
+  // none does.
+  function automatic logic [7:0] need_at(input logic [7:0] ratio);
+    need_at = table_vid[8*(Points-1)+:8];
+    for (int i = Points - 1; i >= 0; i--) begin
+      if (table_ratio[8*i+:8] >= ratio) need_at = table_vid[8*i+:8];
+    end
+  endfunction
+
+  // Every wait for the acknowledge runs out at DVFS_TIMEOUT ticks, 0 acting as 1.
+  logic [15:0] wait_limit;
+
+  assign wait_limit = (cfg_dvfs_timeout == '0) ? 16'd1 : cfg_dvfs_timeout;
+
   a_reject_event :
   assert property (rst_n && run >= 1 |-> evt_vf_reject == $past(check_pending && !table_monotone))
   else $error("evt_vf_reject disagrees with the table check");
@@ -142,8 +162,11 @@ module kpu_dvfs_checker #(
     // HANDSHAKE MODEL
     // An acknowledge with the request high completes the handshake. A
     // request that drops without it timed out, which keeps the lower VID.
+    // ack_model is where the rail may be, so a timeout with no request leaves
+    // it alone. ack_expected is the sequencer's acknowledged VID, which such a
+    // timeout sets to the safe VID of the cycle before.
     logic req_prev, ack_prev, booted_prev;
-    logic [7:0] vid_prev, ack_model_prev;
+    logic [7:0] vid_prev, ack_model_prev, ack_expected, ack_expected_prev, safe_vid_prev;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -152,6 +175,8 @@ module kpu_dvfs_checker #(
         vid_prev            <= BootVid;
         booted_prev         <= 1'b0;
         ack_model_prev      <= 8'h00;
+        ack_expected_prev   <= 8'h00;
+        safe_vid_prev       <= 8'h00;
         ack_seen_low[plane] <= 1'b0;
       end else begin
         req_prev       <= req;
@@ -159,19 +184,26 @@ module kpu_dvfs_checker #(
         vid_prev       <= vid;
         booted_prev    <= booted;
         ack_model_prev <= ack_model;
+        ack_expected_prev <= ack_expected;
+        safe_vid_prev <= safe_vid;
         if (req) ack_seen_low[plane] <= 1'b0;
         else if (!ack) ack_seen_low[plane] <= 1'b1;
       end
     end
 
     always_comb begin
-      booted    = booted_prev;
-      ack_model = ack_model_prev;
+      booted       = booted_prev;
+      ack_model    = ack_model_prev;
+      ack_expected = ack_expected_prev;
       if (req_prev && ack_prev) begin
-        booted    = 1'b1;
-        ack_model = vid_prev;
-      end else if (req_prev && !req && vid_prev < ack_model_prev) begin
-        ack_model = vid_prev;
+        booted       = 1'b1;
+        ack_model    = vid_prev;
+        ack_expected = vid_prev;
+      end else if (req_prev && !req) begin
+        if (vid_prev < ack_model_prev) ack_model = vid_prev;
+        if (vid_prev < ack_expected_prev) ack_expected = vid_prev;
+      end else if (evt_vr_timeout[plane]) begin
+        ack_expected = safe_vid_prev;
       end
     end
 
@@ -228,8 +260,8 @@ module kpu_dvfs_checker #(
       );
 
     a_ack_vid :
-    assert property (ack_vid == ack_model && plane_vid[8*plane+:8] == ack_model)
-    else $error("plane %0d: acknowledged VID %0d, expected %0d", plane, ack_vid, ack_model);
+    assert property (ack_vid == ack_expected && plane_vid[8*plane+:8] == ack_expected)
+    else $error("plane %0d: acknowledged VID %0d, expected %0d", plane, ack_vid, ack_expected);
 
     a_fault_flag :
     assert property (fault == (state == StateFault))
@@ -275,7 +307,7 @@ module kpu_dvfs_checker #(
     // see it at m_clk_ratio. The request rises a cycle after the decision.
     logic lowering_start;
 
-    assign lowering_start = req && !req_prev && booted && vid < ack_model;
+    assign lowering_start = req && !req_prev && booted && vid < ack_expected;
 
     logic [7:0] ceiling_back[1:5];  // ceiling one to five cycles back
 
@@ -308,6 +340,61 @@ module kpu_dvfs_checker #(
     a_timeout_event :
     assert property (evt_vr_timeout[plane] |-> fault)
     else $error("plane %0d: timeout event outside the fault state", plane);
+
+    // WAIT LIMITS
+    // A handshake phase counts from the edge of m_vr_req and the release
+    // wait from its first cycle. The count before a request counts while a
+    // request waits, holds while none does, and restarts while the
+    // acknowledge is low and in the fault state. The need VID is looked up
+    // here from the plane need, one cycle behind it as in the sequencer.
+    logic [7:0] need_vid;
+    logic [3:0] state_prev;
+    logic setup_held, setup_held_reg, low_wait;
+    logic phase_blocked, phase_expired, ack_expired;
+    logic phase_expired_reg, ack_expired_reg;
+    int unsigned phase_ticks, phase_ticks_reg, ack_ticks, ack_ticks_reg;
+
+    // A setup cycle shows as a move of m_vr_vid with no request. One that
+    // presents the VID already on m_vr_vid is not seen, which only makes the
+    // count below shorter than the sequencer's.
+    assign setup_held = (run >= 1 && !req && vid != vid_prev) || (setup_held_reg && state == state_prev);
+    assign low_wait = !req && (state == StateBootWait || state == StateLowerClamp ||
+        (state == StateIdle && (need_vid > ack_vid || setup_held)));
+
+    assign phase_blocked = (req && !ack) || (!req && state == StateRelease && ack);
+    assign phase_ticks = ((state == state_prev) ? phase_ticks_reg : 0) + tick;
+    assign phase_expired = phase_blocked && phase_ticks >= wait_limit;
+
+    assign ack_ticks = !ack ? 0 : low_wait ? ack_ticks_reg + tick : ack_ticks_reg;
+    assign ack_expired = low_wait && ack && ack_ticks >= wait_limit;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_vid          <= BootVid;
+        state_prev        <= StateBootWait;
+        setup_held_reg    <= 1'b0;
+        phase_ticks_reg   <= 0;
+        ack_ticks_reg     <= 0;
+        phase_expired_reg <= 1'b0;
+        ack_expired_reg   <= 1'b0;
+      end else begin
+        need_vid          <= need_at(plane_need_ratio[8*plane+:8]);
+        state_prev        <= state;
+        setup_held_reg    <= setup_held && ack;
+        phase_ticks_reg   <= phase_ticks;
+        ack_ticks_reg     <= (ack_expired || state == StateFault) ? 0 : ack_ticks;
+        phase_expired_reg <= phase_expired;
+        ack_expired_reg   <= ack_expired;
+      end
+    end
+
+    a_phase_limit :
+    assert property (rst_n && phase_expired_reg |-> state == StateFault && !req && evt_vr_timeout[plane])
+    else $error("plane %0d: handshake wait for the acknowledge outlasted DVFS_TIMEOUT", plane);
+
+    a_low_ack_limit :
+    assert property (rst_n && ack_expired_reg |-> state == StateFault && !req && evt_vr_timeout[plane])
+    else $error("plane %0d: request held back by a high acknowledge beyond DVFS_TIMEOUT", plane);
 
     // CORES OF THE PLANE
     for (genvar member = 0; member < CoresPerPlane; member++) begin : g_core
@@ -397,9 +484,12 @@ bind kpu_dvfs kpu_dvfs_checker #(
 ) u_dvfs_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .tick            (tick),
     .commit          (commit),
     .cfg_vf_vid      (cfg_vf_vid),
     .cfg_vf_ratio    (cfg_vf_ratio),
+    .cfg_dvfs_timeout(cfg_dvfs_timeout),
+    .plane_need_ratio(plane_need_ratio),
     .core_settled    (core_settled),
     .m_clk_ratio     (m_clk_ratio),
     .m_vr_vid        (m_vr_vid),
