@@ -175,6 +175,12 @@ every core of a plane is settled takes one more. ``m_vr_ack`` passes a
 ``kpu_sync`` that resets to 1. The request decision puts the VID on
 ``m_vr_vid``, and ``m_vr_req`` follows a cycle later.
 
+Each plane keeps two tick counts. One serves the lowering hold in idle and
+the limit of a handshake phase or release wait, and restarts at every change
+of state. The other counts the wait for a low acknowledge before a request.
+One compare against ``DVFS_TIMEOUT`` serves both, with the count selected
+by the state register alone, so the need compare stays off the timeout path.
+
 Power estimator
 ~~~~~~~~~~~~~~~
 
@@ -508,13 +514,18 @@ DVFS sequencer
   the old acknowledged VID and the requested VID. Only a later completed
   handshake raises it again.
 * Every wait for a low acknowledge before a request (the boot wait, a raise
-  due in idle, the lowering clamp and a held-back setup cycle) counts the
-  ticks in which the acknowledge stays high and times out at
+  due in idle, a held-back setup cycle and the lowering clamp) counts the
+  ticks at which a request waits with the acknowledge high, and times out at
   ``DVFS_TIMEOUT`` like a handshake phase, with the safe VID as the
-  acknowledged VID. A regulator that holds its acknowledge high with no
-  request is therefore flagged, and the plane counts as caught up for the
-  hold, where it would otherwise keep its cores' hold bits set and let the
-  budget climb while they run at a lowered ceiling.
+  acknowledged VID. The count holds while no request waits and restarts
+  only while the acknowledge is low and at its own timeout, so a need that
+  dips and rises again under a high acknowledge does not reset it. In the
+  clamp the timeout wins over an abandon in the same cycle, which leaves
+  the acknowledged VID at the target. A regulator that holds its
+  acknowledge high with no request is therefore flagged, and the plane
+  counts as caught up for the hold, where it would otherwise keep its
+  cores' hold bits set and let the budget climb while they run at a
+  lowered ceiling.
 * After reset the voltage is unknown. The ceiling is the boot ratio, and the
   ``m_vr_ack`` synchronizer resets to 1, so only a low level sampled from the
   pin after reset permits the first request. Before the boot request, the
