@@ -178,8 +178,10 @@ module kpu_dvfs_plane #(
   wire               ack_blocks = request_waiting && vr_ack;
   wire               low_wait_state = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_IDLE) ||
       (state_reg == ST_LOWER_CLAMP);
-  wire [WIDTH_W-1:0] wait_run = (&wait_ticks_reg) ? wait_ticks_reg : wait_ticks_reg + 1'b1;
-  wire [WIDTH_W-1:0] wait_now = tick ? wait_run : wait_ticks_reg;
+
+  // No saturation: a waiting request times out once the count reaches
+  // DVFS_TIMEOUT, so the register never passes 65,534.
+  wire [WIDTH_W-1:0] wait_now = tick ? wait_ticks_reg + 1'b1 : wait_ticks_reg;
 
   // The timeout is compared in every cycle, not only at a tick, so a commit
   // that lowers DVFS_TIMEOUT below the ticks already waited fires in the next
