@@ -228,8 +228,10 @@ These points stay counted as missed. None of them is excluded.
 Saturation of the DVFS tick count
    The sequencer's tick count saturates at 65,535. In the states that
    compare it with ``DVFS_HOLD`` or ``DVFS_TIMEOUT`` it stops one below the
-   limit, and the states that wait without limit (a stray acknowledge, cores
-   that do not settle) would need 65,535 ticks to reach it.
+   limit, and the one state that waits without limit (a lowering whose cores
+   do not settle) would need 65,535 ticks to reach it. A stray acknowledge
+   is counted by its own acknowledge count, which times out at
+   ``DVFS_TIMEOUT``.
 
 Acknowledge high in the setup cycle
    A sequencer that has put a VID on ``m_vr_vid`` holds the request back if
@@ -240,7 +242,7 @@ Acknowledge high in the setup cycle
    later (see the known issues), and the reference model reports it. No test
    drives it. ``dvfs_stray_ack`` raises the acknowledge before a request is
    decided, which the specification allows, and checks that the raise and the
-   lowering wait for it without a timeout.
+   lowering wait for it while it falls within ``DVFS_TIMEOUT``.
 
 Cover points
 ------------

@@ -95,6 +95,13 @@ Assumptions and models
   request. A lowering goes out when its target is put on ``m_vr_vid`` (the
   interface specification, Voltage sequencing), so a lowering whose table
   changed from that cycle on is in flight and is not judged at its request.
+* Clamp timeout (ratio proof). The wait for a low acknowledge never runs
+  out in the lowering clamp. Such a timeout takes the lowering's target as
+  the acknowledged VID with no handshake, so a later raise can lower the
+  rail while a core that never settled still runs at its older ratio
+  (interface specification, Waits for a low acknowledge, and the known
+  issues). Timeouts of that wait in the boot wait and in idle keep the
+  acknowledged VID and stay in the proof.
 * Induction (ratio proof). The step rests on invariants that are proved with
   the rule: the harness's synchronizer, table check and handshake models agree
   with the sequencer, the accepted table keeps the committed form, the request

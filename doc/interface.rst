@@ -762,8 +762,10 @@ it wins over an abandon seen in the same cycle.
 When the limit runs out, nothing is requested and ``m_vr_req`` stays low:
 
 * The plane enters its fault state (``PLANE_STATE`` state 7 with the fault
-  flag) from the next cycle, ``STATUS.VR_TIMEOUT`` is set and a timeout
-  event with the plane's index is logged, as for any timeout.
+  flag) from the next cycle, and a timeout event with the plane's index is
+  logged, as for any timeout. ``STATUS.VR_TIMEOUT`` reads set one cycle
+  later, from the second cycle after the limit ran out, and ``irq`` (with
+  the bit enabled) rises in the third.
 * The acknowledged VID and the safe VID both take the safe VID of that
   cycle. In idle this is the acknowledged VID, so neither changes. In the
   lowering clamp it is the lowering's target, so the acknowledged VID falls
@@ -781,8 +783,15 @@ When the limit runs out, nothing is requested and ``m_vr_req`` stays low:
 
 An acknowledge that is high in idle while no raise is needed is not a
 fault, and the count holds. A clear of ``STATUS.VR_TIMEOUT`` in the cycle in
-which another plane times out leaves the bit set (Requests that meet), so
-no plane leaves its fault state at that clear.
+which another plane's timeout sets the bit leaves it set (Requests that
+meet), so no plane leaves its fault state at that clear.
+
+A timeout in the lowering clamp takes the lowering's target as the
+acknowledged VID although no request went out, so the rail can still be at
+the old VID. A later raise to a VID between the two then lowers the rail
+without the clamp's wait for settled cores. Every core has been asked for
+at most the target's ceiling since the clamp began, but a core whose clock
+generator has not settled by then can still run at its older ratio.
 
 The sequencer's internal steps have these latencies. A cycle c is the first
 in which a port or register shows its new value.

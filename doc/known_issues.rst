@@ -167,13 +167,16 @@ Weaknesses
   holds an acknowledge high only after a handshake has raised it. Seen in
   development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
   core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
-* The interface specification gives the cycle in which a plane enters its
-  fault state at a wait limit (the cycle after the limit), but not the cycle
-  in which ``STATUS.VR_TIMEOUT`` is set. The design shows ``irq`` three
-  cycles after the limit, one later than a status bit set with the fault
-  state would give. The wait-limit tests accept two or three cycles and pin
-  the limit itself by the acknowledge falling in the cycle of the limit and
-  in the cycle after it (``dvfs_ack_limit_boot``).
+* A wait for a low acknowledge that runs out in the lowering clamp takes
+  the lowering's target as the acknowledged VID, although no request went
+  out and the rail can still be at the old VID. After the fault is cleared,
+  a raise to a VID between the two lowers the rail without the clamp's wait
+  for settled cores. Every core has been asked for at most the target's
+  ceiling since the clamp began, so the requirement on the ratio asked of a
+  core holds, but a core whose clock generator has not settled in all that
+  time can still run at its older ratio. This needs a regulator that holds
+  its acknowledge high and a clock generator that does not settle at once.
+  The DVFS ratio proof leaves this timeout out (``doc/formal.rst``).
 * ``dvfs_ack_limit_top`` counts at ``TICK_CYCLES`` 1 until 40 ticks before
   the limit, below the power path's specified range. The power model's
   budget then differs from the design for about a dozen ticks after the

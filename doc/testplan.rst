@@ -435,6 +435,11 @@ budget falls from C to 2,500 (A plus the error at U of 8) and then 2,640 (A
 plus the whole error). Every budget is also compared with the power
 model.
 
+On a copy of the RTL without the limit (a deliberate test bug, the
+sequencer's wait for a low acknowledge as it was before), all ten runs of
+these five tests fail, each first on the DVFS checker's assertion that a
+request held back by a high acknowledge does not outlast ``DVFS_TIMEOUT``.
+
 Quantization
 ------------
 

@@ -2045,11 +2045,9 @@
     end
   endtask
 
-  // The fault state starts in the cycle after the limit, and irq follows
-  // STATUS by a cycle. The specification gives no cycle for the STATUS set
-  // itself, so one further register stage is accepted.
+  // Fault state at limit + 1, STATUS at limit + 2, irq at limit + 3
   function automatic bit dv_irq_after_limit(input longint unsigned rise, input longint unsigned limit);
-    return rise == limit + 2 || rise == limit + 3;
+    return rise == limit + 3;
   endfunction
 
   function automatic int dv_boots();
@@ -2155,7 +2153,7 @@
                              sb.model.low_wait_limit[z], limit));
         tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why,
                                                   irq_rise, limit));
-        $display("MEASURE boot wait limit: acknowledge low at limit + %0d, limit at reset + %0d cycles, irq at limit + %0d (2 or 3)",
+        $display("MEASURE boot wait limit: acknowledge low at limit + %0d, limit at reset + %0d cycles, irq at limit + %0d (3)",
                  offsets[trial], limit - released, irq_rise - limit);
         tb_check(dv_ratios_at_most(0, NUM_CORES, 8), $sformatf("%s: a core above the boot ratio", why));
         dv_check_limit_fault(0, NUM_PLANES, 0, 8, why);
@@ -2297,7 +2295,7 @@
       tb_check(limit == dv_tick_from(start, DV_LIMIT_TICK) + longint'(limit_ticks - 1) * DV_LIMIT_TICK,
                $sformatf("%s: count from cycle %0d ran out in cycle %0d, not at tick %0d of it", name, start, limit,
                          limit_ticks));
-    $display("MEASURE %s: DVFS_TIMEOUT %0d, count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (2 or 3)",
+    $display("MEASURE %s: DVFS_TIMEOUT %0d, count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (3)",
              name, timeout, start, limit, limit - start, irq_rise - limit);
     dv_check_limit_fault(0, 1, low_vid, low_ratio, name);
     for (int c = 0; c < DV_CPP; c++)
@@ -2413,7 +2411,7 @@
       tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why,
                                                 irq_rise, limit));
       tb_check(req_seen == 0 && !vid_moved, $sformatf("%s: request at cycle %0d or m_vr_vid moved", why, req_seen));
-      $display("MEASURE %s: count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (2 or 3)",
+      $display("MEASURE %s: count from cycle %0d, limit in cycle %0d (%0d cycles), irq at limit + %0d (3)",
                why, start, limit, limit - start, irq_rise - limit);
       dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
       tb_check(u_vr.vid_of(0) == top_vid && dv_ratios_at_most(0, DV_CPP, low_ratio),
