@@ -158,6 +158,7 @@ module kpu_dvfs_plane #(
   reg                setup_reg;  // VID presented, request due next cycle
   reg                req_reg;
   reg  [WIDTH_W-1:0] ticks_reg;  // hold or timeout ticks in this state
+  reg  [WIDTH_W-1:0] wait_ticks_reg;  // ticks a high acknowledge has held requests back
   reg  [CLAMP_W-1:0] clamp_reg;
   reg                fault_reg;
   reg                cleared_wait_reg;  // fault state has seen VR_TIMEOUT set
@@ -168,11 +169,28 @@ module kpu_dvfs_plane #(
   wire [WIDTH_W-1:0] ticks_run = (&ticks_reg) ? ticks_reg : ticks_reg + 1'b1;
   wire               hold_done = ticks_run >= cfg_dvfs_hold;
 
+  // WAIT FOR A LOW ACKNOWLEDGE
+  // The count has its own register, so the lowering hold in idle never sees
+  // it. It holds while no request waits, so a need that falls and rises again
+  // or an abandoned lowering does not restart it under a high acknowledge.
+  wire               request_waiting = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_LOWER_CLAMP) ||
+      ((state_reg == ST_IDLE) && (setup_reg || (need_vid_reg > ack_vid_reg)));
+  wire               ack_blocks = request_waiting && vr_ack;
+  wire               low_wait_state = (state_reg == ST_BOOT_WAIT) || (state_reg == ST_IDLE) ||
+      (state_reg == ST_LOWER_CLAMP);
+
+  // No saturation: a waiting request times out once the count reaches
+  // DVFS_TIMEOUT, so the register never passes 65,534.
+  wire [WIDTH_W-1:0] wait_now = tick ? wait_ticks_reg + 1'b1 : wait_ticks_reg;
+
   // The timeout is compared in every cycle, not only at a tick, so a commit
   // that lowers DVFS_TIMEOUT below the ticks already waited fires in the next
   // cycle. A count of 0 never times out, which makes a limit of 0 act as 1.
+  // Both counts share the compare, selected by the state alone.
   wire [WIDTH_W-1:0] ticks_now = tick ? ticks_run : ticks_reg;
-  wire               time_up = (ticks_now != {WIDTH_W{1'b0}}) && (ticks_now >= cfg_dvfs_timeout);
+  wire [WIDTH_W-1:0] limit_now = low_wait_state ? wait_now : ticks_now;
+  wire               time_up = (limit_now != {WIDTH_W{1'b0}}) && (limit_now >= cfg_dvfs_timeout);
+  wire               wait_up = ack_blocks && time_up;
   wire [  VID_W-1:0] lowest_vid = (vid_reg < ack_vid_reg) ? vid_reg : ack_vid_reg;
 
   reg  [STATE_W-1:0] state_next;
@@ -184,6 +202,7 @@ module kpu_dvfs_plane #(
   reg                req_next;
   reg                booted_next;
   reg  [WIDTH_W-1:0] ticks_next;
+  reg  [WIDTH_W-1:0] wait_ticks_next;
   reg                cleared_wait_next;
   reg                timeout_event_next;
   reg                raised_event_next;
@@ -199,6 +218,7 @@ module kpu_dvfs_plane #(
     req_next           = req_reg;
     booted_next        = booted_reg;
     ticks_next         = tick ? ticks_run : ticks_reg;
+    wait_ticks_next    = wait_ticks_reg;
     cleared_wait_next  = 1'b0;
     timeout_event_next = 1'b0;
     raised_event_next  = 1'b0;
@@ -312,6 +332,25 @@ module kpu_dvfs_plane #(
         end
       end
     endcase
+
+    // WAIT LIMIT
+    // The limit wins over an abandon in the same cycle. The safe VID is the
+    // acknowledged one in idle and the target in the clamp, so the ceiling
+    // never rises here. The other timeouts find the count at 0, because a
+    // request only goes out once the acknowledge is low.
+    if (wait_up) begin
+      state_next         = ST_FAULT;
+      ack_vid_next       = safe_vid_reg;
+      safe_vid_next      = safe_vid_reg;
+      setup_next         = 1'b0;
+      ticks_next         = {WIDTH_W{1'b0}};
+      wait_ticks_next    = {WIDTH_W{1'b0}};
+      timeout_event_next = 1'b1;
+    end else if (!vr_ack) begin
+      wait_ticks_next = {WIDTH_W{1'b0}};
+    end else if (request_waiting) begin
+      wait_ticks_next = wait_now;
+    end
   end
 
   always @(posedge clk) begin
@@ -325,6 +364,7 @@ module kpu_dvfs_plane #(
       req_reg           <= 1'b0;
       booted_reg        <= 1'b0;
       ticks_reg         <= {WIDTH_W{1'b0}};
+      wait_ticks_reg    <= {WIDTH_W{1'b0}};
       clamp_reg         <= {CLAMP_W{1'b0}};
       fault_reg         <= 1'b0;
       ceiling_top_reg   <= 1'b1;
@@ -343,6 +383,7 @@ module kpu_dvfs_plane #(
       req_reg           <= req_next;
       booted_reg        <= booted_next;
       ticks_reg         <= ticks_next;
+      wait_ticks_reg    <= wait_ticks_next;
       fault_reg         <= state_next == ST_FAULT;
       ceiling_top_reg   <= (ceiling_next >= top_ratio_next) || (state_next == ST_FAULT);
       top_ratio_reg     <= top_ratio_next;
