@@ -86,12 +86,12 @@ M022  dvfs     rtl/dvfs/kpu_dvfs_plane.v:318        ``if (!rst_n) begin``       
 M023  power    rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power    rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate         killed
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate         killed
-M027  loop     rtl/loop/kpu_loop.v:333              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_dropped    killed
+M027  loop     rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_dropped    killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
 M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
 M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
 M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop    rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
-M034  loop     rtl/loop/kpu_loop.v:119              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
+M034  loop     rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
 M035  alloc    rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================

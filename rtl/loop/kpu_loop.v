@@ -52,7 +52,7 @@ module kpu_loop #(
   // run is under way is not taken.
   localparam integer STEP_W = 6;
   localparam [STEP_W-1:0] STEP_RUN = 6'd34;
-  localparam [STEP_W-1:0] STEP_SETUP = STEP_RUN - 1'b1;  // settings of the run are taken
+  localparam [STEP_W-1:0] STEP_SETUP = STEP_RUN - 1'b1;  // A plus the margin, temperature e'
   localparam [STEP_W-1:0] STEP_LAST = STEP_RUN + 6'd6;
   localparam [PHASE_W-1:0] PHASE_BURST_ERROR = 3'd1;  // burst error taken from kpu_loop_scale
 
@@ -78,6 +78,13 @@ module kpu_loop #(
   localparam [STEP_W-1:0] STEP_APPLIED = sum_stages(NUM_CORES);
   localparam integer COUNT_W = $clog2(NUM_CORES) + 1;
   localparam [STEP_W-1:0] STEP_TEMP = STEP_SETUP - 6'd3;  // temperature error taken
+  localparam [STEP_W-1:0] STEP_SETTINGS = 6'd1;  // configuration of the cycle after the tick
+
+  // F and C are taken once the sums show R0 of a commit at the tick, which
+  // enters the trees three cycles after the commit, behind the table check
+  // and the R0 register. The limits of a commit at the next tick, 16 cycles
+  // on at the earliest, leave the trees only after this step.
+  localparam [STEP_W-1:0] STEP_LIMITS = STEP_APPLIED + 6'd3;
 
   input wire clk;
   input wire rst_n;
@@ -211,6 +218,44 @@ module kpu_loop #(
     end
   end
 
+  // SETTINGS OF THE RUN
+  // Every setting is taken once per taken tick and held until the next one,
+  // so a commit at a dropped tick leaves the run in progress alone.
+  reg [LOOPS-1:0] loop_en_reg;
+  reg [POWER_W-1:0] pl_sustained_reg;
+  reg [POWER_W-1:0] pl_burst_reg;
+  reg [3:0] short_shift_reg;
+  reg [TEMP_W-1:0] temp_target_reg;
+  reg [LOOPS*GAIN_W-1:0] kp_reg;
+  reg [LOOPS*GAIN_W-1:0] ki_reg;
+  reg [GAIN_W-1:0] loop_margin_reg;
+  reg [BUDGET_W-1:0] floor_budget_reg;  // F
+  reg [BUDGET_W-1:0] ceiling_budget_reg;  // C
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loop_en_reg <= {LOOPS{1'b0}};
+    end else if (step_reg == STEP_SETTINGS) begin
+      loop_en_reg <= cfg_loop_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step_reg == STEP_SETTINGS) begin
+      pl_sustained_reg <= cfg_pl_sustained;
+      pl_burst_reg     <= cfg_pl_burst;
+      short_shift_reg  <= cfg_short_shift;
+      temp_target_reg  <= cfg_temp_target;
+      kp_reg           <= cfg_kp;
+      ki_reg           <= cfg_ki;
+      loop_margin_reg  <= cfg_loop_margin;
+    end
+    if (step_reg == STEP_LIMITS) begin
+      floor_budget_reg   <= floor_sum;
+      ceiling_budget_reg <= ceiling_sum;
+    end
+  end
+
   // TICK SAMPLES
   reg interval_reg;
   reg [TEMP_W-1:0] temp_reg;
@@ -233,7 +278,7 @@ module kpu_loop #(
       applied_reg <= ratio_sum;
     end
     if (step_reg == STEP_SETUP) begin
-      applied_margin_reg <= {1'b0, applied_reg} + {1'b0, cfg_loop_margin};
+      applied_margin_reg <= {1'b0, applied_reg} + {1'b0, loop_margin_reg};
     end
   end
 
@@ -250,8 +295,8 @@ module kpu_loop #(
 
   wire signed [DIFF_W-1:0] short_double = {2'b00, pwr_short, 1'b0};
   wire signed [DIFF_W-1:0] predict_diff = short_double - {3'b000, short_prev_reg};
-  wire signed [DIFF_W-1:0] sustained_diff = {3'b000, cfg_pl_sustained} - {3'b000, pwr_long};
-  wire signed [DIFF_W-1:0] temp_diff = {{(DIFF_W - TEMP_W) {1'b0}}, cfg_temp_target} -
+  wire signed [DIFF_W-1:0] sustained_diff = {3'b000, pl_sustained_reg} - {3'b000, pwr_long};
+  wire signed [DIFF_W-1:0] temp_diff = {{(DIFF_W - TEMP_W) {1'b0}}, temp_target_reg} -
                                         {{(DIFF_W - TEMP_W) {1'b0}}, temp_reg};
 
   wire [ERROR_W-1:0] sustained_error = saturate_error(sustained_diff);
@@ -345,16 +390,7 @@ module kpu_loop #(
   end
 
   // LOOPS THAT RUN
-  reg  [LOOPS-1:0] loop_en_reg;
   wire [LOOPS-1:0] loop_due;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      loop_en_reg <= {LOOPS{1'b0}};
-    end else if (step_reg == STEP_SETUP) begin
-      loop_en_reg <= cfg_loop_en;
-    end
-  end
 
   assign loop_due[LOOP_SUSTAINED] = interval_reg;
   assign loop_due[LOOP_BURST] = 1'b1;
@@ -382,10 +418,10 @@ module kpu_loop #(
       .pwr_short      (pwr_short),
       .pwr_dynamic    (pwr_dynamic),
       .pwr_leak       (pwr_leak),
-      .cfg_pl_burst   (cfg_pl_burst),
-      .cfg_short_shift(cfg_short_shift),
-      .floor_sum      (floor_sum),
-      .ceiling_sum    (ceiling_sum),
+      .pl_burst       (pl_burst_reg),
+      .short_shift    (short_shift_reg),
+      .floor_sum      (floor_budget_reg),
+      .ceiling_sum    (ceiling_budget_reg),
       .window_energy  (window_energy),
       .window_count   (window_count),
       .headroom       (headroom)
@@ -404,7 +440,7 @@ module kpu_loop #(
       .pwr_short   (pwr_short),
       .pwr_leak    (pwr_leak),
       .predict     (predict_reg),
-      .cfg_pl_burst(cfg_pl_burst),
+      .pl_burst    (pl_burst_reg),
       .energy      (window_energy),
       .count       (window_count),
       .burst_error (burst_error),
@@ -424,11 +460,11 @@ module kpu_loop #(
       .error_next       (error_next),
       .proportional_held(proportional_held),
       .unheld_full      (unheld_count[COUNT_W-1]),
-      .cfg_kp           (cfg_kp),
-      .cfg_ki           (cfg_ki),
-      .cfg_loop_margin  (cfg_loop_margin),
-      .floor_sum        (floor_sum),
-      .ceiling_sum      (ceiling_sum),
+      .kp               (kp_reg),
+      .ki               (ki_reg),
+      .loop_margin      (loop_margin_reg),
+      .floor_sum        (floor_budget_reg),
+      .ceiling_sum      (ceiling_budget_reg),
       .applied          (applied_reg),
       .applied_margin   (applied_margin_reg),
       .headroom         (headroom),

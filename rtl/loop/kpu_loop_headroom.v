@@ -11,8 +11,8 @@ module kpu_loop_headroom #(
     pwr_short,
     pwr_dynamic,
     pwr_leak,
-    cfg_pl_burst,
-    cfg_short_shift,
+    pl_burst,
+    short_shift,
     floor_sum,
     ceiling_sum,
     window_energy,
@@ -86,9 +86,9 @@ module kpu_loop_headroom #(
   input wire [POWER_W-1:0] pwr_dynamic;
   input wire [POWER_W-1:0] pwr_leak;
 
-  // active configuration
-  input wire [POWER_W-1:0] cfg_pl_burst;
-  input wire [SHIFT_W-1:0] cfg_short_shift;
+  // settings of the run
+  input wire [POWER_W-1:0] pl_burst;
+  input wire [SHIFT_W-1:0] short_shift;
   input wire [BUDGET_W-1:0] floor_sum;
   input wire [BUDGET_W-1:0] ceiling_sum;
 
@@ -196,8 +196,8 @@ module kpu_loop_headroom #(
   always @(posedge clk) begin
     if (start) begin
       short_reg      <= pwr_short;
-      difference_reg <= {1'b0, cfg_pl_burst} - {1'b0, pwr_short};
-      shift_reg      <= cfg_short_shift;
+      difference_reg <= {1'b0, pl_burst} - {1'b0, pwr_short};
+      shift_reg      <= short_shift;
       dynamic_reg    <= pwr_dynamic;
       leak_reg       <= pwr_leak;
       energy_reg     <= window_energy_reg;

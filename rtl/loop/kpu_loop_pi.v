@@ -11,9 +11,9 @@ module kpu_loop_pi #(
     error_next,
     proportional_held,
     unheld_full,
-    cfg_kp,
-    cfg_ki,
-    cfg_loop_margin,
+    kp,
+    ki,
+    loop_margin,
     floor_sum,
     ceiling_sum,
     applied,
@@ -77,9 +77,9 @@ module kpu_loop_pi #(
   input wire [LOOPS*ERROR_W-1:0] error_next;  // e'
   input wire [LOOPS-1:0] proportional_held;  // upward error with U below N
   input wire unheld_full;  // U of the run is N
-  input wire [LOOPS*GAIN_W-1:0] cfg_kp;
-  input wire [LOOPS*GAIN_W-1:0] cfg_ki;
-  input wire [GAIN_W-1:0] cfg_loop_margin;
+  input wire [LOOPS*GAIN_W-1:0] kp;
+  input wire [LOOPS*GAIN_W-1:0] ki;
+  input wire [GAIN_W-1:0] loop_margin;
 
   // budgets
   input wire [BUDGET_W-1:0] floor_sum;
@@ -113,7 +113,7 @@ module kpu_loop_pi #(
     {(WIDE_W - INTEG_W) {1'b0}}, ceiling_sum, {FRAC_W{1'b0}}
   };
   wire signed [WIDE_W-1:0] margin_fixed = {
-    {(WIDE_W - INTEG_W) {1'b0}}, cfg_loop_margin, {FRAC_W{1'b0}}
+    {(WIDE_W - INTEG_W) {1'b0}}, loop_margin, {FRAC_W{1'b0}}
   };
   wire signed [UPDATE_W-1:0] floor_update = {floor_fixed[WIDE_W-1], floor_fixed};
   wire signed [UPDATE_W-1:0] ceiling_update = {ceiling_fixed[WIDE_W-1], ceiling_fixed};
@@ -159,7 +159,7 @@ module kpu_loop_pi #(
                                       (loop == LOOP_BURST) ? PH_ISSUE_BURST : PH_ISSUE_TEMP;
 
       assign kp_source[loop*GAIN_W+:GAIN_W] = proportional_held[loop] ?
-          held_gain_reg[loop*GAIN_W+:GAIN_W] : cfg_kp[loop*GAIN_W+:GAIN_W];
+          held_gain_reg[loop*GAIN_W+:GAIN_W] : kp[loop*GAIN_W+:GAIN_W];
       assign kp_error_source[loop*ERROR_W+:ERROR_W] = proportional_held[loop] ?
           held_error_reg[loop*ERROR_W+:ERROR_W] : error_next[loop*ERROR_W+:ERROR_W];
 
@@ -180,9 +180,9 @@ module kpu_loop_pi #(
       ({GAIN_W{next_select[LOOP_BURST]}} & kp_source[LOOP_BURST*GAIN_W+:GAIN_W]) |
       ({GAIN_W{next_select[LOOP_TEMP]}} & kp_source[LOOP_TEMP*GAIN_W+:GAIN_W]);
   wire [GAIN_W-1:0] next_ki =
-      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & cfg_ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
-      ({GAIN_W{next_select[LOOP_BURST]}} & cfg_ki[LOOP_BURST*GAIN_W+:GAIN_W]) |
-      ({GAIN_W{next_select[LOOP_TEMP]}} & cfg_ki[LOOP_TEMP*GAIN_W+:GAIN_W]);
+      ({GAIN_W{next_select[LOOP_SUSTAINED]}} & ki[LOOP_SUSTAINED*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_BURST]}} & ki[LOOP_BURST*GAIN_W+:GAIN_W]) |
+      ({GAIN_W{next_select[LOOP_TEMP]}} & ki[LOOP_TEMP*GAIN_W+:GAIN_W]);
   wire [ERROR_W-1:0] next_kp_error =
       ({ERROR_W{next_select[LOOP_SUSTAINED]}} & kp_error_source[LOOP_SUSTAINED*ERROR_W+:ERROR_W]) |
       ({ERROR_W{next_select[LOOP_BURST]}} & kp_error_source[LOOP_BURST*ERROR_W+:ERROR_W]) |
@@ -384,12 +384,12 @@ module kpu_loop_pi #(
   // The burst loop tracks to min(B + LOOP_MARGIN, H). H less the margin
   // below B is found by comparing it with every output beside the minimum
   // tree, so no subtract follows the budget. H is written by cycle 35 and
-  // the margin only changes in the first cycles after a commit, so the
-  // difference is registered at every cycle.
+  // the margin two cycles after the tick, so the difference is registered
+  // at every cycle.
   reg [BUDGET_W:0] headroom_less_margin_reg;  // H - LOOP_MARGIN, top bit the borrow
 
   always @(posedge clk) begin
-    headroom_less_margin_reg <= {1'b0, headroom} - {1'b0, cfg_loop_margin};
+    headroom_less_margin_reg <= {1'b0, headroom} - {1'b0, loop_margin};
   end
 
   wire [LOOPS-1:0] headroom_near;

@@ -9,7 +9,7 @@ module kpu_loop_scale #(
     pwr_short,
     pwr_leak,
     predict,
-    cfg_pl_burst,
+    pl_burst,
     energy,
     count,
     burst_error,
@@ -67,7 +67,7 @@ module kpu_loop_scale #(
   input wire [POWER_W-1:0] pwr_short;
   input wire [POWER_W-1:0] pwr_leak;
   input wire [PREDICT_W-1:0] predict;  // Sp
-  input wire [POWER_W-1:0] cfg_pl_burst;
+  input wire [POWER_W-1:0] pl_burst;
   input wire [ENERGY_W-1:0] energy;  // E
   input wire [COUNT_W-1:0] count;  // N
 
@@ -103,8 +103,8 @@ module kpu_loop_scale #(
   // SIGN AND MAGNITUDE
   // Both differences are formed side by side, so no negate follows the
   // subtract.
-  wire signed [DIFF_W-1:0] above = {3'b000, cfg_pl_burst} - {2'b00, predict};
-  wire signed [DIFF_W-1:0] below = {2'b00, predict} - {3'b000, cfg_pl_burst};
+  wire signed [DIFF_W-1:0] above = {3'b000, pl_burst} - {2'b00, predict};
+  wire signed [DIFF_W-1:0] below = {2'b00, predict} - {3'b000, pl_burst};
   wire negative = above[DIFF_W-1];
   wire above_high = |above[DIFF_W-2:MAGNITUDE_W-1];
   wire below_high = (|below[DIFF_W-2:MAGNITUDE_W]) ||
