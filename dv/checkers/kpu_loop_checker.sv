@@ -33,6 +33,7 @@ module kpu_loop_checker #(
     input logic [           23:0] pwr_leak,
     input logic [           23:0] cfg_pl_burst,
     input logic [            3:0] cfg_short_shift,
+    input logic [            2:0] cfg_loop_en,
     input logic [            2:0] loop_en,
     input logic [NUM_CORES*8-1:0] cfg_core_min,
     input logic [NUM_CORES*8-1:0] cfg_core_max,
@@ -125,32 +126,61 @@ module kpu_loop_checker #(
   assert property (tick_taken |-> since_taken >= TickGap)
   else $error("a tick %0d cycles after the last taken one was taken", since_taken);
 
-  // COMMIT AT A DROPPED TICK
-  // A commit loads the per-core limits at the end of its tick cycle and R0
-  // one cycle later, so a change in either of those cycles after a dropped
-  // interval tick marks a commit there. The run that such a commit crosses
-  // mixes the limits from before and after it, and its budget is not
-  // specified, so the budget checks below skip its report.
-  logic [NUM_CORES*16+7:0] limits, limits_prev;
-  logic dropped_interval, dropped_interval_prev, crossed;
-  logic core_limits_changed, floor_ratio_changed;
-
-  assign limits = {cfg_core_min, cfg_core_max, floor_ratio};
-  assign core_limits_changed = limits[NUM_CORES*16+7:8] != limits_prev[NUM_CORES*16+7:8];
-  assign floor_ratio_changed = limits[7:0] != limits_prev[7:0];
-
-  always_ff @(posedge clk) begin
-    limits_prev <= limits;
-  end
+  // SETTINGS OF THE RUN
+  // A run uses the configuration of the cycle after its tick. The accepted
+  // V-F table takes a commit one cycle after the active copies, so R0 is
+  // sampled one cycle later than the rest. Commits are 16 or more cycles
+  // apart, so the core limits are the same in both cycles.
+  logic taken_next, taken_later;
+  logic [2:0] run_loop_en;
+  longint run_pl_sustained, run_pl_burst, run_temp_target;
+  longint run_kp_burst, run_ki_burst, run_loop_margin;
+  int run_short_shift;
+  logic [NUM_CORES*8-1:0] run_core_min, run_core_max;
+  logic [7:0] run_floor_ratio;
+  logic [15:0] run_floor, run_ceiling;
 
   always_ff @(posedge clk) begin
-    dropped_interval <= rst_n && interval && !tick_taken;
-    dropped_interval_prev <= dropped_interval && !tick_taken;
-    if (!rst_n || tick_taken) crossed <= 1'b0;
-    else if ((dropped_interval && core_limits_changed) ||
-             (dropped_interval_prev && floor_ratio_changed))
-      crossed <= 1'b1;
+    taken_next  <= rst_n && tick_taken;
+    taken_later <= rst_n && taken_next;
+    if (!rst_n) begin
+      run_loop_en <= 3'b000;
+    end else if (taken_next) begin
+      run_loop_en <= cfg_loop_en;
+    end
+    if (taken_next) begin
+      run_pl_sustained <= cfg_pl_sustained;
+      run_pl_burst     <= cfg_pl_burst;
+      run_short_shift  <= cfg_short_shift;
+      run_temp_target  <= cfg_temp_target;
+      run_kp_burst     <= cfg_kp_burst;
+      run_ki_burst     <= cfg_ki_burst;
+      run_loop_margin  <= cfg_loop_margin;
+      run_core_min     <= cfg_core_min;
+      run_core_max     <= cfg_core_max;
+    end
+    if (taken_later) run_floor_ratio <= floor_ratio;
   end
+
+  always_comb begin
+    int floor_total, ceiling_total;
+    floor_total   = 0;
+    ceiling_total = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int low, high, floor_value;
+      low = run_core_min[8*core+:8];
+      high = run_core_max[8*core+:8];
+      floor_value = (low > run_floor_ratio) ? low : run_floor_ratio;
+      floor_total += floor_value;
+      ceiling_total += (high > floor_value) ? high : floor_value;
+    end
+    run_floor   = 16'(floor_total);
+    run_ceiling = 16'(ceiling_total);
+  end
+
+  a_run_loop_en :
+  assert property (run_active |-> loop_en == run_loop_en)
+  else $error("run with LOOP_EN %b, %b after its tick", loop_en, run_loop_en);
 
   // BUDGET LIMITS
   // Outputs kept from an earlier interval may predate a change of the limits,
@@ -159,23 +189,23 @@ module kpu_loop_checker #(
   logic all_ran;
 
   assign loops_due = {interval_reg, 1'b1, interval_reg};
-  assign all_ran   = (loop_en & ~loops_due) == 3'b000;
+  assign all_ran   = (run_loop_en & ~loops_due) == 3'b000;
 
   a_budget_in_limits :
-  assert property (budget_valid && all_ran && !crossed
-      |-> chip_budget >= floor_sum && chip_budget <= ceiling_sum)
-  else $error("budget %0d outside %0d to %0d", chip_budget, floor_sum, ceiling_sum);
+  assert property (budget_valid && all_ran
+      |-> chip_budget >= run_floor && chip_budget <= run_ceiling)
+  else $error("budget %0d outside %0d to %0d", chip_budget, run_floor, run_ceiling);
 
   // A loop that did not run at this tick keeps the output and the below flag
   // of its last run, which may have been clamped to an earlier F.
   a_floor_with_budget :
   assert property (evt_power_floor
-      |-> budget_valid && (!all_ran || crossed || chip_budget == floor_sum))
-  else $error("floor event with budget %0d, floor %0d", chip_budget, floor_sum);
+      |-> budget_valid && (!all_ran || chip_budget == run_floor))
+  else $error("floor event with budget %0d, floor %0d", chip_budget, run_floor);
 
   a_budget_no_loop :
-  assert property (budget_valid && loop_en == 3'b000 && !crossed |-> chip_budget == ceiling_sum)
-  else $error("budget %0d with no loop enabled, C %0d", chip_budget, ceiling_sum);
+  assert property (budget_valid && run_loop_en == 3'b000 |-> chip_budget == run_ceiling)
+  else $error("budget %0d with no loop enabled, C %0d", chip_budget, run_ceiling);
 
   // REFERENCE SUMS
   // The tracking rule compares B with the usable sum A*, which counts a
@@ -218,8 +248,17 @@ module kpu_loop_checker #(
     end
   end
 
+  // The trees follow the active limits, and are checked once these have
+  // been still for longer than the pipeline.
+  logic [NUM_CORES*16+7:0] limits, limits_prev;
   int   quiet;
   logic settled;
+
+  assign limits = {cfg_core_min, cfg_core_max, floor_ratio};
+
+  always_ff @(posedge clk) begin
+    limits_prev <= limits;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || limits != limits_prev) quiet <= 0;
@@ -297,8 +336,8 @@ module kpu_loop_checker #(
       start_short   <= pwr_short;
       start_dynamic <= pwr_dynamic;
       start_leak    <= pwr_leak;
-      start_limit   <= cfg_pl_burst;
-      start_shift   <= cfg_short_shift;
+      start_limit   <= run_pl_burst;
+      start_shift   <= run_short_shift;
     end
   end
 
@@ -316,17 +355,11 @@ module kpu_loop_checker #(
     return quotient_ref;
   endfunction
 
-  // H is clamped with the F and C of the clamp cycle. They can change at the
-  // next edge only under a commit at a dropped tick, so they are kept here.
+  // H is clamped to the F and C of its own run.
   logic headroom_written;
-  logic [15:0] clamp_floor, clamp_ceiling;
 
   always_ff @(posedge clk) begin
     headroom_written <= rst_n && headroom_phase == PhaseClamp;
-    if (headroom_phase == PhaseClamp) begin
-      clamp_floor   <= floor_sum;
-      clamp_ceiling <= ceiling_sum;
-    end
   end
 
   // Ticks closer than 16 cycles are outside the power estimate's range, and
@@ -351,18 +384,18 @@ module kpu_loop_checker #(
   else $error("no headroom limit %0d cycles after a tick", HeadroomLatency);
 
   a_headroom_in_limits :
-  assert property (headroom_written |-> headroom >= clamp_floor && headroom <= clamp_ceiling)
-  else $error("headroom %0d outside %0d to %0d", headroom, clamp_floor, clamp_ceiling);
+  assert property (headroom_written |-> headroom >= run_floor && headroom <= run_ceiling)
+  else $error("headroom %0d outside %0d to %0d", headroom, run_floor, run_ceiling);
 
   a_headroom_value :
   assert property (headroom_written
-      |-> longint'(headroom) == headroom_ref(clamp_floor, clamp_ceiling))
+      |-> longint'(headroom) == headroom_ref(run_floor, run_ceiling))
   else
     $error(
         "headroom %0d, expected %0d (E %0d, N %0d, S %0d, Pd %0d, Lk %0d)",
         headroom,
         headroom_ref(
-            clamp_floor, clamp_ceiling
+            run_floor, run_ceiling
         ),
         start_energy,
         start_count,
@@ -383,13 +416,13 @@ module kpu_loop_checker #(
   else $error("quotient %0d of %0d / %0d", quotient, dividend, divisor);
 
   a_burst_limited :
-  assert property (budget_valid && loop_en[LoopBurst] && !crossed
+  assert property (budget_valid && run_loop_en[LoopBurst]
       |-> burst_limited == ((output_bus[16*LoopBurst+:16] < headroom) ?
       output_bus[16*LoopBurst+:16] : headroom))
   else $error("burst output %0d, u %0d, H %0d", burst_limited, output_bus[16+:16], headroom);
 
   a_budget_under_headroom :
-  assert property (budget_valid && loop_en[LoopBurst] |-> chip_budget <= headroom)
+  assert property (budget_valid && run_loop_en[LoopBurst] |-> chip_budget <= headroom)
   else $error("budget %0d above the headroom limit %0d", chip_budget, headroom);
 
   // BURST ERROR IN BUDGET UNITS
@@ -537,16 +570,16 @@ module kpu_loop_checker #(
   always_ff @(posedge clk) begin
     if (averages_taken) begin
       sustained_expected <= sustained_ref(
-          saturate16(longint'(cfg_pl_sustained) - longint'(pwr_long)),
+          saturate16(run_pl_sustained - longint'(pwr_long)),
           residual_next >>> 8, unheld_last_tick);
-      sustained_upward <= longint'(cfg_pl_sustained) > longint'(pwr_long);
+      sustained_upward <= run_pl_sustained > longint'(pwr_long);
     end
     sustained_check <= rst_n && sustained_written && since_short_gap > 2 * MinTickGap;
     if (tick_taken) temp_at_tick <= chip_max_valid ? chip_max : 10'd1023;
     if (temp_taken) begin
-      temp_expected <= held_share(longint'(cfg_temp_target) - temp_at_tick,
+      temp_expected <= held_share(run_temp_target - temp_at_tick,
                                   longint'(unheld_count));
-      temp_upward <= longint'(cfg_temp_target) > temp_at_tick;
+      temp_upward <= run_temp_target > temp_at_tick;
     end
   end
 
@@ -634,7 +667,7 @@ module kpu_loop_checker #(
       default: product_loop = LoopBurst;
     endcase
     product_due = run_active && run_phase >= PhaseOutTemp && run_phase <= PhaseOutBurst;
-    product_ran = product_due && loop_en[product_loop] &&
+    product_ran = product_due && run_loop_en[product_loop] &&
         (product_loop == LoopBurst || interval_reg);
     product_held = product_ran && unheld_count < NUM_CORES && upward[product_loop] &&
         since_short_gap > HeadroomLatency + MinTickGap;
@@ -642,7 +675,7 @@ module kpu_loop_checker #(
 
   always_ff @(posedge clk) begin
     for (int loop = 0; loop < 3; loop++) begin
-      if (!rst_n || !loop_en[loop]) held_term[loop] <= 0;
+      if (!rst_n || !run_loop_en[loop]) held_term[loop] <= 0;
       else if (product_ran && product_loop == loop && unheld_count == NUM_CORES)
         held_term[loop] <= longint'($signed(kp_product));
     end
@@ -657,17 +690,8 @@ module kpu_loop_checker #(
   // LOOP STATE AFTER A RUN
   // The integrators are written in the cycle after the run, when the next
   // tick may already have replaced interval_reg, so the run's own copy is
-  // kept. A commit at a dropped tick can change F and C between the output
-  // phases and the clamp, so the limits must have been still since before
-  // the output phases.
-  localparam int CalmCycles = 16;
-  int calm;
+  // kept. The settings of the run are still those of its tick then.
   logic tracked, updated, interval_run;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || limits != limits_prev) calm <= 0;
-    else if (calm < CalmCycles) calm <= calm + 1;
-  end
 
   always_ff @(posedge clk) begin
     tracked <= rst_n && run_active && run_phase == PhaseTrack;
@@ -684,27 +708,27 @@ module kpu_loop_checker #(
 
   function automatic longint burst_tracked_value();
     longint margin, proportional, value;
-    margin = cfg_loop_margin;
+    margin = run_loop_margin;
     if (longint'(headroom) - chip_budget < margin) margin = longint'(headroom) - chip_budget;
     proportional = (unheld_count < NUM_CORES && upward[LoopBurst]) ? held_term[LoopBurst] :
-        longint'(cfg_kp_burst) * burst_scaled_ref();
+        run_kp_burst * burst_scaled_ref();
     value = ((longint'(chip_budget) + margin) <<< 8) - proportional +
-        longint'(cfg_ki_burst) * burst_scaled_ref();
-    if (value < (longint'(floor_sum) <<< 8)) value = longint'(floor_sum) <<< 8;
-    if (value > (longint'(ceiling_sum) <<< 8)) value = longint'(ceiling_sum) <<< 8;
+        run_ki_burst * burst_scaled_ref();
+    if (value < (longint'(run_floor) <<< 8)) value = longint'(run_floor) <<< 8;
+    if (value > (longint'(run_ceiling) <<< 8)) value = longint'(run_ceiling) <<< 8;
     return value;
   endfunction
 
   always_ff @(posedge clk) begin
     if (run_active && run_phase == PhaseTrack) begin
-      burst_tracked <= loop_en[LoopBurst] && output_bus[16*LoopBurst+:16] > chip_budget &&
-          longint'(usable_at_tick) + cfg_loop_margin >= chip_budget;
+      burst_tracked <= run_loop_en[LoopBurst] && output_bus[16*LoopBurst+:16] > chip_budget &&
+          longint'(usable_at_tick) + run_loop_margin >= chip_budget;
       burst_tracked_ref <= burst_tracked_value();
     end
   end
 
   a_burst_tracked :
-  assert property (updated && calm >= CalmCycles && burst_tracked
+  assert property (updated && burst_tracked
       |-> longint'(integ_bus[24*LoopBurst+:24]) == burst_tracked_ref)
   else $error("burst integrator %0d after tracking, expected %0d", integ_bus[24*LoopBurst+:24],
               burst_tracked_ref);
@@ -719,30 +743,30 @@ module kpu_loop_checker #(
       logic [15:0] loop_output;
       integ = integ_bus[24*loop+:24];
       loop_output = output_bus[16*loop+:16];
-      loops_ran[loop] = loop_en[loop] && (loop == LoopBurst || interval_run);
-      disabled_held[loop] = loop_en[loop] ||
-          (integ == {ceiling_sum, 8'h00} && loop_output == ceiling_sum);
+      loops_ran[loop] = run_loop_en[loop] && (loop == LoopBurst || interval_run);
+      disabled_held[loop] = run_loop_en[loop] ||
+          (integ == {run_ceiling, 8'h00} && loop_output == run_ceiling);
       integ_inside[loop] = !loops_ran[loop] ||
-          (integ >= {floor_sum, 8'h00} && integ <= {ceiling_sum, 8'h00});
+          (integ >= {run_floor, 8'h00} && integ <= {run_ceiling, 8'h00});
       output_inside[loop] = !loops_ran[loop] ||
-          (loop_output >= floor_sum && loop_output <= ceiling_sum);
+          (loop_output >= run_floor && loop_output <= run_ceiling);
     end
   end
 
   a_disabled_at_ceiling :
-  assert property (updated && calm >= CalmCycles |-> &disabled_held)
+  assert property (updated |-> &disabled_held)
   else $error("disabled loops %b do not hold C %0d (I %h, outputs %h)", ~disabled_held,
-              ceiling_sum, integ_bus, output_bus);
+              run_ceiling, integ_bus, output_bus);
 
   a_integrator_in_limits :
-  assert property (updated && calm >= CalmCycles |-> &integ_inside)
-  else $error("integrators of loops %b outside %0d to %0d (I %h)", ~integ_inside, floor_sum,
-              ceiling_sum, integ_bus);
+  assert property (updated |-> &integ_inside)
+  else $error("integrators of loops %b outside %0d to %0d (I %h)", ~integ_inside, run_floor,
+              run_ceiling, integ_bus);
 
   a_output_in_limits :
-  assert property (updated && calm >= CalmCycles |-> &output_inside)
-  else $error("outputs of loops %b outside %0d to %0d (outputs %h)", ~output_inside, floor_sum,
-              ceiling_sum, output_bus);
+  assert property (updated |-> &output_inside)
+  else $error("outputs of loops %b outside %0d to %0d (outputs %h)", ~output_inside, run_floor,
+              run_ceiling, output_bus);
 
 endmodule
 
@@ -780,6 +804,7 @@ bind kpu_loop kpu_loop_checker #(
     .pwr_leak(pwr_leak),
     .cfg_pl_burst(cfg_pl_burst),
     .cfg_short_shift(cfg_short_shift),
+    .cfg_loop_en(cfg_loop_en),
     .loop_en(loop_en_reg),
     .cfg_core_min(cfg_core_min),
     .cfg_core_max(cfg_core_max),
