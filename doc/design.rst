@@ -199,12 +199,35 @@ leakage sum with the averages, which start the computation when they belong
 to a tick the loops took. Beside it, ``kpu_loop_scale`` takes the burst error
 into budget units with the same E and N and the short average less the
 leakage sum, on a second radix-2 divider. The loops then run in fixed phases
-and report the budget 40 cycles after the tick. The cycles below are those
-in which each result is first registered, counted from the tick:
+and report the budget 40 cycles after the tick.
+
+Each run registers its settings once and reads no active register after
+that. ``LOOP_EN``, ``PL_SUSTAINED``, ``PL_BURST``, ``SHORT_SHIFT``,
+``TEMP_TARGET``, ``KP``, ``KI`` and ``LOOP_MARGIN`` are copied from the
+active registers in cycle 1, the first cycle in which a commit at the tick
+is active. F and C are copied from their adder trees, which lag their inputs
+by the tree depth (two stages in the small build, three in the large one).
+R0 of a commit at the tick enters the trees in cycle 3, after the table
+check and the R0 register, so F and C are copied in cycle 5 (small) or 6
+(large). The copies are 206 flops in either build. They take the place of
+the active registers and tree outputs that drove the same inputs before, so
+no path gains logic.
+
+The next tick comes 16 cycles after a taken one at the earliest, and the
+core limits of a commit there reach the tree outputs in cycle 19 (small) or
+20 (large), after the copy. A commit at a dropped tick therefore changes
+nothing in the run in progress, and acts from the next taken tick. A taken
+tick in cycle 41 replaces the copies at the end of its own cycle 1, so the
+integrators are still clamped to the F and C of the run they close.
+
+The cycles below are those in which each result is first registered,
+counted from the tick:
 
 =======  ==================================================================
 Cycle    Step
 =======  ==================================================================
+1        settings of the run
+5, 6     F and C of the run, small and large build
 10       averages, dynamic term, leakage sum, E and N taken, the
          difference ``PL_BURST - S``, and the predicted average Sp
 11       difference shifted by ``SHORT_SHIFT`` with its range flags, the
@@ -311,7 +334,7 @@ Cycle    Step
 13       their sum with N / 2
 14       e' of the sustained loop
 15       sustained error register
-30       temperature error e, from the configuration of this cycle
+30       temperature error e
 31       partial products of e and U
 32       their sum with N / 2, partial products of the halved error
          quotient and U, and the quotient's low bit times U plus N / 2
@@ -335,9 +358,7 @@ halved quotient plus its low bit, so its partial products are taken from
 the halved quotient beside the rounding, and the low bit times U joins
 N / 2 as the third addend of the last add. A saturated magnitude takes
 ``(32767 * U + N / 2) >> log2(N)``, which is registered from U in every
-cycle. The temperature error is taken three cycles before its register is
-written, which only matters for a run that a commit at a dropped tick
-crosses, whose budget is not specified.
+cycle.
 
 The error registers of the run hold e', which both products take. While
 U is below N, an upward error keeps the proportional term of the loop's
@@ -410,13 +431,12 @@ comes sooner than that after the start of the run in progress can set the
 flag. Reports come 40 cycles after taken ticks, so it never sets at
 ``TICK_CYCLES`` of 425.
 
-The loop unit takes its settings at several steps of a run (the limits with
-the averages, the gains at the run, F and C from adder trees that follow the
-active copies). A commit at a dropped tick therefore crosses a loop run whose
-budget mixes old and new settings. The allocator still applies that budget
-at once, because waiting for the next taken tick would miss the bound, and
-it clamps every core to its new floor and cap, so no core is asked for more
-than its new ``MAX``.
+A loop run keeps the settings of its own tick (Control loops), so a commit
+at a dropped tick crosses a run whose budget is that of the configuration
+before the commit. The allocator applies that budget at once, because
+waiting for the next taken tick would miss the bound, and it clamps every
+core to its new floor and cap, so no core is asked for more than its new
+``MAX``.
 
 ``ALLOC_EN`` is an active register. While it is clear, every cap reads 255,
 no run starts, and a report clears the wait flag. The commit that sets it
