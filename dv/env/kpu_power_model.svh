@@ -41,7 +41,20 @@ typedef struct {
   int              usable_sum; // A*
   int              unheld;     // U
   longint          residual;   // d after the tick
+  int              run_floor;  // F and C of the latest loop run
+  int              run_ceiling;
 } kpu_power_tick;
+
+// Settings of a loop run, as they are active in the cycle after its tick.
+typedef struct {
+  bit [2:0] loop_en;
+  longint   pl_sustained, pl_burst;
+  int       short_shift;
+  int       temp_target;
+  longint   kp[3], ki[3];
+  int       loop_margin;
+  longint   floor, ceiling;  // F and C
+} kpu_run_settings;
 
 // Loop state that a tick's run changes, so the run can be repeated
 typedef struct {
@@ -143,6 +156,7 @@ class kpu_power_model;
   int unsigned dropped_ticks;
 
   // LOOPS
+  kpu_run_settings run_cfg;  // settings of the latest loop run
   longint integ[3];
   int     out[3];
   int     pi_out[3];    // u, the output before the headroom limit
@@ -173,7 +187,10 @@ class kpu_power_model;
   bit     hold_missing_failed;
 
   // ALLOCATOR
-  int     caps[];
+  int     caps[];          // allocation of the latest run started
+  int     caps_applied[];  // allocation in force at the power caps
+  kpu_cap_expect run_caps; // switch of the run in flight, held until its last cycle
+  bit     run_caps_held;
   int     last_run_budget;
   bit     last_run_valid;
   bit     overrun_seen;
@@ -235,6 +252,7 @@ class kpu_power_model;
     core_weight = new[num_cores];
     core_class = new[num_cores];
     caps = new[num_cores];
+    caps_applied = new[num_cores];
     synced = 1'b0;
     worst_budget_diff = 0.0;
     worst_long_diff = 0.0;
@@ -326,6 +344,22 @@ class kpu_power_model;
     active[addr] = data & wmask[addr];
     shadow[addr] = active[addr];
     decode_active(1'b0);
+    take_run_settings();
+  endfunction
+
+  // A loop run keeps these from the cycle after its tick until its
+  // integrators are written, so a commit at a dropped tick does not reach it.
+  function void take_run_settings();
+    run_cfg.loop_en = loop_en;
+    run_cfg.pl_sustained = pl_sustained;
+    run_cfg.pl_burst = pl_burst;
+    run_cfg.short_shift = short_shift;
+    run_cfg.temp_target = temp_target;
+    run_cfg.kp = kp;
+    run_cfg.ki = ki;
+    run_cfg.loop_margin = loop_margin;
+    run_cfg.floor = floor_budget();
+    run_cfg.ceiling = ceiling_budget();
   endfunction
 
   // RESET
@@ -333,6 +367,7 @@ class kpu_power_model;
     build_map();
     active = shadow;
     decode_active(1'b1);
+    take_run_settings();
     pending = 1'b0;
     tick_count = 0;
     tick_index = 0;
@@ -396,6 +431,8 @@ class kpu_power_model;
     usable_seen = 0;
     hold_due = 1'b0;
     for (int n = 0; n < num_cores; n++) caps[n] = 255;
+    caps_applied = caps;
+    run_caps_held = 1'b0;
     last_run_valid = 1'b0;
     last_run_budget = 0;
     overrun_seen = 1'b0;
@@ -563,14 +600,15 @@ class kpu_power_model;
   function void compute_headroom(longint f, longint c);
     longint q, room;
     real q_real, room_real;
-    q = longint'(pwr_short) + ((pl_burst - longint'(pwr_short)) <<< short_shift);
+    q = longint'(pwr_short) + ((run_cfg.pl_burst - longint'(pwr_short)) <<< run_cfg.short_shift);
     q = clamp(q, 0, ALLOWANCE_MAX);
     room = (q > last_leak) ? q - last_leak : 0;
     if (last_dynamic == 0 || window_e == 0) hq = c;
     else hq = (window_e * room) / (last_dynamic * window_n);
     headroom = int'(clamp(hq, f, c));
 
-    q_real = short_real + (real'(pl_burst) - short_real) * real'(longint'(1) << short_shift);
+    q_real = short_real + (real'(run_cfg.pl_burst) - short_real) *
+             real'(longint'(1) << run_cfg.short_shift);
     q_real = clamp_real(q_real, 0.0, real'(ALLOWANCE_MAX));
     room_real = (q_real > last_leak_real) ? q_real - last_leak_real : 0.0;
     if (last_dynamic_real <= 0.0 || window_e_real <= 0.0) headroom_real = real'(c);
@@ -661,20 +699,21 @@ class kpu_power_model;
     int u;
 
     u = (unheld_cores < 0) ? num_cores : unheld_cores;
-    f = floor_budget();
-    c = ceiling_budget();
+    f = run_cfg.floor;
+    c = run_cfg.ceiling;
     chip = (chip_temp < 0) ? 1023 : chip_temp;
     sp = 2 * longint'(pwr_short) - longint'(prev_short);
     if (sp < 0) sp = 0;
     sp_real = 2.0 * short_real - prev_short_real;
     if (sp_real < 0.0) sp_real = 0.0;
 
-    e[LOOP_SUSTAINED] = sat16(pl_sustained - pwr_long);
-    e[LOOP_BURST] = burst_budget_error(sat16(pl_burst - sp));
-    e[LOOP_TEMP] = sat16(temp_target - chip);
-    e_real[LOOP_SUSTAINED] = clamp_real(real'(pl_sustained) - long_real, -32768.0, 32767.0);
-    e_real[LOOP_BURST] = burst_budget_error_real(clamp_real(real'(pl_burst) - sp_real, -32768.0,
-                                                            32767.0));
+    e[LOOP_SUSTAINED] = sat16(run_cfg.pl_sustained - pwr_long);
+    e[LOOP_BURST] = burst_budget_error(sat16(run_cfg.pl_burst - sp));
+    e[LOOP_TEMP] = sat16(run_cfg.temp_target - chip);
+    e_real[LOOP_SUSTAINED] = clamp_real(real'(run_cfg.pl_sustained) - long_real, -32768.0,
+                                        32767.0);
+    e_real[LOOP_BURST] = burst_budget_error_real(clamp_real(real'(run_cfg.pl_burst) - sp_real,
+                                                            -32768.0, 32767.0));
     e_real[LOOP_TEMP] = real'(e[LOOP_TEMP]);
     // While a core is held, an upward error keeps the proportional term of
     // the loop's last run with every core unheld.
@@ -692,7 +731,7 @@ class kpu_power_model;
     for (int l = 0; l < 3; l++) begin
       p[l] = 0;
       p_real[l] = 0.0;
-      if (!loop_en[l]) begin
+      if (!run_cfg.loop_en[l]) begin
         ran[l] = 1'b0;
         p_free[l] = 0;
         p_free_real[l] = 0.0;
@@ -704,19 +743,19 @@ class kpu_power_model;
         out_real[l] = real'(c);
         pi_out_real[l] = real'(c);
       end else if (ran[l]) begin
-        p[l] = (u < num_cores && upward[l]) ? p_free[l] : kp[l] * e[l];
+        p[l] = (u < num_cores && upward[l]) ? p_free[l] : run_cfg.kp[l] * e[l];
         if (u == num_cores) p_free[l] = p[l];
         raw[l] = (integ[l] + p[l]) >>> 8;
         pi_out[l] = int'(clamp(raw[l], f, c));
         out[l] = pi_out[l];
-        integ[l] = clamp(integ[l] + ki[l] * e[l], f <<< 8, c <<< 8);
+        integ[l] = clamp(integ[l] + run_cfg.ki[l] * e[l], f <<< 8, c <<< 8);
         p_real[l] = (u < num_cores && upward[l]) ? p_free_real[l] :
-            real'(kp[l]) / 256.0 * e_real[l];
+            real'(run_cfg.kp[l]) / 256.0 * e_real[l];
         if (u == num_cores) p_free_real[l] = p_real[l];
         pi_out_real[l] = clamp_real(integ_real[l] + p_real[l], real'(f), real'(c));
         out_real[l] = pi_out_real[l];
-        integ_real[l] = clamp_real(integ_real[l] + real'(ki[l]) / 256.0 * e_real[l], real'(f),
-                                   real'(c));
+        integ_real[l] = clamp_real(integ_real[l] + real'(run_cfg.ki[l]) / 256.0 * e_real[l],
+                                   real'(f), real'(c));
         if (l == LOOP_BURST) begin
           if (headroom < out[l]) out[l] = headroom;
           if (headroom_real < out_real[l]) out_real[l] = headroom_real;
@@ -728,14 +767,14 @@ class kpu_power_model;
     lowest = c;
     lowest_real = real'(c);
     for (int l = 0; l < 3; l++) begin
-      if (loop_en[l] && out[l] < lowest) lowest = out[l];
-      if (loop_en[l] && out_real[l] < lowest_real) lowest_real = out_real[l];
+      if (run_cfg.loop_en[l] && out[l] < lowest) lowest = out[l];
+      if (run_cfg.loop_en[l] && out_real[l] < lowest_real) lowest_real = out_real[l];
     end
     budget = int'(lowest);
     budget_real = lowest_real;
     floor_flag = 1'b0;
     for (int l = 0; l < 3; l++)
-      if (loop_en[l] && out[l] == budget && raw[l] < f) floor_flag = 1'b1;
+      if (run_cfg.loop_en[l] && out[l] == budget && raw[l] < f) floor_flag = 1'b1;
 
     // Tracking anti-windup
     // The burst loop tracks to min(B + LOOP_MARGIN, H), so the budget stays
@@ -745,25 +784,25 @@ class kpu_power_model;
       longint x, margin;
       if (!ran[l]) continue;
       above = pi_out[l] > budget;
-      starved = longint'(a_sum) + loop_margin < budget;
+      starved = longint'(a_sum) + run_cfg.loop_margin < budget;
       if (above || starved) begin
         x = (above && starved) ? ((a_sum < budget) ? a_sum : budget) :
             above ? budget : a_sum;
-        margin = loop_margin;
+        margin = run_cfg.loop_margin;
         if (l == LOOP_BURST && !starved && headroom - budget < margin) margin = headroom - budget;
-        integ[l] = clamp(((x + margin) <<< 8) - p[l] + ki[l] * e[l], f <<< 8, c <<< 8);
+        integ[l] = clamp(((x + margin) <<< 8) - p[l] + run_cfg.ki[l] * e[l], f <<< 8, c <<< 8);
       end
       above = pi_out_real[l] > budget_real;
-      starved = real'(a_sum + loop_margin) < budget_real;
+      starved = real'(a_sum + run_cfg.loop_margin) < budget_real;
       if (above || starved) begin
         real xr, margin_real;
         xr = (above && starved) ? ((real'(a_sum) < budget_real) ? real'(a_sum) :
                                    budget_real) : above ? budget_real : real'(a_sum);
-        margin_real = real'(loop_margin);
+        margin_real = real'(run_cfg.loop_margin);
         if (l == LOOP_BURST && !starved && headroom_real - budget_real < margin_real)
           margin_real = headroom_real - budget_real;
         integ_real[l] = clamp_real(xr + margin_real - p_real[l] +
-                                   real'(ki[l]) / 256.0 * e_real[l], real'(f), real'(c));
+                                   real'(run_cfg.ki[l]) / 256.0 * e_real[l], real'(f), real'(c));
       end
     end
 
@@ -908,21 +947,45 @@ class kpu_power_model;
     return sum;
   endfunction
 
+  // A run's caps go to the scoreboard only in its last cycle, because a
+  // commit before then discards the run and its caps never reach the cores.
   function void start_run(int chip_budget, longint unsigned earliest, longint unsigned latest);
     int next[];
     allocate(chip_budget, next);
     last_run_budget = chip_budget;
     last_run_valid = 1'b1;
-    push_caps(next, chip_budget, earliest, latest);
+    run_caps_held = 1'b0;
+    if (same_caps(next)) return;
+    caps = next;
+    run_caps.caps = next;
+    run_caps.earliest = earliest;
+    run_caps.latest = latest;
+    run_caps.budget = chip_budget;
+    run_caps_held = 1'b1;
+  endfunction
+
+  function void finish_run();
+    if (!run_caps_held) return;
+    run_caps_held = 1'b0;
+    caps_applied = run_caps.caps;
+    cap_events.push_back(run_caps);
+  endfunction
+
+  function void discard_run();
+    run_caps_held = 1'b0;
+    caps = caps_applied;
+  endfunction
+
+  function bit same_caps(int next[]);
+    foreach (next[n]) if (next[n] != caps[n]) return 1'b0;
+    return 1'b1;
   endfunction
 
   function void push_caps(int next[], int chip_budget, longint unsigned earliest,
                           longint unsigned latest);
-    bit same;
-    same = 1'b1;
-    foreach (next[n]) if (next[n] != caps[n]) same = 1'b0;
-    if (same) return;
+    if (same_caps(next)) return;
     caps = next;
+    caps_applied = next;
     begin
       kpu_cap_expect ev;
       ev.caps = next;
@@ -938,8 +1001,13 @@ class kpu_power_model;
   // every cap from the edge after the commit.
   function void commit_alloc(longint unsigned now, bit alloc_en_before);
     alloc_wait = 1'b1;
+    // The run is in progress up to its last cycle, so a commit there
+    // discards it as well.
+    if (alloc_en_before && run_busy) begin
+      discarded_runs++;
+      discard_run();
+    end
     caps_at_commit = caps;
-    if (alloc_en_before && run_busy && now < run_finish) discarded_runs++;
     run_busy = 1'b0;
     run_pending = 1'b0;
     if (alloc_en_before && !alloc_en) begin
@@ -978,7 +1046,10 @@ class kpu_power_model;
       if (finish && run_pending) start = 1'b1;
     end
     late_report = commit_now && report_now;
-    if (finish) run_busy = 1'b0;
+    if (finish) begin
+      run_busy = 1'b0;
+      finish_run();
+    end
     if (!start) return;
 
     // The run takes the budget of the latest report.
@@ -1178,6 +1249,7 @@ class kpu_power_model;
         if (ran) hold_saved = save_loops();
       end
       if (ran) begin
+        take_run_settings();
         run_loops(at_interval, applied_sum, s.chip_max);
         last_run_cycle = now;
         run_seen = 1'b1;
@@ -1203,6 +1275,8 @@ class kpu_power_model;
       t.usable_sum = usable_sum;
       t.unheld = unheld;
       t.residual = residual;
+      t.run_floor = int'(run_cfg.floor);
+      t.run_ceiling = int'(run_cfg.ceiling);
       ticks.push_back(t);
       if (ticks.size() > max_ticks_kept) void'(ticks.pop_front());
       last_tick_cycle = now;
