@@ -323,12 +323,13 @@ listed as failing in the known issues list is named there as well.
        gains at the run and F and C from adder trees, so the report mixes old
        and new settings, and with MAX halved the budget can reach twice the
        new C.
-     - None in the allocator, which must take that report to meet L. The
-       interface specification says the budget of a crossed loop run is not
-       specified, and the allocator clamps every core to its new limits. The
-       loops would need to register their settings at the tick they take.
-       Listed as a weakness in the known issues.
-     - none
+     - The run's settings are registered at its tick. A run takes every
+       setting it uses as it is active in the cycle after its tick and keeps
+       it until its integrators are written in cycle 42, so a commit at a
+       dropped tick acts from the next taken tick. The crossed run reports
+       the budget of the settings before the commit, and the commit's
+       allocator run applies it with the new per-core limits, as before.
+     - ``loop_commit_dropped``, the loop checker
    * - DR-34
      - low
      - A report in the last cycle of a run, 186 cycles after its start in the

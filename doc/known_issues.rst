@@ -196,20 +196,11 @@ Weaknesses
 * Verilator 5.052 loses indexed non-blocking writes to one wide vector from
   several calls in a time step, or from a clocked loop and a task together.
   The plant models drive every core's pins from variables of their own.
-* The budget of a loop run that a commit at a dropped tick crosses mixes
-  settings from before and after the commit (design review DR-33), and the
-  interface specification leaves it unspecified. The allocator applies it
-  with the new per-core limits. The reference model forms it from the
-  settings after the commit, so no directed test commits loop settings at a
-  dropped tick, and ``alloc_commit_dropped`` keeps the loops disabled and C
-  constant. ``reg_random`` commits at random ticks, and the loop checker
-  skips the budget checks of the report of a run that such a commit crosses
-  when it changes the per-core limits or R0.
-* A commit that meets an allocator run discards it, which the checker's run
-  tracking follows, but the power model predicts the caps of a run when it
-  starts and cannot take them back. No test therefore commits while a run is
-  in progress, which needs ticks shorter than 231 cycles (large) or 133
-  (small) with commits closer than that.
+* The power model gives the scoreboard an allocator run's caps in the
+  run's last cycle and drops them when a commit discards the run.
+  ``loop_commit_dropped`` commits while runs are in progress (14 discarded
+  runs in each build), but no test commits again within 231 cycles (large)
+  or 133 (small) of a commit, where the commit's own run can be discarded.
 * ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear, so the cores' ratios
   under dropped ticks are only checked without allocation. The power model
   now times runs that chain when ticks are shorter than a run

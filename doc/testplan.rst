@@ -98,6 +98,7 @@ burst loop from the first tick           ``pwr_burst_first_tick``
 headroom at F, floor flag                ``pwr_burst_floor``
 headroom with Pd or E of 0, commits      ``pwr_burst_headroom``
 ticks dropped by the loops               ``pwr_burst_dropped``
+loop settings at a dropped tick          ``loop_commit_dropped``
 anti-windup                              ``pwr_windup``
 floor budget and flag                    ``pwr_floor``
 quantization against double precision    ``pwr_quantization``
@@ -128,6 +129,7 @@ need that rises to a lowering's target, not above it   ``dvfs_abandon``
 stray acknowledge holding a raise or a lowering        ``dvfs_stray_ack``
 boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
+commit at a dropped tick in the cycle of the report    ``loop_commit_dropped``
 quiet run one sample short of a QUIET of 65,535        ``droop_quiet_top``
 table write while a transition is in flight            ``dvfs_table_in_flight``, ``chip_random``
 table commit while the plane need moves                ``dvfs_random``
@@ -250,6 +252,114 @@ small build (H - B from 1 to 2) and at 113 of 120 in the large build (1 to
 3). On a copy of the RTL whose burst loop tracks to B + ``LOOP_MARGIN``
 (a deliberate test bug), both builds failed on the budget after the
 release.
+
+Loop settings at a dropped tick
+-------------------------------
+
+A loop run takes its settings in the cycle after its own tick and keeps
+them until its integrators are written in cycle 42. ``loop_commit_dropped``
+commits loop settings at a tick that the loops drop, while the sustained
+and burst loops move the budget in closed loop, and checks that the run in
+progress reports the budget of the settings before the commit, that the
+commit's allocator run applies that budget with the new per-core limits,
+and that the next taken tick uses the new settings throughout. It runs on
+both builds.
+
+Two sets of settings take turns. Limits are given as the per-core ratio at
+which every core's window power meets them, and are scaled with the tick.
+
+=======================================  ==================  ==================
+Setting                                  Wide set            Narrow set
+=======================================  ==================  ==================
+``MIN`` and ``MAX`` of every core        24, 240             32, 120
+``SHORT_SHIFT``                          4                   5
+``LOOP_EN``                              sustained, burst    all three
+``PL_SUSTAINED``, ``PL_BURST`` (ratio)   176, 400            88, 130
+``TEMP_TARGET``                          360                 296
+KP (sustained, burst, temperature)       96, 240, 1,024      160, 120, 2,048
+KI (sustained, burst, temperature)       24, 16, 256         32, 32, 1,024
+``LOOP_MARGIN``                          65,535              40,000
+=======================================  ==================  ==================
+
+Every core runs the (8, 6, 4, 2) mix scaled by its ratio, and the mix
+alternates between 1 and 1.25 times every 300 cycles, so the budget moves
+at most runs. The power weights are ``255 * 16 / TICK_CYCLES`` (rounded
+down), so a budget unit draws about the same window power at every tick.
+The wide set's burst limit lies above what the cores can draw, so the
+sustained loop holds the budget between the two ceilings, and in the
+narrow set the burst limit binds after each commit. Every sensor reads 300
+(75 C) with the stale check off, so the temperature loop asks for less in
+the narrow set. ``LOOP_MARGIN`` stays above C in both sets, so tracking by the
+applied sum never applies and no tick depends on the cycle of a cap switch.
+The narrow set halves ``MAX``, and its limits hold the budget near half of
+the wide set's. A run that took the new C before its report would report at
+most the new C, so the test requires the crossed budget of the wide set to
+lie above it. This is the case of design review DR-33.
+
+The placements follow from the stated latencies. The budget is reported 40
+cycles after the tick, and the loops drop a tick that comes 40 or fewer
+cycles after the tick they took. The first cycle of a run is out of reach,
+because a tick there needs ``TICK_CYCLES`` below the specified 16, so the
+earliest placement is 16 cycles after the tick. Each placement commits the
+narrow set and, 20 taken ticks later, the wide set. The timebase changes by
+a commit of its own 20 taken ticks before the first of them.
+
+=============  ================  ==============================================
+TICK_CYCLES    Commit at cycle   Place in the run
+=============  ================  ==============================================
+16             16                earliest dropped tick
+20             20                middle
+16             32                second dropped tick
+40             40                report cycle, so the report meets the commit
+41             41                taken tick, while the integrators are written
+=============  ================  ==============================================
+
+The last row commits at a taken tick. It is included because the run
+before it writes its integrators in cycle 42, after the commit has loaded.
+The list runs every row, and ``+LOOP_PLACE`` selects rows by their index
+from 0. Each commit is checked as follows:
+
+* The commit lands at the planned tick, and that tick is dropped (taken in
+  the last row).
+* ``CHIP_BUDGET`` read 42 cycles after the crossed run's tick equals the
+  power model's budget. The model forms every run with the settings of its
+  own tick, and its F and C of the crossed run must be those of the set
+  before the commit.
+* ``CHIP_BUDGET`` read 42 cycles after the next taken tick equals the
+  model's budget and lies between the new F and C, and the model's run has
+  the new F and C.
+* 8 cycles after the latency L of Budget allocation from the commit's tick
+  (141 cycles in the small build, 239 in the large), every core's
+  ``m_clk_ratio`` equals the allocation of the commit's run and lies
+  between the core's new floor and cap. The 8 cycles cover the resolver's
+  dwell of 4 on a raise. A lowered cap must reach ``m_clk_ratio`` within L.
+* The scoreboard compares every switch of the allocator output with the
+  power model in every cycle. Runs chain at these ticks, so a commit can
+  meet an allocator run in progress, and the discarded run must not switch
+  the caps. A run is in progress for 186 cycles (large) or 88 (small) after
+  its start, so a commit in its last cycle discards it as well.
+* ``STATUS.ALLOC_OVERRUN`` at the end agrees with the model.
+
+Both builds pass. The crossed budgets of the wide set were as follows, and
+every one lay above the new C:
+
+=======  ================  =================  ===========================
+Build    C before, after   Crossed budgets    Lowered caps on the cores
+=======  ================  =================  ===========================
+small    3,840, 1,920      2,143 to 2,537     93 to 132 cycles (L 133)
+large    30,720, 15,360    15,655 to 21,133   191 to 230 cycles (L 231)
+=======  ================  =================  ===========================
+
+The commit's run put every core at its new cap of 120, except in the last
+row, where it takes the report of the commit's own tick and every core
+went to its new floor. The commits discarded 14 allocator runs in each
+build. On a copy of the RTL before the loops registered their settings,
+the first commit (16 cycles at ``TICK_CYCLES`` 16) read ``CHIP_BUDGET`` of
+1,920, the new C, against 2,537 from the model in the small build (cycle
+4,413), and 15,360 against 19,381 in the large build (cycle 4,605), and the
+loop checker failed on the run's ``LOOP_EN`` at that run. Run one row at a
+time, the 20 and 32 cycle placements failed in the same way on that copy,
+and the 40 cycle and taken-tick placements passed.
 
 Hold during throttle events
 ---------------------------

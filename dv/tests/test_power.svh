@@ -1934,6 +1934,291 @@
     sb_finish("alloc_burst_commit");
   endtask
 
+  // LOOP_COMMIT_DROPPED
+  // Two settings sets take turns, each committed at a tick that the loops
+  // drop, while the sustained and burst loops move the budget in closed loop.
+  // The narrow set halves every core's MAX and holds the budget near half of
+  // the wide set's, so a run that took any of its settings late would report
+  // a different budget than the model's.
+  typedef struct {
+    int min_ratio;
+    int max_ratio;
+    int short_shift;
+    int loop_en;
+    int sustained_ratio;  // per-core ratio at which each limit binds
+    int burst_ratio;
+    int temp_target;
+    int kp[3];
+    int ki[3];
+    int margin;
+  } loop_settings;
+
+  localparam int LOOP_TEMP_CODE = 300;  // every sensor, below THERM_T0
+  localparam int LOOP_SETTLE_RUNS = 20;
+  bit loop_busy = 1'b0;
+
+  function automatic loop_settings loop_set(input bit narrow);
+    loop_settings s;
+    s.min_ratio = narrow ? 32 : 24;
+    s.max_ratio = narrow ? 120 : 240;
+    s.short_shift = narrow ? 5 : 4;
+    s.loop_en = narrow ? 7 : 3;
+    s.sustained_ratio = narrow ? 88 : 176;
+    s.burst_ratio = narrow ? 130 : 400;
+    s.temp_target = narrow ? LOOP_TEMP_CODE - 4 : LOOP_TEMP_CODE + 60;
+    s.kp = narrow ? '{160, 120, 2048} : '{96, 240, 1024};
+    s.ki = narrow ? '{32, 32, 1024} : '{24, 16, 256};
+    s.margin = narrow ? 40000 : 65535;
+    return s;
+  endfunction
+
+  // The weights shrink as the tick grows, so a budget unit draws about the
+  // same window power at every tick and the loops keep their dynamics.
+  function automatic int loop_weight(input int tick_cycles);
+    return 255 * 16 / tick_cycles;
+  endfunction
+
+  // Window power of every core at `ratio` with the workload at scale 1
+  function automatic longint loop_power_at(input int ratio, input int tick_cycles);
+    return longint'(NUM_CORES) * tick_cycles * 20 * loop_weight(tick_cycles) * ratio /
+           (255 * 256);
+  endfunction
+
+  function automatic int loop_floor(input loop_settings s);
+    return NUM_CORES * ((s.min_ratio > PWR_R0) ? s.min_ratio : PWR_R0);
+  endfunction
+
+  function automatic int loop_ceiling(input loop_settings s);
+    return NUM_CORES * ((s.max_ratio > s.min_ratio) ? s.max_ratio : s.min_ratio);
+  endfunction
+
+  task automatic loop_write_settings(input loop_settings s, input int tick_cycles);
+    reg_write(REG_PWR_CTRL, pwr_ctrl(s.short_shift, 4, s.loop_en, 1'b1));
+    reg_write(REG_PL_SUSTAINED, 32'(loop_power_at(s.sustained_ratio, tick_cycles)));
+    reg_write(REG_PL_BURST, 32'(loop_power_at(s.burst_ratio, tick_cycles)));
+    reg_write(REG_TEMP_TARGET, s.temp_target);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(s.kp[0], s.ki[0]));
+    reg_write(REG_GAIN_BURST, pwr_gain(s.kp[1], s.ki[1]));
+    reg_write(REG_GAIN_TEMP, pwr_gain(s.kp[2], s.ki[2]));
+    reg_write(REG_LOOP_MARGIN, s.margin);
+    for (int c = 0; c < NUM_CORES; c++)
+      reg_write(reg_core_alloc(c), {6'd0, 2'd0, 8'd1, 8'(s.max_ratio), 8'(s.min_ratio)});
+  endtask
+
+  task automatic loop_workload();
+    bit high;
+    high = 1'b0;
+    while (loop_busy) begin
+      pwr_demand(high ? 1.25 : 1.0);
+      high = !high;
+      wait_cycles(300);
+    end
+  endtask
+
+  task automatic loop_settle(input int runs);
+    repeat (runs) burst_after_taken_tick(0);
+  endtask
+
+  // Model record of the tick at `at`, which must be one the model can compare
+  function automatic kpu_power_tick loop_tick_at(input longint unsigned at);
+    kpu_power_tick t;
+    t.cycle = 0;
+    foreach (pwr_model.ticks[i]) if (pwr_model.ticks[i].cycle == at) t = pwr_model.ticks[i];
+    tb_check(t.cycle == at, $sformatf("no model record of the tick at cycle %0d", at));
+    tb_check(!t.uncertain, $sformatf("the tick at cycle %0d sampled a moving input", at));
+    return t;
+  endfunction
+
+  // Reads CHIP_BUDGET 42 cycles after the taken tick at `at`.
+  task automatic loop_check_report(input string what, input longint unsigned at, output int seen);
+    kpu_power_tick t;
+    longint unsigned read_at;
+    while (cycle < at + PWR_BUDGET_DELAY) @(posedge clk);
+    pwr_read_at(REG_CHIP_BUDGET, seen, read_at);
+    t = loop_tick_at(at);
+    tb_check(t.ran, $sformatf("%s: the loops dropped the tick at cycle %0d", what, at));
+    tb_check(read_at < at + kpu_power_model::LOOP_GAP + kpu_power_model::BUDGET_LATENCY,
+             $sformatf("%s: CHIP_BUDGET read at cycle %0d, after the next report could come", what,
+                       read_at));
+    tb_check(seen == t.budget,
+             $sformatf("%s: CHIP_BUDGET at cycle %0d after the tick at cycle %0d is %0d, expected %0d",
+                       what, read_at, at, seen, t.budget));
+  endtask
+
+  // Every core's ratio against the allocation of the commit's run, and that
+  // allocation against the new floors and caps.
+  task automatic loop_check_caps(input string what, input int expected[], input loop_settings s);
+    int wrong, lowest, highest, floor_ratio, cap_ratio;
+    floor_ratio = loop_floor(s) / NUM_CORES;
+    cap_ratio = loop_ceiling(s) / NUM_CORES;
+    wrong = 0;
+    lowest = 255;
+    highest = 0;
+    @(negedge clk);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int seen;
+      seen = m_clk_ratio[c*8+:8];
+      if (seen < lowest) lowest = seen;
+      if (seen > highest) highest = seen;
+      if (seen != expected[c] || seen < floor_ratio || seen > cap_ratio) begin
+        wrong++;
+        if (wrong <= 4)
+          tb_fail($sformatf("%s: core %0d at ratio %0d, allocation %0d, limits %0d to %0d", what, c,
+                            seen, expected[c], floor_ratio, cap_ratio));
+      end
+    end
+    tb_check(wrong == 0, $sformatf("%s: %0d cores off the commit's allocation", what, wrong));
+    tb_info($sformatf("%s: ratios %0d to %0d, limits %0d to %0d", what, lowest, highest,
+                      floor_ratio, cap_ratio));
+  endtask
+
+  // One commit of `to` at the tick `offset` cycles after a taken tick.
+  task automatic loop_cross(input int tick_cycles, input int offset, input bit narrow);
+    loop_settings from, to;
+    longint unsigned taken, target, next_taken, report;
+    kpu_power_tick crossed, next_run;
+    int latency, crossed_seen, next_seen, commits_before;
+    int commit_caps[];
+    longint unsigned commit_tick;
+    string what;
+    from = loop_set(!narrow);
+    to = loop_set(narrow);
+    what = $sformatf("TICK_CYCLES %0d, %s set committed %0d cycles after a taken tick",
+                     tick_cycles, narrow ? "narrow" : "wide", offset);
+
+    // Timebase, with the limits of the set in force scaled to it
+    if (pwr_model.tick_cycles != tick_cycles) begin
+      reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+      reg_write(REG_PWR_WEIGHT, {4{8'(loop_weight(tick_cycles))}});
+      reg_write(REG_PL_SUSTAINED, 32'(loop_power_at(from.sustained_ratio, tick_cycles)));
+      reg_write(REG_PL_BURST, 32'(loop_power_at(from.burst_ratio, tick_cycles)));
+      reg_write(REG_STATUS, 32'h1);
+      pwr_commit();
+      loop_settle(LOOP_SETTLE_RUNS);
+    end
+    loop_write_settings(to, tick_cycles);
+    reg_write(REG_STATUS, 32'h1);
+
+    // The commit request lands between the tick before the target and the target
+    burst_after_taken_tick(0);
+    taken = pwr_model.ticks[$].cycle;
+    target = taken + offset;
+    while (cycle + tick_cycles / 2 + 1 < target) @(posedge clk);
+    commits_before = pwr_model.commits;
+    fork
+      alloc_window_latency(latency, commit_tick);
+      begin
+        reg_write(REG_COMMIT, 32'h1);
+        while (pwr_model.commits == commits_before) @(posedge clk);
+        tb_check(pwr_model.last_commit_cycle == target,
+                 $sformatf("%s: the commit landed at cycle %0d, planned for %0d", what,
+                           pwr_model.last_commit_cycle, target));
+        begin
+          kpu_power_tick t;
+          t = loop_tick_at(target);
+          tb_check(t.ran == (offset > kpu_power_model::BUDGET_LATENCY),
+                   $sformatf("%s: the tick of the commit at cycle %0d was %s", what, target,
+                             t.ran ? "taken" : "dropped"));
+        end
+
+        // Report of the crossed run
+        loop_check_report($sformatf("%s, crossed run", what), taken, crossed_seen);
+        crossed = loop_tick_at(taken);
+        tb_check(crossed.run_floor == loop_floor(from) && crossed.run_ceiling == loop_ceiling(from),
+                 $sformatf("%s: the crossed run has F %0d and C %0d in the model", what,
+                           crossed.run_floor, crossed.run_ceiling));
+        if (narrow)
+          tb_check(crossed.budget > loop_ceiling(to),
+                   $sformatf("%s: crossed budget %0d is not above the new C %0d", what,
+                             crossed.budget, loop_ceiling(to)));
+
+        // Allocation of the commit's run, from its start at the report
+        report = (offset > kpu_power_model::BUDGET_LATENCY) ? target : taken;
+        report += kpu_power_model::BUDGET_LATENCY;
+        while (cycle < report + 3) @(posedge clk);
+        commit_caps = pwr_model.caps;
+
+        // Report of the next run
+        next_taken = 0;
+        while (next_taken == 0) begin
+          foreach (pwr_model.ticks[i])
+            if (next_taken == 0 && pwr_model.ticks[i].ran && pwr_model.ticks[i].cycle > taken)
+              next_taken = pwr_model.ticks[i].cycle;
+          if (next_taken == 0) @(posedge clk);
+        end
+        loop_check_report($sformatf("%s, next run", what), next_taken, next_seen);
+        next_run = loop_tick_at(next_taken);
+        tb_check(next_run.run_floor == loop_floor(to) && next_run.run_ceiling == loop_ceiling(to),
+                 $sformatf("%s: the next run has F %0d and C %0d in the model", what,
+                           next_run.run_floor, next_run.run_ceiling));
+        tb_check(next_seen >= loop_floor(to) && next_seen <= loop_ceiling(to),
+                 $sformatf("%s: next budget %0d outside %0d to %0d", what, next_seen,
+                           loop_floor(to), loop_ceiling(to)));
+      end
+    join
+
+    // Caps of the commit's run on every core
+    while (cycle < target + ALLOC_LATE + 8) @(posedge clk);
+    loop_check_caps(what, commit_caps, to);
+    if (latency >= 0)
+      tb_measure($sformatf("commit %0d cycles after a taken tick to the lowered caps", offset),
+                 latency, ALLOC_LATE);
+    tb_info($sformatf("%s: taken tick %0d, commit at %0d, crossed budget %0d (C %0d before, %0d after), next run at %0d budget %0d",
+                      what, taken, target, crossed_seen, loop_ceiling(from), loop_ceiling(to),
+                      next_taken, next_seen));
+  endtask
+
+  // TICK_CYCLES and the commit's cycle after the taken tick. The last is a
+  // taken tick, at which the run before still writes its integrators.
+  // +LOOP_PLACE takes a list of indices.
+  int loop_placements[5][2] = '{'{16, 16}, '{20, 20}, '{16, 32}, '{40, 40}, '{41, 41}};
+
+  task automatic loop_commit_dropped();
+    int places[$];
+    int first_tick;
+    bit [31:0] status;
+    burst_list("LOOP_PLACE", "0,1,2,3,4", places);
+    tb_check(places.size() > 0, "no placement selected");
+    first_tick = loop_placements[places[0]][0];
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    pwr_base_config(first_tick, 1);
+    reg_write(REG_SENSOR_STALE, 32'd0);
+    reg_write(REG_PWR_WEIGHT, {4{8'(loop_weight(first_tick))}});
+    loop_write_settings(loop_set(1'b0), first_tick);
+    pwr_commit();
+    u_sensors.send_all(LOOP_TEMP_CODE);
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+    loop_busy = 1'b1;
+    fork
+      loop_workload();
+    join_none
+    loop_settle(4 * LOOP_SETTLE_RUNS);
+    reg_write(REG_STATUS, 32'hFFFF);
+    pwr_model.overruns = 0;
+
+    foreach (places[i]) begin
+      int tick_cycles, offset;
+      tick_cycles = loop_placements[places[i]][0];
+      offset = loop_placements[places[i]][1];
+      loop_cross(tick_cycles, offset, 1'b1);
+      loop_settle(LOOP_SETTLE_RUNS);
+      loop_cross(tick_cycles, offset, 1'b0);
+      loop_settle(LOOP_SETTLE_RUNS);
+    end
+
+    loop_busy = 1'b0;
+    pwr_closed_loop_stop();
+    reg_read(REG_STATUS, status);
+    tb_check(status[STS_ALLOC_OVERRUN] == (pwr_model.overruns > 0),
+             $sformatf("ALLOC_OVERRUN %0d, model overruns %0d", status[STS_ALLOC_OVERRUN],
+                       pwr_model.overruns));
+    tb_info($sformatf("%0d ticks dropped, %0d allocator runs discarded by a commit, %0d overruns",
+                      pwr_model.dropped_ticks, pwr_model.discarded_runs, pwr_model.overruns));
+    sb_finish("loop_commit_dropped");
+  endtask
+
   // DISPATCH
   task automatic dispatch_power(input string name, output bit found);
     string gains;
@@ -1970,6 +2255,7 @@
       "alloc_commit_dropped": alloc_commit_dropped();
       "alloc_burst_commit": alloc_burst_commit();
       "alloc_overrun": alloc_overrun();
+      "loop_commit_dropped": loop_commit_dropped();
       default: found = 1'b0;
     endcase
   endtask
