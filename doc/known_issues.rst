@@ -209,20 +209,13 @@ Weaknesses
 * Verilator 5.052 loses indexed non-blocking writes to one wide vector from
   several calls in a time step, or from a clocked loop and a task together.
   The plant models drive every core's pins from variables of their own.
-* The budget of a loop run that a commit at a dropped tick crosses mixes
-  settings from before and after the commit (design review DR-33), and the
-  interface specification leaves it unspecified. The allocator applies it
-  with the new per-core limits. The reference model forms it from the
-  settings after the commit, so no directed test commits loop settings at a
-  dropped tick, and ``alloc_commit_dropped`` keeps the loops disabled and C
-  constant. ``reg_random`` commits at random ticks, and the loop checker
-  skips the budget checks of the report of a run that such a commit crosses
-  when it changes the per-core limits or R0.
-* ``alloc_commit_run`` places commits inside allocator runs only at ticks
-  that the loops take, at a constant budget or with one budget waiting. The
-  power model follows the same rule for a commit at a dropped tick inside a
-  run and for one that clears ``ALLOC_EN`` during a run, but no test places
-  either.
+* ``alloc_commit_run`` places commits inside allocator runs at ticks that
+  the loops take, at a constant budget or with one budget waiting, and
+  ``loop_commit_dropped`` places commits at dropped ticks, 14 of which
+  discard a run in progress in each build. No test commits again within 231
+  cycles (large) or 133 (small) of a commit at a dropped tick, and none
+  clears ``ALLOC_EN`` during a run, which the power model follows by the
+  same rule.
 * ``pwr_burst_dropped`` runs with ``ALLOC_EN`` clear, so the cores' ratios
   under dropped ticks are only checked without allocation. The power model
   now times runs that chain when ticks are shorter than a run
