@@ -619,3 +619,110 @@ Telemetry
 * A 64-entry event log stamped from the microsecond counter. Each source sets
   a pending bit logged one per cycle. A source that fires again while pending
   counts a dropped event.
+
+Power brake
+-----------
+
+The brake is specified in the interface specification (Power brake) and
+not yet built. It adds one module to the resolver and changes four other
+units. The sequencer and the loop hold take it through paths that exist.
+
+==============  ==========================================================
+Unit            Change
+==============  ==========================================================
+pin             a third ``kpu_sync`` (reset to 1) and ``kpu_filter`` with
+                no hold input, the filtered state as output ``brake``, and
+                assert and release pulses registered beside it
+resolver        ``kpu_resolve_brake``, one per chip, with the present caps
+                P and Q, the state (idle, in force, ramp), the period
+                count, the gate's reduction over the planes and its
+                hold-off count; a fifth shared cap in stage 0, a gate bit
+                per slice beside h, and a 9-bit cause vector
+register        ``BRAKE_CTRL``, ``BRAKE_FILTER``, ``BRAKE_CAP`` and
+                ``BRAKE_RAMP`` in the pin group, a lowered flag per
+                ``BRAKE_CAP`` field, bit 16 of ``STATUS`` and ``IRQ_EN``,
+                ``HW_STATE`` bits 5 and 6, and revision 2 in ``ID``
+telemetry       a tenth residency bank and pre-counter per core, and three
+                event sources after those of VRHOT_N
+DVFS            none, because the need comes from D', whose stage 1 target
+                takes the shared minimum that now holds the brake's cap
+loops           none, because the slice's event flag compares the same
+                shared minimum with the own cap
+==============  ==========================================================
+
+Brake path
+~~~~~~~~~~
+
+==========  ====================================================================
+Edge        Register
+==========  ====================================================================
+1, 2        ``kpu_sync`` flops of PWRBRK_N
+2 + W       filter state (``HW_STATE.BRAKE``), assert and release pulses
+3 + W       P and Q, the brake's state, and stage 0's shared caps of every
+            plane, taken from the next values of P and Q
+4 + W       stage 1 targets T and TD
+5 + W       stage 2, ``m_clk_ratio``, DD and cause bit 8
+6 + W       ``core_clk_en``
+==========  ====================================================================
+
+Stage 0 takes the brake's cap from the next values of P and Q rather than
+from their registers, so a load at an assertion or a commit costs no cycle
+and the brake keeps PROCHOT's latency. The in-force term is the filter
+state AND ``EN``, both from flops. Stage 0 therefore gains an 8-bit
+compare and select ahead of its lowest-of tree, which grows from four
+inputs to five, and synthesis of the large build has to confirm that the
+stage still meets the cycle at the slow corner.
+
+A commit replaces every active copy, so once it has loaded, the ramp can no
+longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The
+register unit compares each field's shadow with its active copy in the
+commit cycle (the duty after clamping to 32) and registers a lowered flag
+with the commit. The ramp applies the new field only where the flag is set.
+Without the flag, every commit during a ramp would load the programmed caps
+again and brake the chip once more.
+
+Ramp gate
+~~~~~~~~~
+
+The slice already forms the hold rule's catch-up term beside the ceiling
+compare. The gate bit is that term, registered with ``m_clk_ratio``, with
+no event term and no feedback. The reduction follows the plane need:
+
+=======================  ====================  ====================
+Register                 Small build           Large build
+=======================  ====================  ====================
+gate bit per core        c                     c
+AND of 8 cores           c + 1 (plane)         c + 1 (group)
+AND of a plane's groups  .                     c + 2
+AND of the planes        c + 2                 c + 3
+=======================  ====================  ====================
+
+A step changes P and Q at the end of its boundary's cycle b, and the first
+gate bit formed from the new targets is that of b + 3. Its AND reaches the
+ramp at b + 5 (small) or b + 6 (large). A 3-bit count loaded at every
+change of P or Q holds the gate closed for the 4 or 5 cycles between, which
+only matters at ticks shorter than that.
+
+A closed gate at a boundary skips the step to the next boundary rather than
+holding it until the gate opens. Steps then stay on the grid of ticks that
+``PERIOD`` sets, two steps are never closer than ``PERIOD`` whatever the
+gate does, and the reference model needs the gate only in boundary cycles.
+The cost is at most one period for each boundary at which a core is still
+catching up. A dwell longer than the period, or a slow regulator, therefore
+stretches the ramp to whole periods.
+
+Counting a faulted plane as caught up keeps the ramp from stalling, but its
+cores then stay at the fault's ceiling while their D follows the ramp, and
+the raise after software clears ``STATUS.VR_TIMEOUT`` lands the whole
+difference in one step. Holding the ramp for such a plane would stall every
+other plane until software acts, so we keep the specified behaviour.
+
+Telemetry and status
+~~~~~~~~~~~~~~~~~~~~
+
+The sweep folds every slot of one core in a step, so a tenth slot widens
+the fold and the RAM but leaves the sweep's period and the pre-counter
+widths as they are. The event sources grow from 387 to 390 in the large
+build, and the three new ones sit after the VRHOT_N sources, in the order
+of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
+after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.

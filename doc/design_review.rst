@@ -23,6 +23,11 @@ that broke them or the third, with the fix that the present rule carries.
 DR-49 and DR-50 were not found by a review but by the hold tests on the
 first RTL of the rule, and changed the rule in the same way.
 
+DR-51 to DR-55 come from the review of the power brake's plan, before its
+specification was written, and DR-53 is the case of DR-37 with the brake
+itself. The brake is not yet built, so the tests that cover them are
+planned (test plan, Power brake).
+
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
 
@@ -511,3 +516,55 @@ listed as failing in the known issues list is named there as well.
        less still acts at once.
      - ``pwr_hold_prochot``, ``pwr_hold_phase``, ``a_proportional_held``
        (loop checker)
+   * - DR-51
+     - high
+     - A brake held for 1 ms lowers every plane to point 0 (ceiling 8), and
+       it is released with STEP 2 and PERIOD 1. D runs ahead of the
+       ceiling, which rises one handshake at a time, so at each
+       acknowledge every core of the plane steps from 11 to 32 and then to
+       about 50 in one cycle, the load step that the ramp exists to
+       prevent. A regulator fault during the raise lands the whole
+       difference when software clears it.
+     - Ramp gate (interface specification, Power brake): a step is taken at
+       a period boundary only when every core has caught up, by the hold
+       rule's catch-up test on T, which holds the brake's cap. A core whose
+       ceiling no raise will lift (top point or fault) counts as caught up,
+       so the ramp never stalls. The faulted plane still lands its
+       difference when the fault is cleared, which the specification
+       states.
+     - ``brake_release_lowered``, ``brake_ramp_fault`` (planned)
+   * - DR-52
+     - medium
+     - DWELL 4,250, PERIOD 1 and STEP 4. The dwell starts at the first ramp
+       step, and D takes the lowest target seen at its end, so every core
+       jumps from 12 to about 50 one dwell later.
+     - The ramp gate of DR-51. A core counting a dwell has not caught up,
+       so the next step waits until D has reached the present cap.
+     - ``brake_ramp_dwell`` (planned)
+   * - DR-53
+     - high
+     - INTERVAL_TICKS 1,000 and a 3 us brake that spans the sustained loop's
+       run. Tracking pulls the integrator to the braked applied sum, the
+       floor, the loop reports about F for the next interval, and its error
+       stays near 0, so the chip stays near the floor for many intervals.
+     - The brake, in force or ramping, is a throttle event of the hold rule
+       (DR-37), chip-wide like PROCHOT.
+     - ``pwr_hold_brake`` at ``INTERVAL_TICKS`` 1 and 1,000,
+       ``pwr_brake_load`` (planned)
+   * - DR-54
+     - medium
+     - A commit raises BRAKE_RATIO from 8 to 40 during a brake, and every
+       core jumps to 40 one dwell later with no ramp. A commit that raises
+       it during the ramp makes the next assertion lift the cores from 20
+       to 30.
+     - Present caps that only a ramp step raises. An assertion, or a commit
+       during a brake, loads the lower of the present and the programmed
+       cap, and during a ramp only a commit that lowers the field does.
+     - ``brake_commit``, ``brake_ramp_reassert`` (planned)
+   * - DR-55
+     - medium
+     - Firmware written for release 1.0 locks with LOCK = 0xFF. A new lock
+       group (bit 8) would leave the brake open, and any later software
+       could clear BRAKE_CTRL.EN and commit.
+     - The brake registers join the pin group (LOCK bit 1).
+     - ``brake_lock`` (planned)

@@ -58,6 +58,7 @@ s_apb_pslverr           out    1                    clk             0
 irq                     out    1                    clk             0, level interrupt
 prochot_n_i             in     1                    asynchronous    PROCHOT_N line as seen by the pad receiver
 prochot_n_oe            out    1                    clk             0, 1 pulls PROCHOT_N low
+pwrbrk_n_i              in     1                    asynchronous    platform power brake, active low
 thermtrip_n             out    1                    clk             1, 0 once a thermal trip has latched
 m_vr_vid                out    NUM_PLANES*8         clk             boot VID (0x40) per plane
 m_vr_req                out    NUM_PLANES           clk             0
@@ -181,7 +182,8 @@ lock registers belong to no group.
 Bit    Group         Registers
 =====  ============  ==========================================================
 0      timebase      TIMEBASE
-1      pin           PIN_CTRL, PROCHOT_FILTER, VRHOT_FILTER, PROCHOT_SETTLE
+1      pin           PIN_CTRL, PROCHOT_FILTER, VRHOT_FILTER, PROCHOT_SETTLE,
+                     BRAKE_CTRL, BRAKE_FILTER, BRAKE_CAP, BRAKE_RAMP
 2      sensor        THERM_CTRL, THERM_T0, THERM_T1, THERM_TRIP, SENSOR_RANGE,
                      SENSOR_STALE, SENSOR_TRIM
 3      droop         DROOP_CTRL, DROOP_CAP, DROOP_EN
@@ -202,20 +204,21 @@ plane, ``i`` a table index.
 ==================  ================  ======  ====  =====================================
 Offset              Name              Type    Lock  Fields (reset value)
 ==================  ================  ======  ====  =====================================
-0x0000              ID                RO      .     [31:0] 0x4B50_0001
+0x0000              ID                RO      .     [31:0] 0x4B50_0002
 0x0004              BUILD             RO      .     [15:0] NUM_CORES, [23:16] NUM_PLANES,
                                                     [31:24] NUM_SENSORS
 0x0008              COMMIT            W1S     .     [0] PENDING (0)
 0x000C              LOCK              W1S     .     [7:0] group lock bits (0)
-0x0010              STATUS            W1C     .     [15:0] status bits, below (0)
-0x0014              IRQ_EN            RW      .     [15:0] interrupt enables (0)
+0x0010              STATUS            W1C     .     [16:0] status bits, below (0)
+0x0014              IRQ_EN            RW      .     [16:0] interrupt enables (0)
 0x0018              TIMEBASE          RWS     0     [9:0] TICK_CYCLES (425),
                                                     [25:16] INTERVAL_TICKS (1)
 0x0020              USEC_LO           RO      .     [31:0] microsecond count, low
 0x0024              USEC_HI           RO      .     [31:0] high word latched by USEC_LO read
 0x0028              HW_STATE          RO      .     [0] THERMTRIP, [1] THERM_HOT,
                                                     [2] PROCHOT_EXT, [3] PROCHOT_DRIVE,
-                                                    [4] PROCHOT_BLANK, [15:8] ZONE_WARM,
+                                                    [4] PROCHOT_BLANK, [5] BRAKE,
+                                                    [6] BRAKE_RAMP, [15:8] ZONE_WARM,
                                                     [23:16] VRHOT
 0x0100              PIN_CTRL          RWS     1     [0] PROCHOT_IN_EN (1),
                                                     [1] PROCHOT_OUT_EN (0),
@@ -226,6 +229,13 @@ Offset              Name              Type    Lock  Fields (reset value)
 0x0108              VRHOT_FILTER      RWS     1     [15:0] ASSERT_WIDTH (4),
                                                     [31:16] DEASSERT_WIDTH (4)
 0x010C              PROCHOT_SETTLE    RWS     1     [15:0] SETTLE cycles (64)
+0x0110              BRAKE_CTRL        RWS     1     [0] EN (1)
+0x0114              BRAKE_FILTER      RWS     1     [15:0] ASSERT_WIDTH (4),
+                                                    [31:16] DEASSERT_WIDTH (4)
+0x0118              BRAKE_CAP         RWS     1     [7:0] RATIO (8), [13:8] DUTY (16)
+0x011C              BRAKE_RAMP        RWS     1     [9:0] PERIOD ticks (10),
+                                                    [23:16] STEP ratio units (8),
+                                                    [29:24] DUTY_STEP (2)
 0x0200              THERM_CTRL        RWS     2     [0] TRIP_EN (1), [1] LOSS_TRIP_EN (0)
 0x0204              THERM_T0          RWS     2     [9:0] T0 (380), [25:16] H0 (8)
 0x0208              THERM_T1          RWS     2     [9:0] T1 (400), [25:16] H1 (8)
@@ -324,6 +334,8 @@ Bit  Name               Set when
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
 15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N
+16   BRAKE              the filtered PWRBRK_N state asserts, whatever
+                        ``BRAKE_CTRL.EN`` holds
 ===  =================  ==========================================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
@@ -432,6 +444,7 @@ thermal     zone warm (threshold 0) or chip hot            CAP_THERMAL.RATIO    
 power       allocator output below 255                     allocated ratio        none                core
 software    always                                         SW_CAP[n].RATIO        SW_CAP[n].DUTY      core
 THERMTRIP   thermal trip latched                           accepted point 0       0                   chip
+brake       brake in force or ramping (Power brake)        present ratio cap P    present duty cap Q  chip
 ceiling     always                                         plane ceiling          none                plane
 ==========  =============================================  =====================  ==================  ======
 
@@ -480,14 +493,14 @@ greater-or-equal rule.
 Cause vector
 ~~~~~~~~~~~~
 
-Each core has an 8-bit cause vector for telemetry, bit positions as in the
+Each core has a 9-bit cause vector for telemetry, bit positions as in the
 shared header: droop 0, PROCHOT 1, VRHOT 2, thermal 3, power 4, software 5,
-THERMTRIP 6, ceiling 7. A source's bit is set when it is active and its ratio
-cap equals T with T below 255, or its duty cap equals the target duty with that
-duty below 32. The droop bit is also set while the core's skip request is
-high. The ceiling bit is set when the ceiling is below D. A core with no bit
-set is unthrottled, which includes a core whose D still waits out a dwell below
-every cap. The cause vector is registered with ``m_clk_ratio``.
+THERMTRIP 6, ceiling 7, brake 8. A source's bit is set when it is active and
+its ratio cap equals T with T below 255, or its duty cap equals the target duty
+with that duty below 32. The droop bit is also set while the core's skip
+request is high. The ceiling bit is set when the ceiling is below D. A core
+with no bit set is unthrottled, which includes a core whose D still waits out a
+dwell below every cap. The cause vector is registered with ``m_clk_ratio``.
 
 The per-plane need sent to the DVFS sequencer is the highest no-droop desired
 ratio D' of the plane's cores, one cycle after D' in the small build and two in
@@ -530,6 +543,214 @@ PROCHOT_N
 * The filter keeps tracking the line while the input is disabled.
 
 VRHOT_N has the same filter per plane, with ``VRHOT_FILTER``, and no drive.
+
+Power brake
+~~~~~~~~~~~
+
+The platform (a power supply or board controller) pulls ``pwrbrk_n_i`` low
+when the socket must shed power at once, for example on a supply
+over-current warning. The brake is a chip-scope throttle source that enters
+the resolver beside PROCHOT, so it takes PROCHOT's path and latency. The PCU
+only reads the pin, and the brake never drives ``prochot_n_oe`` or any other
+output pin. Bits 15 to 0 of ``ID`` hold the revision, which is 2 from the
+brake on.
+
+* The line passes its own two-flop synchronizer and a deglitch filter with
+  ``BRAKE_FILTER.ASSERT_WIDTH`` and ``DEASSERT_WIDTH`` (1 to 65,535 cycles).
+  The filter follows the PROCHOT_N rules for widths and pulses, with no
+  drive and no blanking, and keeps tracking the line while ``EN`` is clear.
+* ``HW_STATE.BRAKE`` is the filtered state. The brake is in force in every
+  cycle in which the filtered state is asserted and ``BRAKE_CTRL.EN`` is
+  set. ``EN`` is set at reset, with caps of the boot ratio and half duty,
+  so a brake that comes before firmware has run throttles the cores.
+* The bound from ``pwrbrk_n_i`` to every core is 2 + W + 6 cycles (Latency
+  bounds) in every configuration. It holds during register writes, commits,
+  DVFS transitions and allocator runs, none of which the path passes
+  through.
+
+Present caps
+^^^^^^^^^^^^
+
+The brake holds a present ratio cap P (0 to 255) and a present duty cap Q
+(0 to 32). These are the caps of the brake source in Sources and caps. They
+rest at 255 and 32, no cap, while the brake is idle, and only a ramp step
+raises them.
+
+* In every cycle in which the brake is in force, P takes the lower of itself
+  and ``BRAKE_CAP.RATIO``, and Q the lower of itself and ``BRAKE_CAP.DUTY``
+  (a value above 32 acts as 32). An assertion from idle therefore applies
+  the programmed caps, an assertion during a ramp never raises a cap, and a
+  commit during a brake can lower a cap at once but never raises one.
+* While the ramp runs, a commit that loads a ``BRAKE_CAP`` field below its
+  previous value sets that present cap to the lower of itself and the new
+  value. A commit that keeps or raises the field leaves the present cap
+  alone, so a commit made for other registers during a ramp does not brake
+  the chip again.
+* While the brake is idle, ``BRAKE_CAP`` acts only at the next assertion.
+
+Release ramp
+^^^^^^^^^^^^
+
+When the brake stops being in force (the filtered state releases, or a
+commit clears ``EN``), the caps stay where they are and a ramp raises them
+to their maxima in steps.
+
+* The ramp counts ticks from the first cycle in which the brake is no
+  longer in force, a tick in that cycle included. Every
+  ``BRAKE_RAMP.PERIOD``-th tick (1 to 1,023, 0 acting as 1) is a period
+  boundary, and the count restarts at each boundary. A commit that lowers
+  ``PERIOD`` to the count or below makes the next tick a boundary.
+* At a boundary at which the ramp gate is open, P rises by ``STEP`` and Q
+  by ``DUTY_STEP``, a step of 0 taken as 1, saturating at 255 and 32. The
+  step uses the fields active in the boundary's cycle and changes P and Q at
+  the end of that cycle.
+* At a boundary at which the gate is closed, no step is taken and the ramp
+  waits for the next boundary. With a steady ``PERIOD``, two steps are
+  therefore always a whole number of periods apart.
+* The brake becomes idle, and the ramp ends, at the end of the cycle in
+  which P reaches 255 and Q reaches 32. A brake whose caps are 255 and 32
+  when it stops being in force becomes idle at once.
+* A cycle in which the brake is in force again ends the ramp and loads the
+  caps as above, within the bound of an assertion. The next release starts
+  a new ramp, with a new count, from the caps present then.
+* A commit that clears ``EN`` during the ramp leaves it running, and the
+  line cannot stop it while ``EN`` is clear. A commit that sets ``EN``
+  while the filtered state is asserted puts the brake in force.
+* ``HW_STATE.BRAKE_RAMP`` is set while the ramp runs. It rises at edge
+  3 + W after the line rises (edge 2 after a commit that clears ``EN``) and
+  falls at the end of the cycle of the last step. A ramp that ends in its
+  first cycle never sets it.
+
+A step reaches the cores through the raise rule. When it lifts a core's
+target to D + ``HYST`` or more and the ceiling does not hold the core lower,
+the new ratio shows on ``m_clk_ratio`` at edge ``DWELL + 2``, counting the
+end of the boundary's cycle as edge 1, and the new duty drives
+``core_clk_en`` from edge ``DWELL + 3``.
+
+Ramp gate
+^^^^^^^^^
+
+The supply sees the applied ratio, not the cap. After a long brake the
+planes have lowered their voltage, the ceiling rises one regulator
+handshake at a time while D runs ahead of it, and a dwell lets D jump to
+the lowest target it saw. An ungated ramp would reach the cores in a few
+large steps, on every core at once, which is the load step that the ramp is
+there to avoid. A step is therefore taken only once every core has caught up
+with the previous one.
+
+* Core n's catch-up bit of cycle c is set when all of these hold for D, DD
+  and ``m_clk_ratio`` of cycle c and for the targets T and TD of cycle
+  c - 1 behind them: T does not count towards a raise of D (T is at or below
+  D, or above it by less than ``HYST`` and below 255), TD is at or below DD,
+  and ``m_clk_ratio`` equals D or the plane's ceiling cannot rise.
+* T is the core's target with every cap, the droop cap and P included, so it
+  is never above P while the brake is active. ``HYST`` is the one that the
+  raise rule uses in cycle c. The ceiling cannot rise when it is at or above
+  the ratio of accepted point 15 or the plane is in its fault state, as in
+  the hold rule.
+* The gate of cycle k is open when every core's catch-up bit of cycle k - 2
+  (small build) or k - 3 (large build) is set, and P and Q have held the
+  same values in every cycle from k - 4 to k (small) or k - 5 to k (large).
+  The second term keeps a boundary that comes soon after a step from being
+  judged on bits formed before the step reached the targets. It only acts
+  at ``TICK_CYCLES`` below 5 (small) or 6 (large).
+
+A core whose ceiling cannot rise counts as caught up, so the ramp never
+waits on a plane at the top of the table or in its fault state. It does wait
+while any core counts a dwell and while any plane raises its voltage, and
+each wait of a raise for the regulator is limited by ``DVFS_TIMEOUT``
+(Voltage sequencing).
+
+While no other source raises a core's target and its plane is not in its
+fault state, every rise of the core's applied ratio during the ramp is at
+most ``STEP + HYST - 1``, and every rise of its duty at most ``DUTY_STEP``
+(each step of 0 taken as 1). The cores of a plane in its fault state stay at
+its ceiling while their D follows the ramp. Once software clears
+``STATUS.VR_TIMEOUT``, the plane's next raise lifts them to the lower of D
+and the new ceiling at once, as after any fault.
+
+The catch-up bit is the hold rule's catch-up test (Hold during throttle
+events), on the same values of the same cycles, and both are formed by the
+same logic. They differ in three ways:
+
+* The hold bit h is also set while an event holds the core, and stays set
+  until the core has caught up. The brake holds every core while it is
+  active, so h stays set through the ramp, and the gate uses the catch-up
+  test without the event term.
+* The gate is the AND of every core's bit, reduced per plane in the stages
+  of the plane need (Cause vector) and then over the planes in one more
+  stage. The hold bit stays per core.
+* The gate is used only at period boundaries, and it is closed after a
+  change of P or Q for the depth of its pipeline.
+
+Other units
+^^^^^^^^^^^
+
+* The brake's ratio cap is part of the no-droop target, so it lowers D' and
+  the plane need as PROCHOT does. A brake longer than ``DVFS_HOLD`` lowers
+  the planes' voltage, and the release raises it again behind the ramp
+  gate, voltage before frequency.
+* The brake, in force or ramping, is one more throttle event of the hold
+  rule. It is chip-wide, so U is 0 while it holds every core.
+* The brake's cause bit is bit 8, set by the rule of Cause vector, and
+  residency slot 9 counts it. The assert (0x07) and release (0x08) events
+  follow ``HW_STATE.BRAKE`` whatever ``EN`` holds. The ramp end event
+  (0x09) is logged when the brake becomes idle, also when that happens at
+  the release, and not when a new assertion cuts the ramp short. All three
+  have index 0.
+* ``STATUS.BRAKE`` is set when the filtered state asserts, whatever ``EN``
+  holds, and ``IRQ_EN`` bit 16 passes it to ``irq``.
+
+Reset of the brake
+^^^^^^^^^^^^^^^^^^
+
+Reset leaves the brake idle, with P at 255, Q at 32, no ramp, the filter
+released and the synchronizer at the released level, whatever the brake was
+doing. A reset in mid-brake or mid-ramp therefore returns every core to the
+boot ratio, as every reset does.
+
+A line held low through reset is a new assertion. Counting the first edge
+with ``rst_n`` high as edge 1, the filtered state asserts at edge 2 + W,
+the assert event is logged, ``STATUS.BRAKE`` is set, and the cores take the
+brake's caps with the latencies of Latency bounds, within 2 + W + 6 cycles.
+Until then every core runs at the boot ratio, with the duty cap of the
+PROCHOT reset blanking window in the input modes. The first cycle after
+reset can start a transfer to a brake register, as to any other.
+
+Brake requests that meet
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Commits come at ticks, and so do period boundaries, so a commit and a step
+can fall in one cycle.
+
+======================================================  ==============================================
+Case                                                    Outcome
+======================================================  ==============================================
+commit in the first cycle of a filtered assertion       the assertion loads P and Q with the
+                                                        ``BRAKE_CAP`` and ``EN`` active before the
+                                                        commit, and from the next cycle the commit
+                                                        acts as on any brake in force (an ``EN`` that
+                                                        it sets puts the brake in force from then)
+ramp step and a cycle in force at once                  no step is taken, and P and Q take the lower
+                                                        of their values before the step and the
+                                                        programmed caps
+commit and a ramp step in one cycle                     the step uses the ``BRAKE_RAMP`` active before
+                                                        the commit, the next period counts with the
+                                                        new ``PERIOD``, and a lowered ``BRAKE_CAP``
+                                                        field lowers the stepped cap one cycle later
+commit's lowering and a step in one cycle               the present cap takes the lower of the
+(``TICK_CYCLES`` of 1)                                  stepped value and the new field
+commit that clears ``EN`` during a brake                the ramp starts in the cycle after the commit
+commit that clears ``EN`` during a ramp                 the ramp runs to its end, and the line cannot
+                                                        put the brake in force until ``EN`` is set
+THERMTRIP during a brake or ramp                        the lower ratio cap wins, and the trip's duty
+                                                        of 0 wins or ties with a Q of 0. The ramp runs
+                                                        on and ends under the trip, which holds every
+                                                        core until reset
+PROCHOT and brake caps tied                             both cause bits are set and residency slots 1
+                                                        and 9 both count, and each source releases on
+                                                        its own while the other keeps its cap
+======================================================  ==============================================
 
 Temperature sensors
 ~~~~~~~~~~~~~~~~~~~
@@ -575,6 +796,8 @@ Path                                               Output                      D
 ``prochot_n_i`` change                             every core's core_clk_en    W + 6   W + 8
 ``vrhot_n_i[z]`` change                            plane z cores' ratio        W + 5   W + 8
 ``vrhot_n_i[z]`` change                            plane z cores' enable       W + 6   W + 8
+``pwrbrk_n_i`` fall with ``BRAKE_CTRL.EN`` set     every core's m_clk_ratio    W + 5   W + 8
+``pwrbrk_n_i`` fall with ``BRAKE_CTRL.EN`` set     every core's core_clk_en    W + 6   W + 8
 ``sensor_toggle`` with a code crossing T1          prochot_n_oe                6       8
 ``sensor_toggle`` with a code crossing TRIP        thermtrip_n                 6       8
 ``sensor_toggle`` with a code crossing T0/T1       affected cores' ratio       8       10
@@ -595,6 +818,14 @@ commit cycle of a threshold that trips             thermtrip_n                 4
 commit cycle of a threshold that trips             every core's enable low     7       7
 commit cycle that sets ``DROOP_EN`` in a droop     that core's core_skip       3       3
 commit cycle that sets ``DROOP_EN`` below HEAVY    that core's ratio           5       5
+commit cycle of ``EN`` that puts the brake in      every core's m_clk_ratio    4       4
+force, or of a lower ``BRAKE_CAP.RATIO``
+commit cycle of ``EN`` that puts the brake in      every core's core_clk_en    5       5
+force, or of a lower ``BRAKE_CAP.DUTY``
+commit cycle of a ``BRAKE_FILTER`` width that      every core's m_clk_ratio    5       5
+asserts the brake with ``EN`` set
+commit cycle of a ``BRAKE_FILTER`` width that      every core's core_clk_en    6       6
+asserts the brake with ``EN`` set
 =================================================  ==========================  ======  =====
 
 The commit rows are exact. A commit loads every active copy at edge 1, and
@@ -622,6 +853,14 @@ each unit reads its fields from there:
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
+* ``BRAKE_CTRL.EN`` and ``BRAKE_CAP`` act on the brake's present caps in
+  the cycle after the commit, and the resolver takes the new caps at edge
+  2, as it takes a committed source cap. The rows apply while the brake is
+  in force or ramping, and a lower cap is a field value below both its
+  previous value and the present cap. ``BRAKE_FILTER`` acts on the filter
+  count in the cycle after the commit, so a width that the count already
+  meets changes the filtered state at edge 2, and the cores follow one
+  cycle later than a committed cap, as for ``PIN_CTRL``.
 
 The bounds are for a cap taking effect. A release raises the target, so it
 follows the raise rule. With a rise of at least HYST, the new ratio shows
@@ -937,9 +1176,10 @@ microseconds spanning the sustained loop's run at ``INTERVAL_TICKS`` 1,000
 pulled its integrator to the throttled sum, and the loop reported about F
 for the next interval with an error near 0.
 
-The throttle events are heavy droop, PROCHOT, VRHOT, thermal and
-THERMTRIP, the sources of Sources and caps other than the power cap, the
-software caps and the ceiling. A core's own cap is the lowest of its power
+The throttle events are heavy droop, PROCHOT, VRHOT, thermal, THERMTRIP
+and the power brake, in force or ramping, the sources of Sources and caps
+other than the power cap, the software caps and the ceiling. A core's own
+cap is the lowest of its power
 cap (255 while the power source is not active), its ``SW_CAP`` ratio and the
 ratio of accepted point 15. Each core keeps an event hold bit h, registered
 with ``m_clk_ratio`` and 0 after reset:
@@ -1051,8 +1291,10 @@ duty cap holds every core like any other PROCHOT assertion, so the first
 runs see U of 0 until every core has caught up. While an event lasts, Lr
 holds, so d also takes in a fall of the long average that a workload step
 causes during the event, and the sustained loop answers such a step with
-the unheld share of its integral gain until the event ends. The later power
-brake joins the events as one more chip-scope source.
+the unheld share of its integral gain until the event ends. The power
+brake holds every core as PROCHOT does, and through its ramp a core stays
+held while the brake's ratio cap is below its own cap or the brake's duty
+cap below its ``SW_CAP`` duty.
 
 Headroom limit
 ~~~~~~~~~~~~~~
@@ -1274,15 +1516,16 @@ boundaries at which commits come, and it can be set at every shorter tick.
 Telemetry
 ~~~~~~~~~
 
-Residency counters count cycles. Core n has nine 48-bit counters: slot k from
-0 to 7 counts the cycles in which cause bit k of the core is set, and slot 8
-the cycles in which none is. They count while ``RESIDENCY_EN`` is set and
+Residency counters count cycles. Core n has ten 48-bit counters: slot k from
+0 to 7 counts the cycles in which cause bit k of the core is set, slot 8
+the cycles in which none of the nine bits is, and slot 9 the cycles in
+which the brake's bit 8 is set. They count while ``RESIDENCY_EN`` is set and
 clear only on reset.
 
 * A read of slot k's low word (``0x4000 + 128n + 8k``) returns bits 31 to 0
   and latches bits 47 to 32 for the next read of any high word (offset +4).
   The value is exact for one cycle of the access and never lower than a value
-  returned by an earlier read of the same counter. Slots 9 to 15 read 0.
+  returned by an earlier read of the same counter. Slots 10 to 15 read 0.
 * Events are logged in a 64-entry ring. Entry e is read at ``0x8000 + 16e``:
   +0 the low and +4 the high word of the microsecond count when the entry was
   written, +8 the event code in bits 7 to 0 and the index in bits 23 to 16, and
@@ -1296,7 +1539,7 @@ clear only on reset.
   bit 8, whether the ring has wrapped.
 * Window reads insert wait states and complete within 8 cycles.
 * One high-word latch serves every high-word read. A high-word read before any
-  low-word read returns 0, and slots 9 to 15 leave the latch unchanged.
+  low-word read returns 0, and slots 10 to 15 leave the latch unchanged.
 * ``LOG_EN`` gates the capture of events. Events already pending are still
   written after it clears. A source that fires in the cycle its pending event
   is written counts as dropped. Each source dropped in a cycle adds one to
@@ -1324,6 +1567,9 @@ Code    Event                 Index
 0x04    PROCHOT drive off     0
 0x05    VRHOT assert          plane
 0x06    VRHOT release         plane
+0x07    brake assert          0
+0x08    brake release         0
+0x09    brake ramp end        0
 0x10    zone warm             zone
 0x11    zone cool             zone
 0x12    chip hot on           0

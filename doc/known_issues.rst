@@ -12,7 +12,12 @@ None.
 Missing features
 ----------------
 
-None. Every unit of the architecture is in the build.
+The power brake (``pwrbrk_n_i``) is specified in the interface
+specification and the design notes, and is not yet built. The RTL, the
+testbench, the C header and the test lists have none of it, so ``ID``
+still reads revision 1 and the brake registers answer ``pslverr``. Its
+tests are planned in the test plan, and design review rows DR-51 to DR-55
+name them. Every other unit is in the build.
 
 Missed targets
 --------------

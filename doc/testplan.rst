@@ -566,6 +566,132 @@ it takes the looser of the old and the new configuration. Every core's ratio
 must be at or below the lowest cap in force. The monitor checks ratios only,
 so duty caps are checked by the scoreboard alone.
 
+Power brake
+-----------
+
+The brake is specified and not yet built, so every test below is planned
+and none is in a list yet. The tests take their expected values from the
+reference model, which follows the interface specification's Power brake
+rules cycle by cycle: the filter, the present caps P and Q, the period
+count, every core's catch-up bit and the gate's pipeline. A platform model
+drives ``pwrbrk_n_i`` at a random phase of ``clk``.
+
+Unless a test says otherwise, the loops and the allocator are off, the V-F
+table has point i at VID 0x40 + 8i and ratio 16 + 15i, every core's demand
+reaches ratio 255, ``BRAKE_CAP`` is 8 with a duty of 16, ``BRAKE_RAMP`` has
+``PERIOD`` 1, ``STEP`` 32 and ``DUTY_STEP`` 4, and ``RESOLVE_CTRL`` keeps
+``DWELL`` 425 and ``HYST`` 1. Every test runs on both builds, and the
+scoreboard compares every core's ratio, enable, skip and cause vector with
+the model in every cycle.
+
+=========================  ==================================================  ========================================
+Test                       Stimulus                                            Rules and evidence
+=========================  ==================================================  ========================================
+``brake_latency``          line falls with ``ASSERT_WIDTH`` 1, 1,000 and       every core's ratio at W + 5 and enable
+                           65,535, each once alone and once during a register  at W + 6, and at most 2 + W + 6 (W + 8),
+                           write, a commit, a DVFS raise, a DVFS lowering and  printed on ``MEASURE`` lines
+                           an allocator run (allocator on for that case)
+``brake_filter_pulses``    low pulses of ``ASSERT_WIDTH`` - 1 and + 1 cycles   a short pulse changes no
+                           and, during a brake, high pulses of                 ``HW_STATE.BRAKE``, cap, status bit or
+                           ``DEASSERT_WIDTH`` - 1 and + 1, at widths of 2, 4   event, and a long one does
+                           and 1,000
+``brake_ramp_steps``       release after a brake of 20 ticks, with ``PERIOD``  the cycle and the values of every step
+                           1 and 7, ``STEP`` 0, 32 and 100, and ``DUTY_STEP``  and of the ramp's end, against the
+                           0 and 40; ``PERIOD`` 1,023 at ``TICK_CYCLES`` 16    model's P and Q,
+                           with ``STEP`` 128; ``PERIOD`` 1 at ``TICK_CYCLES``  ``HW_STATE.BRAKE_RAMP``, and the step
+                           1                                                   count of each case
+``brake_ramp_reassert``    line falls again in the cycle of the first, a       caps back to the lower of P and
+                           middle and the last step, and one cycle either      ``BRAKE_CAP`` within W + 8, never a
+                           side of each, with a ``BRAKE_CAP`` raised by a      raise, and a new ramp with a new count
+                           commit before one of them                           after the next release
+``brake_enable``           a commit that clears ``EN`` during a brake, line    the ramp starts in the cycle after the
+                           pulses during the ramp that follows, then a commit  commit and runs to its end, the pulses
+                           that sets ``EN`` with the line low                  change nothing, and the cores are capped
+                                                                               4 cycles after the last commit
+``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4           no step while any core counts a dwell,
+                                                                               and every rise of a core's ratio at most
+                                                                               ``STEP`` + ``HYST`` - 1
+``brake_release_lowered``  brake of 1 ms with ``DVFS_HOLD`` 1, so every plane  every plane lowered before the release,
+                           lowers to point 0, then release with ``STEP`` 2,    and the largest rise of any core's
+                           ``PERIOD`` 1 and a regulator slew of 12 cycles a    applied ratio in one cycle at most
+                           VID step                                            ``STEP`` + ``HYST`` - 1 (2), below the
+                                                                               larger of ``STEP`` and one point's span
+                                                                               (15)
+``brake_ramp_fault``       the same release with plane 0's regulator holding   the ramp ends with plane 0 in its fault
+                           its acknowledge low until the raise times out,      state, the other planes meet the step
+                           then ``STATUS.VR_TIMEOUT`` cleared after the        bound, and plane 0's rise after the
+                           ramp's end                                          clear follows the model
+``brake_dvfs``             line falls while a plane raises, while a lowering   W + 8 on every core, the rail check in
+                           request is up, and in the cycle of a table commit;  every cycle, and no step while a plane
+                           a second table commit during the ramp               that the ramp needs is raising
+``brake_droop``            heavy droops (margin below ``HEAVY``) on four       the lower of the droop and brake caps
+                           cores during the brake and during the ramp          wins, ``core_skip`` follows the droop
+                                                                               alone, and the ramp ends
+``brake_sources``          PROCHOT_N and a thermal cap of zone 0 during the    the lowest cap wins, tied caps set both
+                           brake, with caps below, equal to and above P, and   cause bits and count in both residency
+                           each source released first once                     slots, and the ramp runs under the other
+                                                                               source
+``brake_thermtrip``        two sensors above ``TRIP`` during a brake, and      enable low on every core, the lower
+                           once during a ramp, with a Q of 0 in one case       ratio cap wins, the duty tie sets both
+                                                                               cause bits, and the ramp ends under the
+                                                                               trip
+``brake_commit``           commits that raise and that lower each brake field  P and Q never rise but by a step, a
+                           (``EN``, both widths, ``RATIO``, ``DUTY``,          lower cap reaches the ratio 4 cycles and
+                           ``PERIOD``, ``STEP``, ``DUTY_STEP``) during a       the enable 5 cycles after the commit, a
+                           brake and during the ramp, a commit of other        commit of other registers leaves the
+                           registers during the ramp, and a commit in the      ramp alone, and the requests that meet
+                           cycle of a step                                     follow the specification
+``brake_lock``             pin group locked, then writes with every strobe     every write answers ``pslverr`` and
+                           pattern to the four brake registers                 changes no shadow, and the writes before
+                                                                               the lock land
+``brake_reset``            reset in mid-brake and in mid-ramp, the line held   boot ratio on every core until the brake
+                           low through reset, an APB write to ``BRAKE_CAP``    applies at W + 5 and W + 6 after the
+                           in the first cycle after reset and a read of        first edge with ``rst_n`` high, assert
+                           ``BRAKE_CTRL`` after it                             event and ``STATUS.BRAKE``, the access
+                                                                               completing as specified
+``brake_telemetry``        brakes and ramps with ``RESIDENCY_EN`` set and      residency slot 9 against the model's
+                           cleared, and events left pending to drop            count of cause bit 8, slot 8 as before,
+                                                                               and events 0x07, 0x08 and 0x09 with
+                                                                               index 0, their order and drops
+=========================  ==================================================  ========================================
+
+The brake's tests under load run the closed loop of ``pwr_sustained_settle``
+(sustained and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4,
+``TICK_CYCLES`` 425) under 1.6 times the sustained demand, as the hold tests
+do, with ``BRAKE_CAP`` at the ratio of accepted point 0 with a duty of 16,
+``PERIOD`` 1, ``STEP`` 64 and ``DUTY_STEP`` 8. The ramp then takes 4 steps and
+adds about 8 ticks to the event, so the event stays within the 12 ticks that
+the hold tests allow for settling within 50 intervals.
+
+* ``pwr_hold_brake`` brakes for three ticks centred on a tick at which the
+  sustained loop runs, at ``INTERVAL_TICKS`` 1 and 1,000. The budget of the
+  first run whose tick comes after the ramp's end must be within 2% of C of
+  the budget of the last run whose tick came before the assertion. At
+  ``INTERVAL_TICKS`` 1, ``PWR_LONG`` must be within 2% of ``PL_SUSTAINED``
+  at every interval from at most 50 intervals after the ramp's end, and at
+  1,000 at every tick from 64 to 200 ticks after it, for the reason given
+  under Hold during throttle events.
+* ``pwr_brake_load`` enables every loop and the allocator and brakes for 20
+  ticks. Besides the two rules above at ``INTERVAL_TICKS`` 1, ``PWR_SHORT``
+  must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
+  end.
+
+``chip_random`` and ``chip_random_estimator`` gain the platform model: long
+brakes, pulses one cycle either side of the widths, and random commits of
+the four brake registers. Their ``SUMMARY`` lines count brake assertions,
+ramps, steps, closed gates at a boundary and assertions during a ramp, and a
+run of 80,000 cycles needs at least three assertions, two ramps that end and
+one assertion during a ramp.
+
+The bound monitor gains the brake. From the ports and the committed
+configuration, ``pwrbrk_n_i`` low for more than ``ASSERT_WIDTH`` plus 8
+cycles with ``EN`` set puts every core at or below ``BRAKE_CAP.RATIO``, the
+looser of the old and the new values around a commit. A new proof,
+``kpu_resolve_brake`` with the resolver at two planes of one core, shows
+that a core's ratio is at or below P of two cycles before in every cycle
+that follows three cycles in force, and that P and Q rise only at a period
+boundary with the gate open.
+
 Design review findings
 ----------------------
 
