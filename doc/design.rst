@@ -636,7 +636,8 @@ pin             a third ``kpu_sync`` (reset to 1) and ``kpu_filter`` with
 resolver        ``kpu_resolve_brake``, one per chip, with the present caps
                 P and Q, the state (idle, in force, ramp), the period
                 count, the gate's reduction over the planes and its
-                hold-off count; a fifth shared cap in stage 0, a gate bit
+                hold-off count; a fifth shared cap in stage 0, a flag per
+                plane for other events below the brake's caps, a gate bit
                 per slice beside h, and a 9-bit cause vector
 register        ``BRAKE_CTRL``, ``BRAKE_FILTER``, ``BRAKE_CAP`` and
                 ``BRAKE_RAMP`` in the pin group, a lowered flag per
@@ -686,7 +687,8 @@ Ramp gate
 
 The slice already forms the hold rule's catch-up term beside the ceiling
 compare. The gate bit is that term, registered with ``m_clk_ratio``, with
-no event term and no feedback. The reduction follows the plane need:
+no event term of the hold and no feedback. The reduction follows the plane
+need:
 
 =======================  ====================  ====================
 Register                 Small build           Large build
@@ -700,22 +702,44 @@ AND of the planes        c + 2                 c + 3
 A step changes P and Q at the end of its boundary's cycle b, and the first
 gate bit formed from the new targets is that of b + 3. Its AND reaches the
 ramp at b + 5 (small) or b + 6 (large). A 3-bit count loaded at every
-change of P or Q holds the gate closed for the 4 or 5 cycles between, which
-only matters at ticks shorter than that.
+change of P or Q holds the gate closed for the 4 or 5 cycles between. A
+commit's lowering changes P one cycle after its tick, so the count only
+matters at ticks shorter than 6 (small) or 7 (large) cycles.
 
-A closed gate at a boundary skips the step to the next boundary rather than
-holding it until the gate opens. Steps then stay on the grid of ticks that
-``PERIOD`` sets, two steps are never closer than ``PERIOD`` whatever the
-gate does, and the reference model needs the gate only in boundary cycles.
-The cost is at most one period for each boundary at which a core is still
-catching up. A dwell longer than the period, or a slow regulator, therefore
-stretches the ramp to whole periods.
+The catch-up term alone lets a core that another event holds below P count
+as caught up, so the ramp would run to its end under PROCHOT and the
+event's release would land it at once. Stage 0 therefore also registers,
+per plane, the lowest ratio and duty caps of PROCHOT, VRHOT and thermal
+alone, a node of its lowest-of tree. Stage 1 compares them with the brake's
+caps of stage 0 and registers one flag per plane beside T, and every slice
+of the plane clears its gate bit while the flag is set. The flag comes from
+the caps behind T, so it shares the gate's pipeline and needs no hold-off
+of its own. THERMTRIP holds every core until reset and would stall the ramp
+for good, so it stays out of the compare, and so does the droop cap, which
+is per core.
+
+The gate is judged at every tick of the ramp, and a tick with the gate
+closed returns the period count to 0. Judging the gate only at boundaries
+would keep the steps on the grid of ``PERIOD``, but cores that caught up
+just before a boundary would take the next step at once, so two rises could
+land a few hundred cycles apart whatever ``PERIOD`` asked. A step therefore
+comes at least ``PERIOD`` - 1 ticks after the cores caught up with the
+previous one. A
+ramp whose cores catch up within a tick keeps one step per period, and
+otherwise each step takes its catch-up time and then a period, less at most
+a tick. The reference model needs the gate at every tick of the ramp.
 
 Counting a faulted plane as caught up keeps the ramp from stalling, but its
-cores then stay at the fault's ceiling while their D follows the ramp, and
-the raise after software clears ``STATUS.VR_TIMEOUT`` lands the whole
-difference in one step. Holding the ramp for such a plane would stall every
-other plane until software acts, so we keep the specified behaviour.
+cores then stay at the fault's ceiling while their D follows the ramp.
+``STATUS.VR_TIMEOUT`` is shared by every plane, so one clear ends every
+plane's fault at once and each raises to its need in one handshake. Holding
+the ramp for such a plane would stall every other plane until software
+acts, and ramping a plane out of its fault state would change the
+sequencer for a case that software can handle. The interface specification
+therefore gives software an order (Power brake, Regulator faults during a
+brake), which caps the faulted planes' cores at their ceiling with
+``SW_CAP`` before the clear and then raises ``SW_CAP`` by at most ``STEP``
+per commit.
 
 Telemetry and status
 ~~~~~~~~~~~~~~~~~~~~

@@ -25,8 +25,10 @@ first RTL of the rule, and changed the rule in the same way.
 
 DR-51 to DR-55 come from the review of the power brake's plan, before its
 specification was written, and DR-53 is the case of DR-37 with the brake
-itself. The brake is not yet built, so the tests that cover them are
-planned (test plan, Power brake).
+itself. BR-01 to BR-11 come from the review of the brake's specification,
+which worked it through cycle by cycle on both builds. The brake is not yet
+built, so the tests that cover these rows are planned (test plan, Power
+brake).
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -568,3 +570,132 @@ listed as failing in the known issues list is named there as well.
        could clear BRAKE_CTRL.EN and commit.
      - The brake registers join the pin group (LOCK bit 1).
      - ``brake_lock`` (planned)
+   * - BR-01
+     - high
+     - Large build at reset values, so the PROCHOT and brake caps are both
+       ratio 8 and duty 16, and PWRBRK_N and PROCHOT_N fall together. T
+       held every core at 8 and 16, so every catch-up bit was set and the
+       ramp reached P 255 and Q 32 in 31 periods with no core moving.
+       PROCHOT_N's release then took every core from duty 16 to 32 in one
+       cycle after the dwell, and each plane raised in one handshake, at
+       whose acknowledge its cores went from ratio 8 to 200 (8 to 100 when
+       the release came with P at 100).
+     - The catch-up bit is also clear while the lowest ratio cap of the
+       plane's active PROCHOT, VRHOT and thermal sources is below P, or
+       the lowest of their duty caps below Q, taken from the caps behind T
+       (interface specification, Ramp gate). The ramp waits while such a
+       source holds the cores, and its release lifts them no higher than
+       P.
+     - ``brake_sources`` (planned)
+   * - BR-02
+     - high
+     - Large build, a brake longer than DVFS_HOLD with the regulators in
+       over-current protection. Every lowering timed out, so every plane
+       was in its fault state near ratio 8 and counted as caught up, and
+       the ramp reached 255 with every core at 8. One clear of
+       STATUS.VR_TIMEOUT, which all planes share, ended every fault, and
+       each plane raised straight to its need, taking its cores from 8 to
+       their full ratio within the spread of the regulators' settle times.
+     - No hardware change. A faulted plane counts as caught up so that the
+       ramp never stalls, and its return from the fault state is left to
+       software. After a brake, software clears STATUS.VR_TIMEOUT only once
+       the SW_CAP of the faulted planes' cores is at their plane's ceiling,
+       and then raises SW_CAP by at most STEP per commit (interface
+       specification, Regulator faults during a brake). A clear without
+       this procedure raises each faulted plane in one handshake, as after
+       any fault, which the known issues list records.
+     - ``brake_fault_recovery`` (planned)
+   * - BR-03
+     - medium
+     - Plane 2's m_vr_ack stays high after a completed raise, and the
+       next step lifts its cores' D above the ceiling. Voltage sequencing
+       faulted the plane after DVFS_TIMEOUT ticks, so the ramp went on,
+       while Hold during throttle events said the raise waited without
+       limit, so the ramp would stall with every core at P.
+     - Fixed in Hold during throttle events, which now gives the limit of
+       Waits for a low acknowledge. After DVFS_TIMEOUT ticks the plane
+       enters its fault state and counts as caught up.
+     - ``brake_ramp_fault`` (planned)
+   * - BR-04
+     - medium
+     - Core 5's m_clk_ack never rises after reset, outside the clock
+       generator's contract. Plane 0 stays in its boot wait, which has no
+       limit while the regulator acknowledge is low, with its ceiling at
+       the boot ratio and able to rise. After a brake the first step sets P
+       to 16, plane 0's cores stay at 8, and the gate stays closed until
+       reset, holding every core at 16.
+     - No change to the brake. The boot wait's wait for settled cores is
+       outside the brake, and a generator that never acknowledges breaks
+       its contract. Ramp gate states the case, and the known issues list
+       records it.
+     - ``brake_clock_stuck`` (planned)
+   * - BR-05
+     - medium
+     - Large build, TICK_CYCLES 425, PERIOD 10, DWELL 1,
+       STEP 8, planes lowered during the brake and a regulator that
+       settles in 4,100 cycles. The gate was judged only at boundaries, so
+       the cores caught up with one step at about b + 4,116 and took the
+       next at b + 4,253, a rise of 16 within 137 cycles against a period
+       of 4,250.
+     - The gate is judged at every tick of the ramp, and a tick at which it
+       is closed returns the period count to 0. A step comes after
+       PERIOD ticks in a row with the gate open, so at least
+       PERIOD - 1 ticks after the cores caught up with the previous
+       one.
+     - ``brake_ramp_spacing`` (planned)
+   * - BR-06
+     - medium
+     - PERIOD 1, INTERVAL_TICKS 1, P 248 and STEP 8. At one tick
+       the step ends the ramp and a commit lowers BRAKE_CAP.RATIO from
+       8 to 4. The lowering applied one cycle later to an idle brake, so it
+       could either set P to 4 and brake every core with the line high, or
+       be dropped. One commit that clears EN and lowers a field while P
+       and Q are 255 and 32 met the same two readings.
+     - A lowering that would apply, with the brake not in force, in a cycle
+       in which P and Q are 255 and 32 is dropped, and the new field acts
+       at the next assertion (Present caps, and a row of Brake requests
+       that meet).
+     - ``brake_commit`` (planned)
+   * - BR-07
+     - low
+     - TICK_CYCLES 425 and 5 ticks counted. A commit at tick X lowers
+       PERIOD from 10 to 2, which Field rules met at X + 1 and Release
+       ramp at the next tick, X + 425.
+     - Field rules name PERIOD beside DVFS_HOLD as a limit judged
+       only at ticks, so the boundary is the first tick after the commit,
+       if the gate is open there.
+     - ``brake_commit`` (planned)
+   * - BR-08
+     - low
+     - Power brake gave the bound from pwrbrk_n_i "in every
+       configuration", but with EN clear the line changes nothing, and
+       with BRAKE_CAP at 255 and 32 nothing is cut.
+     - The bound holds with EN set and a cap below the core's target,
+       in every other configuration.
+     - ``brake_latency``, ``brake_enable`` (planned)
+   * - BR-09
+     - low
+     - The EN rows of Latency bounds applied while the brake was in
+       force or ramping, but a commit that sets EN with the filtered
+       state asserted usually finds the brake idle, so their 4 and 5 cycles
+       were not stated for that case.
+     - The EN rows apply whenever the filtered state is asserted, and
+       the cap rows while the brake is in force or ramping.
+     - ``brake_enable`` (planned)
+   * - BR-10
+     - low
+     - A commit's lowering at tick X changes P at the end of X + 1, so the
+       P-stable term closes the gate through X + 5 (small) or X + 6
+       (large). At TICK_CYCLES 5 on the small build the term alone
+       closes the tick at X + 5, while Ramp gate said it acts only below 5.
+     - The term acts at TICK_CYCLES below 6 (small) or 7 (large).
+     - ``brake_commit`` (planned)
+   * - BR-11
+     - low
+     - HYST 100 and STEP 8. The cores stay at 8 while P steps to
+       104, because T stays within the hysteresis. A commit then sets
+       HYST to 1, and DWELL + 1 cycles later every core goes from 8
+       to 104, against a bound of 8 with the new value.
+     - The rise bound takes the largest HYST active since the previous
+       step.
+     - ``brake_ramp_dwell`` (planned)

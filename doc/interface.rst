@@ -365,7 +365,7 @@ Field rules
 * Every count that meets a programmed limit compares with greater-or-equal and
   saturates. A commit that lowers a limit applies to the count in progress, so
   the event fires in the next cycle.
-* ``DVFS_HOLD`` is the exception. The hold counts ticks and is judged only at
+* ``DVFS_HOLD`` is one exception. The hold counts ticks and is judged only at
   a tick, on the need sampled at that tick, and a commit comes at an interval
   boundary, which is itself a tick. The tick of the commit is judged with the
   old hold. A lowered hold is met at the first later tick at which the count,
@@ -373,6 +373,11 @@ Field rules
   the ticks already counted starts the lowering at the first tick after the
   commit, and the lowering latencies of Voltage sequencing count from that
   tick.
+* ``BRAKE_RAMP.PERIOD`` is the other. The ramp's count is also judged only
+  at a tick, and the tick of a commit with the old period. A commit that
+  lowers ``PERIOD`` to the count or below therefore gives a period boundary
+  at the first tick after the commit, if the ramp gate is open there
+  (Power brake, Release ramp).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -563,8 +568,9 @@ brake on.
   cycle in which the filtered state is asserted and ``BRAKE_CTRL.EN`` is
   set. ``EN`` is set at reset, with caps of the boot ratio and half duty,
   so a brake that comes before firmware has run throttles the cores.
-* The bound from ``pwrbrk_n_i`` to every core is 2 + W + 6 cycles (Latency
-  bounds) in every configuration. It holds during register writes, commits,
+* With ``EN`` set and a brake cap below the core's target, the bound from
+  ``pwrbrk_n_i`` to every core is 2 + W + 6 cycles (Latency bounds) in
+  every other configuration. It holds during register writes, commits,
   DVFS transitions and allocator runs, none of which the path passes
   through.
 
@@ -587,6 +593,10 @@ raises them.
   alone, so a commit made for other registers during a ramp does not brake
   the chip again.
 * While the brake is idle, ``BRAKE_CAP`` acts only at the next assertion.
+  A lowered field that would apply, with the brake not in force, in a cycle
+  in which P and Q are 255 and 32 is dropped, whether the brake is idle
+  then or its ramp ends in that cycle. P and Q stay at 255 and 32, and the
+  new field acts at the next assertion.
 
 Release ramp
 ^^^^^^^^^^^^
@@ -596,17 +606,20 @@ commit clears ``EN``), the caps stay where they are and a ramp raises them
 to their maxima in steps.
 
 * The ramp counts ticks from the first cycle in which the brake is no
-  longer in force, a tick in that cycle included. Every
-  ``BRAKE_RAMP.PERIOD``-th tick (1 to 1,023, 0 acting as 1) is a period
-  boundary, and the count restarts at each boundary. A commit that lowers
-  ``PERIOD`` to the count or below makes the next tick a boundary.
-* At a boundary at which the ramp gate is open, P rises by ``STEP`` and Q
-  by ``DUTY_STEP``, a step of 0 taken as 1, saturating at 255 and 32. The
-  step uses the fields active in the boundary's cycle and changes P and Q at
-  the end of that cycle.
-* At a boundary at which the gate is closed, no step is taken and the ramp
-  waits for the next boundary. With a steady ``PERIOD``, two steps are
-  therefore always a whole number of periods apart.
+  longer in force, a tick in that cycle included. The ramp gate (below) is
+  judged at every tick of the ramp. A tick at which the gate is closed
+  returns the count to 0, and a tick at which it is open adds one.
+* A tick at which the gate is open and the count, that tick included,
+  reaches ``BRAKE_RAMP.PERIOD`` (1 to 1,023, 0 acting as 1) is a period
+  boundary, and the count returns to 0 there. A commit that lowers
+  ``PERIOD`` acts as Field rules give.
+* At a boundary, P rises by ``STEP`` and Q by ``DUTY_STEP``, a step of 0
+  taken as 1, saturating at 255 and 32. The step uses the fields active in
+  the boundary's cycle and changes P and Q at the end of that cycle.
+* A step is therefore taken at the ``PERIOD``-th tick in a row with the gate
+  open, counted from the previous step or the start of the ramp. Two steps
+  are at least ``PERIOD`` ticks apart, and a step comes at least
+  ``PERIOD`` - 1 ticks after the cycle in which the gate last opened.
 * The brake becomes idle, and the ramp ends, at the end of the cycle in
   which P reaches 255 and Q reaches 32. A brake whose caps are 255 and 32
   when it stops being in force becomes idle at once.
@@ -648,40 +661,83 @@ with the previous one.
   raise rule uses in cycle c. The ceiling cannot rise when it is at or above
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
+* The bit is also clear while the lowest ratio cap of the active PROCHOT,
+  VRHOT and thermal sources of the core's plane is below P, or the lowest
+  of their duty caps is below Q. These caps, P and Q are taken from the
+  caps that formed T and TD of cycle c - 1. THERMTRIP and the droop cap
+  are not part of this compare.
 * The gate of cycle k is open when every core's catch-up bit of cycle k - 2
   (small build) or k - 3 (large build) is set, and P and Q have held the
   same values in every cycle from k - 4 to k (small) or k - 5 to k (large).
-  The second term keeps a boundary that comes soon after a step from being
-  judged on bits formed before the step reached the targets. It only acts
-  at ``TICK_CYCLES`` below 5 (small) or 6 (large).
+  The second term keeps a tick that comes soon after a change of P or Q
+  from being judged on bits formed before the change reached the targets.
+  It only acts at ``TICK_CYCLES`` below 6 (small) or 7 (large).
 
 A core whose ceiling cannot rise counts as caught up, so the ramp never
-waits on a plane at the top of the table or in its fault state. It does wait
-while any core counts a dwell and while any plane raises its voltage, and
-each wait of a raise for the regulator is limited by ``DVFS_TIMEOUT``
-(Voltage sequencing).
+waits on a plane at the top of the table or in its fault state. It does
+wait while any core counts a dwell, while any plane raises its voltage, and
+while PROCHOT, VRHOT or a thermal cap holds a plane below P or Q. Each wait
+of a raise for the regulator is limited by ``DVFS_TIMEOUT`` (Voltage
+sequencing). A wait on another source lasts until that source releases or
+no longer holds the plane below P and Q, and because P and Q do not rise
+meanwhile, its release lifts the cores no higher than P. A VRHOT or thermal
+cap of one plane therefore keeps the cores of every plane at P, and the
+brake's hold on the loops in place, until it releases.
+
+A plane in its boot wait can still raise its ceiling, so its cores do not
+count as caught up once D is above the boot ratio. The boot wait has no
+limit while the regulator acknowledge is low and a core of the plane is not
+settled. A clock generator that never acknowledges is outside its contract
+(Interface contracts), and it keeps the gate closed and P and Q where they
+are until reset.
 
 While no other source raises a core's target and its plane is not in its
 fault state, every rise of the core's applied ratio during the ramp is at
-most ``STEP + HYST - 1``, and every rise of its duty at most ``DUTY_STEP``
-(each step of 0 taken as 1). The cores of a plane in its fault state stay at
-its ceiling while their D follows the ramp. Once software clears
-``STATUS.VR_TIMEOUT``, the plane's next raise lifts them to the lower of D
-and the new ceiling at once, as after any fault.
+most ``STEP + H - 1``, and every rise of its duty at most ``DUTY_STEP``
+(each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
+since the previous step, counted from the cycle of the catch-up bits that
+opened the gate for it, because a commit that lowers ``HYST`` while the
+cores sit within the old hysteresis below P lifts them by nearly the old
+value at once.
 
-The catch-up bit is the hold rule's catch-up test (Hold during throttle
-events), on the same values of the same cycles, and both are formed by the
-same logic. They differ in three ways:
+The catch-up bit starts from the hold rule's catch-up test (Hold during
+throttle events), on the same values of the same cycles, and both are
+formed by the same logic. They differ in four ways:
 
 * The hold bit h is also set while an event holds the core, and stays set
   until the core has caught up. The brake holds every core while it is
   active, so h stays set through the ramp, and the gate uses the catch-up
-  test without the event term.
+  test without the hold's event term.
 * The gate is the AND of every core's bit, reduced per plane in the stages
   of the plane need (Cause vector) and then over the planes in one more
   stage. The hold bit stays per core.
-* The gate is used only at period boundaries, and it is closed after a
+* The gate bit also takes the compare of other events with P and Q, per
+  plane. The hold bit compares the events with the core's own cap.
+* The gate is used only at ticks of the ramp, and it is closed after a
   change of P or Q for the depth of its pipeline.
+
+Regulator faults during a brake
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A plane in its fault state counts as caught up, so the ramp never stalls on
+it. The ramp runs to its end while the cores of that plane stay at the
+fault's ceiling and their D follows P. The hardware does not ramp a plane
+out of its fault state. ``STATUS.VR_TIMEOUT`` is one bit for every plane,
+so its clear ends the fault of every faulted plane at once, and each of
+them raises to its need VID in one handshake, lifting its cores to the
+lower of D and the new ceiling, as after any fault.
+
+The return of such planes is therefore left to software. After a brake
+during which planes faulted, software must:
+
+* lower the ``SW_CAP`` ratio of every core of a faulted plane to that
+  plane's ceiling (``PLANE_STATE``) or below, and commit;
+* clear ``STATUS.VR_TIMEOUT`` only once that commit has loaded;
+* then raise those ``SW_CAP`` ratios by at most ``STEP`` per commit until
+  they are back at their former values.
+
+A plane whose cores are capped at its ceiling needs no raise when it leaves
+its fault state, and each later raise then follows one step of the cores.
 
 Other units
 ^^^^^^^^^^^
@@ -737,7 +793,11 @@ ramp step and a cycle in force at once                  no step is taken, and P 
 commit and a ramp step in one cycle                     the step uses the ``BRAKE_RAMP`` active before
                                                         the commit, the next period counts with the
                                                         new ``PERIOD``, and a lowered ``BRAKE_CAP``
-                                                        field lowers the stepped cap one cycle later
+                                                        field lowers the stepped cap one cycle later,
+                                                        unless the step ended the ramp
+commit that lowers ``BRAKE_CAP`` in the cycle of the    the brake becomes idle, P and Q stay at 255
+step that ends the ramp, or that clears ``EN`` and      and 32, and the new field acts at the next
+lowers it while P and Q are 255 and 32                  assertion
 commit's lowering and a step in one cycle               the present cap takes the lower of the
 (``TICK_CYCLES`` of 1)                                  stepped value and the new field
 commit that clears ``EN`` during a brake                the ramp starts in the cycle after the commit
@@ -749,7 +809,10 @@ THERMTRIP during a brake or ramp                        the lower ratio cap wins
                                                         core until reset
 PROCHOT and brake caps tied                             both cause bits are set and residency slots 1
                                                         and 9 both count, and each source releases on
-                                                        its own while the other keeps its cap
+                                                        its own while the other keeps its cap. A ramp
+                                                        under PROCHOT takes one step and then waits
+                                                        for PROCHOT's release, which lifts the cores
+                                                        by that step
 ======================================================  ==============================================
 
 Temperature sensors
@@ -855,9 +918,10 @@ each unit reads its fields from there:
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
 * ``BRAKE_CTRL.EN`` and ``BRAKE_CAP`` act on the brake's present caps in
   the cycle after the commit, and the resolver takes the new caps at edge
-  2, as it takes a committed source cap. The rows apply while the brake is
-  in force or ramping, and a lower cap is a field value below both its
-  previous value and the present cap. ``BRAKE_FILTER`` acts on the filter
+  2, as it takes a committed source cap. The ``EN`` rows apply whenever
+  the filtered state is asserted, and the cap rows while the brake is in
+  force or ramping. A lower cap is a field value below both its previous
+  value and the present cap. ``BRAKE_FILTER`` acts on the filter
   count in the cycle after the commit, so a width that the count already
   meets changes the filtered state at edge 2, and the cores follow one
   cycle later than a committed cap, as for ``PIN_CTRL``.

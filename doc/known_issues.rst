@@ -17,7 +17,7 @@ specification and the design notes, and is not yet built. The RTL, the
 testbench, the C header and the test lists have none of it, so ``ID``
 still reads revision 1 and the brake registers answer ``pslverr``. Its
 tests are planned in the test plan, and design review rows DR-51 to DR-55
-name them. Every other unit is in the build.
+and BR-01 to BR-11 name them. Every other unit is in the build.
 
 Missed targets
 --------------
@@ -245,3 +245,15 @@ Weaknesses
   9.3% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 (both builds)
   before the loop settles again (``pwr_burst_quiet``), because the short
   average falls by 1/a of the way and the power error turns positive.
+* After a brake during which planes entered their fault state, a clear of
+  ``STATUS.VR_TIMEOUT`` that does not follow the recovery order of the
+  interface specification (Power brake, Regulator faults during a brake)
+  raises each faulted plane in one handshake, as after any fault. The bit
+  is shared, so every faulted plane lifts its cores from the fault's
+  ceiling to the ramp's end within the spread of the regulators' settle
+  times (design review BR-02).
+* A core whose clock acknowledge never rises, outside the clock
+  generator's contract, keeps its plane in the boot wait, which has no
+  limit while the regulator acknowledge is low. During a brake's ramp the
+  plane's ceiling can still rise, so the gate stays closed and every core
+  stays at the present caps until reset (design review BR-04).

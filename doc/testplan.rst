@@ -589,8 +589,10 @@ Test                       Stimulus                                            R
 =========================  ==================================================  ========================================
 ``brake_latency``          line falls with ``ASSERT_WIDTH`` 1, 1,000 and       every core's ratio at W + 5 and enable
                            65,535, each once alone and once during a register  at W + 6, and at most 2 + W + 6 (W + 8),
-                           write, a commit, a DVFS raise, a DVFS lowering and  printed on ``MEASURE`` lines
-                           an allocator run (allocator on for that case)
+                           write, a commit, a DVFS raise, a DVFS lowering and  printed on ``MEASURE`` lines, and no
+                           an allocator run (allocator on for that case), and  core changes with ``EN`` clear or with
+                           once with ``EN`` clear and once with ``BRAKE_CAP``  caps of 255 and 32
+                           at 255 and 32
 ``brake_filter_pulses``    low pulses of ``ASSERT_WIDTH`` - 1 and + 1 cycles   a short pulse changes no
                            and, during a brake, high pulses of                 ``HW_STATE.BRAKE``, cap, status bit or
                            ``DEASSERT_WIDTH`` - 1 and + 1, at widths of 2, 4   event, and a long one does
@@ -605,12 +607,15 @@ Test                       Stimulus                                            R
                            side of each, with a ``BRAKE_CAP`` raised by a      raise, and a new ramp with a new count
                            commit before one of them                           after the next release
 ``brake_enable``           a commit that clears ``EN`` during a brake, line    the ramp starts in the cycle after the
-                           pulses during the ramp that follows, then a commit  commit and runs to its end, the pulses
-                           that sets ``EN`` with the line low                  change nothing, and the cores are capped
-                                                                               4 cycles after the last commit
-``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4           no step while any core counts a dwell,
-                                                                               and every rise of a core's ratio at most
-                                                                               ``STEP`` + ``HYST`` - 1
+                           pulses during the ramp that follows, then, once     commit and runs to its end, the pulses
+                           the ramp has ended, a commit that sets ``EN`` with  change nothing, and the cores are capped
+                           the line low                                        4 cycles (enable 5 cycles) after the
+                                                                               last commit
+``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while any core counts a dwell,
+                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    and every rise of a core's ratio at most
+                           then a commit that sets ``HYST`` to 1               ``STEP`` + H - 1, with H the largest
+                                                                               ``HYST`` active since the previous step
+                                                                               (96 against 107 in the second case)
 ``brake_release_lowered``  brake of 1 ms with ``DVFS_HOLD`` 1, so every plane  every plane lowered before the release,
                            lowers to point 0, then release with ``STEP`` 2,    and the largest rise of any core's
                            ``PERIOD`` 1 and a regulator slew of 12 cycles a    applied ratio in one cycle at most
@@ -620,17 +625,37 @@ Test                       Stimulus                                            R
 ``brake_ramp_fault``       the same release with plane 0's regulator holding   the ramp ends with plane 0 in its fault
                            its acknowledge low until the raise times out,      state, the other planes meet the step
                            then ``STATUS.VR_TIMEOUT`` cleared after the        bound, and plane 0's rise after the
-                           ramp's end                                          clear follows the model
+                           ramp's end; once more with plane 1's acknowledge    clear follows the model; plane 1 faults
+                           held high after a completed raise of the ramp       after ``DVFS_TIMEOUT`` ticks and the
+                                                                               ramp goes on
+``brake_fault_recovery``   brake of 1 ms with ``DVFS_HOLD`` 1 while every      the ramp ends with every plane in its
+                           regulator holds its acknowledge low, so that every  fault state; with the recovery order
+                           lowering times out, with the regulators answering   every rise of a core's applied ratio is
+                           again after the ramp's end; then the recovery       at most ``STEP`` + ``HYST`` - 1, and
+                           order of Regulator faults during a brake, and in a  with the clear alone each plane raises
+                           second run a clear of ``STATUS.VR_TIMEOUT`` alone   in one handshake, as the model gives
+``brake_ramp_spacing``     ``TICK_CYCLES`` 425, ``PERIOD`` 10, ``DWELL`` 1     every step at the model's tick and at
+                           and 425, ``STEP`` 8, a V-F table whose point i has  least 9 ticks after the gate last
+                           ratio 8 + 16i, every plane lowered during the       opened, and no two rises of one core's
+                           brake, and a regulator that settles in 4,100        applied ratio closer than 3,825 cycles
+                           cycles
+``brake_clock_stuck``      core 5's ``m_clk_ack`` held low from reset,         plane 0 stays in its boot wait, P stops
+                           outside the clock generator's contract, and a       after the first step with
+                           brake of 20 ticks                                   ``HW_STATE.BRAKE_RAMP`` set, and every
+                                                                               core follows the model (a known
+                                                                               weakness)
 ``brake_dvfs``             line falls while a plane raises, while a lowering   W + 8 on every core, the rail check in
                            request is up, and in the cycle of a table commit;  every cycle, and no step while a plane
                            a second table commit during the ramp               that the ramp needs is raising
 ``brake_droop``            heavy droops (margin below ``HEAVY``) on four       the lower of the droop and brake caps
                            cores during the brake and during the ramp          wins, ``core_skip`` follows the droop
                                                                                alone, and the ramp ends
-``brake_sources``          PROCHOT_N and a thermal cap of zone 0 during the    the lowest cap wins, tied caps set both
-                           brake, with caps below, equal to and above P, and   cause bits and count in both residency
-                           each source released first once                     slots, and the ramp runs under the other
-                                                                               source
+``brake_sources``          PWRBRK_N and PROCHOT_N falling together with        the lowest cap wins, tied caps set both
+                           ``CAP_PROCHOT`` equal to ``BRAKE_CAP``; PROCHOT_N,  cause bits and count in both residency
+                           VRHOT_N on plane 1 and a thermal cap of zone 0      slots, no step while another source
+                           during the brake and in mid-ramp, with caps below,  holds a plane below P or Q, and its
+                           equal to and above P, and each source released      release lifts no core above P
+                           first once
 ``brake_thermtrip``        two sensors above ``TRIP`` during a brake, and      enable low on every core, the lower
                            once during a ramp, with a Q of 0 in one case       ratio cap wins, the duty tie sets both
                                                                                cause bits, and the ramp ends under the
@@ -639,8 +664,13 @@ Test                       Stimulus                                            R
                            (``EN``, both widths, ``RATIO``, ``DUTY``,          lower cap reaches the ratio 4 cycles and
                            ``PERIOD``, ``STEP``, ``DUTY_STEP``) during a       the enable 5 cycles after the commit, a
                            brake and during the ramp, a commit of other        commit of other registers leaves the
-                           registers during the ramp, and a commit in the      ramp alone, and the requests that meet
-                           cycle of a step                                     follow the specification
+                           registers during the ramp, a commit in the cycle    ramp alone, a lowered ``PERIOD`` steps
+                           of a step, a lowering of ``RATIO`` at the step      at the first tick after the commit, the
+                           that ends the ramp, a commit that clears ``EN``     gate's hold-off after a lowering is that
+                           and lowers ``RATIO`` while P and Q are 255 and 32,  of the model, and the requests that meet
+                           ``PERIOD`` lowered from 10 to 2 with 5 ticks        follow the specification
+                           counted, and lowerings during the ramp at
+                           ``TICK_CYCLES`` 5 and 6
 ``brake_lock``             pin group locked, then writes with every strobe     every write answers ``pslverr`` and
                            pattern to the four brake registers                 changes no shadow, and the writes before
                                                                                the lock land
@@ -679,9 +709,9 @@ the hold tests allow for settling within 50 intervals.
 ``chip_random`` and ``chip_random_estimator`` gain the platform model: long
 brakes, pulses one cycle either side of the widths, and random commits of
 the four brake registers. Their ``SUMMARY`` lines count brake assertions,
-ramps, steps, closed gates at a boundary and assertions during a ramp, and a
-run of 80,000 cycles needs at least three assertions, two ramps that end and
-one assertion during a ramp.
+ramps, steps, ticks of a ramp with the gate closed and assertions during a
+ramp, and a run of 80,000 cycles needs at least three assertions, two ramps
+that end and one assertion during a ramp.
 
 The bound monitor gains the brake. From the ports and the committed
 configuration, ``pwrbrk_n_i`` low for more than ``ASSERT_WIDTH`` plus 8
