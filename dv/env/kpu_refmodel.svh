@@ -16,6 +16,7 @@ typedef struct {
   logic                         irq;
   logic                         prochot_n_i;
   logic                         prochot_n_oe;
+  logic                         pwrbrk_n_i;
   logic                         thermtrip_n;
   logic [KPU_MAX_PLANES-1:0]    vrhot_n_i;
   logic [KPU_MAX_SENSORS*10-1:0] sensor_code;
@@ -118,7 +119,7 @@ class kpu_refmodel;
   bit [31:0] wmask[bit [15:0]];
   bit        pending;
   bit        status_commit;
-  bit [15:0] irq_en;
+  bit [16:0] irq_en;
   int unsigned commits;
 
   // DECODED ACTIVE FIELDS
@@ -424,6 +425,10 @@ class kpu_refmodel;
     add_reg(REG_PROCHOT_FILTER, 32'hFFFF_FFFF, {16'd4, 16'd4});
     add_reg(REG_VRHOT_FILTER, 32'hFFFF_FFFF, {16'd4, 16'd4});
     add_reg(REG_PROCHOT_SETTLE, 32'h0000_FFFF, 32'd64);
+    add_reg(REG_BRAKE_CTRL, 32'h0000_0001, 32'h1);
+    add_reg(REG_BRAKE_FILTER, 32'hFFFF_FFFF, {16'd4, 16'd4});
+    add_reg(REG_BRAKE_CAP, 32'h0000_3FFF, {18'd0, 6'd16, 8'd8});
+    add_reg(REG_BRAKE_RAMP, 32'h3FFF_03FF, {2'd0, 6'd2, 8'd8, 6'd0, 10'd10});
     add_reg(REG_THERM_CTRL, 32'h0000_0003, 32'h1);
     add_reg(REG_THERM_T0, 32'h03FF_03FF, {16'd8, 16'd380});
     add_reg(REG_THERM_T1, 32'h03FF_03FF, {16'd8, 16'd400});
@@ -749,7 +754,7 @@ class kpu_refmodel;
   endfunction
 
   function bit commit_observable();
-    return irq_en == 16'h0001 && !status_commit;
+    return irq_en == 17'h00001 && !status_commit;
   endfunction
 
   // STEP
@@ -1094,7 +1099,7 @@ class kpu_refmodel;
       data = s.pwdata;
       mask = strobe_mask(s.pstrb);
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
-      if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[15:0]) | (data[15:0] & mask[15:0]);
+      if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[16:0]) | (data[16:0] & mask[16:0]);
     end
     // The table check takes the cycle after a commit, so an accepted point 0
     // reaches the THERMTRIP cap one cycle after a committed cap.

@@ -15,6 +15,10 @@ localparam bit [15:0] REG_PIN_CTRL       = 16'h0100;
 localparam bit [15:0] REG_PROCHOT_FILTER = 16'h0104;
 localparam bit [15:0] REG_VRHOT_FILTER   = 16'h0108;
 localparam bit [15:0] REG_PROCHOT_SETTLE = 16'h010C;
+localparam bit [15:0] REG_BRAKE_CTRL     = 16'h0110;
+localparam bit [15:0] REG_BRAKE_FILTER   = 16'h0114;
+localparam bit [15:0] REG_BRAKE_CAP      = 16'h0118;
+localparam bit [15:0] REG_BRAKE_RAMP     = 16'h011C;
 localparam bit [15:0] REG_THERM_CTRL     = 16'h0200;
 localparam bit [15:0] REG_THERM_T0       = 16'h0204;
 localparam bit [15:0] REG_THERM_T1       = 16'h0208;
@@ -81,6 +85,11 @@ localparam int STS_VR_TIMEOUT    = 12;
 localparam int STS_VF_REJECT     = 13;
 localparam int STS_EVENT_DROP    = 14;
 localparam int STS_PROCHOT_DRIVE = 15;
+localparam int STS_BRAKE         = 16;
+
+// HW_STATE BITS
+localparam int HW_BRAKE      = 5;
+localparam int HW_BRAKE_RAMP = 6;
 
 // LOCK GROUPS
 localparam int LOCK_NONE      = -1;
@@ -288,22 +297,27 @@ class kpu_regmodel;
     vrhot_en = 32'(((1 << num_planes) - 1) & 8'hFF) << 8;
     droop_words = (num_cores + 31) / 32;
 
-    add("ID", -1, REG_ID, ACC_RO, LOCK_NONE, 32'h4B50_0001, 32'hFFFF_FFFF);
+    add("ID", -1, REG_ID, ACC_RO, LOCK_NONE, 32'h4B50_0002, 32'hFFFF_FFFF);
     add("BUILD", -1, REG_BUILD, ACC_RO, LOCK_NONE, build_id, 32'hFFFF_FFFF);
     add("COMMIT", -1, REG_COMMIT, ACC_W1S, LOCK_NONE, 32'h0, 32'h0000_0001);
     add("LOCK", -1, REG_LOCK, ACC_W1S, LOCK_NONE, 32'h0, 32'h0000_00FF);
-    add("STATUS", -1, REG_STATUS, ACC_W1C, LOCK_NONE, 32'h0, 32'h0000_FFFF);
-    add("IRQ_EN", -1, REG_IRQ_EN, ACC_RW, LOCK_NONE, 32'h0, 32'h0000_FFFF);
+    add("STATUS", -1, REG_STATUS, ACC_W1C, LOCK_NONE, 32'h0, 32'h0001_FFFF);
+    add("IRQ_EN", -1, REG_IRQ_EN, ACC_RW, LOCK_NONE, 32'h0, 32'h0001_FFFF);
     add("TIMEBASE", -1, REG_TIMEBASE, ACC_RWS, LOCK_TIMEBASE, {6'd0, 10'd1, 6'd0, 10'd425},
         32'h03FF_03FF);
     add("USEC_LO", -1, REG_USEC_LO, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
     add("USEC_HI", -1, REG_USEC_HI, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
-    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0, 32'h00FF_FF1F, 1'b1);
+    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0, 32'h00FF_FF7F, 1'b1);
 
     add("PIN_CTRL", -1, REG_PIN_CTRL, ACC_RWS, LOCK_PIN, vrhot_en | 32'h1, vrhot_en | 32'h7);
     add("PROCHOT_FILTER", -1, REG_PROCHOT_FILTER, ACC_RWS, LOCK_PIN, 32'h0004_0004, 32'hFFFF_FFFF);
     add("VRHOT_FILTER", -1, REG_VRHOT_FILTER, ACC_RWS, LOCK_PIN, 32'h0004_0004, 32'hFFFF_FFFF);
     add("PROCHOT_SETTLE", -1, REG_PROCHOT_SETTLE, ACC_RWS, LOCK_PIN, 32'd64, 32'h0000_FFFF);
+    add("BRAKE_CTRL", -1, REG_BRAKE_CTRL, ACC_RWS, LOCK_PIN, 32'h1, 32'h0000_0001);
+    add("BRAKE_FILTER", -1, REG_BRAKE_FILTER, ACC_RWS, LOCK_PIN, 32'h0004_0004, 32'hFFFF_FFFF);
+    add("BRAKE_CAP", -1, REG_BRAKE_CAP, ACC_RWS, LOCK_PIN, {18'd0, 6'd16, 8'd8}, 32'h0000_3FFF);
+    add("BRAKE_RAMP", -1, REG_BRAKE_RAMP, ACC_RWS, LOCK_PIN, {2'd0, 6'd2, 8'd8, 6'd0, 10'd10},
+        32'h3FFF_03FF);
 
     add("THERM_CTRL", -1, REG_THERM_CTRL, ACC_RWS, LOCK_SENSOR, 32'h1, 32'h0000_0003);
     add("THERM_T0", -1, REG_THERM_T0, ACC_RWS, LOCK_SENSOR, {6'd0, 10'd8, 6'd0, 10'd380},

@@ -56,6 +56,7 @@
     s.irq = irq;
     s.prochot_n_i = prochot_n_i;
     s.prochot_n_oe = prochot_n_oe;
+    s.pwrbrk_n_i = pwrbrk_n_i;
     s.thermtrip_n = thermtrip_n;
     s.vrhot_n_i = '1;
     s.vrhot_n_i[NUM_PLANES-1:0] = vrhot_n_i;

@@ -4,6 +4,7 @@
 ../env/kpu_apb_if.sv
 ../env/kpu_tb_pkg.sv
 ../plant/kpu_prochot_model.sv
+../plant/kpu_pwrbrk_model.sv
 ../plant/kpu_sensor_model.sv
 ../plant/kpu_vr_model.sv
 ../plant/kpu_clkgen_model.sv

@@ -40,6 +40,7 @@ module tb_reset;
   logic [15:0] paddr = '0;
 
   wire                      prochot_n_i = 1'b1;
+  wire                      pwrbrk_n_i = 1'b1;
   wire [NUM_PLANES-1:0]     m_vr_ack = '0;
   wire [NUM_PLANES-1:0]     vrhot_n_i = '1;
   wire [NUM_SENSORS*10-1:0] sensor_code = '0;
@@ -86,6 +87,7 @@ module tb_reset;
       .irq          (irq),
       .prochot_n_i  (prochot_n_i),
       .prochot_n_oe (prochot_n_oe),
+      .pwrbrk_n_i   (pwrbrk_n_i),
       .thermtrip_n  (thermtrip_n),
       .m_vr_vid     (m_vr_vid),
       .m_vr_req     (m_vr_req),

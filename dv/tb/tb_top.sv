@@ -30,6 +30,7 @@ module tb_top;
   wire                      irq;
   wire                      prochot_n_i;
   wire                      prochot_n_oe;
+  wire                      pwrbrk_n_i;
   wire                      thermtrip_n;
   wire [NUM_PLANES*8-1:0]   m_vr_vid;
   wire [NUM_PLANES-1:0]     m_vr_req;
@@ -70,6 +71,7 @@ module tb_top;
       .irq          (irq),
       .prochot_n_i  (prochot_n_i),
       .prochot_n_oe (prochot_n_oe),
+      .pwrbrk_n_i   (pwrbrk_n_i),
       .thermtrip_n  (thermtrip_n),
       .m_vr_vid     (m_vr_vid),
       .m_vr_req     (m_vr_req),
@@ -90,6 +92,11 @@ module tb_top;
       .clk   (clk),
       .dut_oe(prochot_n_oe),
       .line_n(prochot_n_i)
+  );
+
+  kpu_pwrbrk_model u_pwrbrk (
+      .clk   (clk),
+      .line_n(pwrbrk_n_i)
   );
 
   kpu_sensor_model #(
@@ -201,7 +208,7 @@ module tb_top;
   string test_name;
   bit dispatch_armed = 1'b0;
   int dispatch_done = 0;
-  bit [6:0] dispatch_found = '0;
+  bit [7:0] dispatch_found = '0;
 
 `define KPU_TB_GROUP(index, dispatch_task) \
   initial begin \
@@ -237,7 +244,7 @@ module tb_top;
     do_reset(8);
     dispatch_armed = 1'b1;
 
-    wait (dispatch_done == 7);
+    wait (dispatch_done == 8);
     if (dispatch_found == '0) tb_fail($sformatf("unknown test %s", test_name));
     else if (!$onehot(dispatch_found)) tb_fail($sformatf("test %s is in two groups", test_name));
 
@@ -246,8 +253,18 @@ module tb_top;
     $finish;
   end
 
-  // The chip group comes last, so that its processes leave the random seeds
-  // of the other groups' processes as they were.
+  // The chip group comes after the others, and the brake group after it, so
+  // that each new process leaves the random seeds of the older ones as they were.
 `include "test_chip.svh"
+
+`include "test_brake.svh"
+
+  initial begin
+    bit found;
+    @(posedge clk iff dispatch_armed);
+    dispatch_brake(test_name, found);
+    dispatch_found[7] = found;
+    dispatch_done++;
+  end
 
 endmodule

@@ -30,6 +30,12 @@ int kpu_hdr_offset(const char *name, int index)
     if (SAME("PROCHOT_FILTER")) return KPU_REG_PROCHOT_FILTER;
     if (SAME("VRHOT_FILTER")) return KPU_REG_VRHOT_FILTER;
     if (SAME("PROCHOT_SETTLE")) return KPU_REG_PROCHOT_SETTLE;
+#ifdef KPU_REG_BRAKE_CTRL
+    if (SAME("BRAKE_CTRL")) return KPU_REG_BRAKE_CTRL;
+    if (SAME("BRAKE_FILTER")) return KPU_REG_BRAKE_FILTER;
+    if (SAME("BRAKE_CAP")) return KPU_REG_BRAKE_CAP;
+    if (SAME("BRAKE_RAMP")) return KPU_REG_BRAKE_RAMP;
+#endif
     if (SAME("THERM_CTRL")) return KPU_REG_THERM_CTRL;
     if (SAME("THERM_T0")) return KPU_REG_THERM_T0;
     if (SAME("THERM_T1")) return KPU_REG_THERM_T1;
@@ -95,6 +101,12 @@ long long kpu_hdr_reset(const char *name, int index, int num_cores, int num_plan
     if (SAME("PROCHOT_FILTER")) return KPU_PROCHOT_FILTER_RESET;
     if (SAME("VRHOT_FILTER")) return KPU_VRHOT_FILTER_RESET;
     if (SAME("PROCHOT_SETTLE")) return KPU_PROCHOT_SETTLE_RESET;
+#ifdef KPU_BRAKE_CTRL_RESET
+    if (SAME("BRAKE_CTRL")) return KPU_BRAKE_CTRL_RESET;
+    if (SAME("BRAKE_FILTER")) return KPU_BRAKE_FILTER_RESET;
+    if (SAME("BRAKE_CAP")) return KPU_BRAKE_CAP_RESET;
+    if (SAME("BRAKE_RAMP")) return KPU_BRAKE_RAMP_RESET;
+#endif
     if (SAME("THERM_CTRL")) return KPU_THERM_CTRL_RESET;
     if (SAME("THERM_T0")) return KPU_THERM_T0_RESET;
     if (SAME("THERM_T1")) return KPU_THERM_T1_RESET;
