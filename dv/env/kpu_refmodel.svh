@@ -165,6 +165,31 @@ class kpu_refmodel;
   int blank_count;
   bit oe;
 
+  // POWER BRAKE
+  bit brake_en;
+  int brake_assert_w, brake_deassert_w;
+  int brake_cap_ratio, brake_cap_duty;
+  int ramp_period, ramp_step, ramp_duty_step;
+  int gate_lag;                 // cycles from the catch-up bits to the gate
+  bit b_sync1, b_sync2, b_filt;
+  int b_count;
+  int present_ratio, present_duty;  // P and Q
+  bit brake_busy;               // in force or ramping
+  bit brake_in_force;           // in the last cycle stepped
+  bit brake_ramp;               // HW_STATE.BRAKE_RAMP
+  int ramp_count;
+  bit lower_ratio_due, lower_duty_due;
+  bit sts_brake;
+  bit gate_hist[8];             // every core caught up, newest first
+  int present_hist[8];          // P and Q of each cycle, newest first
+  bit gate_now;                 // gate of the last cycle stepped
+  bit held_below[];             // per plane, another event below P or Q, formed with T
+  int gate_pipe1[], gate_pipe2[];
+  // Brake happenings of the last cycle stepped, as bits: 0 assert, 1 release,
+  // 2 ramp end, 3 ramp step, 4 tick with the gate closed
+  int brake_happened;
+  int unsigned brake_asserts, brake_releases, ramp_ends, ramp_steps, gate_closed_ticks;
+
   // VRHOT_N
   bit v_sync1[], v_sync2[], v_filt[];
   int v_count[];
@@ -302,6 +327,10 @@ class kpu_refmodel;
     trim = new[num_sensors];
     sw_ratio = new[num_cores];
     sw_duty = new[num_cores];
+    held_below = new[num_planes];
+    gate_pipe1 = new[num_cores];
+    gate_pipe2 = new[num_cores];
+    gate_lag = 2;
     v_sync1 = new[num_planes];
     v_sync2 = new[num_planes];
     v_filt = new[num_planes];
@@ -497,6 +526,17 @@ class kpu_refmodel;
     vrhot_assert_w = at_least_one(r[15:0]);
     vrhot_deassert_w = at_least_one(r[31:16]);
     settle = active[REG_PROCHOT_SETTLE][15:0];
+    brake_en = active[REG_BRAKE_CTRL][0];
+    r = active[REG_BRAKE_FILTER];
+    brake_assert_w = at_least_one(r[15:0]);
+    brake_deassert_w = at_least_one(r[31:16]);
+    r = active[REG_BRAKE_CAP];
+    brake_cap_ratio = r[7:0];
+    brake_cap_duty = duty_clamp(r[13:8]);
+    r = active[REG_BRAKE_RAMP];
+    ramp_period = at_least_one(r[9:0]);
+    ramp_step = at_least_one(r[23:16]);
+    ramp_duty_step = at_least_one(r[29:24]);
     r = active[REG_THERM_CTRL];
     trip_en = r[0];
     loss_trip_en = r[1];
@@ -686,6 +726,7 @@ class kpu_refmodel;
     pcap_unsure_to = 0;
     sts_vr_timeout = 1'b0;
     sts_vf_reject = 1'b0;
+    reset_brake();
 
     for (int z = 0; z < num_planes; z++) begin
       pl_state[z] = DV_BOOT_WAIT;
@@ -774,8 +815,10 @@ class kpu_refmodel;
     int top_seen, top_next;
     bit fault_main[KPU_MAX_PLANES], fault_alt[KPU_MAX_PLANES];
     int usable_total, unheld;
+    bit caught_up;
 
     step_no++;
+    brake_happened = 0;
     if (s.rst_n !== 1'b1) begin
       reset_state();
       return;
@@ -787,6 +830,9 @@ class kpu_refmodel;
     if (apb_write_done(s) && {s.paddr[15:2], 2'b00} == REG_STATUS && s.pstrb[1]) begin
       if (s.pwdata[12]) sts_vr_timeout = 1'b0;
       if (s.pwdata[13]) sts_vf_reject = 1'b0;
+    end
+    if (apb_write_done(s) && {s.paddr[15:2], 2'b00} == REG_STATUS && s.pstrb[2]) begin
+      if (s.pwdata[16]) sts_brake = 1'b0;
     end
 
     power_cap_step(s);
@@ -850,6 +896,9 @@ class kpu_refmodel;
     end
     usable_total = 0;
     unheld = 0;
+    caught_up = 1'b1;
+
+    brake_step(tick);
 
     // RESOLVER
     for (int z = 0; z < num_planes; z++) extra_ceilings(z);
@@ -882,6 +931,8 @@ class kpu_refmodel;
         end
         usable_total += hold[c] ? pend[7:0] : seen;
         if (!hold_window[c]) unheld++;
+        if (!(gate_pipe2[c] && (seen == d_out[c] || seen >= top_seen || fault_main[z])))
+          caught_up = 1'b0;
       end
 
       d_out[c] = d_ratio[c];
@@ -906,6 +957,8 @@ class kpu_refmodel;
                  (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255)) && t_duty[c] <= d_duty[c];
         hold_pipe2[c] = hold_pipe1[c];
         hold_pipe1[c] = hold_cap[c] | (level ? 256 : 0);
+        gate_pipe2[c] = gate_pipe1[c];
+        gate_pipe1[c] = level && !held_below[z];
       end
 
       // targets without and with the droop cap
@@ -927,6 +980,8 @@ class kpu_refmodel;
         event_ratio = min2(event_ratio, trip_ratio_q);
         event_duty = 0;
       end
+      event_ratio = min2(event_ratio, present_ratio);
+      event_duty = min2(event_duty, present_duty);
       tr = min2(sw_ratio[c], power_cap[c]);
       own = min2(tr, top_next);
       tr = min2(tr, event_ratio);
@@ -950,8 +1005,32 @@ class kpu_refmodel;
       if (power_cap[c] < 255 && power_cap[c] == tr) cause |= 8'h10;
       if (caps_target(sw_ratio[c], sw_duty[c], tr, td)) cause |= 8'h20;
       if (trip && caps_target(trip_ratio_q, 0, tr, td)) cause |= 8'h40;
+      if (brake_busy && caps_target(present_ratio, present_duty, tr, td)) cause |= 9'h100;
       t_cause[c] = cause;
     end
+
+    // Other events that hold a plane below P or Q close the gate, compared
+    // with the caps that formed this cycle's targets.
+    for (int z = 0; z < num_planes; z++) begin
+      int low_ratio, low_duty;
+      low_ratio = 255;
+      low_duty = 32;
+      if (ext) begin
+        low_ratio = min2(low_ratio, cap_prochot_ratio);
+        low_duty = min2(low_duty, cap_prochot_duty);
+      end
+      if (vr_active[z]) begin
+        low_ratio = min2(low_ratio, cap_vrhot_ratio);
+        low_duty = min2(low_duty, cap_vrhot_duty);
+      end
+      if (thermal[z]) begin
+        low_ratio = min2(low_ratio, cap_thermal_ratio);
+        low_duty = min2(low_duty, cap_thermal_duty);
+      end
+      held_below[z] = low_ratio < present_ratio || low_duty < present_duty;
+    end
+    for (int k = 7; k > 0; k--) gate_hist[k] = gate_hist[k-1];
+    gate_hist[0] = caught_up;
 
     hold_step(tick, usable_total, unheld);
 
@@ -1022,6 +1101,24 @@ class kpu_refmodel;
     oe = oe_next;
     p_sync2 = p_sync1;
     p_sync1 = s.prochot_n_i;
+
+    // PWRBRK_N FILTER
+    begin
+      bit was;
+      was = b_filt;
+      filter_step(!b_sync2, b_filt, b_count, brake_assert_w, brake_deassert_w);
+      if (b_filt && !was) begin
+        sts_brake = 1'b1;
+        brake_asserts++;
+        brake_happened |= 1;
+      end
+      if (!b_filt && was) begin
+        brake_releases++;
+        brake_happened |= 2;
+      end
+      b_sync2 = b_sync1;
+      b_sync1 = s.pwrbrk_n_i !== 1'b0;
+    end
 
     // VRHOT_N FILTERS
     for (int z = 0; z < num_planes; z++) begin
@@ -1105,8 +1202,13 @@ class kpu_refmodel;
     // reaches the THERMTRIP cap one cycle after a committed cap.
     trip_ratio_q = trip_ratio;
     if (commit_now) begin
+      int old_ratio, old_duty;
+      old_ratio = brake_cap_ratio;
+      old_duty = brake_cap_duty;
       active = shadow;
       decode_active(1'b0);
+      lower_ratio_due = brake_cap_ratio < old_ratio;
+      lower_duty_due = brake_cap_duty < old_duty;
       pending = 1'b0;
       status_commit = 1'b1;
       commits++;
@@ -1129,6 +1231,86 @@ class kpu_refmodel;
         shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
       end
     end
+  endfunction
+
+  // POWER BRAKE
+  function void reset_brake();
+    b_sync1 = 1'b1;
+    b_sync2 = 1'b1;
+    b_filt = 1'b0;
+    b_count = 0;
+    present_ratio = 255;
+    present_duty = 32;
+    brake_busy = 1'b0;
+    brake_in_force = 1'b0;
+    brake_ramp = 1'b0;
+    ramp_count = 0;
+    lower_ratio_due = 1'b0;
+    lower_duty_due = 1'b0;
+    sts_brake = 1'b0;
+    gate_now = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      gate_hist[k] = 1'b0;
+      present_hist[k] = 255 * 64 + 32;
+    end
+    for (int z = 0; z < num_planes; z++) held_below[z] = 1'b0;
+    for (int c = 0; c < num_cores; c++) begin
+      gate_pipe1[c] = 0;
+      gate_pipe2[c] = 0;
+    end
+    brake_happened = 0;
+  endfunction
+
+  // The gate of this cycle takes the catch-up bits of gate_lag cycles
+  // before, and P and Q unchanged from gate_lag + 2 cycles before.
+  function bit brake_gate();
+    if (!gate_hist[gate_lag-1]) return 1'b0;
+    for (int k = 1; k <= gate_lag + 2; k++) if (present_hist[k] != present_hist[0]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // P and Q of the next cycle, which the targets of this cycle already take.
+  function void brake_step(bit tick);
+    bit in_force;
+    for (int k = 7; k > 0; k--) present_hist[k] = present_hist[k-1];
+    present_hist[0] = present_ratio * 64 + present_duty;
+    in_force = b_filt && brake_en;
+    gate_now = brake_gate();
+
+    if (in_force) begin
+      present_ratio = min2(present_ratio, brake_cap_ratio);
+      present_duty = min2(present_duty, brake_cap_duty);
+      ramp_count = 0;
+    end else if (present_ratio < 255 || present_duty < 32) begin
+      if (tick && gate_now) begin
+        if (ramp_count + 1 >= ramp_period) begin
+          ramp_count = 0;
+          present_ratio = min2(255, present_ratio + ramp_step);
+          present_duty = min2(32, present_duty + ramp_duty_step);
+          ramp_steps++;
+          brake_happened |= 8;
+        end else begin
+          ramp_count++;
+        end
+      end else if (tick) begin
+        ramp_count = 0;
+        gate_closed_ticks++;
+        brake_happened |= 16;
+      end
+      // a commit's lowering of a BRAKE_CAP field during the ramp
+      if (lower_ratio_due) present_ratio = min2(present_ratio, brake_cap_ratio);
+      if (lower_duty_due) present_duty = min2(present_duty, brake_cap_duty);
+    end
+    lower_ratio_due = 1'b0;
+    lower_duty_due = 1'b0;
+
+    brake_ramp = !in_force && (present_ratio < 255 || present_duty < 32);
+    if (brake_busy && !in_force && !brake_ramp) begin
+      ramp_ends++;
+      brake_happened |= 4;
+    end
+    brake_busy = in_force || brake_ramp;
+    brake_in_force = in_force;
   endfunction
 
   static function bit caps_target(int cap_ratio, int cap_duty, int tr, int td);

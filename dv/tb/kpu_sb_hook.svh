@@ -38,6 +38,7 @@
     sb.model.droop_unit = DROOP_IN_BUILD;
     sb.model.dvfs_unit = DVFS_IN_BUILD;
     sb.model.need_lag = NEED_LAG;
+    sb.model.gate_lag = NEED_LAG - 1;
     if ($value$plusargs("DROOP_UNIT=%d", on)) sb.model.droop_unit = on != 0;
     if ($value$plusargs("DVFS_UNIT=%d", on)) sb.model.dvfs_unit = on != 0;
   end
