@@ -21,9 +21,10 @@ module kpu_top #(
     output wire        s_apb_pslverr,
     output wire        irq,
 
-    // PROCHOT_N and THERMTRIP_N pads
+    // PROCHOT_N, PWRBRK_N and THERMTRIP_N pads
     input  wire prochot_n_i,
     output wire prochot_n_oe,
+    input  wire pwrbrk_n_i,
     output wire thermtrip_n,
 
     // regulators, one per plane
@@ -66,6 +67,17 @@ module kpu_top #(
   wire [WIDTH_W-1:0] cfg_vrhot_assert_width;
   wire [WIDTH_W-1:0] cfg_vrhot_deassert_width;
   wire [WIDTH_W-1:0] cfg_prochot_settle;
+  wire [WIDTH_W-1:0] cfg_brake_assert_width;
+  wire [WIDTH_W-1:0] cfg_brake_deassert_width;
+
+  wire cfg_brake_en;
+  wire [RATIO_W-1:0] cfg_brake_ratio;
+  wire [DUTY_W-1:0] cfg_brake_duty;
+  wire brake_ratio_lowered;
+  wire brake_duty_lowered;
+  wire [RAMP_PERIOD_W-1:0] cfg_ramp_period;
+  wire [RATIO_W-1:0] cfg_ramp_step;
+  wire [DUTY_W-1:0] cfg_ramp_duty_step;
 
   wire cfg_trip_en;
   wire cfg_loss_trip_en;
@@ -137,6 +149,11 @@ module kpu_top #(
   wire evt_drive_off;
   wire [NUM_PLANES-1:0] evt_vrhot_assert;
   wire [NUM_PLANES-1:0] evt_vrhot_release;
+  wire brake;
+  wire brake_ramp;
+  wire evt_brake_assert;
+  wire evt_brake_release;
+  wire evt_brake_ramp_end;
 
   wire [NUM_PLANES-1:0] zone_warm;
   wire therm_hot;
@@ -219,6 +236,7 @@ module kpu_top #(
   assign sts_set[STS_VF_REJECT]     = evt_vf_reject;
   assign sts_set[STS_EVENT_DROP]    = evt_drop;
   assign sts_set[STS_PROCHOT_DRIVE] = evt_drive_on;
+  assign sts_set[STS_BRAKE]         = evt_brake_assert;
 
   // REGISTER UNIT
   kpu_reg #(
@@ -253,6 +271,16 @@ module kpu_top #(
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
+      .cfg_brake_en              (cfg_brake_en),
+      .cfg_brake_ratio           (cfg_brake_ratio),
+      .cfg_brake_duty            (cfg_brake_duty),
+      .brake_ratio_lowered       (brake_ratio_lowered),
+      .brake_duty_lowered        (brake_duty_lowered),
+      .cfg_ramp_period           (cfg_ramp_period),
+      .cfg_ramp_step             (cfg_ramp_step),
+      .cfg_ramp_duty_step        (cfg_ramp_duty_step),
       .cfg_trip_en               (cfg_trip_en),
       .cfg_loss_trip_en          (cfg_loss_trip_en),
       .cfg_t0                    (cfg_t0),
@@ -315,6 +343,8 @@ module kpu_top #(
       .hw_prochot_ext            (prochot_ext),
       .hw_prochot_drive          (prochot_drive),
       .hw_prochot_blank          (prochot_blank),
+      .hw_brake                  (brake),
+      .hw_brake_ramp             (brake_ramp),
       .hw_zone_warm              (zone_warm),
       .hw_vrhot                  (vrhot),
       .sensor_value              (sensor_value),
@@ -347,6 +377,7 @@ module kpu_top #(
       .rst_n                     (rst_n),
       .prochot_n_i               (prochot_n_i),
       .vrhot_n_i                 (vrhot_n_i),
+      .pwrbrk_n_i                (pwrbrk_n_i),
       .therm_hot                 (therm_hot),
       .cfg_prochot_in_en         (cfg_prochot_in_en),
       .cfg_prochot_out_en        (cfg_prochot_out_en),
@@ -357,17 +388,22 @@ module kpu_top #(
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
       .prochot_n_oe              (prochot_n_oe),
       .prochot_ext               (prochot_ext),
       .prochot_drive             (prochot_drive),
       .prochot_blank             (prochot_blank),
       .vrhot                     (vrhot),
+      .brake                     (brake),
       .evt_prochot_assert        (evt_prochot_assert),
       .evt_prochot_release       (evt_prochot_release),
       .evt_drive_on              (evt_drive_on),
       .evt_drive_off             (evt_drive_off),
       .evt_vrhot_assert          (evt_vrhot_assert),
-      .evt_vrhot_release         (evt_vrhot_release)
+      .evt_vrhot_release         (evt_vrhot_release),
+      .evt_brake_assert          (evt_brake_assert),
+      .evt_brake_release         (evt_brake_release)
   );
 
   // SENSOR UNIT
@@ -419,41 +455,52 @@ module kpu_top #(
       .NUM_CORES (NUM_CORES),
       .NUM_PLANES(NUM_PLANES)
   ) u_resolve (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .prochot_ext      (prochot_ext),
-      .vrhot            (vrhot),
-      .zone_warm        (zone_warm),
-      .therm_hot        (therm_hot),
-      .thermtrip        (thermtrip),
-      .droop_skip       (droop_skip),
-      .droop_heavy      (droop_heavy),
-      .power_ratio      (power_ratio),
-      .plane_ceiling    (plane_ceiling),
-      .plane_ceiling_top(plane_ceiling_top),
-      .plane_top_ratio  (plane_top_ratio),
-      .tick             (tick),
-      .m_clk_ack        (m_clk_ack),
-      .cfg_prochot_ratio(cfg_prochot_ratio),
-      .cfg_prochot_duty (cfg_prochot_duty),
-      .cfg_vrhot_ratio  (cfg_vrhot_ratio),
-      .cfg_vrhot_duty   (cfg_vrhot_duty),
-      .cfg_thermal_ratio(cfg_thermal_ratio),
-      .cfg_thermal_duty (cfg_thermal_duty),
-      .cfg_droop_ratio  (cfg_droop_ratio),
-      .cfg_trip_ratio   (floor_ratio),
-      .cfg_sw_ratio     (cfg_sw_ratio),
-      .cfg_sw_duty      (cfg_sw_duty),
-      .cfg_dwell        (cfg_dwell),
-      .cfg_hyst         (cfg_hyst),
-      .m_clk_ratio      (m_clk_ratio),
-      .core_duty        (core_duty),
-      .core_skip        (core_skip),
-      .core_cause       (core_cause),
-      .plane_need_ratio (plane_need_ratio),
-      .core_settled     (core_settled),
-      .usable_ratio     (usable_ratio),
-      .core_window      (core_window)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .prochot_ext        (prochot_ext),
+      .vrhot              (vrhot),
+      .zone_warm          (zone_warm),
+      .therm_hot          (therm_hot),
+      .thermtrip          (thermtrip),
+      .droop_skip         (droop_skip),
+      .droop_heavy        (droop_heavy),
+      .power_ratio        (power_ratio),
+      .plane_ceiling      (plane_ceiling),
+      .plane_ceiling_top  (plane_ceiling_top),
+      .plane_top_ratio    (plane_top_ratio),
+      .tick               (tick),
+      .brake              (brake),
+      .cfg_brake_en       (cfg_brake_en),
+      .cfg_brake_ratio    (cfg_brake_ratio),
+      .cfg_brake_duty     (cfg_brake_duty),
+      .brake_ratio_lowered(brake_ratio_lowered),
+      .brake_duty_lowered (brake_duty_lowered),
+      .cfg_ramp_period    (cfg_ramp_period),
+      .cfg_ramp_step      (cfg_ramp_step),
+      .cfg_ramp_duty_step (cfg_ramp_duty_step),
+      .brake_ramp         (brake_ramp),
+      .evt_brake_ramp_end (evt_brake_ramp_end),
+      .m_clk_ack          (m_clk_ack),
+      .cfg_prochot_ratio  (cfg_prochot_ratio),
+      .cfg_prochot_duty   (cfg_prochot_duty),
+      .cfg_vrhot_ratio    (cfg_vrhot_ratio),
+      .cfg_vrhot_duty     (cfg_vrhot_duty),
+      .cfg_thermal_ratio  (cfg_thermal_ratio),
+      .cfg_thermal_duty   (cfg_thermal_duty),
+      .cfg_droop_ratio    (cfg_droop_ratio),
+      .cfg_trip_ratio     (floor_ratio),
+      .cfg_sw_ratio       (cfg_sw_ratio),
+      .cfg_sw_duty        (cfg_sw_duty),
+      .cfg_dwell          (cfg_dwell),
+      .cfg_hyst           (cfg_hyst),
+      .m_clk_ratio        (m_clk_ratio),
+      .core_duty          (core_duty),
+      .core_skip          (core_skip),
+      .core_cause         (core_cause),
+      .plane_need_ratio   (plane_need_ratio),
+      .core_settled       (core_settled),
+      .usable_ratio       (usable_ratio),
+      .core_window        (core_window)
   );
 
   // DUTY-CYCLE MODULATORS
@@ -565,6 +612,9 @@ module kpu_top #(
       .evt_drive_off      (evt_drive_off),
       .evt_vrhot_assert   (evt_vrhot_assert),
       .evt_vrhot_release  (evt_vrhot_release),
+      .evt_brake_assert   (evt_brake_assert),
+      .evt_brake_release  (evt_brake_release),
+      .evt_brake_ramp_end (evt_brake_ramp_end),
       .evt_zone_warm      (evt_zone_warm),
       .evt_zone_cool      (evt_zone_cool),
       .evt_hot_on         (evt_hot_on),

@@ -7,7 +7,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set apb_inputs [get_ports {s_apb_psel s_apb_penable s_apb_pwrite \
   s_apb_paddr[*] s_apb_pwdata[*] s_apb_pstrb[*] s_apb_pprot[*]}]
 set sync_inputs [get_ports {rst_n droop_margin[*] activity[*] m_clk_ack[*]}]
-set async_inputs [get_ports {prochot_n_i vrhot_n_i[*] m_vr_ack[*] \
+set async_inputs [get_ports {prochot_n_i pwrbrk_n_i vrhot_n_i[*] m_vr_ack[*] \
   sensor_code[*] sensor_toggle[*]}]
 set apb_outputs [get_ports {s_apb_prdata[*] s_apb_pready s_apb_pslverr}]
 set core_outputs [get_ports {irq prochot_n_oe thermtrip_n m_vr_vid[*] \
@@ -36,8 +36,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
 set_load 2.0 [concat $apb_outputs $core_outputs]
 
 # ASYNCHRONOUS INPUTS
-# These pins change with no relation to clk. prochot_n_i, vrhot_n_i,
-# m_vr_ack and sensor_toggle reach only the first flop of a synchronizer.
+# These pins change with no relation to clk. prochot_n_i, pwrbrk_n_i,
+# vrhot_n_i, m_vr_ack and sensor_toggle reach only the first flop of a
+# synchronizer.
 # sensor_code is bundled data: it is held for at least six cycles after its
 # toggle and is captured on the synchronized edge, so it is stable when the
 # capture flop loads it.

@@ -34,14 +34,15 @@ localparam integer LEAK_POINTS = 64;
 localparam integer LEAK_W = 16;
 localparam integer LOG_DEPTH = 64;
 localparam integer LOCK_GROUPS = 8;
-localparam integer STATUS_W = 16;
+localparam integer STATUS_W = 17;
+localparam integer RAMP_PERIOD_W = 10;
 
 // FIXED VALUES
 localparam [RATIO_W-1:0] RATIO_MAX = 8'hFF;  // no cap
 localparam [DUTY_W-1:0] DUTY_FULL = 6'd32;
 localparam [RATIO_W-1:0] BOOT_RATIO = 8'd8;
 localparam [VID_W-1:0] BOOT_VID = 8'h40;
-localparam [31:0] KPU_ID_VALUE = 32'h4B50_0001;
+localparam [31:0] KPU_ID_VALUE = 32'h4B50_0002;
 
 // PROCHOT_N MODE BITS
 localparam integer PIN_IN_EN_BIT = 0;
@@ -49,7 +50,7 @@ localparam integer PIN_OUT_EN_BIT = 1;
 localparam integer PIN_FORCE_BIT = 2;
 
 // CAUSE BITS
-localparam integer CAUSE_W = 8;
+localparam integer CAUSE_W = 9;
 localparam integer CAUSE_DROOP = 0;
 localparam integer CAUSE_PROCHOT = 1;
 localparam integer CAUSE_VRHOT = 2;
@@ -58,7 +59,14 @@ localparam integer CAUSE_POWER = 4;
 localparam integer CAUSE_SOFTWARE = 5;
 localparam integer CAUSE_THERMTRIP = 6;
 localparam integer CAUSE_CEILING = 7;
-localparam integer RESIDENCY_SLOTS = 9;  // eight causes and unthrottled
+localparam integer CAUSE_BRAKE = 8;
+
+// RESIDENCY SLOTS
+// Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the
+// unthrottled slot.
+localparam integer RESIDENCY_SLOTS = 10;
+localparam integer SLOT_UNTHROTTLED = 8;
+localparam integer SLOT_BRAKE = 9;
 
 // LOCK GROUPS
 localparam integer LOCK_TIMEBASE = 0;
@@ -87,6 +95,7 @@ localparam integer STS_VR_TIMEOUT = 12;
 localparam integer STS_VF_REJECT = 13;
 localparam integer STS_EVENT_DROP = 14;
 localparam integer STS_PROCHOT_DRIVE = 15;
+localparam integer STS_BRAKE = 16;
 
 // EVENT CODES
 localparam [EVENT_W-1:0] EVT_PROCHOT_ASSERT = 8'h01;
@@ -95,6 +104,9 @@ localparam [EVENT_W-1:0] EVT_PROCHOT_DRIVE_ON = 8'h03;
 localparam [EVENT_W-1:0] EVT_PROCHOT_DRIVE_OFF = 8'h04;
 localparam [EVENT_W-1:0] EVT_VRHOT_ASSERT = 8'h05;
 localparam [EVENT_W-1:0] EVT_VRHOT_RELEASE = 8'h06;
+localparam [EVENT_W-1:0] EVT_BRAKE_ASSERT = 8'h07;
+localparam [EVENT_W-1:0] EVT_BRAKE_RELEASE = 8'h08;
+localparam [EVENT_W-1:0] EVT_BRAKE_RAMP_END = 8'h09;
 localparam [EVENT_W-1:0] EVT_ZONE_WARM = 8'h10;
 localparam [EVENT_W-1:0] EVT_ZONE_COOL = 8'h11;
 localparam [EVENT_W-1:0] EVT_THERM_HOT_ON = 8'h12;
@@ -128,6 +140,10 @@ localparam [15:0] ADDR_PIN_CTRL = 16'h0100;
 localparam [15:0] ADDR_PROCHOT_FILTER = 16'h0104;
 localparam [15:0] ADDR_VRHOT_FILTER = 16'h0108;
 localparam [15:0] ADDR_PROCHOT_SETTLE = 16'h010C;
+localparam [15:0] ADDR_BRAKE_CTRL = 16'h0110;
+localparam [15:0] ADDR_BRAKE_FILTER = 16'h0114;
+localparam [15:0] ADDR_BRAKE_CAP = 16'h0118;
+localparam [15:0] ADDR_BRAKE_RAMP = 16'h011C;
 
 localparam [15:0] ADDR_THERM_CTRL = 16'h0200;
 localparam [15:0] ADDR_THERM_T0 = 16'h0204;
@@ -200,6 +216,9 @@ localparam integer VALUE_VALID_BIT = 16;
 localparam integer VALUE_STALE_BIT = 17;
 localparam integer VALUE_LOW_BIT = 18;
 localparam integer VALUE_HIGH_BIT = 19;
+localparam integer BRAKE_EN_BIT = 0;
+localparam integer RAMP_STEP_LSB = 16;
+localparam integer RAMP_DUTY_STEP_LSB = 24;
 
 // ACCEPTED SHORT_SHIFT
 // Writes outside the range store its nearest end, the windows of the burst
@@ -232,5 +251,11 @@ localparam [WIDTH_W-1:0] RST_DVFS_HOLD = 16'd10;
 localparam [WIDTH_W-1:0] RST_DVFS_TIMEOUT = 16'd100;
 localparam [WEIGHT_W-1:0] RST_CORE_WEIGHT = 8'd1;
 localparam [SHORT_SHIFT_W-1:0] RST_SHORT_SHIFT = 4'd4;
+localparam [0:0] RST_BRAKE_EN = 1'b1;
+localparam [RATIO_W-1:0] RST_BRAKE_RATIO = BOOT_RATIO;
+localparam [DUTY_W-1:0] RST_BRAKE_DUTY = 6'd16;
+localparam [RAMP_PERIOD_W-1:0] RST_RAMP_PERIOD = 10'd10;
+localparam [RATIO_W-1:0] RST_RAMP_STEP = 8'd8;
+localparam [DUTY_W-1:0] RST_RAMP_DUTY_STEP = 6'd2;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// PROCHOT_N and VRHOT_N pins with synchronizers, deglitch filters, drive and release blanking.
+// PROCHOT_N, VRHOT_N and PWRBRK_N pins with synchronizers, deglitch filters, drive and release blanking.
 module kpu_pin #(
     parameter integer NUM_PLANES = 8
 ) (
@@ -8,6 +8,7 @@ module kpu_pin #(
     // pads and thermal request
     input wire                  prochot_n_i,
     input wire [NUM_PLANES-1:0] vrhot_n_i,
+    input wire                  pwrbrk_n_i,
     input wire                  therm_hot,
 
     // active configuration
@@ -20,6 +21,8 @@ module kpu_pin #(
     input wire [          15:0] cfg_vrhot_assert_width,
     input wire [          15:0] cfg_vrhot_deassert_width,
     input wire [          15:0] cfg_prochot_settle,
+    input wire [          15:0] cfg_brake_assert_width,
+    input wire [          15:0] cfg_brake_deassert_width,
 
     // pad drive and filtered states
     output wire                  prochot_n_oe,
@@ -27,6 +30,7 @@ module kpu_pin #(
     output wire                  prochot_drive,
     output wire                  prochot_blank,
     output wire [NUM_PLANES-1:0] vrhot,
+    output wire                  brake,
 
     // event pulses
     output wire                  evt_prochot_assert,
@@ -34,7 +38,9 @@ module kpu_pin #(
     output wire                  evt_drive_on,
     output wire                  evt_drive_off,
     output wire [NUM_PLANES-1:0] evt_vrhot_assert,
-    output wire [NUM_PLANES-1:0] evt_vrhot_release
+    output wire [NUM_PLANES-1:0] evt_vrhot_release,
+    output wire                  evt_brake_assert,
+    output wire                  evt_brake_release
 );
 
   `include "kpu_defs.vh"
@@ -46,6 +52,7 @@ module kpu_pin #(
   // SYNCHRONIZERS
   wire                  prochot_n_sync;
   wire [NUM_PLANES-1:0] vrhot_n_sync;
+  wire                  pwrbrk_n_sync;
 
   kpu_sync #(
       .WIDTH      (1),
@@ -65,6 +72,16 @@ module kpu_pin #(
       .rst_n(rst_n),
       .d    (vrhot_n_i),
       .q    (vrhot_n_sync)
+  );
+
+  kpu_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_pwrbrk_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (pwrbrk_n_i),
+      .q    (pwrbrk_n_sync)
   );
 
   // DRIVE
@@ -152,6 +169,24 @@ module kpu_pin #(
     end
   endgenerate
 
+  // PWRBRK_N FILTER
+  wire brake_line = ~pwrbrk_n_sync;
+  wire brake_state;
+  wire brake_state_next;
+
+  kpu_filter #(
+      .COUNT_W(WIDTH_W)
+  ) u_brake_filter (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .line_asserted     (brake_line),
+      .hold              (1'b0),
+      .cfg_assert_width  (cfg_brake_assert_width),
+      .cfg_deassert_width(cfg_brake_deassert_width),
+      .state             (brake_state),
+      .state_next        (brake_state_next)
+  );
+
   // OUTPUT STATES AND EVENTS
   reg prochot_ext_reg;
   reg [NUM_PLANES-1:0] vrhot_reg;
@@ -161,6 +196,8 @@ module kpu_pin #(
   reg evt_drive_off_reg;
   reg [NUM_PLANES-1:0] evt_vrhot_assert_reg;
   reg [NUM_PLANES-1:0] evt_vrhot_release_reg;
+  reg evt_brake_assert_reg;
+  reg evt_brake_release_reg;
 
   wire prochot_ext_next = cfg_prochot_in_en & (prochot_state_next | prochot_n_oe_next | blank_next);
   wire [NUM_PLANES-1:0] vrhot_next = cfg_vrhot_en & vrhot_state_next;
@@ -180,6 +217,8 @@ module kpu_pin #(
       evt_drive_off_reg       <= 1'b0;
       evt_vrhot_assert_reg    <= {NUM_PLANES{1'b0}};
       evt_vrhot_release_reg   <= {NUM_PLANES{1'b0}};
+      evt_brake_assert_reg    <= 1'b0;
+      evt_brake_release_reg   <= 1'b0;
     end else begin
       prochot_n_oe_reg        <= prochot_n_oe_next;
       blank_reg               <= blank_next;
@@ -192,6 +231,8 @@ module kpu_pin #(
       evt_drive_off_reg       <= drive_fall;
       evt_vrhot_assert_reg    <= vrhot_next & ~vrhot_reg;
       evt_vrhot_release_reg   <= ~vrhot_next & vrhot_reg;
+      evt_brake_assert_reg    <= brake_state_next & ~brake_state;
+      evt_brake_release_reg   <= ~brake_state_next & brake_state;
     end
   end
 
@@ -206,5 +247,8 @@ module kpu_pin #(
   assign evt_drive_off       = evt_drive_off_reg;
   assign evt_vrhot_assert    = evt_vrhot_assert_reg;
   assign evt_vrhot_release   = evt_vrhot_release_reg;
+  assign brake               = brake_state;
+  assign evt_brake_assert    = evt_brake_assert_reg;
+  assign evt_brake_release   = evt_brake_release_reg;
 
 endmodule

@@ -26,7 +26,7 @@ module kpu_reg #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
     output wire        irq,
-    output wire [15:0] sts_value,
+    output wire [16:0] sts_value,
 
     // timebase
     output wire        tick,
@@ -44,6 +44,18 @@ module kpu_reg #(
     output wire [          15:0] cfg_vrhot_assert_width,
     output wire [          15:0] cfg_vrhot_deassert_width,
     output wire [          15:0] cfg_prochot_settle,
+    output wire [          15:0] cfg_brake_assert_width,
+    output wire [          15:0] cfg_brake_deassert_width,
+
+    // power brake
+    output wire       cfg_brake_en,
+    output wire [7:0] cfg_brake_ratio,
+    output wire [5:0] cfg_brake_duty,
+    output wire       brake_ratio_lowered,
+    output wire       brake_duty_lowered,
+    output wire [9:0] cfg_ramp_period,
+    output wire [7:0] cfg_ramp_step,
+    output wire [5:0] cfg_ramp_duty_step,
 
     // sensor unit
     output wire                     cfg_trip_en,
@@ -111,7 +123,7 @@ module kpu_reg #(
     output wire cfg_log_en,
 
     // status set pulses
-    input wire [15:0] sts_set,
+    input wire [16:0] sts_set,
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
@@ -122,6 +134,8 @@ module kpu_reg #(
     input wire                      hw_prochot_ext,
     input wire                      hw_prochot_drive,
     input wire                      hw_prochot_blank,
+    input wire                      hw_brake,
+    input wire                      hw_brake_ramp,
     input wire [    NUM_PLANES-1:0] hw_zone_warm,
     input wire [    NUM_PLANES-1:0] hw_vrhot,
     input wire [NUM_SENSORS*10-1:0] sensor_value,
@@ -179,6 +193,10 @@ module kpu_reg #(
   wire [31:0] prochot_filter_shadow;
   wire [31:0] vrhot_filter_shadow;
   wire [31:0] prochot_settle_shadow;
+  wire [31:0] brake_ctrl_shadow;
+  wire [31:0] brake_filter_shadow;
+  wire [31:0] brake_cap_shadow;
+  wire [31:0] brake_ramp_shadow;
   wire [31:0] therm_ctrl_shadow;
   wire [31:0] therm_t0_shadow;
   wire [31:0] therm_t1_shadow;
@@ -253,6 +271,10 @@ module kpu_reg #(
       .prochot_filter_shadow(prochot_filter_shadow),
       .vrhot_filter_shadow  (vrhot_filter_shadow),
       .prochot_settle_shadow(prochot_settle_shadow),
+      .brake_ctrl_shadow    (brake_ctrl_shadow),
+      .brake_filter_shadow  (brake_filter_shadow),
+      .brake_cap_shadow     (brake_cap_shadow),
+      .brake_ramp_shadow    (brake_ramp_shadow),
       .therm_ctrl_shadow    (therm_ctrl_shadow),
       .therm_t0_shadow      (therm_t0_shadow),
       .therm_t1_shadow      (therm_t1_shadow),
@@ -290,6 +312,8 @@ module kpu_reg #(
       .hw_prochot_ext       (hw_prochot_ext),
       .hw_prochot_drive     (hw_prochot_drive),
       .hw_prochot_blank     (hw_prochot_blank),
+      .hw_brake             (hw_brake),
+      .hw_brake_ramp        (hw_brake_ramp),
       .hw_zone_warm         (hw_zone_warm),
       .hw_vrhot             (hw_vrhot),
       .sensor_value         (sensor_value),
@@ -368,6 +392,10 @@ module kpu_reg #(
       .prochot_filter_shadow     (prochot_filter_shadow),
       .vrhot_filter_shadow       (vrhot_filter_shadow),
       .prochot_settle_shadow     (prochot_settle_shadow),
+      .brake_ctrl_shadow         (brake_ctrl_shadow),
+      .brake_filter_shadow       (brake_filter_shadow),
+      .brake_cap_shadow          (brake_cap_shadow),
+      .brake_ramp_shadow         (brake_ramp_shadow),
       .therm_ctrl_shadow         (therm_ctrl_shadow),
       .therm_t0_shadow           (therm_t0_shadow),
       .therm_t1_shadow           (therm_t1_shadow),
@@ -405,6 +433,16 @@ module kpu_reg #(
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
+      .cfg_brake_en              (cfg_brake_en),
+      .cfg_brake_ratio           (cfg_brake_ratio),
+      .cfg_brake_duty            (cfg_brake_duty),
+      .brake_ratio_lowered       (brake_ratio_lowered),
+      .brake_duty_lowered        (brake_duty_lowered),
+      .cfg_ramp_period           (cfg_ramp_period),
+      .cfg_ramp_step             (cfg_ramp_step),
+      .cfg_ramp_duty_step        (cfg_ramp_duty_step),
       .cfg_trip_en               (cfg_trip_en),
       .cfg_loss_trip_en          (cfg_loss_trip_en),
       .cfg_t0                    (cfg_t0),

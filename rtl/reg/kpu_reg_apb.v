@@ -38,8 +38,8 @@ module kpu_reg_apb #(
     // control and status registers
     input wire        pending,
     input wire [ 7:0] lock,
-    input wire [15:0] status,
-    input wire [15:0] irq_en,
+    input wire [16:0] status,
+    input wire [16:0] irq_en,
     input wire [63:0] stale_sts,
     input wire [63:0] low_sts,
     input wire [63:0] high_sts,
@@ -52,6 +52,10 @@ module kpu_reg_apb #(
     input wire [31:0] prochot_filter_shadow,
     input wire [31:0] vrhot_filter_shadow,
     input wire [31:0] prochot_settle_shadow,
+    input wire [31:0] brake_ctrl_shadow,
+    input wire [31:0] brake_filter_shadow,
+    input wire [31:0] brake_cap_shadow,
+    input wire [31:0] brake_ramp_shadow,
     input wire [31:0] therm_ctrl_shadow,
     input wire [31:0] therm_t0_shadow,
     input wire [31:0] therm_t1_shadow,
@@ -91,6 +95,8 @@ module kpu_reg_apb #(
     input wire                      hw_prochot_ext,
     input wire                      hw_prochot_drive,
     input wire                      hw_prochot_blank,
+    input wire                      hw_brake,
+    input wire                      hw_brake_ramp,
     input wire [    NUM_PLANES-1:0] hw_zone_warm,
     input wire [    NUM_PLANES-1:0] hw_vrhot,
     input wire [NUM_SENSORS*10-1:0] sensor_value,
@@ -127,6 +133,8 @@ module kpu_reg_apb #(
   localparam integer HW_PROCHOT_EXT_BIT = 2;
   localparam integer HW_PROCHOT_DRIVE_BIT = 3;
   localparam integer HW_PROCHOT_BLANK_BIT = 4;
+  localparam integer HW_BRAKE_BIT = 5;
+  localparam integer HW_BRAKE_RAMP_BIT = 6;
   localparam integer HW_ZONE_WARM_LSB = 8;
   localparam integer HW_VRHOT_LSB = 16;
 
@@ -178,7 +186,9 @@ module kpu_reg_apb #(
   assign hw_state[HW_PROCHOT_EXT_BIT] = hw_prochot_ext;
   assign hw_state[HW_PROCHOT_DRIVE_BIT] = hw_prochot_drive;
   assign hw_state[HW_PROCHOT_BLANK_BIT] = hw_prochot_blank;
-  assign hw_state[HW_ZONE_WARM_LSB-1:HW_PROCHOT_BLANK_BIT+1] = {(HW_ZONE_WARM_LSB - HW_PROCHOT_BLANK_BIT - 1) {1'b0}};
+  assign hw_state[HW_BRAKE_BIT] = hw_brake;
+  assign hw_state[HW_BRAKE_RAMP_BIT] = hw_brake_ramp;
+  assign hw_state[HW_ZONE_WARM_LSB-1:HW_BRAKE_RAMP_BIT+1] = {(HW_ZONE_WARM_LSB - HW_BRAKE_RAMP_BIT - 1) {1'b0}};
   assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};
 
   generate
@@ -214,23 +224,23 @@ module kpu_reg_apb #(
   // ADDRESS DECODE
   // Decoded in the setup phase so that pready, pslverr and prdata come from
   // flops in the access phase.
-  reg                       map_hit;  // a register or window answers the address
-  reg                       map_writable;
-  reg                       map_locked;  // RWS register of a locked group
-  reg                       map_window;
-  reg  [              31:0] map_rdata;
+  reg map_hit;  // a register or window answers the address
+  reg map_writable;
+  reg map_locked;  // RWS register of a locked group
+  reg map_window;
+  reg [31:0] map_rdata;
 
-  wire [  CORE_INDEX_W-1:0] core_index = addr[2+:CORE_INDEX_W];
-  wire [ PLANE_INDEX_W-1:0] plane_index = addr[2+:PLANE_INDEX_W];
+  wire [CORE_INDEX_W-1:0] core_index = addr[2+:CORE_INDEX_W];
+  wire [PLANE_INDEX_W-1:0] plane_index = addr[2+:PLANE_INDEX_W];
   wire [SENSOR_INDEX_W-1:0] sensor_index = addr[2+:SENSOR_INDEX_W];
   // The small build has one DROOP_EN word, so its index is held at 0.
   wire [ DROOP_INDEX_W-1:0] droop_word_index = (DROOP_WORDS > 1) ? addr[2+:DROOP_INDEX_W] :
       {DROOP_INDEX_W{1'b0}};
-  wire [               3:0] vf_index = addr[5:2];
-  wire [               5:0] leak_index = addr[7:2];
+  wire [3:0] vf_index = addr[5:2];
+  wire [5:0] leak_index = addr[7:2];
 
   // Residency: core n at 0x4000 + 128n.
-  wire [               6:0] residency_core = addr[13:7];
+  wire [6:0] residency_core = addr[13:7];
 
   always @* begin
     map_hit = 1'b1;
@@ -288,6 +298,26 @@ module kpu_reg_apb #(
         map_writable = 1'b1;
         map_locked = lock[LOCK_PIN];
         map_rdata = prochot_settle_shadow;
+      end
+      ADDR_BRAKE_CTRL: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_PIN];
+        map_rdata = brake_ctrl_shadow;
+      end
+      ADDR_BRAKE_FILTER: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_PIN];
+        map_rdata = brake_filter_shadow;
+      end
+      ADDR_BRAKE_CAP: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_PIN];
+        map_rdata = brake_cap_shadow;
+      end
+      ADDR_BRAKE_RAMP: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_PIN];
+        map_rdata = brake_ramp_shadow;
       end
 
       // SENSOR UNIT

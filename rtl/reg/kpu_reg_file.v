@@ -18,6 +18,10 @@ module kpu_reg_file #(
     output wire [31:0] prochot_filter_shadow,
     output wire [31:0] vrhot_filter_shadow,
     output wire [31:0] prochot_settle_shadow,
+    output wire [31:0] brake_ctrl_shadow,
+    output wire [31:0] brake_filter_shadow,
+    output wire [31:0] brake_cap_shadow,
+    output wire [31:0] brake_ramp_shadow,
     output wire [31:0] therm_ctrl_shadow,
     output wire [31:0] therm_t0_shadow,
     output wire [31:0] therm_t1_shadow,
@@ -59,6 +63,18 @@ module kpu_reg_file #(
     output wire [          15:0] cfg_vrhot_assert_width,
     output wire [          15:0] cfg_vrhot_deassert_width,
     output wire [          15:0] cfg_prochot_settle,
+    output wire [          15:0] cfg_brake_assert_width,
+    output wire [          15:0] cfg_brake_deassert_width,
+
+    // power brake
+    output wire       cfg_brake_en,
+    output wire [7:0] cfg_brake_ratio,
+    output wire [5:0] cfg_brake_duty,
+    output wire       brake_ratio_lowered,  // for one cycle after the commit
+    output wire       brake_duty_lowered,
+    output wire [9:0] cfg_ramp_period,
+    output wire [7:0] cfg_ramp_step,
+    output wire [5:0] cfg_ramp_duty_step,
 
     // sensor unit
     output wire        cfg_trip_en,
@@ -202,6 +218,14 @@ module kpu_reg_file #(
       TEMP_W, 0
   );
   localparam [31:0] POWER_MASK = field_mask(POWER_W, 0);
+  localparam [31:0] BRAKE_CTRL_MASK = field_mask(1, BRAKE_EN_BIT);
+  localparam [31:0] BRAKE_RAMP_MASK = field_mask(
+      DUTY_W, RAMP_DUTY_STEP_LSB
+  ) | field_mask(
+      RATIO_W, RAMP_STEP_LSB
+  ) | field_mask(
+      RAMP_PERIOD_W, 0
+  );
   localparam [31:0] TELEM_CTRL_MASK = field_mask(
       1, TELEM_LOG_EN_BIT
   ) | field_mask(
@@ -215,6 +239,10 @@ module kpu_reg_file #(
   ) << PIN_VRHOT_EN_LSB) | (1 << PIN_IN_EN_BIT);
   localparam [31:0] FILTER_RESET = (RST_FILTER_WIDTH << FILTER_DEASSERT_LSB) | RST_FILTER_WIDTH;
   localparam [31:0] SETTLE_RESET = RST_SETTLE;
+  localparam [31:0] BRAKE_CTRL_RESET = RST_BRAKE_EN << BRAKE_EN_BIT;
+  localparam [31:0] BRAKE_CAP_RESET = (RST_BRAKE_DUTY << CAP_DUTY_LSB) | RST_BRAKE_RATIO;
+  localparam [31:0] BRAKE_RAMP_RESET = (RST_RAMP_DUTY_STEP << RAMP_DUTY_STEP_LSB) |
+      (RST_RAMP_STEP << RAMP_STEP_LSB) | RST_RAMP_PERIOD;
   localparam [31:0] THERM_CTRL_RESET = 1 << THERM_TRIP_EN_BIT;
   localparam [31:0] THERM_T0_RESET = (RST_HYST << HYST_LSB) | RST_T0;
   localparam [31:0] THERM_T1_RESET = (RST_HYST << HYST_LSB) | RST_T1;
@@ -264,6 +292,10 @@ module kpu_reg_file #(
   wire [31:0] prochot_filter_active;
   wire [31:0] vrhot_filter_active;
   wire [31:0] prochot_settle_active;
+  wire [31:0] brake_ctrl_active;
+  wire [31:0] brake_filter_active;
+  wire [31:0] brake_cap_active;
+  wire [31:0] brake_ramp_active;
   wire [31:0] therm_ctrl_active;
   wire [31:0] therm_t0_active;
   wire [31:0] therm_t1_active;
@@ -361,6 +393,62 @@ module kpu_reg_file #(
       .commit    (commit),
       .shadow    (prochot_settle_shadow),
       .active    (prochot_settle_active)
+  );
+
+  kpu_reg_rws #(
+      .MASK (BRAKE_CTRL_MASK),
+      .RESET(BRAKE_CTRL_RESET)
+  ) u_brake_ctrl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (wr_en && wr_addr == ADDR_BRAKE_CTRL),
+      .write_data(wr_data),
+      .write_mask(wr_mask),
+      .commit    (commit),
+      .shadow    (brake_ctrl_shadow),
+      .active    (brake_ctrl_active)
+  );
+
+  kpu_reg_rws #(
+      .MASK (FILTER_MASK),
+      .RESET(FILTER_RESET)
+  ) u_brake_filter (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (wr_en && wr_addr == ADDR_BRAKE_FILTER),
+      .write_data(wr_data),
+      .write_mask(wr_mask),
+      .commit    (commit),
+      .shadow    (brake_filter_shadow),
+      .active    (brake_filter_active)
+  );
+
+  kpu_reg_rws #(
+      .MASK (CAP_MASK),
+      .RESET(BRAKE_CAP_RESET)
+  ) u_brake_cap (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (wr_en && wr_addr == ADDR_BRAKE_CAP),
+      .write_data(wr_data),
+      .write_mask(wr_mask),
+      .commit    (commit),
+      .shadow    (brake_cap_shadow),
+      .active    (brake_cap_active)
+  );
+
+  kpu_reg_rws #(
+      .MASK (BRAKE_RAMP_MASK),
+      .RESET(BRAKE_RAMP_RESET)
+  ) u_brake_ramp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (wr_en && wr_addr == ADDR_BRAKE_RAMP),
+      .write_data(wr_data),
+      .write_mask(wr_mask),
+      .commit    (commit),
+      .shadow    (brake_ramp_shadow),
+      .active    (brake_ramp_active)
   );
 
   kpu_reg_rws #(
@@ -592,9 +680,7 @@ module kpu_reg_file #(
   wire [SHIFT_W-1:0] short_shift_stored =
       (short_shift_written < SHORT_SHIFT_MIN) ? SHORT_SHIFT_MIN :
       (short_shift_written > SHORT_SHIFT_MAX) ? SHORT_SHIFT_MAX : short_shift_written;
-  wire [31:0] pwr_ctrl_write_data = {
-    wr_data[31:PWR_SHORT_SHIFT_LSB+SHIFT_W], short_shift_stored
-  };
+  wire [31:0] pwr_ctrl_write_data = {wr_data[31:PWR_SHORT_SHIFT_LSB+SHIFT_W], short_shift_stored};
 
   kpu_reg_rws #(
       .MASK (PWR_CTRL_MASK),
@@ -750,6 +836,42 @@ module kpu_reg_file #(
   assign cfg_vrhot_assert_width = vrhot_filter_active[0+:WIDTH_W];
   assign cfg_vrhot_deassert_width = vrhot_filter_active[FILTER_DEASSERT_LSB+:WIDTH_W];
   assign cfg_prochot_settle = prochot_settle_active[0+:WIDTH_W];
+  assign cfg_brake_assert_width = brake_filter_active[0+:WIDTH_W];
+  assign cfg_brake_deassert_width = brake_filter_active[FILTER_DEASSERT_LSB+:WIDTH_W];
+
+  // POWER BRAKE
+  assign cfg_brake_en = brake_ctrl_active[BRAKE_EN_BIT];
+  assign cfg_brake_ratio = brake_cap_active[0+:RATIO_W];
+  assign cfg_brake_duty = brake_cap_active[CAP_DUTY_LSB+:DUTY_W];
+  assign cfg_ramp_period = brake_ramp_active[0+:RAMP_PERIOD_W];
+  assign cfg_ramp_step = brake_ramp_active[RAMP_STEP_LSB+:RATIO_W];
+  assign cfg_ramp_duty_step = brake_ramp_active[RAMP_DUTY_STEP_LSB+:DUTY_W];
+
+  // BRAKE_CAP LOWERED AT A COMMIT
+  // Once a commit has loaded, the ramp cannot tell a lowered field from one
+  // that stayed, so the compare is made here in the commit cycle. The duty
+  // is compared after the clamp to 32.
+  wire [RATIO_W-1:0] brake_ratio_shadow = brake_cap_shadow[0+:RATIO_W];
+  wire [DUTY_W-1:0] brake_duty_shadow = brake_cap_shadow[CAP_DUTY_LSB+:DUTY_W];
+  wire [ DUTY_W-1:0] brake_duty_shadow_clamped =
+      (brake_duty_shadow > DUTY_FULL) ? DUTY_FULL : brake_duty_shadow;
+  wire [ DUTY_W-1:0] brake_duty_active_clamped =
+      (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;
+  reg brake_ratio_lowered_reg;
+  reg brake_duty_lowered_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      brake_ratio_lowered_reg <= 1'b0;
+      brake_duty_lowered_reg  <= 1'b0;
+    end else begin
+      brake_ratio_lowered_reg <= commit && (brake_ratio_shadow < cfg_brake_ratio);
+      brake_duty_lowered_reg  <= commit && (brake_duty_shadow_clamped < brake_duty_active_clamped);
+    end
+  end
+
+  assign brake_ratio_lowered = brake_ratio_lowered_reg;
+  assign brake_duty_lowered = brake_duty_lowered_reg;
 
   // SENSOR UNIT
   assign cfg_trip_en = therm_ctrl_active[THERM_TRIP_EN_BIT];

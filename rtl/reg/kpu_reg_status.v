@@ -18,14 +18,14 @@ module kpu_reg_status #(
     input wire                   commit,
     // Bit 0 is set by the commit itself, so sts_set[0] is ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [           15:0] sts_set,
+    input wire [           16:0] sts_set,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
 
-    output wire [15:0] status,
-    output wire [15:0] irq_en,
+    output wire [16:0] status,
+    output wire [16:0] irq_en,
     output wire [ 7:0] lock,
     output wire [63:0] stale_sts,
     output wire [63:0] low_sts,

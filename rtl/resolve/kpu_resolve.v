@@ -20,6 +20,19 @@ module kpu_resolve #(
     input wire [NUM_PLANES*8-1:0] plane_top_ratio,
     input wire                    tick,
 
+    // power brake
+    input  wire       brake,
+    input  wire       cfg_brake_en,
+    input  wire [7:0] cfg_brake_ratio,
+    input  wire [5:0] cfg_brake_duty,
+    input  wire       brake_ratio_lowered,
+    input  wire       brake_duty_lowered,
+    input  wire [9:0] cfg_ramp_period,
+    input  wire [7:0] cfg_ramp_step,
+    input  wire [5:0] cfg_ramp_duty_step,
+    output wire       brake_ramp,
+    output wire       evt_brake_ramp_end,
+
     // clock generator acknowledge
     input wire [NUM_CORES-1:0] m_clk_ack,
 
@@ -41,7 +54,7 @@ module kpu_resolve #(
     output wire [ NUM_CORES*8-1:0] m_clk_ratio,
     output wire [ NUM_CORES*6-1:0] core_duty,
     output wire [   NUM_CORES-1:0] core_skip,
-    output wire [ NUM_CORES*8-1:0] core_cause,
+    output wire [ NUM_CORES*9-1:0] core_cause,
     output wire [NUM_PLANES*8-1:0] plane_need_ratio,
     output wire [   NUM_CORES-1:0] core_settled,
 
@@ -55,18 +68,36 @@ module kpu_resolve #(
   localparam integer CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
   localparam integer NEED_GROUPS = (CORES_PER_PLANE + 7) / 8;  // first-stage trees per plane
   localparam integer GROUP_CORES = (CORES_PER_PLANE + NEED_GROUPS - 1) / NEED_GROUPS;
+  localparam integer GATE_DEPTH = (NEED_GROUPS == 1) ? 2 : 3;  // AND stages after the core bits
 
   // SHARED SOURCES
   // The chip and plane sources are merged per plane in stage 0, in this order.
-  localparam integer SHARED = 4;
+  localparam integer SHARED = 5;
   localparam integer SHARED_PROCHOT = 0;
   localparam integer SHARED_VRHOT = 1;
   localparam integer SHARED_THERMAL = 2;
   localparam integer SHARED_THERMTRIP = 3;
+  localparam integer SHARED_BRAKE = 4;
 
   genvar plane;
   genvar group;
   genvar member;
+
+  function [RATIO_W-1:0] min_ratio;
+    input [RATIO_W-1:0] left;
+    input [RATIO_W-1:0] right;
+    begin
+      min_ratio = (left < right) ? left : right;
+    end
+  endfunction
+
+  function [DUTY_W-1:0] min_duty;
+    input [DUTY_W-1:0] left;
+    input [DUTY_W-1:0] right;
+    begin
+      min_duty = (left < right) ? left : right;
+    end
+  endfunction
 
   function [DUTY_W-1:0] clamp_duty;
     input [DUTY_W-1:0] duty;
@@ -100,13 +131,49 @@ module kpu_resolve #(
   wire [DUTY_W-1:0] thermal_duty = clamp_duty(cfg_thermal_duty);
   wire [DUTY_W-1:0] trip_duty_cap = thermtrip ? {DUTY_W{1'b0}} : DUTY_FULL;
 
+  // POWER BRAKE
+  // Stage 0 takes the next P and Q, so a load at an assertion or a commit
+  // costs no cycle and the brake keeps the latency of PROCHOT.
+  wire [RATIO_W-1:0] brake_ratio_next;
+  wire [DUTY_W-1:0] brake_duty_next;
+  wire [RATIO_W-1:0] brake_ratio;
+  wire [DUTY_W-1:0] brake_duty;
+  wire [NUM_PLANES-1:0] plane_caught_up;
+
+  kpu_resolve_brake #(
+      .NUM_PLANES(NUM_PLANES),
+      .GATE_DEPTH(GATE_DEPTH)
+  ) u_brake (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tick              (tick),
+      .brake             (brake),
+      .cfg_brake_en      (cfg_brake_en),
+      .cfg_brake_ratio   (cfg_brake_ratio),
+      .cfg_brake_duty    (cfg_brake_duty),
+      .ratio_lowered     (brake_ratio_lowered),
+      .duty_lowered      (brake_duty_lowered),
+      .cfg_ramp_period   (cfg_ramp_period),
+      .cfg_ramp_step     (cfg_ramp_step),
+      .cfg_ramp_duty_step(cfg_ramp_duty_step),
+      .plane_caught_up   (plane_caught_up),
+      .brake_ratio_next  (brake_ratio_next),
+      .brake_duty_next   (brake_duty_next),
+      .brake_ratio       (brake_ratio),
+      .brake_duty        (brake_duty),
+      .brake_ramp        (brake_ramp),
+      .evt_ramp_end      (evt_brake_ramp_end)
+  );
+
+  wire [NUM_CORES-1:0] core_caught_up;
+
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
 
       // STAGE 0: SHARED CAPS
       // The lowest of the chip and plane caps, and which of them set it, are
       // registered per plane. A slice then compares four ratios in stage 1
-      // in place of seven, and each copy drives only the slices of its plane.
+      // in place of eight, and each copy drives only the slices of its plane.
       wire                      thermal_on = zone_warm[plane] || therm_hot;
       wire [SHARED*RATIO_W-1:0] shared_caps;
       wire [ SHARED*DUTY_W-1:0] shared_duty_caps;
@@ -123,12 +190,14 @@ module kpu_resolve #(
       assign shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W] =
           thermal_on ? cfg_thermal_ratio : RATIO_MAX;
       assign shared_caps[SHARED_THERMTRIP*RATIO_W+:RATIO_W] = trip_cap;
+      assign shared_caps[SHARED_BRAKE*RATIO_W+:RATIO_W] = brake_ratio_next;
 
       assign shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W] = prochot_duty_cap;
       assign shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W] = vrhot[plane] ? vrhot_duty : DUTY_FULL;
       assign shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W] =
           thermal_on ? thermal_duty : DUTY_FULL;
       assign shared_duty_caps[SHARED_THERMTRIP*DUTY_W+:DUTY_W] = trip_duty_cap;
+      assign shared_duty_caps[SHARED_BRAKE*DUTY_W+:DUTY_W] = brake_duty_next;
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED),
@@ -163,6 +232,37 @@ module kpu_resolve #(
       reg [RATIO_W-1:0] droop_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
       reg [RATIO_W-1:0] hyst_reg;
+
+      // STAGE 0: OTHER EVENTS AGAINST THE BRAKE
+      // The ramp gate waits while PROCHOT, VRHOT or a thermal cap holds the
+      // plane below P or Q. THERMTRIP and the droop cap stay out of it.
+      wire [RATIO_W-1:0] event_ratio_min = min_ratio(
+          shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W],
+          min_ratio(
+              shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W],
+              shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W])
+      );
+      wire [DUTY_W-1:0] event_duty_min = min_duty(
+          shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W],
+          min_duty(
+              shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W],
+              shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W])
+      );
+      reg [RATIO_W-1:0] event_ratio_reg;
+      reg [DUTY_W-1:0] event_duty_reg;
+      reg event_below_reg;  // stage 1, beside the targets
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          event_ratio_reg <= RATIO_MAX;
+          event_duty_reg  <= DUTY_FULL;
+          event_below_reg <= 1'b0;
+        end else begin
+          event_ratio_reg <= event_ratio_min;
+          event_duty_reg  <= event_duty_min;
+          event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -202,6 +302,7 @@ module kpu_resolve #(
             .shared_ratio_cause(shared_ratio_cause_reg),
             .shared_duty       (shared_duty_reg),
             .shared_duty_cause (shared_duty_cause_reg),
+            .event_below_brake (event_below_reg),
             .ceiling           (ceiling_reg),
             .ceiling_top       (ceiling_top_reg),
             .top_ratio         (top_ratio_reg),
@@ -222,7 +323,8 @@ module kpu_resolve #(
             .need_ratio        (need_ratio[CORE*RATIO_W+:RATIO_W]),
             .core_settled      (core_settled[CORE]),
             .usable_ratio      (usable_ratio[CORE*RATIO_W+:RATIO_W]),
-            .core_window       (core_window[CORE])
+            .core_window       (core_window[CORE]),
+            .core_caught_up    (core_caught_up[CORE])
         );
       end
     end
@@ -289,6 +391,49 @@ module kpu_resolve #(
       end
 
       assign plane_need_ratio[plane*RATIO_W+:RATIO_W] = need_reg;
+    end
+  endgenerate
+
+  // RAMP GATE
+  // The catch-up bits are reduced in the stages of the plane need, and the
+  // brake takes the AND over the planes in one more.
+  generate
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_gate
+      wire [NEED_GROUPS-1:0] group_caught_up;
+
+      for (group = 0; group < NEED_GROUPS; group = group + 1) begin : g_group
+        localparam integer FIRST = plane * CORES_PER_PLANE + group * GROUP_CORES;
+        localparam integer REMAINING = CORES_PER_PLANE - group * GROUP_CORES;
+        localparam integer MEMBERS = (REMAINING < GROUP_CORES) ? REMAINING : GROUP_CORES;
+
+        assign group_caught_up[group] = &core_caught_up[FIRST+:MEMBERS];
+      end
+
+      reg plane_reg;
+
+      if (NEED_GROUPS == 1) begin : g_one_stage
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            plane_reg <= 1'b0;
+          end else begin
+            plane_reg <= group_caught_up[0];
+          end
+        end
+      end else begin : g_two_stages
+        reg [NEED_GROUPS-1:0] group_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            group_reg <= {NEED_GROUPS{1'b0}};
+            plane_reg <= 1'b0;
+          end else begin
+            group_reg <= group_caught_up;
+            plane_reg <= &group_reg;
+          end
+        end
+      end
+
+      assign plane_caught_up[plane] = plane_reg;
     end
   endgenerate
 

@@ -6,9 +6,10 @@ module kpu_resolve_slice (
     // chip and plane sources, already in stage 0
     input wire        stage2_en,
     input wire [ 7:0] shared_ratio,        // lowest chip and plane ratio cap
-    input wire [ 3:0] shared_ratio_cause,  // PROCHOT, VRHOT, thermal, THERMTRIP at it
+    input wire [ 4:0] shared_ratio_cause,  // PROCHOT, VRHOT, thermal, THERMTRIP, brake at it
     input wire [ 5:0] shared_duty,
-    input wire [ 3:0] shared_duty_cause,
+    input wire [ 4:0] shared_duty_cause,
+    input wire        event_below_brake,   // stage 1, for the ramp gate
     input wire [ 7:0] ceiling,
     input wire        ceiling_top,         // the plane's ceiling cannot rise
     input wire [ 7:0] top_ratio,           // accepted point 15
@@ -30,26 +31,30 @@ module kpu_resolve_slice (
 
     output wire [5:0] core_duty,
     output wire       core_skip,
-    output wire [7:0] core_cause,
+    output wire [8:0] core_cause,
     output wire [7:0] need_ratio,
     output wire       core_settled,
 
     // event hold
     output wire [7:0] usable_ratio,
-    output wire       core_window
+    output wire       core_window,
+
+    // ramp gate
+    output wire core_caught_up
 );
 
   `include "kpu_defs.vh"
 
   localparam integer IGNORE_W = 2;
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;
-  localparam integer SOURCES = 7;  // every cause but the ceiling
+  localparam integer SOURCES = 7;  // every cause below the ceiling
 
   // shared source order of the stage 0 flags
   localparam integer SHARED_PROCHOT = 0;
   localparam integer SHARED_VRHOT = 1;
   localparam integer SHARED_THERMAL = 2;
   localparam integer SHARED_THERMTRIP = 3;
+  localparam integer SHARED_BRAKE = 4;
 
   // stage 1 ratio inputs
   localparam integer RATIO_INPUTS = 4;
@@ -157,11 +162,15 @@ module kpu_resolve_slice (
   assign source_cause_next[CAUSE_THERMTRIP] =
       (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_THERMTRIP]) ||
       (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_THERMTRIP]);
+  wire brake_cause_next =
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_BRAKE]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_BRAKE]);
 
   reg [RATIO_W-1:0] target_ratio_reg;
   reg [RATIO_W-1:0] nodroop_target_reg;
   reg [ DUTY_W-1:0] target_duty_reg;
   reg [SOURCES-1:0] source_cause_reg;
+  reg               brake_cause_reg;
   reg [RATIO_W-1:0] own_cap_reg;
   reg               event_reg;
 
@@ -171,6 +180,7 @@ module kpu_resolve_slice (
       nodroop_target_reg <= BOOT_RATIO;
       target_duty_reg    <= DUTY_FULL;
       source_cause_reg   <= {SOURCES{1'b0}};
+      brake_cause_reg    <= 1'b0;
       own_cap_reg        <= BOOT_RATIO;
       event_reg          <= 1'b0;
     end else begin
@@ -178,6 +188,7 @@ module kpu_resolve_slice (
       nodroop_target_reg <= nodroop_target_next;
       target_duty_reg    <= target_duty_next;
       source_cause_reg   <= source_cause_next;
+      brake_cause_reg    <= brake_cause_next;
       own_cap_reg        <= own_cap_next;
       event_reg          <= event_next;
     end
@@ -241,11 +252,13 @@ module kpu_resolve_slice (
   assign cause_next[CAUSE_DROOP] = source_cause_reg[CAUSE_DROOP] || droop_skip;
   assign cause_next[CAUSE_THERMTRIP:CAUSE_PROCHOT] = source_cause_reg[CAUSE_THERMTRIP:CAUSE_PROCHOT];
   assign cause_next[CAUSE_CEILING] = ceiling_below;
+  assign cause_next[CAUSE_BRAKE] = brake_cause_reg;
 
   // STAGE 2: EVENT HOLD
   reg hold_reg;
   reg window_reg;  // hold seen since the last tick
   reg [RATIO_W-1:0] usable_reg;
+  reg caught_up_reg;
 
   // The core has caught up when its target no longer counts towards a
   // raise of the next D, its duty target is met, and the ceiling either
@@ -258,6 +271,11 @@ module kpu_resolve_slice (
   wire hold_next = event_reg || (hold_reg && !caught_up);
   wire window_next = hold_next || (window_reg && !tick);
   wire [RATIO_W-1:0] usable_next = hold_next ? own_cap_reg : m_clk_ratio_next;
+
+  // STAGE 2: RAMP GATE
+  // The brake holds every core while it is active, so the gate takes the
+  // catch-up test without the event term of h.
+  wire caught_up_next = caught_up && !event_below_brake;
 
   reg [RATIO_W-1:0] m_clk_ratio_reg;
   reg [CAUSE_W-1:0] cause_reg;
@@ -274,6 +292,7 @@ module kpu_resolve_slice (
       hold_reg          <= 1'b0;
       window_reg        <= 1'b0;
       usable_reg        <= BOOT_RATIO;
+      caught_up_reg     <= 1'b0;
     end else begin
       desired_ratio_reg <= desired_ratio_next;
       nodroop_ratio_reg <= nodroop_ratio_next;
@@ -284,6 +303,7 @@ module kpu_resolve_slice (
       hold_reg          <= hold_next;
       window_reg        <= window_next;
       usable_reg        <= usable_next;
+      caught_up_reg     <= caught_up_next;
     end
   end
 
@@ -317,5 +337,6 @@ module kpu_resolve_slice (
   assign core_settled = settled_reg;
   assign usable_ratio = usable_reg;
   assign core_window  = window_reg;
+  assign core_caught_up = caught_up_reg;
 
 endmodule

@@ -10,7 +10,7 @@ module kpu_telem #(
 
     // timebase and causes
     input wire [           63:0] usec,
-    input wire [NUM_CORES*8-1:0] core_cause,
+    input wire [NUM_CORES*9-1:0] core_cause,
 
     // active configuration
     input wire cfg_residency_en,
@@ -23,6 +23,9 @@ module kpu_telem #(
     input wire                   evt_drive_off,
     input wire [ NUM_PLANES-1:0] evt_vrhot_assert,
     input wire [ NUM_PLANES-1:0] evt_vrhot_release,
+    input wire                   evt_brake_assert,
+    input wire                   evt_brake_release,
+    input wire                   evt_brake_ramp_end,
     input wire [ NUM_PLANES-1:0] evt_zone_warm,
     input wire [ NUM_PLANES-1:0] evt_zone_cool,
     input wire                   evt_hot_on,
@@ -132,6 +135,9 @@ module kpu_telem #(
       .evt_drive_off      (evt_drive_off),
       .evt_vrhot_assert   (evt_vrhot_assert),
       .evt_vrhot_release  (evt_vrhot_release),
+      .evt_brake_assert   (evt_brake_assert),
+      .evt_brake_release  (evt_brake_release),
+      .evt_brake_ramp_end (evt_brake_ramp_end),
       .evt_zone_warm      (evt_zone_warm),
       .evt_zone_cool      (evt_zone_cool),
       .evt_hot_on         (evt_hot_on),
@@ -158,7 +164,7 @@ module kpu_telem #(
   );
 
   // RESPONSE
-  // Slots 9 to 15 read 0 in both words and leave the high-word latch alone.
+  // Slots 10 to 15 read 0 in both words and leave the high-word latch alone.
   reg        respond;
   reg [31:0] respond_data;
   reg        respond_err;

@@ -17,6 +17,9 @@ module kpu_telem_log #(
     input wire                   evt_drive_off,
     input wire [ NUM_PLANES-1:0] evt_vrhot_assert,
     input wire [ NUM_PLANES-1:0] evt_vrhot_release,
+    input wire                   evt_brake_assert,
+    input wire                   evt_brake_release,
+    input wire                   evt_brake_ramp_end,
     input wire [ NUM_PLANES-1:0] evt_zone_warm,
     input wire [ NUM_PLANES-1:0] evt_zone_cool,
     input wire                   evt_hot_on,
@@ -50,8 +53,8 @@ module kpu_telem_log #(
   // SOURCE ORDER
   // Sources sit in ascending order of event code and then of index, so the
   // lowest set pending bit is the next event to write.
-  localparam integer SEGMENTS = 22;
-  localparam integer SOURCES = 11 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
+  localparam integer SEGMENTS = 25;
+  localparam integer SOURCES = 14 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
   localparam integer SOURCE_W = $clog2(SOURCES);
   localparam integer GROUP_W = 32;
   localparam integer OFFSET_W = 5;
@@ -85,21 +88,24 @@ module kpu_telem_log #(
         3: segment_code = EVT_PROCHOT_DRIVE_OFF;
         4: segment_code = EVT_VRHOT_ASSERT;
         5: segment_code = EVT_VRHOT_RELEASE;
-        6: segment_code = EVT_ZONE_WARM;
-        7: segment_code = EVT_ZONE_COOL;
-        8: segment_code = EVT_THERM_HOT_ON;
-        9: segment_code = EVT_THERM_HOT_OFF;
-        10: segment_code = EVT_THERMTRIP;
-        11: segment_code = EVT_SENSOR_STALE;
-        12: segment_code = EVT_SENSOR_LOW;
-        13: segment_code = EVT_SENSOR_HIGH;
-        14: segment_code = EVT_DROOP_HEAVY;
-        15: segment_code = EVT_POWER_FLOOR;
-        16: segment_code = EVT_ALLOC_OVERRUN;
-        17: segment_code = EVT_VR_TIMEOUT;
-        18: segment_code = EVT_VF_REJECT;
-        19: segment_code = EVT_DVFS_RAISED;
-        20: segment_code = EVT_DVFS_LOWERED;
+        6: segment_code = EVT_BRAKE_ASSERT;
+        7: segment_code = EVT_BRAKE_RELEASE;
+        8: segment_code = EVT_BRAKE_RAMP_END;
+        9: segment_code = EVT_ZONE_WARM;
+        10: segment_code = EVT_ZONE_COOL;
+        11: segment_code = EVT_THERM_HOT_ON;
+        12: segment_code = EVT_THERM_HOT_OFF;
+        13: segment_code = EVT_THERMTRIP;
+        14: segment_code = EVT_SENSOR_STALE;
+        15: segment_code = EVT_SENSOR_LOW;
+        16: segment_code = EVT_SENSOR_HIGH;
+        17: segment_code = EVT_DROOP_HEAVY;
+        18: segment_code = EVT_POWER_FLOOR;
+        19: segment_code = EVT_ALLOC_OVERRUN;
+        20: segment_code = EVT_VR_TIMEOUT;
+        21: segment_code = EVT_VF_REJECT;
+        22: segment_code = EVT_DVFS_RAISED;
+        23: segment_code = EVT_DVFS_LOWERED;
         default: segment_code = EVT_COMMIT;
       endcase
     end
@@ -123,9 +129,9 @@ module kpu_telem_log #(
     input integer segment;
     begin
       case (segment)
-        4, 5, 6, 7, 17, 19, 20: segment_size = NUM_PLANES;
-        11, 12, 13: segment_size = NUM_SENSORS;
-        14: segment_size = NUM_CORES;
+        4, 5, 9, 10, 20, 22, 23: segment_size = NUM_PLANES;
+        14, 15, 16: segment_size = NUM_SENSORS;
+        17: segment_size = NUM_CORES;
         default: segment_size = 1;
       endcase
     end
@@ -165,6 +171,9 @@ module kpu_telem_log #(
     evt_hot_on,
     evt_zone_cool,
     evt_zone_warm,
+    evt_brake_ramp_end,
+    evt_brake_release,
+    evt_brake_assert,
     evt_vrhot_release,
     evt_vrhot_assert,
     evt_drive_off,

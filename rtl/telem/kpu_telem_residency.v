@@ -5,7 +5,7 @@ module kpu_telem_residency #(
     input wire clk,
     input wire rst_n,
 
-    input wire [NUM_CORES*8-1:0] core_cause,
+    input wire [NUM_CORES*9-1:0] core_cause,
     input wire                   cfg_residency_en,
 
     // counter read from the window, announced in its capture cycle and then
@@ -111,8 +111,13 @@ module kpu_telem_residency #(
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
       wire [CAUSE_W-1:0] cause = core_cause[core*CAUSE_W+:CAUSE_W];
-      wire [  SLOTS-1:0] hit = {~|cause, cause} & {SLOTS{cfg_residency_en}};
-      wire               clear = f0_valid_reg && f0_core_reg == core;
+      wire [  SLOTS-1:0] slot_hit;
+      wire [  SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
+
+      assign slot_hit[CAUSE_CEILING:0] = cause[CAUSE_CEILING:0];
+      assign slot_hit[SLOT_UNTHROTTLED] = ~|cause;
+      assign slot_hit[SLOT_BRAKE] = cause[CAUSE_BRAKE];
+      wire clear = f0_valid_reg && f0_core_reg == core;
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         reg [PRE_W-1:0] count_reg;
