@@ -7,6 +7,8 @@ module kpu_pin_formal (
     input wire prochot_n_b,
     input wire vrhot_n_a,
     input wire vrhot_n_b,
+    input wire pwrbrk_n_a,
+    input wire pwrbrk_n_b,
     input wire therm_hot,
 
     input wire        cfg_prochot_in_en,
@@ -17,7 +19,9 @@ module kpu_pin_formal (
     input wire [15:0] cfg_prochot_deassert_width,
     input wire [15:0] cfg_vrhot_assert_width,
     input wire [15:0] cfg_vrhot_deassert_width,
-    input wire [15:0] cfg_prochot_settle
+    input wire [15:0] cfg_prochot_settle,
+    input wire [15:0] cfg_brake_assert_width,
+    input wire [15:0] cfg_brake_deassert_width
 );
 
   wire oe_a;
@@ -31,6 +35,7 @@ module kpu_pin_formal (
       .rst_n                     (rst_n),
       .prochot_n_i               (prochot_n_a),
       .vrhot_n_i                 (vrhot_n_a),
+      .pwrbrk_n_i                (pwrbrk_n_a),
       .therm_hot                 (therm_hot),
       .cfg_prochot_in_en         (cfg_prochot_in_en),
       .cfg_prochot_out_en        (cfg_prochot_out_en),
@@ -41,17 +46,22 @@ module kpu_pin_formal (
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
       .prochot_n_oe              (oe_a),
       .prochot_ext               (),
       .prochot_drive             (),
       .prochot_blank             (),
       .vrhot                     (),
+      .brake                     (),
       .evt_prochot_assert        (),
       .evt_prochot_release       (),
       .evt_drive_on              (),
       .evt_drive_off             (),
       .evt_vrhot_assert          (),
-      .evt_vrhot_release         ()
+      .evt_vrhot_release         (),
+      .evt_brake_assert          (),
+      .evt_brake_release         ()
   );
 
   kpu_pin #(
@@ -61,6 +71,7 @@ module kpu_pin_formal (
       .rst_n                     (rst_n),
       .prochot_n_i               (prochot_n_b),
       .vrhot_n_i                 (vrhot_n_b),
+      .pwrbrk_n_i                (pwrbrk_n_b),
       .therm_hot                 (therm_hot),
       .cfg_prochot_in_en         (cfg_prochot_in_en),
       .cfg_prochot_out_en        (cfg_prochot_out_en),
@@ -71,17 +82,22 @@ module kpu_pin_formal (
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
       .prochot_n_oe              (oe_b),
       .prochot_ext               (),
       .prochot_drive             (),
       .prochot_blank             (),
       .vrhot                     (),
+      .brake                     (),
       .evt_prochot_assert        (),
       .evt_prochot_release       (),
       .evt_drive_on              (),
       .evt_drive_off             (),
       .evt_vrhot_assert          (),
-      .evt_vrhot_release         ()
+      .evt_vrhot_release         (),
+      .evt_brake_assert          (),
+      .evt_brake_release         ()
   );
 
   // RESET IN THE FIRST CYCLE

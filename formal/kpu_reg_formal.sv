@@ -13,7 +13,7 @@ module kpu_reg_formal #(
     input wire [31:0] s_apb_pwdata,
     input wire [3:0] s_apb_pstrb,
     input wire [2:0] s_apb_pprot,
-    input wire [15:0] sts_set,
+    input wire [16:0] sts_set,
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
@@ -22,6 +22,8 @@ module kpu_reg_formal #(
     input wire hw_prochot_ext,
     input wire hw_prochot_drive,
     input wire hw_prochot_blank,
+    input wire hw_brake,
+    input wire hw_brake_ramp,
     input wire [NUM_PLANES-1:0] hw_zone_warm,
     input wire [NUM_PLANES-1:0] hw_vrhot,
     input wire [NUM_SENSORS*10-1:0] sensor_value,
@@ -48,7 +50,7 @@ module kpu_reg_formal #(
   wire s_apb_pready;
   wire s_apb_pslverr;
   wire irq;
-  wire [15:0] sts_value;
+  wire [16:0] sts_value;
   wire tick;
   wire interval;
   wire commit;
@@ -62,6 +64,16 @@ module kpu_reg_formal #(
   wire [15:0] cfg_vrhot_assert_width;
   wire [15:0] cfg_vrhot_deassert_width;
   wire [15:0] cfg_prochot_settle;
+  wire [15:0] cfg_brake_assert_width;
+  wire [15:0] cfg_brake_deassert_width;
+  wire cfg_brake_en;
+  wire [7:0] cfg_brake_ratio;
+  wire [5:0] cfg_brake_duty;
+  wire brake_ratio_lowered;
+  wire brake_duty_lowered;
+  wire [9:0] cfg_ramp_period;
+  wire [7:0] cfg_ramp_step;
+  wire [5:0] cfg_ramp_duty_step;
   wire cfg_trip_en;
   wire cfg_loss_trip_en;
   wire [9:0] cfg_t0;
@@ -150,6 +162,16 @@ module kpu_reg_formal #(
       .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
       .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
       .cfg_prochot_settle        (cfg_prochot_settle),
+      .cfg_brake_assert_width    (cfg_brake_assert_width),
+      .cfg_brake_deassert_width  (cfg_brake_deassert_width),
+      .cfg_brake_en              (cfg_brake_en),
+      .cfg_brake_ratio           (cfg_brake_ratio),
+      .cfg_brake_duty            (cfg_brake_duty),
+      .brake_ratio_lowered       (brake_ratio_lowered),
+      .brake_duty_lowered        (brake_duty_lowered),
+      .cfg_ramp_period           (cfg_ramp_period),
+      .cfg_ramp_step             (cfg_ramp_step),
+      .cfg_ramp_duty_step        (cfg_ramp_duty_step),
       .cfg_trip_en               (cfg_trip_en),
       .cfg_loss_trip_en          (cfg_loss_trip_en),
       .cfg_t0                    (cfg_t0),
@@ -212,6 +234,8 @@ module kpu_reg_formal #(
       .hw_prochot_ext            (hw_prochot_ext),
       .hw_prochot_drive          (hw_prochot_drive),
       .hw_prochot_blank          (hw_prochot_blank),
+      .hw_brake                  (hw_brake),
+      .hw_brake_ramp             (hw_brake_ramp),
       .hw_zone_warm              (hw_zone_warm),
       .hw_vrhot                  (hw_vrhot),
       .sensor_value              (sensor_value),
@@ -249,13 +273,15 @@ module kpu_reg_formal #(
 
   // ACTIVE COPIES
   // Every active field, the timebase's own included.
-  localparam integer ACTIVE_W = 1853 + 41 * NUM_CORES + 8 * NUM_SENSORS + NUM_PLANES;
+  localparam integer ACTIVE_W = 1924 + 41 * NUM_CORES + 8 * NUM_SENSORS + NUM_PLANES;
 
   wire [ACTIVE_W-1:0] active = {
     dut.cfg_tick_cycles, dut.cfg_interval_ticks,
     cfg_prochot_in_en, cfg_prochot_out_en, cfg_prochot_force, cfg_vrhot_en,
     cfg_prochot_assert_width, cfg_prochot_deassert_width, cfg_vrhot_assert_width,
-    cfg_vrhot_deassert_width, cfg_prochot_settle, cfg_trip_en, cfg_loss_trip_en, cfg_t0, cfg_h0,
+    cfg_vrhot_deassert_width, cfg_prochot_settle, cfg_brake_assert_width, cfg_brake_deassert_width,
+    cfg_brake_en, cfg_brake_ratio, cfg_brake_duty, cfg_ramp_period, cfg_ramp_step,
+    cfg_ramp_duty_step, cfg_trip_en, cfg_loss_trip_en, cfg_t0, cfg_h0,
     cfg_t1, cfg_h1, cfg_trip, cfg_range_low, cfg_range_high, cfg_stale_ticks, cfg_trim,
     cfg_droop_light, cfg_droop_heavy, cfg_droop_quiet, cfg_droop_ratio, cfg_droop_en,
     cfg_prochot_ratio, cfg_prochot_duty, cfg_vrhot_ratio, cfg_vrhot_duty, cfg_thermal_ratio,
@@ -281,6 +307,7 @@ module kpu_reg_formal #(
   always @(*) begin
     if (rst_n && rst_n_prev && !commit_prev) assert (active == active_prev);
     if (rst_n) assert (commit == (interval && pending));
+    if (rst_n && rst_n_prev && (brake_ratio_lowered || brake_duty_lowered)) assert (commit_prev);
   end
 
 endmodule

@@ -16,6 +16,7 @@ module kpu_resolve_formal (
     input wire [7:0] plane_top_ratio,
     input wire       tick,
     input wire       m_clk_ack,
+    input wire       brake,
 
     input wire [ 7:0] cfg_prochot_ratio,
     input wire [ 5:0] cfg_prochot_duty,
@@ -28,7 +29,15 @@ module kpu_resolve_formal (
     input wire [ 7:0] cfg_sw_ratio,
     input wire [ 5:0] cfg_sw_duty,
     input wire [15:0] cfg_dwell,
-    input wire [ 7:0] cfg_hyst
+    input wire [ 7:0] cfg_hyst,
+    input wire        cfg_brake_en,
+    input wire [ 7:0] cfg_brake_ratio,
+    input wire [ 5:0] cfg_brake_duty,
+    input wire        brake_ratio_lowered,
+    input wire        brake_duty_lowered,
+    input wire [ 9:0] cfg_ramp_period,
+    input wire [ 7:0] cfg_ramp_step,
+    input wire [ 5:0] cfg_ramp_duty_step
 );
 
   localparam [7:0] NO_RATIO_CAP = 8'd255;
@@ -44,46 +53,62 @@ module kpu_resolve_formal (
       .NUM_CORES (1),
       .NUM_PLANES(1)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .prochot_ext      (prochot_ext),
-      .vrhot            (vrhot),
-      .zone_warm        (zone_warm),
-      .therm_hot        (therm_hot),
-      .thermtrip        (thermtrip),
-      .droop_skip       (droop_skip),
-      .droop_heavy      (droop_heavy),
-      .power_ratio      (power_ratio),
-      .plane_ceiling    (plane_ceiling),
-      .plane_ceiling_top(plane_ceiling_top),
-      .plane_top_ratio  (plane_top_ratio),
-      .tick             (tick),
-      .m_clk_ack        (m_clk_ack),
-      .cfg_prochot_ratio(cfg_prochot_ratio),
-      .cfg_prochot_duty (cfg_prochot_duty),
-      .cfg_vrhot_ratio  (cfg_vrhot_ratio),
-      .cfg_vrhot_duty   (cfg_vrhot_duty),
-      .cfg_thermal_ratio(cfg_thermal_ratio),
-      .cfg_thermal_duty (cfg_thermal_duty),
-      .cfg_droop_ratio  (cfg_droop_ratio),
-      .cfg_trip_ratio   (cfg_trip_ratio),
-      .cfg_sw_ratio     (cfg_sw_ratio),
-      .cfg_sw_duty      (cfg_sw_duty),
-      .cfg_dwell        (cfg_dwell),
-      .cfg_hyst         (cfg_hyst),
-      .m_clk_ratio      (m_clk_ratio),
-      .core_duty        (core_duty),
-      .core_skip        (),
-      .core_cause       (),
-      .plane_need_ratio (),
-      .core_settled     (),
-      .usable_ratio     (usable_ratio),
-      .core_window      (core_window)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .prochot_ext        (prochot_ext),
+      .vrhot              (vrhot),
+      .zone_warm          (zone_warm),
+      .therm_hot          (therm_hot),
+      .thermtrip          (thermtrip),
+      .droop_skip         (droop_skip),
+      .droop_heavy        (droop_heavy),
+      .power_ratio        (power_ratio),
+      .plane_ceiling      (plane_ceiling),
+      .plane_ceiling_top  (plane_ceiling_top),
+      .plane_top_ratio    (plane_top_ratio),
+      .tick               (tick),
+      .brake              (brake),
+      .cfg_brake_en       (cfg_brake_en),
+      .cfg_brake_ratio    (cfg_brake_ratio),
+      .cfg_brake_duty     (cfg_brake_duty),
+      .brake_ratio_lowered(brake_ratio_lowered),
+      .brake_duty_lowered (brake_duty_lowered),
+      .cfg_ramp_period    (cfg_ramp_period),
+      .cfg_ramp_step      (cfg_ramp_step),
+      .cfg_ramp_duty_step (cfg_ramp_duty_step),
+      .brake_ramp         (),
+      .evt_brake_ramp_end (),
+      .m_clk_ack          (m_clk_ack),
+      .cfg_prochot_ratio  (cfg_prochot_ratio),
+      .cfg_prochot_duty   (cfg_prochot_duty),
+      .cfg_vrhot_ratio    (cfg_vrhot_ratio),
+      .cfg_vrhot_duty     (cfg_vrhot_duty),
+      .cfg_thermal_ratio  (cfg_thermal_ratio),
+      .cfg_thermal_duty   (cfg_thermal_duty),
+      .cfg_droop_ratio    (cfg_droop_ratio),
+      .cfg_trip_ratio     (cfg_trip_ratio),
+      .cfg_sw_ratio       (cfg_sw_ratio),
+      .cfg_sw_duty        (cfg_sw_duty),
+      .cfg_dwell          (cfg_dwell),
+      .cfg_hyst           (cfg_hyst),
+      .m_clk_ratio        (m_clk_ratio),
+      .core_duty          (core_duty),
+      .core_skip          (),
+      .core_cause         (),
+      .plane_need_ratio   (),
+      .core_settled       (),
+      .usable_ratio       (usable_ratio),
+      .core_window        (core_window)
   );
 
   wire [7:0] desired_ratio = dut.g_plane[0].g_core[0].u_slice.desired_ratio_reg;
   wire [5:0] desired_duty = dut.g_plane[0].g_core[0].u_slice.desired_duty_reg;
   wire       hold = dut.g_plane[0].g_core[0].u_slice.hold_reg;
+
+  // The brake's present caps are taken as the brake unit gives them to
+  // stage 0, and enter the checks below as one more chip source.
+  wire [7:0] brake_cap = dut.brake_ratio_next;
+  wire [5:0] brake_duty_cap = dut.brake_duty_next;
 
   // RESET IN THE FIRST CYCLE
   reg        first = 1'b1;
@@ -126,7 +151,7 @@ module kpu_resolve_formal (
           lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, trip_cap)
       ),
       lower_ratio(
-          droop_cap, lower_ratio(power_ratio, cfg_sw_ratio))
+          lower_ratio(droop_cap, brake_cap), lower_ratio(power_ratio, cfg_sw_ratio))
   );
 
   wire [5:0] prochot_duty_cap = prochot_ext ? cfg_prochot_duty : NO_DUTY_CAP;
@@ -138,7 +163,7 @@ module kpu_resolve_formal (
           lower_duty(prochot_duty_cap, vrhot_duty_cap), lower_duty(thermal_duty_cap, trip_duty_cap)
       ),
       lower_duty(
-          cfg_sw_duty, NO_DUTY_CAP)
+          cfg_sw_duty, brake_duty_cap)
   );
 
   // EVENT HOLD
@@ -153,11 +178,18 @@ module kpu_resolve_formal (
 
   wire [7:0] own_cap = lower_ratio(plane_top_ratio, lower_ratio(power_ratio, cfg_sw_ratio));
   wire [7:0] event_cap = lower_ratio(
-      lower_ratio(prochot_cap, vrhot_cap), lower_ratio(lower_ratio(thermal_cap, trip_cap), droop_cap)
+      lower_ratio(
+          lower_ratio(prochot_cap, vrhot_cap), brake_cap
+      ),
+      lower_ratio(
+          lower_ratio(thermal_cap, trip_cap), droop_cap)
   );
   wire [5:0] event_duty = lower_duty(
-      lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
-      lower_duty(clamp_duty(thermal_duty_cap), trip_duty_cap)
+      lower_duty(
+          lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)), brake_duty_cap
+      ),
+      lower_duty(
+          clamp_duty(thermal_duty_cap), trip_duty_cap)
   );
   wire held = (event_cap < own_cap) || (event_duty < clamp_duty(cfg_sw_duty));
 

@@ -12,6 +12,9 @@ module kpu_telem_log_formal (
     input wire       evt_drive_off,
     input wire [1:0] evt_vrhot_assert,
     input wire [1:0] evt_vrhot_release,
+    input wire       evt_brake_assert,
+    input wire       evt_brake_release,
+    input wire       evt_brake_ramp_end,
     input wire [1:0] evt_zone_warm,
     input wire [1:0] evt_zone_cool,
     input wire       evt_hot_on,
@@ -35,8 +38,8 @@ module kpu_telem_log_formal (
     input wire [5:0] watch_reset
 );
 
-  localparam integer SOURCES = 33;
-  localparam integer SEGMENTS = 22;
+  localparam integer SOURCES = 36;
+  localparam integer SEGMENTS = 25;
 
   wire [15:0] log_dropped;
 
@@ -56,6 +59,9 @@ module kpu_telem_log_formal (
       .evt_drive_off      (evt_drive_off),
       .evt_vrhot_assert   (evt_vrhot_assert),
       .evt_vrhot_release  (evt_vrhot_release),
+      .evt_brake_assert   (evt_brake_assert),
+      .evt_brake_release  (evt_brake_release),
+      .evt_brake_ramp_end (evt_brake_ramp_end),
       .evt_zone_warm      (evt_zone_warm),
       .evt_zone_cool      (evt_zone_cool),
       .evt_hot_on         (evt_hot_on),
@@ -111,6 +117,9 @@ module kpu_telem_log_formal (
     evt_hot_on,
     evt_zone_cool,
     evt_zone_warm,
+    evt_brake_ramp_end,
+    evt_brake_release,
+    evt_brake_assert,
     evt_vrhot_release,
     evt_vrhot_assert,
     evt_drive_off,
@@ -137,25 +146,28 @@ module kpu_telem_log_formal (
           3: code = 8'h04;
           4: code = 8'h05;
           5: code = 8'h06;
-          6: code = 8'h10;
-          7: code = 8'h11;
-          8: code = 8'h12;
-          9: code = 8'h13;
-          10: code = 8'h14;
-          11: code = 8'h15;
-          12: code = 8'h16;
-          13: code = 8'h17;
-          14: code = 8'h20;
-          15: code = 8'h30;
-          16: code = 8'h31;
-          17: code = 8'h40;
-          18: code = 8'h41;
-          19: code = 8'h42;
-          20: code = 8'h43;
+          6: code = 8'h07;
+          7: code = 8'h08;
+          8: code = 8'h09;
+          9: code = 8'h10;
+          10: code = 8'h11;
+          11: code = 8'h12;
+          12: code = 8'h13;
+          13: code = 8'h14;
+          14: code = 8'h15;
+          15: code = 8'h16;
+          16: code = 8'h17;
+          17: code = 8'h20;
+          18: code = 8'h30;
+          19: code = 8'h31;
+          20: code = 8'h40;
+          21: code = 8'h41;
+          22: code = 8'h42;
+          23: code = 8'h43;
           default: code = 8'h50;
         endcase
         case (segment)
-          4, 5, 6, 7, 11, 12, 13, 14, 17, 19, 20: size = 2;
+          4, 5, 9, 10, 14, 15, 16, 17, 20, 22, 23: size = 2;
           default: size = 1;
         endcase
         if (source >= base && source < base + size) source_event = {source - base[7:0], code};
@@ -175,7 +187,7 @@ module kpu_telem_log_formal (
   wire               arrive = fire[watch] && !pending[watch];
   wire               picked = dut.pick_valid_reg && dut.pick_source_reg == watch;
   wire               written = dut.u_ram.wr_en && dut.u_ram.wr_data[79:64] == source_event(watch);
-  wire [SOURCES-1:0] below = (33'd1 << watch) - 33'd1;
+  wire [SOURCES-1:0] below = (36'd1 << watch) - 36'd1;
 
   // EVERY ARRIVAL WRITTEN ONCE
   // held counts arrivals not yet written. Each one sits in exactly one

@@ -26,9 +26,9 @@ module kpu_reg_checker #(
     input logic [63:0] usec,
     input logic        pending,
     input logic [ 7:0] lock,
-    input logic [15:0] status,
-    input logic [15:0] irq_en,
-    input logic [15:0] sts_set,
+    input logic [16:0] status,
+    input logic [16:0] irq_en,
+    input logic [16:0] sts_set,
 
     // windows
     input logic        win_req,
@@ -154,14 +154,14 @@ module kpu_reg_checker #(
   wire commit_write = write_ok && {s_apb_paddr[15:2], 2'b00} == ADDR_COMMIT &&
       s_apb_pstrb[0] && s_apb_pwdata[0];
 
-  wire [15:0] sts_hw_set = {sts_set[15:1], 1'b0};
+  wire [16:0] sts_hw_set = {sts_set[16:1], 1'b0};
 
   // Lock group of an RWS register, or -1 for every other address.
   function automatic int rws_group(input logic [15:0] byte_addr);
     logic [15:0] a;
     a = {byte_addr[15:2], 2'b00};
     if (a == ADDR_TIMEBASE) return LOCK_TIMEBASE;
-    if (a >= ADDR_PIN_CTRL && a <= ADDR_PROCHOT_SETTLE) return LOCK_PIN;
+    if (a >= ADDR_PIN_CTRL && a <= ADDR_BRAKE_RAMP) return LOCK_PIN;
     if (a >= ADDR_THERM_CTRL && a <= ADDR_SENSOR_STALE) return LOCK_SENSOR;
     if (a >= ADDR_SENSOR_TRIM && a < ADDR_SENSOR_TRIM + 4 * NUM_SENSORS) return LOCK_SENSOR;
     if (a == ADDR_DROOP_CTRL || a == ADDR_DROOP_CAP) return LOCK_DROOP;

@@ -9,7 +9,7 @@ module kpu_resolve_checker (
     input logic        tick,
     input logic [ 7:0] shared_ratio,
     input logic [ 5:0] shared_duty,
-    input logic [ 3:0] shared_duty_cause,
+    input logic [ 4:0] shared_duty_cause,
     input logic [15:0] dwell_last,
     input logic [ 7:0] hyst,
     input logic [ 7:0] droop_ratio,
@@ -28,7 +28,7 @@ module kpu_resolve_checker (
     input logic        m_clk_ack,
     input logic [ 5:0] core_duty,
     input logic        core_skip,
-    input logic [ 7:0] core_cause,
+    input logic [ 8:0] core_cause,
     input logic        core_settled,
     input logic        hold,
     input logic        window,
@@ -206,7 +206,7 @@ module kpu_resolve_checker (
   a_trip_stops_clock :
   assert property (run >= 2 && trip_prev2 && stage2_en_prev
       |-> core_duty == 6'd0 && core_cause[CauseThermtrip])
-  else $error("thermtrip left duty %0d and cause 0x%02h", core_duty, core_cause);
+  else $error("thermtrip left duty %0d and cause 0x%03h", core_duty, core_cause);
 
   // SKIP AND CAUSES
   a_skip_follows :
@@ -369,6 +369,8 @@ module kpu_resolve_cap_checker #(
     input logic [             5:0] cfg_thermal_duty,
     input logic [             7:0] cfg_droop_ratio,
     input logic [             7:0] cfg_trip_ratio,
+    input logic [             7:0] brake_ratio_next,
+    input logic [             5:0] brake_duty_next,
     input logic [ NUM_CORES*8-1:0] cfg_sw_ratio,
     input logic [ NUM_CORES*6-1:0] cfg_sw_duty,
     input logic [ NUM_CORES*8-1:0] m_clk_ratio,
@@ -426,11 +428,13 @@ module kpu_resolve_cap_checker #(
       if (thermal) ratio_cap = lower_ratio(ratio_cap, cfg_thermal_ratio);
       if (thermtrip) ratio_cap = lower_ratio(ratio_cap, cfg_trip_ratio);
       if (droop_heavy[core]) ratio_cap = lower_ratio(ratio_cap, cfg_droop_ratio);
+      ratio_cap = lower_ratio(ratio_cap, brake_ratio_next);
 
       duty_cap = lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap);
       if (prochot_ext) duty_cap = lower_duty(duty_cap, cfg_prochot_duty);
       if (vrhot[Plane]) duty_cap = lower_duty(duty_cap, cfg_vrhot_duty);
       if (thermal) duty_cap = lower_duty(duty_cap, cfg_thermal_duty);
+      duty_cap = lower_duty(duty_cap, brake_duty_next);
       if (thermtrip) duty_cap = 6'd0;
     end
 
@@ -503,6 +507,8 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .cfg_thermal_duty (cfg_thermal_duty),
     .cfg_droop_ratio  (cfg_droop_ratio),
     .cfg_trip_ratio   (cfg_trip_ratio),
+    .brake_ratio_next (brake_ratio_next),
+    .brake_duty_next  (brake_duty_next),
     .cfg_sw_ratio     (cfg_sw_ratio),
     .cfg_sw_duty      (cfg_sw_duty),
     .m_clk_ratio      (m_clk_ratio),

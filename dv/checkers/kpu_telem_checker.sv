@@ -6,7 +6,7 @@ module kpu_telem_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [NUM_CORES*8-1:0] core_cause,
+    input logic [NUM_CORES*9-1:0] core_cause,
     input logic                   cfg_residency_en,
     input logic                   cfg_log_en,
 
@@ -22,7 +22,7 @@ module kpu_telem_checker #(
     input logic [$clog2(NUM_CORES)-1:0] fold_core,
     input logic                         fold_wr_en,
     input logic [$clog2(NUM_CORES)-1:0] fold_wr_core,
-    input logic [             9*48-1:0] fold_wr_data,
+    input logic [            10*48-1:0] fold_wr_data,
 
     // event log
     input logic                                               pick_valid,
@@ -36,13 +36,13 @@ module kpu_telem_checker #(
     input logic [                                       31:0] log_status,
     input logic [                                       15:0] log_dropped,
     input logic                                               evt_drop,
-    input logic [11+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] source_fire,
-    input logic [11+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] pending
+    input logic [14+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] source_fire,
+    input logic [14+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] pending
 );
 
-  localparam int Slots = 9;
+  localparam int Slots = 10;
   localparam int CoreW = $clog2(NUM_CORES);
-  localparam int Sources = 11 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
+  localparam int Sources = 14 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
   localparam int SweepBound = NUM_CORES + NUM_CORES / 4 + 4;
   localparam int PreLimit = (1 << $clog2(SweepBound + 1)) - 1;
   localparam int WindowLimit = 8;
@@ -115,11 +115,12 @@ module kpu_telem_checker #(
     end else begin
       age_count <= age_count + 16'd1;
       for (int c = 0; c < NUM_CORES; c++) begin
-        logic [7:0] cause;
-        cause = core_cause[c*8+:8];
+        logic [8:0] cause;
+        cause = core_cause[c*9+:9];
         if (cfg_residency_en) begin
           for (int k = 0; k < 8; k++) if (cause[k]) shadow[c][k] <= shadow[c][k] + 48'd1;
-          if (cause == 8'h00) shadow[c][8] <= shadow[c][8] + 48'd1;
+          if (cause == 9'h000) shadow[c][8] <= shadow[c][8] + 48'd1;
+          if (cause[8]) shadow[c][9] <= shadow[c][9] + 48'd1;
         end
       end
       if (fold_go) age_stamp[fold_core] <= age_count;
@@ -180,8 +181,8 @@ module kpu_telem_checker #(
 
   function automatic logic [15:0] source_event(input int source);
     int base;
-    int sizes[22];
-    logic [7:0] codes[22];
+    int sizes[25];
+    logic [7:0] codes[25];
     codes = '{
         8'h01,
         8'h02,
@@ -189,6 +190,9 @@ module kpu_telem_checker #(
         8'h04,
         8'h05,
         8'h06,
+        8'h07,
+        8'h08,
+        8'h09,
         8'h10,
         8'h11,
         8'h12,
@@ -213,6 +217,9 @@ module kpu_telem_checker #(
         1,
         NUM_PLANES,
         NUM_PLANES,
+        1,
+        1,
+        1,
         NUM_PLANES,
         NUM_PLANES,
         1,
@@ -231,7 +238,7 @@ module kpu_telem_checker #(
         1
     };
     base = 0;
-    for (int i = 0; i < 22; i++) begin
+    for (int i = 0; i < 25; i++) begin
       if (source < base + sizes[i]) return {8'(source - base), codes[i]};
       base += sizes[i];
     end
