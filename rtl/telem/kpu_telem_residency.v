@@ -113,11 +113,11 @@ module kpu_telem_residency #(
       wire [CAUSE_W-1:0] cause = core_cause[core*CAUSE_W+:CAUSE_W];
       wire [  SLOTS-1:0] slot_hit;
       wire [  SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
+      wire               clear = f0_valid_reg && f0_core_reg == core;
 
       assign slot_hit[CAUSE_CEILING:0] = cause[CAUSE_CEILING:0];
       assign slot_hit[SLOT_UNTHROTTLED] = ~|cause;
       assign slot_hit[SLOT_BRAKE] = cause[CAUSE_BRAKE];
-      wire clear = f0_valid_reg && f0_core_reg == core;
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         reg [PRE_W-1:0] count_reg;
