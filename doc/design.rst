@@ -13,8 +13,8 @@ Block diagram
 
 ::
 
-   prochot_n_i, vrhot_n_i --> kpu_pin ----------------------+
-                                 ^ therm_hot                 | prochot_ext, vrhot
+   prochot_n_i, vrhot_n_i, -> kpu_pin ----------------------+
+   pwrbrk_n_i                    ^ therm_hot                 | prochot_ext, vrhot, brake
    sensor_code/toggle -----> kpu_sensor --- zone_warm, hot --+--> kpu_resolve --> m_clk_ratio
                                  |                           |    (per core)  --> core_duty --> kpu_duty --> core_clk_en
                                  +-- thermtrip_n             |                --> core_skip
@@ -31,12 +31,13 @@ Units
 ==============  ===============  ==========================================================
 Unit            Module           Job
 ==============  ===============  ==========================================================
-pin             kpu_pin          PROCHOT_N and VRHOT_N synchronizers, deglitch filters,
-                                 open-drain drive, release blanking, modes
+pin             kpu_pin          PROCHOT_N, VRHOT_N and PWRBRK_N synchronizers, deglitch
+                                 filters, open-drain drive, release blanking, modes
 sensor          kpu_sensor       capture, trim, range and stale checks, zone and chip
                                  maxima, two thresholds with hysteresis, THERMTRIP_N
 resolver        kpu_resolve      per-core merge of every cap, dwell and hysteresis,
-                                 voltage ceiling clamp, clock generator handshake
+                                 voltage ceiling clamp, clock generator handshake, the
+                                 power brake's present caps, release ramp and ramp gate
 duty            kpu_duty         one per core, enabled slots in bit-reversed order
 register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,
                                  sticky status, interrupt, timebase
@@ -70,7 +71,8 @@ Pin path
 ==========  ====================================================================
 Edge        Register
 ==========  ====================================================================
-1, 2        ``kpu_sync`` flops of PROCHOT_N and VRHOT_N (reset released)
+1, 2        ``kpu_sync`` flops of PROCHOT_N, VRHOT_N and PWRBRK_N (reset
+            released)
 2 + W       filter state after W consecutive differing samples
 ==========  ====================================================================
 
@@ -103,17 +105,19 @@ Resolver and duty path
 Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
-            per plane the lowest of the PROCHOT, VRHOT, thermal and
-            THERMTRIP caps with flags of which ones set it, the ceiling,
-            its top flag and the ratio of accepted point 15
+            per plane the lowest of the PROCHOT, VRHOT, thermal,
+            THERMTRIP and brake caps with flags of which ones set it, the
+            lowest of the PROCHOT, VRHOT and thermal caps alone, the
+            ceiling, its top flag and the ratio of accepted point 15
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the software duty), own cap (lowest of power cap,
-            software cap and point 15)
+            software cap and point 15), and per plane the flag of other
+            events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
-            is set, else the applied ratio)
+            is set, else the applied ratio), ramp gate bit
 3           ``core_clk_en`` in ``kpu_duty``
 ==========  ====================================================================
 
@@ -160,6 +164,9 @@ thresholds and hysteresis      compare flags in ``kpu_sensor_channel``      6
                                (4)
 ``DROOP_EN``                   droop state (2), ``core_skip`` (3)           5 (heavy)
 accepted V-F table             accepted table after its check (2)           5 (point 0)
+``BRAKE_CTRL.EN``,             present caps P and Q (2)                     4
+``BRAKE_CAP``
+``BRAKE_FILTER``               brake filter state (2), P and Q (3)          5
 =============================  ===========================================  ===============
 
 A threshold is compared with the values that the trim stage already holds,
@@ -452,11 +459,11 @@ caps stay at 255 until that run ends.
 Telemetry
 ~~~~~~~~~
 
-Nine RAM banks hold the residency counters of every core, one bank per slot.
-A sweep folds the nine pre-counters of one core per step, and a window read
+Ten RAM banks hold the residency counters of every core, one bank per slot.
+A sweep folds the ten pre-counters of one core per step, and a window read
 takes the next fold slot, so every core is folded at least once in 164 cycles
 (large build). The pre-counters are 8 bits in the large build and 5 in the
-small. The event log keeps one pending bit per source (387 in the large
+small. The event log keeps one pending bit per source (390 in the large
 build) and picks the lowest in two levels of 32-bit groups.
 
 Cycle budgets
@@ -467,6 +474,8 @@ Requirement                                Path                                 
 =========================================  ========================================  =========  =========
 PROCHOT_N to every core's ratio and        2 sync, W filter, stage 0, 1, 2, duty     2 + W + 4  2 + W + 6
 enable
+PWRBRK_N to every core's ratio and         2 sync, W filter, stage 0 with P and Q,   2 + W + 4  2 + W + 6
+enable                                     1, 2, duty
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
@@ -654,9 +663,8 @@ Telemetry
 Power brake
 -----------
 
-The brake is specified in the interface specification (Power brake) and
-not yet built. It adds one module to the resolver and changes four other
-units. The sequencer and the loop hold take it through paths that exist.
+The brake adds one module to the resolver and changes four other units.
+The sequencer and the loop hold take it through paths that exist.
 
 ==============  ==========================================================
 Unit            Change
@@ -700,10 +708,15 @@ Edge        Register
 Stage 0 takes the brake's cap from the next values of P and Q rather than
 from their registers, so a load at an assertion or a commit costs no cycle
 and the brake keeps PROCHOT's latency. The in-force term is the filter
-state AND ``EN``, both from flops. Stage 0 therefore gains an 8-bit
-compare and select ahead of its lowest-of tree, which grows from four
-inputs to five, and synthesis of the large build has to confirm that the
-stage still meets the cycle at the slow corner.
+state AND ``EN``, both from flops. Every candidate for the next P and Q
+(held, capped, stepped, stepped and capped) is formed from registers, and
+the in-force term, the lowered flags and the period boundary only select
+among them, so the timebase's tick reaches stage 0 through a select and
+the lowest-of tree, which grows from four inputs to five. In synthesis of
+the small build at the slow corner this path is not among the 40 worst
+endpoints, all of which keep 44 ps or more of slack except three loop
+output registers at 36 ps. The large build has not been synthesized with
+the brake.
 
 A commit replaces every active copy, so once it has loaded, the ramp can no
 longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The

@@ -64,12 +64,12 @@ Rows
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
 ID    Unit     Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
 ====  =======  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
-M001  reg      rtl/reg/kpu_reg_apb.v:181            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
-M002  reg      rtl/reg/kpu_reg_apb.v:580            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
-M003  reg      rtl/reg/kpu_reg_file.v:166           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
-M004  reg      rtl/reg/kpu_reg_file.v:202           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access           killed
+M001  reg      rtl/reg/kpu_reg_apb.v:192            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
+M002  reg      rtl/reg/kpu_reg_apb.v:613            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
+M003  reg      rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
+M004  reg      rtl/reg/kpu_reg_file.v:218           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access           killed
 M005  pin      rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_vrhot_latency    killed
-M006  pin      rtl/pin/kpu_pin.v:81                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          sensor_range         killed
+M006  pin      rtl/pin/kpu_pin.v:98                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          sensor_range         killed
 M007  pin      rtl/pin/kpu_filter.v:40              ``if (reached) begin``                                                                              ``if (!(reached)) begin``                                                                           sensor_range         killed
 M008  sensor   rtl/sensor/kpu_sensor_max.v:46       ``for (node = 1; node < LEAVES; node = node + 1) begin : g_node``                                   ``for (node = 2; node < LEAVES; node = node + 1) begin : g_node``                                   sensor_rc_random     killed
 M009  sensor   rtl/sensor/kpu_sensor_channel.v:178  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis    killed
@@ -88,9 +88,9 @@ M024  power    rtl/power/kpu_power.v:160            ``assign pwr_valid = update_
 M025  power    rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate         killed
 M027  loop     rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_dropped    killed
 M029  alloc    rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
-M030  telem    rtl/telem/kpu_telem.v:206            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
-M031  telem    rtl/telem/kpu_telem_log.v:72         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
-M032  resolve  rtl/resolve/kpu_resolve.v:225        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
+M030  telem    rtl/telem/kpu_telem.v:212            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
+M031  telem    rtl/telem/kpu_telem_log.v:75         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
+M032  resolve  rtl/resolve/kpu_resolve.v:345        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop    rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
 M034  loop     rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
 M035  alloc    rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
