@@ -1433,6 +1433,7 @@
         cr_estimator_commits = 1'b1;
         chip_random(name);
       end
-      default: found = 1'b0;
+      // The brake's load tests have no group of their own.
+      default: dispatch_brake_load(name, found);
     endcase
   endtask
