@@ -263,3 +263,12 @@ Weaknesses
   limit while the regulator acknowledge is low. During a brake's ramp the
   plane's ceiling can still rise, so the gate stays closed and every core
   stays at the present caps until reset (design review BR-04).
+* The cause vector has no port, so the scoreboard does not compare it in
+  every cycle. The brake's bit 8 is checked in the model against the rule
+  of Cause vector, and in the design only through residency slot 9, read
+  by ``brake_telemetry`` once each ramp has ended.
+* The reference model's ramp gate takes a plane's fault state in the cycle
+  that ``m_vr_req`` shows. It does not follow the second timing that the
+  model keeps for a timeout in the release wait or the end of a fault, so
+  a brake test that faults a plane near a tick of the ramp can differ by
+  one tick. No written brake test faults a plane.

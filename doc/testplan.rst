@@ -781,12 +781,13 @@ so duty caps are checked by the scoreboard alone.
 Power brake
 -----------
 
-The brake is specified and not yet built, so every test below is planned
-and none is in a list yet. The tests take their expected values from the
-reference model, which follows the interface specification's Power brake
-rules cycle by cycle: the filter, the present caps P and Q, the period
-count, every core's catch-up bit and the gate's pipeline. A platform model
-drives ``pwrbrk_n_i`` at a random phase of ``clk``.
+The tests take their expected values from the reference model, which
+follows the interface specification's Power brake rules cycle by cycle: the
+filter, the present caps P and Q, the period count, every core's catch-up
+bit and the gate's pipeline. A platform model drives ``pwrbrk_n_i`` at a
+random phase of ``clk``, away from both edges, so a pulse of k cycles is
+sampled exactly k times. The tests are in ``dv/tests/brake.list``, one seed
+per build.
 
 Unless a test says otherwise, the loops and the allocator are off, the V-F
 table has point i at VID 0x40 + 8i and ratio 16 + 15i, every core's demand
@@ -896,6 +897,33 @@ Test                       Stimulus                                            R
                                                                                and events 0x07, 0x08 and 0x09 with
                                                                                index 0, their order and drops
 =========================  ==================================================  ========================================
+
+The table's numbers take too long to simulate in a few places, so the
+tests run these shorter conditions:
+
+* ``TICK_CYCLES`` is 16 unless a case names another, so that commits land
+  within 16 cycles and a ramp of eight steps takes a few thousand cycles.
+* ``brake_latency`` runs the widths of 1 and 1,000 in every case and the
+  width of 65,535 alone and with a commit only. The deassert width is 4.
+  In the commit case the line falls three cycles before the commit's
+  boundary, so the commit lands inside the filter window.
+* ``brake_ramp_steps`` runs ``DWELL`` 1 in the cases of ``STEP`` 0, of
+  ``PERIOD`` 1,023 and of ``TICK_CYCLES`` 1, because every step waits for
+  the dwell. ``PERIOD`` 1,023 runs with a ``DUTY_STEP`` of 8, which takes
+  two steps. At ``TICK_CYCLES`` 1 the DVFS hold and timeout are set to
+  60,000 ticks.
+* ``brake_ramp_reassert`` runs at ``DWELL`` 1 with ``PERIOD`` 8 and a
+  filter width of 1, and places each fall from the model's next boundary.
+* ``brake_sources`` commits the other source's cap two steps into a ramp
+  with ``PERIOD`` 40, so that the cap is placed against a P that stands
+  still while the source applies.
+* ``brake_telemetry`` checks slot 9 of three cores once each ramp has
+  ended, and counts logged and dropped brake events after a train of
+  short pulses without forcing a drop.
+
+``brake_ramp_dwell``, ``brake_release_lowered``, ``brake_ramp_fault``,
+``brake_ramp_spacing``, ``brake_fault_recovery`` and ``brake_clock_stuck``
+are not written yet.
 
 The brake's tests under load run the closed loop of ``pwr_sustained_settle``
 (sustained and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4,

@@ -1,5 +1,1290 @@
   // POWER BRAKE TESTS
 
+  localparam int BRK_CPP = NUM_CORES / NUM_PLANES;
+  localparam int BRK_TICK = 16;
+  localparam int BRK_TOP = 16 + 15 * 15;  // ratio of point 15
+  localparam int BRK_SETTLE_LIMIT = 400_000;
+
+  // FIELD PACKING
+  function automatic bit [31:0] brk_cap(input int ratio, input int duty);
+    return {18'd0, 6'(duty), 8'(ratio)};
+  endfunction
+
+  function automatic bit [31:0] brk_ramp(input int period, input int step, input int duty_step);
+    return {2'd0, 6'(duty_step), 8'(step), 6'd0, 10'(period)};
+  endfunction
+
+  function automatic bit [31:0] brk_filter(input int assert_width, input int deassert_width);
+    return {16'(deassert_width), 16'(assert_width)};
+  endfunction
+
+  function automatic int brk_min(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int brk_max(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Steps that a ramp from the caps (ratio, duty) takes to 255 and 32.
+  function automatic int brk_steps_needed(input int ratio, input int duty, input int step,
+                                          input int duty_step);
+    int ratio_steps, duty_steps;
+    step = brk_max(step, 1);
+    duty_step = brk_max(duty_step, 1);
+    ratio_steps = (255 - ratio + step - 1) / step;
+    duty_steps = (32 - brk_min(duty, 32) + duty_step - 1) / duty_step;
+    return brk_max(ratio_steps, duty_steps);
+  endfunction
+
+  // RECORDER
+  // Samples the model after each of its steps, at the falling edge, and
+  // keeps the cycle of every step, ramp end, assertion and release.
+  bit brk_recording = 1'b0;
+  longint unsigned brk_step_at[$];
+  int brk_step_ratio[$];
+  int brk_step_duty[$];
+  longint unsigned brk_end_at[$];
+  longint unsigned brk_assert_at[$];
+  longint unsigned brk_release_at[$];
+  longint unsigned brk_last_seen = 0;
+  longint unsigned brk_force_at[$];  // first cycle of every stretch in force
+  bit brk_was_in_force = 1'b0;
+
+  always @(negedge clk) begin
+    if (brk_recording && sb.model.synced && sb.model.now != brk_last_seen) begin
+      int happened;
+      brk_last_seen = sb.model.now;
+      happened = sb.model.brake_happened;
+      if (happened & 8) begin
+        brk_step_at.push_back(sb.model.now);
+        brk_step_ratio.push_back(sb.model.present_ratio);
+        brk_step_duty.push_back(sb.model.present_duty);
+      end
+      if (happened & 4) brk_end_at.push_back(sb.model.now);
+      if (happened & 1) brk_assert_at.push_back(sb.model.now);
+      if (happened & 2) brk_release_at.push_back(sb.model.now);
+      if (sb.model.brake_in_force && !brk_was_in_force) brk_force_at.push_back(sb.model.now);
+      brk_was_in_force = sb.model.brake_in_force;
+    end
+  end
+
+  function automatic void brk_clear_record();
+    brk_step_at.delete();
+    brk_step_ratio.delete();
+    brk_step_duty.delete();
+    brk_end_at.delete();
+    brk_assert_at.delete();
+    brk_release_at.delete();
+    brk_force_at.delete();
+  endfunction
+
+  // SETUP
+  task automatic brk_commit();
+    reg_commit();
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  task automatic brk_vf_table();
+    for (int i = 0; i < 16; i++) reg_write(reg_vf_point(i), {16'd0, 8'(16 + 15 * i), 8'(8'h40 + 8 * i)});
+  endtask
+
+  function automatic bit brk_ratios_are(input int ratio);
+    for (int c = 0; c < NUM_CORES; c++)
+      if (m_clk_ratio[c*8+:8] !== 8'(ratio)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits until the brake is idle and every core runs at the ratio with its
+  // clock enabled for 64 cycles in a row.
+  task automatic brk_wait_idle(input int ratio, input int limit, input string why);
+    int quiet;
+    int waited;
+    quiet = 0;
+    waited = 0;
+    while (quiet < 64 && waited <= limit) begin
+      @(negedge clk);
+      waited++;
+      if (!sb.model.brake_busy && brk_ratios_are(ratio) && core_clk_en === '1) quiet++;
+      else quiet = 0;
+    end
+    tb_check(quiet >= 64, $sformatf("%s: cores not idle at ratio %0d after %0d cycles", why, ratio,
+                                    limit));
+  endtask
+
+  task automatic brk_wait_ratio(input int ratio, input int limit, input string why);
+    int waited;
+    waited = 0;
+    while (!brk_ratios_are(ratio) && waited <= limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    tb_check(waited <= limit, $sformatf("%s: cores not at ratio %0d after %0d cycles", why, ratio,
+                                        limit));
+  endtask
+
+  // The model lags the ports by two cycles, so it is read a few cycles later.
+  task automatic brk_model_catch_up();
+    wait_cycles(4);
+  endtask
+
+  // Holds for n cycles and checks that no core moved off the ratio or lost
+  // its clock.
+  task automatic brk_hold_still(input int ratio, input int n, input string why);
+    bit held;
+    held = 1'b1;
+    repeat (n) begin
+      @(negedge clk);
+      if (!brk_ratios_are(ratio) || core_clk_en !== '1) held = 1'b0;
+    end
+    tb_check(held, $sformatf("%s: a core left ratio %0d or full duty", why, ratio));
+  endtask
+
+  task automatic brk_hold_ratio(input int ratio, input int n, input string why);
+    bit held;
+    held = 1'b1;
+    repeat (n) begin
+      @(negedge clk);
+      if (!brk_ratios_are(ratio)) held = 1'b0;
+    end
+    tb_check(held, $sformatf("%s: a core left ratio %0d", why, ratio));
+  endtask
+
+  task automatic brk_begin(input int tick_cycles = BRK_TICK, input int dwell = 425);
+    sb_start();
+    brk_clear_record();
+    brk_recording = 1'b1;
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(dwell)});
+    brk_vf_table();
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 32, 4));
+    brk_commit();
+    brk_wait_idle(BRK_TOP, 20000, "boot to the top point");
+  endtask
+
+  function automatic string brk_state_text();
+    return $sformatf("P %0d Q %0d in force %0b ramp %0b count %0d", sb.model.present_ratio,
+                     sb.model.present_duty, sb.model.brake_in_force, sb.model.brake_ramp,
+                     sb.model.ramp_count);
+  endfunction
+
+  // HW_STATE bits 5 and 6 against the model, read where neither moves.
+  task automatic brk_check_hw_state(input bit brake, input bit ramp, input string why);
+    bit [31:0] data;
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[HW_BRAKE] == brake && data[HW_BRAKE_RAMP] == ramp,
+             $sformatf("%s: HW_STATE.BRAKE %0b BRAKE_RAMP %0b, expected %0b %0b", why,
+                       data[HW_BRAKE], data[HW_BRAKE_RAMP], brake, ramp));
+  endtask
+
+  task automatic brk_check_status(input bit expected, input string why);
+    bit [31:0] data;
+    reg_read(REG_STATUS, data);
+    tb_check(data[STS_BRAKE] == expected,
+             $sformatf("%s: STATUS.BRAKE %0b, expected %0b", why, data[STS_BRAKE], expected));
+  endtask
+
+  task automatic brk_clear_status();
+    reg_write(REG_STATUS, 32'h1 << STS_BRAKE);
+  endtask
+
+  // Releases the line and waits for the ramp to end, then checks that the
+  // model took exactly the steps that the caps need.
+  task automatic brk_release_and_ramp(input int limit, input string why, input int expect_steps = -1);
+    int steps_before;
+    brk_model_catch_up();
+    steps_before = sb.model.ramp_steps;
+    u_pwrbrk.hold_high();
+    brk_wait_idle(BRK_TOP, limit, why);
+    if (expect_steps >= 0)
+      tb_check(sb.model.ramp_steps - steps_before == expect_steps,
+               $sformatf("%s: ramp took %0d steps, %0d expected", why,
+                         sb.model.ramp_steps - steps_before, expect_steps));
+  endtask
+
+  // BRAKE_LATENCY
+  // Each case lowers every core from the top point to BRAKE_CAP, so the
+  // expected ratio and duty are the programmed caps.
+  localparam int LAT_ALONE = 0;
+  localparam int LAT_WRITE = 1;
+  localparam int LAT_COMMIT = 2;
+  localparam int LAT_RAISE = 3;
+  localparam int LAT_LOWERING = 4;
+  localparam int LAT_ALLOC = 5;
+  localparam int LAT_EN_CLEAR = 6;
+  localparam int LAT_NO_CAP = 7;
+
+  function automatic string lat_name(input int kind);
+    case (kind)
+      LAT_ALONE: return "alone";
+      LAT_WRITE: return "register write";
+      LAT_COMMIT: return "commit";
+      LAT_RAISE: return "DVFS raise";
+      LAT_LOWERING: return "DVFS lowering";
+      LAT_ALLOC: return "allocator run";
+      LAT_EN_CLEAR: return "EN clear";
+      default: return "caps 255 and 32";
+    endcase
+  endfunction
+
+  task automatic brk_wait_request(input int limit, output bit seen);
+    int waited;
+    waited = 0;
+    while (m_vr_req === '0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    seen = m_vr_req !== '0;
+  endtask
+
+  task automatic brk_latency_case(input int width, input int kind);
+    string label;
+    bit seen;
+    int asserts_before;
+    label = $sformatf("brake %s W=%0d", lat_name(kind), width);
+
+    // CONDITION AROUND THE FALL
+    case (kind)
+      LAT_EN_CLEAR: begin
+        reg_write(REG_BRAKE_CTRL, 32'h0);
+        brk_commit();
+      end
+      LAT_NO_CAP: begin
+        reg_write(REG_BRAKE_CAP, brk_cap(255, 32));
+        brk_commit();
+      end
+      LAT_RAISE: begin
+        // Lower every plane to point 0, then raise with a slow regulator.
+        for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(16, 32));
+        reg_write(REG_DVFS_HOLD, 32'd2);
+        reg_write(REG_DVFS_TIMEOUT, 32'd1000);
+        brk_commit();
+        brk_wait_ratio(16, 4000, label);
+        wait_cycles(2000);
+        u_vr.set_slew(20);
+        for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(255, 32));
+        reg_write(REG_DVFS_HOLD, 32'd10);
+        brk_commit();
+        brk_wait_request(4000, seen);
+        tb_check(seen, $sformatf("%s: no raise request", label));
+        wait_cycles(100);
+      end
+      LAT_LOWERING: begin
+        u_vr.set_slew(20);
+        for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(16, 32));
+        reg_write(REG_DVFS_HOLD, 32'd2);
+        reg_write(REG_DVFS_TIMEOUT, 32'd1000);
+        brk_commit();
+        brk_wait_request(4000, seen);
+        tb_check(seen, $sformatf("%s: no lowering request", label));
+        wait_cycles(100);
+      end
+      LAT_ALLOC: begin
+        reg_write(REG_PWR_CTRL, 32'h0100_0804);
+        brk_commit();
+        wait_cycles(50);
+      end
+      default: ;
+    endcase
+    tb_info($sformatf("%s: line falls at cycle %0d, %s", label, cycle, brk_state_text()));
+    brk_model_catch_up();
+    asserts_before = sb.model.brake_asserts;
+
+    // FALL
+    // A commit is requested first and the line falls three cycles before its
+    // boundary, so the commit lands inside the filter window.
+    if (kind == LAT_COMMIT) begin
+      reg_write(REG_COMMIT, 32'h1);
+      @(negedge clk);
+      while (cycle + 3 != sb.model.now + sb.model.tick_cycles - sb.model.tick_count) @(negedge clk);
+    end
+    u_pwrbrk.hold_low();
+    if (kind == LAT_EN_CLEAR || kind == LAT_NO_CAP) begin
+      brk_hold_still(BRK_TOP, width + 40, label);
+      tb_check(sb.model.brake_asserts == asserts_before + 1,
+               $sformatf("%s: the filtered state did not assert", label));
+      brk_check_hw_state(1'b1, 1'b0, label);
+    end else begin
+      fork
+        ps_observe(width + 8 + PS_TAIL, '1, 8, 16, width + 8, label);
+        if (kind == LAT_WRITE) reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'(8 + $urandom_range(0, 200))});
+      join
+      brk_model_catch_up();
+      tb_check(sb.model.present_ratio == 8 && sb.model.present_duty == 16,
+               $sformatf("%s: model %s, caps 8 and 16 expected", label, brk_state_text()));
+      brk_check_hw_state(1'b1, 1'b0, label);
+    end
+    if (kind == LAT_COMMIT) reg_write(REG_STATUS, 32'h1);
+
+    // RELEASE AND RESTORE
+    u_vr.set_slew(2);
+    if (kind == LAT_EN_CLEAR || kind == LAT_NO_CAP) begin
+      u_pwrbrk.hold_high();
+      wait_cycles(width + 40);
+      reg_write(REG_BRAKE_CTRL, 32'h1);
+      reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+      brk_commit();
+      brk_wait_idle(BRK_TOP, 4000, label);
+    end else begin
+      if (kind == LAT_ALLOC) begin
+        reg_write(REG_PWR_CTRL, 32'h0000_0804);
+        brk_commit();
+      end
+      if (kind == LAT_LOWERING) begin
+        for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(255, 32));
+        reg_write(REG_DVFS_HOLD, 32'd10);
+        brk_commit();
+      end
+      brk_release_and_ramp(BRK_SETTLE_LIMIT, label);
+    end
+  endtask
+
+  task automatic brake_latency();
+    int widths[3];
+    int kinds[$];
+    widths = '{1, 1000, 65535};
+    brk_begin();
+    foreach (widths[i]) begin
+      reg_write(REG_BRAKE_FILTER, brk_filter(widths[i], 4));
+      brk_commit();
+      // The widest filter runs only alone and with a commit, which keeps
+      // the test within a few minutes.
+      if (widths[i] > 1000) kinds = '{LAT_ALONE, LAT_COMMIT};
+      else kinds = '{LAT_ALONE, LAT_WRITE, LAT_COMMIT, LAT_RAISE, LAT_LOWERING, LAT_ALLOC,
+                      LAT_EN_CLEAR, LAT_NO_CAP};
+      foreach (kinds[k]) brk_latency_case(widths[i], kinds[k]);
+    end
+    sb_finish("brake_latency");
+  endtask
+
+  // BRAKE_FILTER_PULSES
+  task automatic brk_pulse_case(input int width);
+    int asserts, releases;
+    string label;
+    label = $sformatf("W=%0d", width);
+    reg_write(REG_BRAKE_FILTER, brk_filter(width, width));
+    brk_commit();
+    brk_clear_status();
+
+    // LOW PULSES
+    brk_model_catch_up();
+    asserts = sb.model.brake_asserts;
+    u_pwrbrk.pulse(1'b0, width - 1);
+    brk_hold_still(BRK_TOP, width + 30, {label, " low pulse of W - 1"});
+    tb_check(sb.model.brake_asserts == asserts, {label, ": model saw a short low pulse"});
+    brk_check_status(1'b0, {label, " low pulse of W - 1"});
+    brk_check_hw_state(1'b0, 1'b0, {label, " low pulse of W - 1"});
+
+    u_pwrbrk.pulse(1'b0, width + 1);
+    brk_wait_ratio(8, 40, {label, " low pulse of W + 1"});
+    brk_model_catch_up();
+    tb_check(sb.model.brake_asserts == asserts + 1, {label, ": model missed a long low pulse"});
+    brk_check_status(1'b1, {label, " low pulse of W + 1"});
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, {label, " ramp after the pulse"});
+    brk_clear_status();
+
+    // HIGH PULSES DURING A BRAKE
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, width + 40, {label, " brake"});
+    brk_model_catch_up();
+    releases = sb.model.brake_releases;
+    u_pwrbrk.pulse(1'b1, width - 1);
+    u_pwrbrk.hold_low();
+    repeat (width + 30) begin
+      @(negedge clk);
+      tb_check(brk_ratios_are(8), {label, " high pulse of W - 1 moved a core"});
+    end
+    tb_check(sb.model.brake_releases == releases, {label, ": model saw a short high pulse"});
+    brk_check_hw_state(1'b1, 1'b0, {label, " high pulse of W - 1"});
+
+    u_pwrbrk.pulse(1'b1, width + 1);
+    u_pwrbrk.hold_low();
+    wait_cycles(width + 30);
+    tb_check(sb.model.brake_releases == releases + 1, {label, ": model missed a long high pulse"});
+    tb_check(sb.model.brake_asserts == asserts + 3, {label, ": no new assertion after the high pulse"});
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, {label, " release"});
+  endtask
+
+  task automatic brake_filter_pulses();
+    int widths[3];
+    widths = '{2, 4, 1000};
+    brk_begin();
+    foreach (widths[i]) brk_pulse_case(widths[i]);
+    sb_finish("brake_filter_pulses");
+  endtask
+
+  // BRAKE_RAMP_STEPS
+  // A release after a brake of 20 ticks, with the steps of every ramp
+  // checked for their tick spacing and their values.
+  task automatic brk_ramp_case(input int tick_cycles, input int period, input int step,
+                               input int duty_step, input int dwell);
+    int first;
+    int expected;
+    int effective_period;
+    string label;
+    label = $sformatf("TICK_CYCLES %0d PERIOD %0d STEP %0d DUTY_STEP %0d", tick_cycles, period,
+                      step, duty_step);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(dwell)});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(period, step, duty_step));
+    // The regulator limits count ticks, so a tick of one cycle needs wide ones.
+    reg_write(REG_DVFS_HOLD, (tick_cycles < 16) ? 32'd60000 : 32'd10);
+    reg_write(REG_DVFS_TIMEOUT, (tick_cycles < 16) ? 32'd60000 : 32'd100);
+    brk_commit();
+
+    u_pwrbrk.hold_low();
+    wait_cycles(20 * tick_cycles);
+    brk_check_hw_state(1'b1, 1'b0, {label, " in force"});
+    brk_model_catch_up();
+    first = brk_step_at.size();
+    expected = brk_steps_needed(8, 16, step, duty_step);
+    u_pwrbrk.hold_high();
+    wait_cycles(40 + tick_cycles);
+    if (expected > 1) brk_check_hw_state(1'b0, 1'b1, {label, " ramping"});
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+    brk_check_hw_state(1'b0, 1'b0, {label, " after the ramp"});
+
+    // STEPS AGAINST THE FIELDS
+    tb_check(brk_step_at.size() - first == expected,
+             $sformatf("%s: %0d steps, %0d expected", label, brk_step_at.size() - first, expected));
+    effective_period = brk_max(period, 1);
+    for (int i = first; i < brk_step_at.size(); i++) begin
+      int k;
+      int want_ratio, want_duty;
+      k = i - first + 1;
+      want_ratio = brk_min(255, 8 + k * brk_max(step, 1));
+      want_duty = brk_min(32, 16 + k * brk_max(duty_step, 1));
+      tb_check(brk_step_ratio[i] == want_ratio && brk_step_duty[i] == want_duty,
+               $sformatf("%s: step %0d to %0d/%0d, expected %0d/%0d", label, k, brk_step_ratio[i],
+                         brk_step_duty[i], want_ratio, want_duty));
+      if (i > first)
+        tb_check(brk_step_at[i] - brk_step_at[i-1] >= longint'(effective_period) * tick_cycles,
+                 $sformatf("%s: steps %0d cycles apart, period of %0d ticks", label,
+                           brk_step_at[i] - brk_step_at[i-1], effective_period));
+    end
+    tb_check(brk_end_at.size() > 0 && brk_end_at[$] == brk_step_at[$],
+             $sformatf("%s: ramp end not in the cycle of the last step", label));
+    tb_info($sformatf("%s: %0d steps, ramp of %0d cycles", label, expected,
+                      brk_step_at[$] - brk_release_at[$]));
+  endtask
+
+  task automatic brake_ramp_steps();
+    brk_begin();
+    // Every step waits for the dwell, so the long cases run at DWELL 1.
+    brk_ramp_case(BRK_TICK, 1, 32, 4, 425);
+    brk_ramp_case(BRK_TICK, 7, 100, 40, 425);
+    brk_ramp_case(BRK_TICK, 1, 0, 0, 1);
+    brk_ramp_case(BRK_TICK, 7, 32, 0, 1);
+    brk_ramp_case(BRK_TICK, 1, 100, 4, 1);
+    brk_ramp_case(BRK_TICK, 1023, 128, 8, 1);
+    brk_ramp_case(1, 1, 32, 4, 1);
+    sb_finish("brake_ramp_steps");
+  endtask
+
+  // BRAKE_RAMP_REASSERT
+  // The cycle of the next boundary, counted by the model while its gate
+  // stays open.
+  function automatic longint unsigned brk_next_boundary();
+    kpu_refmodel m;
+    m = sb.model;
+    return m.now + (m.tick_cycles - m.tick_count) + longint'(m.ramp_period - m.ramp_count - 1) *
+           m.tick_cycles;
+  endfunction
+
+  // Falls the line so that the brake is in force from `target`, with the
+  // filter width of one cycle.
+  task automatic brk_fall_at(input longint unsigned target);
+    while (cycle + 4 < target) @(negedge clk);
+    u_pwrbrk.hold_low();
+  endtask
+
+  task automatic brk_reassert_case(input int which, input int offset);
+    longint unsigned target;
+    int steps_at;
+    int ratio_before;
+    string label;
+    label = $sformatf("fall at the %s step, offset %0d", which == 0 ? "first" : which == 1 ? "middle" : "last",
+                      offset);
+
+    // RAMP UP TO THE CHOSEN STEP
+    u_pwrbrk.hold_low();
+    wait_cycles(20 * BRK_TICK);
+    brk_model_catch_up();
+    steps_at = brk_step_at.size();
+    u_pwrbrk.hold_high();
+    while (!sb.model.brake_ramp) @(negedge clk);
+    if (which > 0) begin
+      int want;
+      want = (which == 1) ? 3 : 6;
+      while (brk_step_at.size() - steps_at < want && sb.model.brake_busy) @(negedge clk);
+    end
+    // the gate opens once the cores caught up with the step
+    while ((!sb.model.gate_now || sb.model.ramp_count == sb.model.ramp_period - 1) &&
+           sb.model.brake_ramp)
+      @(negedge clk);
+    tb_check(sb.model.brake_ramp, {label, ": the ramp ended before the fall"});
+    // Widened first, because an int added to an unsigned count is zero-extended.
+    target = brk_next_boundary() + longint'(offset);
+    ratio_before = sb.model.present_ratio;
+    brk_fall_at(target);
+    wait_cycles(12);
+    tb_info($sformatf("%s: boundary expected in cycle %0d, in force from %0d", label,
+                      target - longint'(offset), brk_force_at.size() > 0 ? brk_force_at[$] : 0));
+    tb_check(sb.model.present_ratio <= brk_max(ratio_before, 8) || offset > 0,
+             $sformatf("%s: P rose to %0d from %0d under the assertion", label,
+                       sb.model.present_ratio, ratio_before));
+    tb_check(sb.model.present_ratio == 8 && sb.model.present_duty == 16,
+             $sformatf("%s: model %s after the assertion, caps 8 and 16", label, brk_state_text()));
+    brk_wait_ratio(8, 20, label);
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, label, brk_steps_needed(8, 16, 32, 4));
+  endtask
+
+  task automatic brake_ramp_reassert();
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_BRAKE_FILTER, brk_filter(1, 1));
+    reg_write(REG_BRAKE_RAMP, brk_ramp(8, 32, 4));
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    brk_commit();
+    for (int which = 0; which < 3; which++)
+      for (int offset = -1; offset <= 1; offset++) brk_reassert_case(which, offset);
+
+    // A raised BRAKE_CAP before a reassertion never raises a cap.
+    u_pwrbrk.hold_low();
+    wait_cycles(20 * BRK_TICK);
+    u_pwrbrk.hold_high();
+    while (sb.model.present_ratio < 72 && sb.model.brake_busy) @(negedge clk);
+    reg_write(REG_BRAKE_CAP, brk_cap(200, 30));
+    brk_commit();
+    brk_model_catch_up();
+    begin
+      int p_before, q_before;
+      p_before = sb.model.present_ratio;
+      q_before = sb.model.present_duty;
+      u_pwrbrk.hold_low();
+      wait_cycles(10);
+      tb_check(sb.model.present_ratio <= p_before && sb.model.present_duty <= q_before,
+               $sformatf("raised cap: P/Q %0d/%0d rose from %0d/%0d at the reassertion",
+                         sb.model.present_ratio, sb.model.present_duty, p_before, q_before));
+    end
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "raised cap");
+    sb_finish("brake_ramp_reassert");
+  endtask
+
+  // BRAKE_ENABLE
+  task automatic brake_enable();
+    int edges_ratio, edges_enable;
+    brk_begin();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before EN is cleared");
+
+    // CLEAR EN DURING THE BRAKE
+    reg_write(REG_BRAKE_CTRL, 32'h0);
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(sb.model.brake_ramp && !sb.model.brake_in_force,
+             $sformatf("EN cleared during a brake: %s, a ramp expected", brk_state_text()));
+    brk_check_hw_state(1'b1, 1'b1, "EN cleared during a brake");
+
+    // PULSES DURING THE RAMP CHANGE NOTHING
+    repeat (6) begin
+      u_pwrbrk.pulse(1'b1, $urandom_range(8, 40));
+      u_pwrbrk.pulse(1'b0, $urandom_range(8, 40));
+    end
+    u_pwrbrk.hold_high();
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp with EN clear");
+    tb_check(sb.model.brake_in_force == 1'b0, "the line put the brake in force with EN clear");
+
+    // SET EN WITH THE LINE LOW
+    u_pwrbrk.hold_low();
+    wait_cycles(40);
+    brk_hold_still(BRK_TOP, 10, "line low with EN clear");
+    reg_write(REG_BRAKE_CTRL, 32'h1);
+    fork
+      reg_commit();
+      begin
+        @(posedge irq);
+        fork
+          res_count_ratio(0, NUM_CORES, 8, 64, edges_ratio);
+          // Half of the cores are in a disabled slot of duty 16 in every
+          // cycle, so the first clock that stops gives the latency.
+          begin
+            edges_enable = 0;
+            do begin
+              @(posedge clk);
+              edges_enable++;
+              @(negedge clk);
+            end while (core_clk_en === '1 && edges_enable <= 64);
+          end
+        join
+      end
+    join
+    reg_write(REG_STATUS, 32'h1);
+    tb_measure("brake EN commit to ratio", edges_ratio + 2, 4);
+    tb_check(edges_ratio + 2 == 4, $sformatf("EN commit to ratio took %0d cycles, 4 exactly", edges_ratio + 2));
+    tb_measure("brake EN commit to first enable low", edges_enable + 2, 5);
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "after EN set");
+    sb_finish("brake_enable");
+  endtask
+
+  // BRAKE_COMMIT
+  task automatic brake_commit();
+    int p_before, q_before;
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    reg_write(REG_BRAKE_RAMP, brk_ramp(10, 32, 4));
+    brk_commit();
+
+    // LOWER AND RAISE DURING A BRAKE
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake");
+    reg_write(REG_BRAKE_CAP, brk_cap(5, 10));
+    res_commit_measure("brake lower cap", 0, NUM_CORES, 5, -1, 4, 5);
+    reg_write(REG_BRAKE_CAP, brk_cap(100, 30));
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio == 5 && sb.model.present_duty == 10,
+             $sformatf("raised cap during a brake: %s", brk_state_text()));
+    brk_hold_ratio(5, 20, "raised cap during a brake");
+
+    // WIDTHS DURING A BRAKE
+    reg_write(REG_BRAKE_FILTER, brk_filter(2, 300));
+    brk_commit();
+    reg_write(REG_BRAKE_FILTER, brk_filter(4, 4));
+    brk_commit();
+
+    // COMMITS DURING THE RAMP
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || !sb.model.brake_ramp) @(negedge clk);
+    brk_model_catch_up();
+    p_before = sb.model.present_ratio;
+    q_before = sb.model.present_duty;
+    reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'd8});
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio >= p_before && sb.model.present_duty >= q_before,
+             $sformatf("commit of other registers during the ramp lowered P/Q to %0d/%0d",
+                       sb.model.present_ratio, sb.model.present_duty));
+
+    // PERIOD LOWERED FROM 10 TO 2 WITH TICKS COUNTED
+    while (sb.model.ramp_count < 5 && sb.model.brake_ramp) @(negedge clk);
+    reg_write(REG_BRAKE_RAMP, brk_ramp(2, 32, 4));
+    brk_commit();
+
+    // A LOWER CAP DURING THE RAMP
+    while (sb.model.present_ratio < 100 && sb.model.brake_ramp) @(negedge clk);
+    reg_write(REG_BRAKE_CAP, brk_cap(60, 20));
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(!sb.model.brake_ramp || sb.model.present_ratio <= 60,
+             $sformatf("lowered cap during the ramp: %s", brk_state_text()));
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after the commits");
+
+    // CLEAR EN AND LOWER THE CAP WITH CAPS AT 255 AND 32
+    reg_write(REG_BRAKE_CAP, brk_cap(255, 32));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(40);
+    reg_write(REG_BRAKE_CTRL, 32'h0);
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    brk_hold_still(BRK_TOP, 200, "EN cleared and cap lowered with P and Q at 255 and 32");
+    tb_check(sb.model.present_ratio == 255 && sb.model.present_duty == 32,
+             $sformatf("dropped lowering: %s", brk_state_text()));
+    u_pwrbrk.hold_high();
+    reg_write(REG_BRAKE_CTRL, 32'h1);
+    brk_commit();
+
+    // LOWERINGS DURING THE RAMP AT SHORT TICKS
+    for (int tick_cycles = 5; tick_cycles <= 6; tick_cycles++) begin
+      reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+      reg_write(REG_BRAKE_RAMP, brk_ramp(1, 16, 2));
+      reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+      brk_commit();
+      u_pwrbrk.hold_low();
+      wait_cycles(100);
+      u_pwrbrk.hold_high();
+      while (sb.model.present_ratio < 100 && sb.model.brake_ramp) @(negedge clk);
+      reg_write(REG_BRAKE_CAP, brk_cap(40, 8));
+      brk_commit();
+      brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, $sformatf("lowering at TICK_CYCLES %0d", tick_cycles));
+    end
+
+    // A LOWERING AT THE STEP THAT ENDS THE RAMP
+    reg_write(REG_TIMEBASE, {16'd1, 16'(BRK_TICK)});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 64, 8));
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(200);
+    u_pwrbrk.hold_high();
+    while (sb.model.present_ratio < 200 && sb.model.brake_busy) @(negedge clk);
+    reg_write(REG_BRAKE_CAP, brk_cap(4, 16));
+    brk_commit();
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "lowering near the last step");
+    brk_hold_still(BRK_TOP, 200, "after the last step");
+    sb_finish("brake_commit");
+  endtask
+
+  // BRAKE_LOCK
+  task automatic brake_lock();
+    bit [15:0] addrs[4];
+    bit [31:0] values[4];
+    bit [31:0] data;
+    bit err;
+    addrs = '{REG_BRAKE_CTRL, REG_BRAKE_FILTER, REG_BRAKE_CAP, REG_BRAKE_RAMP};
+    values = '{32'h0, brk_filter(7, 9), brk_cap(33, 12), brk_ramp(5, 20, 3)};
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    foreach (addrs[i]) reg_write(addrs[i], values[i]);
+    reg_write(REG_LOCK, 32'h1 << LOCK_PIN);
+    foreach (addrs[i]) begin
+      for (int strobes = 0; strobes < 16; strobes++) begin
+        apb_drv.write(addrs[i], $urandom(), 4'(strobes), err);
+        tb_check(err, $sformatf("write to locked 0x%04h with strobes %04b answered no pslverr",
+                                addrs[i], strobes));
+      end
+      apb_drv.read(addrs[i], data, err);
+      tb_check(!err && data == values[i],
+               $sformatf("locked 0x%04h reads 0x%08h, 0x%08h written before the lock", addrs[i],
+                         data, values[i]));
+    end
+    wait_cycles(20);
+    sb_finish("brake_lock");
+  endtask
+
+  // BRAKE_RESET
+  task automatic brk_check_reset_read();
+    bit [31:0] data;
+    reg_read(REG_BRAKE_CTRL, data);
+    tb_check(data == 32'h1, $sformatf("BRAKE_CTRL reads 0x%08h after reset", data));
+  endtask
+
+  task automatic brake_reset();
+    int edges_ratio;
+    bit err;
+    bit [31:0] data;
+    brk_begin();
+
+    // RESET IN MID-BRAKE
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before reset");
+    u_pwrbrk.hold_high();
+    do_reset(4);
+    brk_check_reset_read();
+    brk_hold_ratio(8, 100, "after a reset in mid-brake");
+    brk_model_catch_up();
+    tb_check(!sb.model.brake_busy && sb.model.present_ratio == 255, "model brake busy after reset");
+    brk_begin();
+
+    // RESET IN MID-RAMP
+    u_pwrbrk.hold_low();
+    wait_cycles(200);
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || !sb.model.brake_ramp) @(negedge clk);
+    do_reset(4);
+    brk_hold_ratio(8, 100, "after a reset in mid-ramp");
+    brk_begin();
+
+    // LINE LOW THROUGH RESET, WITH A WRITE IN THE FIRST CYCLE
+    u_pwrbrk.hold_low();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    regs.apply_reset(longint'(cycle));
+    fork
+      begin
+        apb_drv.write(REG_BRAKE_CAP, brk_cap(8, 16), 4'hF, err);
+        tb_check(!err, "write to BRAKE_CAP in the first cycle after reset answered pslverr");
+      end
+      begin
+        res_count_ratio(0, NUM_CORES, BRK_TOP, 1, edges_ratio);
+        edges_ratio = 0;
+        while (!brk_ratios_are(8) && edges_ratio < 40) begin
+          @(posedge clk);
+          edges_ratio++;
+          @(negedge clk);
+        end
+      end
+    join
+    // Every core stays at the boot ratio 8, which is also the brake's cap,
+    // so the ratio shows no assertion and the status and model carry it.
+    wait_cycles(20);
+    reg_read(REG_STATUS, data);
+    tb_check(data[STS_BRAKE], "STATUS.BRAKE clear after a line held low through reset");
+    brk_check_reset_read();
+    brk_model_catch_up();
+    tb_check(sb.model.brake_in_force && sb.model.present_ratio == 8 && sb.model.present_duty == 16,
+             $sformatf("line low through reset: model %s", brk_state_text()));
+    brk_check_hw_state(1'b1, 1'b0, "line low through reset");
+    u_pwrbrk.hold_high();
+    wait_cycles(100);
+    sb_finish("brake_reset");
+  endtask
+
+  // BRAKE_SOURCES
+  task automatic brake_sources();
+    bit [31:0] data;
+    brk_begin(BRK_TICK, 1);
+    u_prochot.set_rise_cycles(0);
+    u_sensors.send_all(300);
+    u_sensors.set_periodic_all(32);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    reg_write(REG_CAP_PROCHOT, {18'd0, 6'd16, 8'd8});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 32, 4));
+    brk_commit();
+
+    // PWRBRK_N AND PROCHOT_N TOGETHER, CAPS TIED
+    fork
+      u_pwrbrk.hold_low();
+      begin
+        @(posedge clk);
+        u_prochot.other_drive(1'b1);
+      end
+    join
+    brk_wait_ratio(8, 40, "tied caps");
+    wait_cycles(20);
+    for (int c = 0; c < NUM_CORES; c++)
+      tb_check(sb.model.predicted_cause(c) == 9'h102,
+               $sformatf("tied caps: core %0d cause 0x%03h, PROCHOT and brake expected", c,
+                         sb.model.predicted_cause(c)));
+
+    // Brake released first: one step, then a wait on PROCHOT.
+    u_pwrbrk.hold_high();
+    wait_cycles(600);
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio == 40 && sb.model.brake_ramp,
+             $sformatf("ramp under PROCHOT: %s, one step to 40 expected", brk_state_text()));
+    tb_check(brk_ratios_are(8), "a core left the PROCHOT cap during the ramp");
+    @(posedge clk);
+    u_prochot.other_drive(1'b0);
+    brk_wait_ratio(40, 2000, "PROCHOT release lifts the cores to P");
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after PROCHOT's release");
+
+    // PROCHOT RELEASED FIRST
+    fork
+      u_pwrbrk.hold_low();
+      begin
+        @(posedge clk);
+        u_prochot.other_drive(1'b1);
+      end
+    join
+    wait_cycles(100);
+    @(posedge clk);
+    u_prochot.other_drive(1'b0);
+    wait_cycles(100);
+    brk_hold_ratio(8, 50, "brake after PROCHOT's release");
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "brake released after PROCHOT");
+
+    // OTHER SOURCES DURING THE BRAKE AND MID-RAMP, BELOW, EQUAL AND ABOVE P
+    // A period of 40 ticks leaves time to commit a cap next to P after a step.
+    reg_write(REG_BRAKE_RAMP, brk_ramp(40, 32, 4));
+    brk_commit();
+    for (int level = 0; level < 3; level++) begin
+      int cap;
+      int p_held;
+      int steps_seen;
+      for (int source = 0; source < 3; source++) begin
+        string label;
+        label = $sformatf("%s at %s P", source == 0 ? "PROCHOT" : source == 1 ? "VRHOT plane 1" :
+                          "thermal zone 0", level == 0 ? "below" : level == 1 ? "equal to" : "above");
+        u_pwrbrk.hold_low();
+        wait_cycles(100);
+        u_pwrbrk.hold_high();
+        steps_seen = brk_step_at.size();
+        while (brk_step_at.size() < steps_seen + 2 && sb.model.brake_busy) @(negedge clk);
+        cap = sb.model.present_ratio + (level - 1) * 20;
+        case (source)
+          0: reg_write(REG_CAP_PROCHOT, {18'd0, 6'd32, 8'(cap)});
+          1: reg_write(REG_CAP_VRHOT, {18'd0, 6'd32, 8'(cap)});
+          default: reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'(cap)});
+        endcase
+        brk_commit();
+        case (source)
+          0: begin
+            @(posedge clk);
+            u_prochot.other_drive(1'b1);
+          end
+          1: u_vr.set_vrhot(NUM_PLANES - 1, 1'b1);
+          default: u_sensors.send_zone(0, 390);
+        endcase
+        wait_cycles(100);
+        p_held = sb.model.present_ratio;
+        wait_cycles(1500);
+        if (level == 0)
+          tb_check(sb.model.brake_ramp && sb.model.present_ratio == p_held,
+                   $sformatf("%s: %s, the ramp must wait at P %0d", label, brk_state_text(), p_held));
+        else
+          tb_check(!sb.model.brake_ramp || sb.model.present_ratio > p_held,
+                   $sformatf("%s: %s, the ramp must go on from P %0d", label, brk_state_text(),
+                             p_held));
+        case (source)
+          0: begin
+            @(posedge clk);
+            u_prochot.other_drive(1'b0);
+          end
+          1: u_vr.set_vrhot(NUM_PLANES - 1, 1'b0);
+          default: u_sensors.send_zone(0, 300);
+        endcase
+        brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+      end
+    end
+    sb_finish("brake_sources");
+  endtask
+
+  // BRAKE_THERMTRIP
+  // The trip holds until reset, so each case ends with one.
+  task automatic brk_trip(input string label);
+    u_sensors.send_all(300);
+    u_sensors.set_periodic_all(32);
+    wait_cycles(100);
+    u_sensors.send_range(0, 2, 500);
+    wait_cycles(200);
+    tb_check(thermtrip_n === 1'b0, {label, ": no trip"});
+    tb_check(core_clk_en === '0, {label, ": a core clock runs after the trip"});
+  endtask
+
+  task automatic brake_thermtrip();
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    brk_commit();
+
+    // TRIP DURING A BRAKE, Q OF 0
+    reg_write(REG_BRAKE_CAP, brk_cap(20, 0));
+    reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'd255});
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(20, 40, "brake with Q of 0");
+    brk_trip("trip during a brake");
+    wait_cycles(40);
+    for (int c = 0; c < NUM_CORES; c++)
+      tb_check(sb.model.predicted_cause(c) == 9'h140,
+               $sformatf("trip with Q of 0: core %0d cause 0x%03h", c, sb.model.predicted_cause(c)));
+    u_pwrbrk.hold_high();
+    wait_cycles(3000);
+    brk_model_catch_up();
+    tb_check(!sb.model.brake_busy, $sformatf("ramp under the trip did not end: %s", brk_state_text()));
+    tb_check(brk_ratios_are(16) && core_clk_en === '0, "trip released its hold after the ramp");
+    u_sensors.set_periodic_all(0);
+    u_sensors.send_all(300);
+    do_reset(4);
+
+    // TRIP DURING A RAMP
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'd255});
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(100);
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || !sb.model.brake_ramp) @(negedge clk);
+    brk_trip("trip during a ramp");
+    wait_cycles(4000);
+    brk_model_catch_up();
+    tb_check(!sb.model.brake_busy, $sformatf("ramp under the trip did not end: %s", brk_state_text()));
+    tb_check(brk_ratios_are(16), "cores not at the trip ratio after the ramp");
+    u_sensors.set_periodic_all(0);
+    u_sensors.send_all(300);
+    do_reset(4);
+    brk_begin();
+    sb_finish("brake_thermtrip");
+  endtask
+
+  // BRAKE_DROOP
+  task automatic brake_droop();
+    int cores[4];
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    reg_write(REG_DROOP_CTRL, {16'd16, 2'd0, 6'd20, 2'd0, 6'd30});
+    reg_write(REG_DROOP_CAP, 32'd4);
+    brk_commit();
+    foreach (cores[i]) cores[i] = $urandom_range(0, NUM_CORES - 1);
+
+    // DURING THE BRAKE
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake");
+    foreach (cores[i]) u_droop.set_margin(cores[i], 10);
+    wait_cycles(20);
+    foreach (cores[i]) begin
+      tb_check(m_clk_ratio[cores[i]*8+:8] == 8'd4, $sformatf("core %0d not at the droop cap", cores[i]));
+      tb_check(core_skip[cores[i]] === 1'b1, $sformatf("core %0d does not skip in its droop", cores[i]));
+    end
+    foreach (cores[i]) u_droop.set_margin(cores[i], 63);
+    wait_cycles(40);
+
+    // DURING THE RAMP
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() < 2 && sb.model.brake_busy) @(negedge clk);
+    foreach (cores[i]) u_droop.set_margin(cores[i], 25);
+    wait_cycles(60);
+    foreach (cores[i]) u_droop.set_margin(cores[i], 10);
+    wait_cycles(60);
+    foreach (cores[i]) u_droop.set_margin(cores[i], 63);
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp with droops");
+    tb_check(core_skip === '0, "a core still skips after the droops");
+    sb_finish("brake_droop");
+  endtask
+
+  // BRAKE_DVFS
+  task automatic brake_dvfs();
+    bit seen;
+    brk_begin();
+    reg_write(REG_BRAKE_FILTER, brk_filter(1, 4));
+    reg_write(REG_DVFS_HOLD, 32'd2);
+    reg_write(REG_DVFS_TIMEOUT, 32'd1000);
+    brk_commit();
+    u_vr.set_slew(20);
+
+    // DURING A RAISE
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(16, 32));
+    brk_commit();
+    brk_wait_ratio(16, 4000, "lowering before the raise");
+    wait_cycles(3000);
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(255, 32));
+    brk_commit();
+    brk_wait_request(4000, seen);
+    wait_cycles(50);
+    u_pwrbrk.hold_low();
+    ps_observe(1 + 8 + PS_TAIL, '1, 8, 16, 1 + 8, "brake during a raise W=1");
+
+    // RAMP, WHICH RAISES EVERY PLANE BEHIND THE GATE
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "ramp with raises");
+
+    // DURING A LOWERING REQUEST
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(16, 32));
+    brk_commit();
+    brk_wait_request(4000, seen);
+    wait_cycles(50);
+    u_pwrbrk.hold_low();
+    ps_observe(1 + 8 + PS_TAIL, '1, 8, 16, 1 + 8, "brake during a lowering W=1");
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), brk_cap(255, 32));
+    brk_commit();
+
+    // TABLE COMMIT IN THE CYCLE OF THE FALL, AND ANOTHER DURING THE RAMP
+    u_pwrbrk.hold_high();
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after the lowering");
+    for (int i = 0; i < 16; i++) reg_write(reg_vf_point(i), {16'd0, 8'(16 + 14 * i), 8'(8'h40 + 8 * i)});
+    fork
+      brk_commit();
+      u_pwrbrk.hold_low();
+    join
+    wait_cycles(500);
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || !sb.model.brake_ramp) @(negedge clk);
+    brk_vf_table();
+    brk_commit();
+    u_vr.set_slew(2);
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after the table commit");
+    sb_finish("brake_dvfs");
+  endtask
+
+  // BRAKE_TELEMETRY
+  // Cycles with cause bit 8 set, counted from the model per core while
+  // brk_counting is set. The model's cause after stepping cycle k is the
+  // registered cause of cycle k + 1.
+  bit brk_counting = 1'b0;
+  longint unsigned brk_bit8_cycles[NUM_CORES];
+  longint unsigned brk_count_seen = 0;
+
+  always @(negedge clk) begin
+    if (brk_counting && sb.model.synced && sb.model.now != brk_count_seen) begin
+      brk_count_seen = sb.model.now;
+      for (int c = 0; c < NUM_CORES; c++)
+        if (sb.model.predicted_cause(c) & 9'h100) brk_bit8_cycles[c]++;
+    end
+  end
+
+  task automatic brk_read_slot(input int c, input int k, output longint unsigned value);
+    bit [31:0] low_word, high_word;
+    bit err;
+    apb_drv.read(reg_residency(c, k), low_word, err);
+    tb_check(!err, $sformatf("residency core %0d slot %0d answered pslverr", c, k));
+    apb_drv.read(reg_residency(c, k) + 4, high_word, err);
+    tb_check(!err && high_word[31:16] == 16'd0,
+             $sformatf("residency core %0d slot %0d high word 0x%08h", c, k, high_word));
+    value = {high_word[15:0], low_word};
+  endtask
+
+  task automatic brk_read_event(input int e, output int code, output int index);
+    bit [31:0] word;
+    bit err;
+    apb_drv.read(reg_event_log(e) + 16'd8, word, err);
+    tb_check(!err, $sformatf("event log entry %0d answered pslverr", e));
+    code = word[7:0];
+    index = word[23:16];
+  endtask
+
+  // Brake codes logged since entry `from`, in order, other codes left out.
+  task automatic brk_logged_codes(input int from, output int codes[$]);
+    bit [31:0] data;
+    int next;
+    int code, index;
+    codes.delete();
+    reg_read(REG_LOG_STATUS, data);
+    next = data[5:0];
+    for (int e = from; e != next; e = (e + 1) % 64) begin
+      brk_read_event(e, code, index);
+      if (code >= 8'h07 && code <= 8'h09) begin
+        codes.push_back(code);
+        tb_check(index == 0, $sformatf("brake event 0x%02h logged with index %0d", code, index));
+      end
+    end
+  endtask
+
+  task automatic brk_log_position(output int position);
+    bit [31:0] data;
+    reg_read(REG_LOG_STATUS, data);
+    position = data[5:0];
+  endtask
+
+  function automatic string brk_codes_text(input int codes[$]);
+    string text;
+    text = "";
+    foreach (codes[i]) text = {text, $sformatf(" 0x%02h", codes[i])};
+    return text;
+  endfunction
+
+  task automatic brk_check_codes(input int from, input int expected[$], input string why);
+    int codes[$];
+    brk_logged_codes(from, codes);
+    tb_check(codes == expected, $sformatf("%s: brake events%s, expected%s", why,
+                                          brk_codes_text(codes), brk_codes_text(expected)));
+  endtask
+
+  task automatic brk_check_slot9(input longint unsigned base[NUM_CORES], input string why);
+    longint unsigned value;
+    int cores[3];
+    cores = '{0, NUM_CORES / 2 + 1, NUM_CORES - 1};
+    foreach (cores[i]) begin
+      brk_read_slot(cores[i], 9, value);
+      tb_check(value == base[cores[i]] + brk_bit8_cycles[cores[i]],
+               $sformatf("%s: core %0d slot 9 reads %0d, expected %0d", why, cores[i], value,
+                         base[cores[i]] + brk_bit8_cycles[cores[i]]));
+    end
+  endtask
+
+  task automatic brake_telemetry();
+    longint unsigned base[NUM_CORES];
+    longint unsigned value;
+    int position;
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+    brk_commit();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      brk_bit8_cycles[c] = 0;
+      base[c] = 0;
+    end
+    tb_check((sb.model.predicted_cause(0) & 9'h100) == 0, "cause bit 8 set before the first brake");
+
+    // BRAKE AND RAMP WITH RESIDENCY_EN SET
+    brk_counting = 1'b1;
+    brk_log_position(position);
+    u_pwrbrk.hold_low();
+    wait_cycles(300);
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "counted brake");
+    wait_cycles(20);
+    brk_check_slot9(base, "brake with RESIDENCY_EN set");
+    tb_check(brk_bit8_cycles[0] > 300, $sformatf("cause bit 8 set in only %0d cycles",
+                                                 brk_bit8_cycles[0]));
+    brk_check_codes(position, '{8'h07, 8'h08, 8'h09}, "brake and ramp");
+    brk_read_slot(0, 10, value);
+    tb_check(value == 0, $sformatf("slot 10 reads %0d", value));
+
+    // BRAKE AND RAMP WITH RESIDENCY_EN CLEAR
+    brk_counting = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) base[c] += brk_bit8_cycles[c];
+    for (int c = 0; c < NUM_CORES; c++) brk_bit8_cycles[c] = 0;
+    reg_write(REG_TELEM_CTRL, 32'h2);
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(300);
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "uncounted brake");
+    reg_write(REG_TELEM_CTRL, 32'h3);
+    brk_commit();
+    brk_check_slot9(base, "brake with RESIDENCY_EN clear");
+
+    // CAPS OF 255 AND 32, AND EN CLEAR
+    // The release makes the brake idle at once, which logs the ramp end,
+    // and with EN clear only the assert and release follow the filter.
+    brk_log_position(position);
+    reg_write(REG_BRAKE_CAP, brk_cap(255, 32));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(100);
+    u_pwrbrk.hold_high();
+    wait_cycles(100);
+    brk_check_codes(position, '{8'h07, 8'h08, 8'h09}, "caps of 255 and 32");
+    brk_log_position(position);
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    reg_write(REG_BRAKE_CTRL, 32'h0);
+    brk_commit();
+    u_pwrbrk.hold_low();
+    wait_cycles(100);
+    u_pwrbrk.hold_high();
+    wait_cycles(100);
+    brk_check_codes(position, '{8'h07, 8'h08}, "EN clear");
+    reg_write(REG_BRAKE_CTRL, 32'h1);
+    brk_commit();
+
+    // REASSERTION DURING THE RAMP LOGS NO RAMP END
+    brk_log_position(position);
+    u_pwrbrk.hold_low();
+    wait_cycles(200);
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || !sb.model.brake_ramp) @(negedge clk);
+    u_pwrbrk.hold_low();
+    wait_cycles(200);
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "reassertion");
+    brk_check_codes(position, '{8'h07, 8'h08, 8'h07, 8'h08, 8'h09}, "reassertion during the ramp");
+
+    // SHORT PULSES LEAVE EVENTS PENDING
+    // Each pulse of four cycles fires an assert and a release, with the
+    // filter at one cycle, and every dropped one is counted.
+    reg_write(REG_BRAKE_FILTER, brk_filter(1, 1));
+    brk_commit();
+    begin
+      bit [31:0] dropped_before, dropped_after;
+      int fired;
+      reg_read(REG_LOG_DROPPED, dropped_before);
+      brk_log_position(position);
+      fired = 0;
+      repeat (8) begin
+        u_pwrbrk.pulse(1'b0, 2);
+        fired += 2;
+      end
+      brk_release_and_ramp(BRK_SETTLE_LIMIT, "pulses");
+      reg_read(REG_LOG_DROPPED, dropped_after);
+      begin
+        int codes[$];
+        brk_logged_codes(position, codes);
+        tb_check(codes.size() + int'(dropped_after - dropped_before) == fired + 1,
+                 $sformatf("pulses: %0d brake events logged and %0d dropped, %0d fired", codes.size(),
+                           dropped_after - dropped_before, fired + 1));
+      end
+    end
+    sb_finish("brake_telemetry");
+  endtask
+
+  // DISPATCH
   task automatic dispatch_brake(input string name, output bit found);
-    found = 1'b0;
+    found = 1'b1;
+    case (name)
+      "brake_latency": brake_latency();
+      "brake_filter_pulses": brake_filter_pulses();
+      "brake_ramp_steps": brake_ramp_steps();
+      "brake_ramp_reassert": brake_ramp_reassert();
+      "brake_enable": brake_enable();
+      "brake_commit": brake_commit();
+      "brake_lock": brake_lock();
+      "brake_reset": brake_reset();
+      "brake_sources": brake_sources();
+      "brake_thermtrip": brake_thermtrip();
+      "brake_droop": brake_droop();
+      "brake_dvfs": brake_dvfs();
+      "brake_telemetry": brake_telemetry();
+      default: found = 1'b0;
+    endcase
   endtask
