@@ -64,6 +64,13 @@ every dropped event, four cycles late
 active copies change only in the cycle after   kpu_reg             small build                        smtbmc yices     k-induction, k=2   pass
 a commit, and a commit comes exactly at an
 interval boundary with ``PENDING`` set
+the brake's present caps P and Q rise only at  kpu_resolve_brake   2 planes, gate depth 2             smtbmc yices     40 cycles          pass
+a period boundary with the gate open and by
+at most the programmed step, take the lower
+of themselves and ``BRAKE_CAP`` in force,
+fall out of force only to a lowered field,
+rest at 255 and 32 while idle, and equal the
+next values of the cycle before
 =============================================  ==================  =================================  ===============  =================  ======
 
 Assumptions and models
@@ -119,6 +126,13 @@ Assumptions and models
 * Event-log RAM. The RAM is replaced by a stub that keeps the write port and
   returns any read data, so the proofs judge what is written, not what is
   read back.
+* Brake (brake proof). The harness forms the ramp, the period count and the
+  gate from the module's ports as the interface specification gives them
+  (Power brake, Release ramp and Ramp gate), with ``plane_caught_up`` taken
+  as each plane's AND of its cores' catch-up bits, and judges P and Q
+  against them. The configuration, the lowered flags, the filtered state
+  and ``tick`` are free in every cycle, so every spacing of commits and
+  ticks is covered.
 * Register unit. The base case of two cycles cannot reach a commit from reset
   at the reset ``TICK_CYCLES``, so the proof rests on the induction step,
   which starts from any state.
@@ -129,6 +143,11 @@ What is left out
 * The duty frame is proved to 200 cycles, which covers at least two whole
   frames for every slot length up to 3. PDR did not converge on the frame
   count within 10 minutes.
+* The brake proof is bounded to 40 cycles, which holds several ramps with
+  a tick in every cycle. PDR did not converge within 15 minutes, and
+  induction needs the harness's period count tied to the module's own,
+  which the harness does not read. The cores' ratios against P are checked
+  in simulation only, against ``BRAKE_CAP`` at the ports.
 * The ratio proof does not hold a core to a table committed after a lowering
   went out. Its cores are clamped at the commit cycle plus 5, but the rail may
   fall while they still run at the old ceiling (see Weaknesses in the known
@@ -167,6 +186,10 @@ event entries and order            ``a_written_once``, ``a_write_has_arrival``,
 drop count                         ``a_drop_count`` (telemetry)
 active copies and commit           ``a_active_only_at_commit``, ``a_commit_on_interval``,
                                    ``a_commit_at_first_interval`` (register)
+brake present caps                 ``a_ratio_rise``, ``a_duty_rise``, ``a_ratio_in_force``,
+                                   ``a_duty_in_force``, ``a_ratio_fall``, ``a_duty_fall``,
+                                   ``a_rest_when_idle``, ``a_next_ratio``, ``a_next_duty``
+                                   (brake caps)
 =================================  ==========================================================
 
 The resolver caps are checked on every core by a second checker bound to the

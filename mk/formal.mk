@@ -8,6 +8,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
 # Longest first, as measured by make formal JOBS=8
 FORMAL_JOBS := \
+  brake \
   duty \
   telem_log-entries \
   dvfs-ratio \
