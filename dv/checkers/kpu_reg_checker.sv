@@ -45,6 +45,16 @@ module kpu_reg_checker #(
     input logic [15:0] cfg_vrhot_assert_width,
     input logic [15:0] cfg_vrhot_deassert_width,
     input logic [15:0] cfg_prochot_settle,
+    input logic [15:0] cfg_brake_assert_width,
+    input logic [15:0] cfg_brake_deassert_width,
+    input logic cfg_brake_en,
+    input logic [7:0] cfg_brake_ratio,
+    input logic [5:0] cfg_brake_duty,
+    input logic brake_ratio_lowered,
+    input logic brake_duty_lowered,
+    input logic [9:0] cfg_ramp_period,
+    input logic [7:0] cfg_ramp_step,
+    input logic [5:0] cfg_ramp_duty_step,
     input logic cfg_trip_en,
     input logic cfg_loss_trip_en,
     input logic [9:0] cfg_t0,
@@ -107,6 +117,10 @@ module kpu_reg_checker #(
     input logic [31:0] prochot_filter_shadow,
     input logic [31:0] vrhot_filter_shadow,
     input logic [31:0] prochot_settle_shadow,
+    input logic [31:0] brake_ctrl_shadow,
+    input logic [31:0] brake_filter_shadow,
+    input logic [31:0] brake_cap_shadow,
+    input logic [31:0] brake_ramp_shadow,
     input logic [31:0] therm_ctrl_shadow,
     input logic [31:0] therm_t0_shadow,
     input logic [31:0] therm_t1_shadow,
@@ -222,7 +236,8 @@ module kpu_reg_checker #(
   a_shadow_only_by_write : assert property (@(posedge clk) disable iff (!rst_n)
       !write_ok |=> $stable({
         timebase_shadow, pin_ctrl_shadow, prochot_filter_shadow, vrhot_filter_shadow,
-        prochot_settle_shadow, therm_ctrl_shadow, therm_t0_shadow, therm_t1_shadow, therm_trip_shadow,
+        prochot_settle_shadow, brake_ctrl_shadow, brake_filter_shadow, brake_cap_shadow,
+        brake_ramp_shadow, therm_ctrl_shadow, therm_t0_shadow, therm_t1_shadow, therm_trip_shadow,
         sensor_range_shadow, sensor_stale_shadow, droop_ctrl_shadow, droop_cap_shadow,
         cap_prochot_shadow, cap_vrhot_shadow, cap_thermal_shadow, resolve_ctrl_shadow,
         duty_ctrl_shadow, dvfs_hold_shadow, dvfs_timeout_shadow, pwr_weight_shadow, pwr_ctrl_shadow,
@@ -250,7 +265,9 @@ module kpu_reg_checker #(
       !commit |=> $stable({
         cfg_prochot_in_en, cfg_prochot_out_en, cfg_prochot_force, cfg_vrhot_en,
         cfg_prochot_assert_width, cfg_prochot_deassert_width, cfg_vrhot_assert_width,
-        cfg_vrhot_deassert_width, cfg_prochot_settle, cfg_trip_en, cfg_loss_trip_en, cfg_t0, cfg_h0,
+        cfg_vrhot_deassert_width, cfg_prochot_settle, cfg_brake_assert_width,
+        cfg_brake_deassert_width, cfg_brake_en, cfg_brake_ratio, cfg_brake_duty, cfg_ramp_period,
+        cfg_ramp_step, cfg_ramp_duty_step, cfg_trip_en, cfg_loss_trip_en, cfg_t0, cfg_h0,
         cfg_t1, cfg_h1, cfg_trip, cfg_range_low, cfg_range_high, cfg_stale_ticks, cfg_trim,
         cfg_droop_light, cfg_droop_heavy, cfg_droop_quiet, cfg_droop_ratio, cfg_droop_en,
         cfg_prochot_ratio, cfg_prochot_duty, cfg_vrhot_ratio, cfg_vrhot_duty, cfg_thermal_ratio,
@@ -273,6 +290,23 @@ module kpu_reg_checker #(
       commit |=> {cfg_prochot_force, cfg_prochot_out_en, cfg_prochot_in_en} == $past(pin_ctrl_shadow[2:0])
               && cfg_vrhot_en == $past(pin_ctrl_shadow[8+:NUM_PLANES]))
     else $error("PIN_CTRL not loaded at commit");
+
+  a_commit_brake : assert property (@(posedge clk) disable iff (!rst_n)
+      commit |=> cfg_brake_en == $past(brake_ctrl_shadow[0])
+              && {cfg_brake_deassert_width, cfg_brake_assert_width} == $past(brake_filter_shadow)
+              && {cfg_brake_duty, cfg_brake_ratio} == $past(brake_cap_shadow[13:0])
+              && {cfg_ramp_duty_step, cfg_ramp_step, cfg_ramp_period}
+                 == $past({brake_ramp_shadow[29:16], brake_ramp_shadow[9:0]}))
+    else $error("brake registers not loaded at commit");
+
+  // A BRAKE_CAP field is lowered when its shadow, the duty clamped to 32,
+  // is below the active copy in the commit cycle.
+  a_brake_lowered : assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> brake_ratio_lowered == ($past(commit) && $past(brake_cap_shadow[7:0] < cfg_brake_ratio))
+            && brake_duty_lowered == ($past(commit) && $past(
+                 ((brake_cap_shadow[13:8] > 6'd32) ? 6'd32 : brake_cap_shadow[13:8]) <
+                 ((cfg_brake_duty > 6'd32) ? 6'd32 : cfg_brake_duty))))
+    else $error("BRAKE_CAP lowered flags disagree with the commit");
 
   a_commit_therm_t0 : assert property (@(posedge clk) disable iff (!rst_n)
       commit |=> cfg_t0 == $past(therm_t0_shadow[9:0])
@@ -398,6 +432,16 @@ bind kpu_reg kpu_reg_checker #(
     .cfg_vrhot_assert_width    (cfg_vrhot_assert_width),
     .cfg_vrhot_deassert_width  (cfg_vrhot_deassert_width),
     .cfg_prochot_settle        (cfg_prochot_settle),
+    .cfg_brake_assert_width    (cfg_brake_assert_width),
+    .cfg_brake_deassert_width  (cfg_brake_deassert_width),
+    .cfg_brake_en              (cfg_brake_en),
+    .cfg_brake_ratio           (cfg_brake_ratio),
+    .cfg_brake_duty            (cfg_brake_duty),
+    .brake_ratio_lowered       (brake_ratio_lowered),
+    .brake_duty_lowered        (brake_duty_lowered),
+    .cfg_ramp_period           (cfg_ramp_period),
+    .cfg_ramp_step             (cfg_ramp_step),
+    .cfg_ramp_duty_step        (cfg_ramp_duty_step),
     .cfg_trip_en               (cfg_trip_en),
     .cfg_loss_trip_en          (cfg_loss_trip_en),
     .cfg_t0                    (cfg_t0),
@@ -458,6 +502,10 @@ bind kpu_reg kpu_reg_checker #(
     .prochot_filter_shadow     (prochot_filter_shadow),
     .vrhot_filter_shadow       (vrhot_filter_shadow),
     .prochot_settle_shadow     (prochot_settle_shadow),
+    .brake_ctrl_shadow         (brake_ctrl_shadow),
+    .brake_filter_shadow       (brake_filter_shadow),
+    .brake_cap_shadow          (brake_cap_shadow),
+    .brake_ramp_shadow         (brake_ramp_shadow),
     .therm_ctrl_shadow         (therm_ctrl_shadow),
     .therm_t0_shadow           (therm_t0_shadow),
     .therm_t1_shadow           (therm_t1_shadow),
