@@ -21,7 +21,11 @@ three times from the requirements and its own notes before its RTL was
 written. The first two versions failed, and DR-38 to DR-47 are the cases
 that broke them or the third, with the fix that the present rule carries.
 DR-49 and DR-50 were not found by a review but by the hold tests on the
-first RTL of the rule, and changed the rule in the same way.
+first RTL of the rule, and changed the rule in the same way. The limit on
+every wait for a low regulator acknowledge and the rule that a loop run
+keeps the settings of its own tick were reviewed the same way, from the
+requirements and their changed notes, before their RTL was written, and
+gave DR-56 to DR-65.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -515,3 +519,89 @@ listed as failing in the known issues list is named there as well.
        less still acts at once.
      - ``pwr_hold_prochot``, ``pwr_hold_phase``, ``a_proportional_held``
        (loop checker)
+   * - DR-56
+     - medium
+     - The first rule for the wait for a low acknowledge restarted its count
+       whenever no request was waiting. A stuck-high acknowledge with a
+       need that a PROCHOT_N pulse drops to the acknowledged VID every few
+       ticks restarted the count before each limit, so the plane never
+       faulted.
+     - One acknowledge count per plane. It holds while no request waits and
+       restarts only on a low acknowledge and at fault entry.
+     - ``dvfs_ack_limit_chatter``, ``a_low_ack_limit`` (DVFS checker, which
+       counts the waiting ticks itself)
+   * - DR-57
+     - medium
+     - In the lowering clamp the limit can run out in the cycle in which the
+       need rises above the target. The timeout gave the fault state with
+       the target as acknowledged VID, the abandon gave idle with the safe
+       VID back at the acknowledged VID, and neither was stated to win.
+     - The timeout wins over an abandon in the same cycle, so the ceiling
+       stays low.
+     - ``dvfs_ack_limit_clamp``, ``a_low_ack_limit``
+   * - DR-58
+     - medium
+     - A setup cycle held back by the acknowledge was not placed in any
+       state of the wait table, and a lowering could start from idle while
+       a raise's VID was on ``m_vr_vid``.
+     - A held-back setup keeps its state and VID, its request goes out when
+       the acknowledge falls, and no lowering starts meanwhile.
+     - ``dvfs_ack_limit_setup``
+   * - DR-59
+     - medium
+     - A run's settings were kept "until its report" in cycle 40, but its
+       integrators are written up to cycle 42 with KI, F, C and the margin,
+       so a commit at a tick 40 or 41 cycles after a taken tick could reach
+       those writes.
+     - Settings are kept until the integrators are written in cycle 42.
+     - ``loop_commit_dropped`` (placements at 40 and 41 cycles), the loop
+       checker's integrator checks against the run's own settings
+   * - DR-60
+     - medium
+     - At ``TICK_CYCLES`` 16 the hold's residual d moves at two dropped ticks
+       during a run, and which d the run used was open.
+     - A run uses the d of its own tick, after that tick's update. The
+       design reads d in cycle 11 of the run, before any dropped tick.
+     - none directed. No test runs the residual at ticks that the loops
+       drop (known issues, DR-46)
+   * - DR-61
+     - medium
+     - Commits that clear and set a loop's ``LOOP_EN`` bit between two runs
+       could be read as resetting its integrator to C, because a disabled
+       loop holds ``I = C << 8``.
+     - Whether a loop is disabled is a setting of the run, so the hold to C
+       applies only in a run whose settings have the bit clear.
+     - ``loop_commit_dropped`` (``LOOP_EN`` changed at dropped ticks),
+       ``a_run_loop_en`` (loop checker)
+   * - DR-62
+     - low
+     - The hold section still said that a high acknowledge with no request
+       delays a raise without limit.
+     - The sentence follows the new limit.
+     - text only
+   * - DR-63
+     - low
+     - Read literally, the release wait after a cleared fault had no count,
+       and a plane whose boot handshake timed out could go to idle with an
+       acknowledged VID of 0.
+     - The release wait's limit counts from its first cycle, and a plane on
+       which no handshake has completed since reset returns to the boot
+       wait.
+     - ``dvfs_ack_limit_boot`` (boot timeout, clear, boot handshake)
+   * - DR-64
+     - low
+     - The acknowledge synchronizer reads 1 for two cycles after reset, so a
+       tick in those cycles with ``DVFS_TIMEOUT`` at 0 or 1 could fault a
+       healthy regulator.
+     - None needed. The first tick comes in cycle ``TICK_CYCLES - 1`` after
+       reset, at least 15, and ``DVFS_TIMEOUT`` resets to 100 and changes
+       only at a commit, which comes at a tick.
+     - ``dvfs_ack_limit_boot``
+   * - DR-65
+     - low
+     - A clear of ``STATUS.VR_TIMEOUT`` in the cycle in which another plane's
+       timeout sets it left open whether the first plane leaves its fault
+       state.
+     - The set wins (Requests that meet), so no plane leaves its fault
+       state at that clear.
+     - none directed. No test times out a plane in the cycle of a clear

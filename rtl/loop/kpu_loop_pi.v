@@ -283,11 +283,16 @@ module kpu_loop_pi #(
   };
   wire signed [WIDE_W-1:0] headroom_fixed = {{(WIDE_W - INTEG_W) {1'b0}}, headroom, {FRAC_W{1'b0}}};
 
+  // The upper limits are taken one budget unit higher, so that a sum at or
+  // above a limit plus one unit shows as a clear sign bit, with no reduction
+  // of the whole budget bits after the add.
+  localparam signed [WIDE_W-1:0] ONE_UNIT = {{(WIDE_W - FRAC_W - 1) {1'b0}}, 1'b1, {FRAC_W{1'b0}}};
+
   always @(posedge clk) begin
     out_integ_reg           <= next_integ;
     integ_less_floor_reg    <= next_integ_wide - floor_fixed;
-    integ_less_ceiling_reg  <= next_integ_wide - ceiling_fixed;
-    integ_less_headroom_reg <= burst_integ_wide - headroom_fixed;
+    integ_less_ceiling_reg  <= next_integ_wide - ceiling_fixed - ONE_UNIT;
+    integ_less_headroom_reg <= burst_integ_wide - headroom_fixed - ONE_UNIT;
   end
 
   // OUTPUT STAGE
@@ -317,7 +322,7 @@ module kpu_loop_pi #(
   wire signed [WIDE_W-1:0] out_to_floor = integ_less_floor_reg + kp_wide;
   wire signed [WIDE_W-1:0] out_to_ceiling = integ_less_ceiling_reg + kp_wide;
   wire out_below = out_to_floor[WIDE_W-1];
-  wire out_above = !out_to_ceiling[WIDE_W-1] && (|out_to_ceiling[WIDE_W-2:FRAC_W]);
+  wire out_above = !out_to_ceiling[WIDE_W-1];
   wire [BUDGET_W-1:0] out_value = out_below ? floor_sum :
                                   out_above ? ceiling_sum :
                                   out_sum[FRAC_W+:BUDGET_W];
@@ -325,7 +330,7 @@ module kpu_loop_pi #(
   // H lies between F and C, so min(u, H) is (I + p) >>> 8 clamped to F and
   // H, and the compare with H runs beside those with the limits.
   wire signed [WIDE_W-1:0] out_to_headroom = integ_less_headroom_reg + kp_wide;
-  wire out_over_headroom = !out_to_headroom[WIDE_W-1] && (|out_to_headroom[WIDE_W-2:FRAC_W]);
+  wire out_over_headroom = !out_to_headroom[WIDE_W-1];
   wire [BUDGET_W-1:0] out_limited = out_below ? floor_sum :
                                     out_over_headroom ? headroom :
                                     out_sum[FRAC_W+:BUDGET_W];
