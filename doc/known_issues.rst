@@ -183,10 +183,11 @@ Weaknesses
   return to 64 cycles, so the test compares ``CHIP_BUDGET`` with the model
   only from the 25th tick on, and with the budget rule's arithmetic
   throughout.
-* A held-back setup cycle, whose VID is on ``m_vr_vid`` with the request
-  held by the acknowledge, is modelled but placed by no directed test. The
-  reference model accepts it when the synchronized acknowledge is high in
-  the cycle after the VID moved.
+* ``dvfs_ack_limit_setup`` raises the synchronized acknowledge in the setup
+  cycle of a raise, which it takes as the cycle after the need VID rises.
+  The interface specification gives the need VID's latency but not that of
+  the setup cycle, so the test checks it on a first raise with the
+  acknowledge low and fails if it moves.
 * ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read

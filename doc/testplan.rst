@@ -88,7 +88,8 @@ voltage and frequency order              ``dvfs_raise_lower``
 abandoned lowering                       ``dvfs_raise_lower``, ``dvfs_abandon``
 regulator timeout and fault              ``dvfs_timeout``
 limit on a wait for a low acknowledge    ``dvfs_ack_limit_boot``, ``dvfs_ack_limit_raise``,
-                                         ``dvfs_ack_limit_clamp``
+                                         ``dvfs_ack_limit_clamp``, ``dvfs_ack_limit_chatter``,
+                                         ``dvfs_ack_limit_setup``, ``dvfs_ack_limit_abandon``
 DVFS_HOLD lowered in mid-count           ``dvfs_hold_commit``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
@@ -131,6 +132,9 @@ droop during a frequency step                          ``dvfs_droop_leading``, `
 need that rises to a lowering's target, not above it   ``dvfs_abandon``
 stray acknowledge holding a raise or a lowering        ``dvfs_stray_ack``
 acknowledge low in the cycle of its wait limit         ``dvfs_ack_limit_boot``
+need falling and rising under a high acknowledge       ``dvfs_ack_limit_chatter``
+setup cycle held back by the acknowledge               ``dvfs_ack_limit_setup``
+wait limit and clamp abandon in one cycle              ``dvfs_ack_limit_abandon``
 wait limit at ``DVFS_TIMEOUT`` 0 and 65,535            ``dvfs_ack_limit_zero``, ``dvfs_ack_limit_top``
 boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
@@ -513,25 +517,55 @@ state, the acknowledged and safe VIDs, the ceiling, ``STATUS.VR_TIMEOUT``,
 low through the wait, and after the acknowledge falls and the status is
 cleared the plane completes a full handshake.
 
-=========================  ====================================================  ================================
-Test                       Stimulus                                              Rules
-=========================  ====================================================  ================================
-``dvfs_ack_limit_boot``    every acknowledge high through reset, its             no fault when the acknowledge
-                           synchronized level low one tick before the limit,     is low by the cycle of the
-                           in the cycle of the limit, one cycle after it and     limit, a fault at the model's
-                           one tick after it                                     cycle otherwise, boot after the
-                                                                                 clear
-``dvfs_ack_limit_raise``   VRHOT_N lowers plane 0, a stray acknowledge rises,    limit at the tick the count
-                           and the release needs a raise                         gives, every budget by the loop
-                                                                                 rule with the A* and U of the
-                                                                                 hold rule
-``dvfs_ack_limit_zero``    the same at ``DVFS_TIMEOUT`` 0                        as above
-``dvfs_ack_limit_top``     the same at 65,535, counted at ``TICK_CYCLES`` 1      as above
-                           until 40 ticks before the limit
-``dvfs_ack_limit_clamp``   acknowledge high in a clamp held by a slow core,      limit from the placed rise, the
-                           and high before a clamp whose cores settle            target as acknowledged VID, rail
-                                                                                 and ``m_vr_vid`` untouched
-=========================  ====================================================  ================================
+==========================  ====================================================  ================================
+Test                        Stimulus                                              Rules
+==========================  ====================================================  ================================
+``dvfs_ack_limit_boot``     every acknowledge high through reset, its             no fault when the acknowledge
+                            synchronized level low one tick before the limit,     is low by the cycle of the
+                            in the cycle of the limit, one cycle after it and     limit, a fault at the model's
+                            one tick after it                                     cycle otherwise, boot after the
+                                                                                  clear
+``dvfs_ack_limit_raise``    VRHOT_N lowers plane 0, a stray acknowledge rises,    limit at the tick the count
+                            and the release needs a raise                         gives, every budget by the loop
+                                                                                  rule with the A* and U of the
+                                                                                  hold rule
+``dvfs_ack_limit_zero``     the same at ``DVFS_TIMEOUT`` 0                        as above
+``dvfs_ack_limit_top``      the same at 65,535, counted at ``TICK_CYCLES`` 1      as above
+                            until 40 ticks before the limit
+``dvfs_ack_limit_clamp``    acknowledge high in a clamp held by a slow core,      limit from the placed rise, the
+                            and high before a clamp whose cores settle            target as acknowledged VID, rail
+                                                                                  and ``m_vr_vid`` untouched
+``dvfs_ack_limit_chatter``  acknowledge high while plane 0's need rises above     limit at the tick at which the
+                            the acknowledged VID and falls back three times,      waiting ticks add up to
+                            then a clamp abandoned twice and started again        ``DVFS_TIMEOUT``, the count held
+                                                                                  between phases
+``dvfs_ack_limit_setup``    acknowledge high in the cycle in which a raise's      request with the held VID at the
+                            VID shows on ``m_vr_vid``, low again after the need   first low cycle, fault with the
+                            fell, and high to the limit                           VID kept and ``m_vr_req`` low
+``dvfs_ack_limit_abandon``  a clamp abandoned at the tick of its 19th and of      abandon wins at 19 (cores up at
+                            its 20th waiting tick                                 the abandon + 4), timeout wins
+                                                                                  at 20
+==========================  ====================================================  ================================
+
+The last three tests place every need change with software caps committed
+at ticks (``TICK_CYCLES`` 32). A lower cap moves the need VID 6 or 7 cycles
+after its commit tick, and a higher one after 4 + (``DWELL`` - 1) + 1 or 2 +
+1 cycles, so each change lands between two ticks and the test knows which
+ticks a request waits. In idle a phase counts the ticks after the commit
+that raises the need up to and including the one that lowers it. A clamp
+counts from the tick after its hold expiry, ``DVFS_HOLD`` ticks after the
+lowering commit, up to and including the commit that abandons it. The
+expected limit is formed from these counts and must equal the reference
+model's, and ``irq`` must rise three cycles after it.
+
+``dvfs_ack_limit_abandon`` sets ``DWELL`` to 27 (small) or 26 (large), so
+that a raising commit at one tick abandons the clamp at the next.
+``dvfs_ack_limit_setup`` takes the setup cycle of a raise as the cycle after
+the need VID rises, which the interface specification does not state, and
+checks it on a first raise with the acknowledge low (commit + 22 small,
++ 23 large). The synchronized acknowledge then rises in that setup cycle,
+in which the request would be decided. One cycle later it would be taken as
+the acknowledge of a request already made (known issues).
 
 The raise tests run the temperature loop alone with KP 0, KI 1.0 and
 ``LOOP_MARGIN`` 0, no activity and every sensor at code 100, so a run that
@@ -550,6 +584,11 @@ On a copy of the RTL without the limit (a deliberate test bug, the
 sequencer's wait for a low acknowledge as it was before), all ten runs of
 these five tests fail, each first on the DVFS checker's assertion that a
 request held back by a high acknowledge does not outlast ``DVFS_TIMEOUT``.
+
+On a copy of the RTL with no limit at all, every run of
+``dvfs_ack_limit_chatter``, ``dvfs_ack_limit_setup`` and
+``dvfs_ack_limit_abandon`` fails, each first on the same assertion and then
+on the test's own checks of ``irq`` and the fault state.
 
 Quantization
 ------------

@@ -115,6 +115,8 @@ module kpu_top_checker #(
   logic [NUM_PLANES-1:0] ack_low_seen = '0;
   logic [NUM_PLANES-1:0] ack_low_q1 = '0;
   logic [NUM_PLANES-1:0] ack_low_q2 = '0;
+  logic [NUM_PLANES-1:0] ack_pin_q1 = '1;
+  logic [NUM_PLANES-1:0] ack_pin_q2 = '1;  // the sequencer's synchronized acknowledge
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,6 +128,8 @@ module kpu_top_checker #(
       ack_low_q1 <= ack_low_seen & ~m_vr_req;
       ack_low_q2 <= ack_low_q1 & ~m_vr_req;
     end
+    ack_pin_q1 <= rst_n ? m_vr_ack : '1;
+    ack_pin_q2 <= rst_n ? ack_pin_q1 : '1;
   end
 
   for (genvar z = 0; z < NUM_PLANES; z++) begin : g_plane
@@ -139,10 +143,11 @@ module kpu_top_checker #(
         live && run > 0 && m_vr_req[z] && $past(m_vr_req[z]) |-> $stable(m_vr_vid[z*8+:8]))
     else $error("plane %0d VID changed while its request was high", z);
 
-    // The VID leads the request by one cycle.
+    // The VID leads the request by one cycle, unless the synchronized
+    // acknowledge is high in the cycle the VID shows, which holds the setup back.
     a_vid_held :
     assert property (@(posedge clk)
-        live && run > 1 && !$stable(m_vr_vid[z*8+:8]) && !m_vr_req[z] |=> $rose(m_vr_req[z]))
+        live && run > 1 && !$stable(m_vr_vid[z*8+:8]) && !m_vr_req[z] && !ack_pin_q2[z] |=> $rose(m_vr_req[z]))
     else $error("plane %0d VID changed without a request starting", z);
 
     a_request_after_ack_low :

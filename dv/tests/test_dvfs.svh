@@ -1779,6 +1779,9 @@
       "dvfs_ack_limit_zero": dvfs_ack_limit_zero();
       "dvfs_ack_limit_top": dvfs_ack_limit_top();
       "dvfs_ack_limit_clamp": dvfs_ack_limit_clamp();
+      "dvfs_ack_limit_chatter": dvfs_ack_limit_chatter();
+      "dvfs_ack_limit_setup": dvfs_ack_limit_setup();
+      "dvfs_ack_limit_abandon": dvfs_ack_limit_abandon();
       default: found = 1'b0;
     endcase
   endtask
@@ -2453,4 +2456,489 @@
 
   task automatic dvfs_ack_limit_top();
     dv_ack_limit_raise(65535, 1'b1, "dvfs_ack_limit_top");
+  endtask
+
+  // ACKNOWLEDGE COUNT ACROSS NEED CHANGES
+  localparam int DV_NEED_LAG = (NUM_CORES / NUM_PLANES == 8) ? 1 : 2;  // desired ratio to plane need
+
+  // Commit at tick `at` of shadow caps of `ratio` on plane 0, which are
+  // written beforehand.
+  task automatic dv_plane_caps_at(input int ratio, input longint unsigned at, input string why);
+    while (cycle + DV_TICK < at + 4) @(posedge clk);
+    reg_commit();
+    tb_check(tb_top.pwr_model.last_commit_cycle == at,
+             $sformatf("%s: caps of %0d committed in cycle %0d, placed for %0d", why, ratio,
+                       tb_top.pwr_model.last_commit_cycle, at));
+    reg_write(REG_STATUS, 32'h1);
+  endtask
+
+  // Caps plane 0 at DV_LOW_RATIO and waits until it is idle at that point.
+  task automatic dv_lower_plane0(input int low_vid, input string why);
+    bit [31:0] word;
+    int waited;
+    dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+    dv_commit();
+    waited = 0;
+    do begin
+      wait_cycles(DV_TICK);
+      dv_read_plane(0, word);
+      waited += DV_TICK;
+    end while (!(word[27:24] == DV_IDLE && word[7:0] == low_vid) && waited < 8000);
+    dv_wait_idle(4000, why);
+    dv_read_plane(0, word);
+    tb_check(word[27:24] == DV_IDLE && word[7:0] == low_vid,
+             $sformatf("%s: plane 0 PLANE_STATE 0x%08h, expected idle at 0x%02h", why, word, low_vid));
+    dv_check_plane(0, why);
+  endtask
+
+  // Watches plane 0 until done: the first request, the first move of
+  // m_vr_vid away from vid and the first core above ratio limit.
+  task automatic dv_chatter_watch(input int vid, input int limit, ref bit done, output longint unsigned req_seen,
+                                  output longint unsigned vid_moved, output longint unsigned above);
+    req_seen = 0;
+    vid_moved = 0;
+    above = 0;
+    while (!done) begin
+      @(negedge clk);
+      if (m_vr_req[0] !== 1'b0 && req_seen == 0) req_seen = cycle;
+      if (m_vr_vid[7:0] != vid && vid_moved == 0) vid_moved = cycle;
+      if (!dv_ratios_at_most(0, DV_CPP, limit) && above == 0) above = cycle;
+    end
+  endtask
+
+  // Waits for the model's next wait limit on plane 0, or for `stop`.
+  task automatic dv_await_limit(input int limits_before, input longint unsigned stop, ref bit done);
+    while (cycle < stop && !(dv_wait_limits() > limits_before && cycle > sb.model.low_wait_limit[0] + 8))
+      @(negedge clk);
+    done = 1'b1;
+  endtask
+
+  function automatic string dv_tick_list(input int ticks[$]);
+    string text;
+    text = "";
+    foreach (ticks[i]) text = {text, (i == 0) ? "" : " + ", $sformatf("%0d", ticks[i])};
+    return text;
+  endfunction
+
+  // DVFS_ACK_LIMIT_CHATTER
+  // A stray acknowledge stays high on plane 0 while software caps, committed
+  // at ticks, move the plane's need above its acknowledged VID and back. In
+  // idle the count holds between the raised phases, and in the lowering
+  // clamp it holds while the clamp is abandoned and until it starts again,
+  // so each limit comes at the tick at which the waiting ticks add up to
+  // DVFS_TIMEOUT.
+  task automatic dvfs_ack_limit_chatter();
+    int top_vid, low_vid, low_ratio, counted, ticks, limits_before, waited;
+    int phases[$];
+    longint unsigned at, last_start, expected, limit, irq_rise, req_seen, vid_moved, above;
+    bit done, armed, value;
+    bit [31:0] word;
+    string why;
+
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+    dv_lower_plane0(low_vid, "chatter: plane 0 lowered");
+
+    // need chatter in idle
+    // The need rises DWELL + 5 or 6 cycles after a commit and falls 6 or 7
+    // cycles after one, so a phase from commit to commit counts its ticks
+    // after the first commit up to and including the second.
+    why = "need chatter in idle";
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(8);
+    dv_log_mark();
+    limits_before = dv_wait_limits();
+    counted = 0;
+    at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+    done = 1'b0;
+    armed = 1'b0;
+    fork
+      dv_limit_watch(0, 1, cycle + 200 * DV_TICK, cycle + 200 * DV_TICK, done, armed, irq_rise, req_seen);
+      dv_chatter_watch(low_vid, low_ratio, done, req_seen, vid_moved, above);
+      begin
+        for (int phase = 0; phase < 3; phase++) begin
+          ticks = 3 + $urandom_range(2);
+          dv_sw_caps(0, DV_CPP, 255);
+          dv_plane_caps_at(255, at, why);
+          at += longint'(ticks) * DV_TICK;
+          dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+          dv_plane_caps_at(DV_LOW_RATIO, at, why);
+          counted += ticks;
+          phases.push_back(ticks);
+          at += longint'(3 + $urandom_range(2)) * DV_TICK;
+        end
+        dv_sw_caps(0, DV_CPP, 255);
+        dv_plane_caps_at(255, at, why);
+        last_start = at;
+        expected = at + longint'(DV_TIMEOUT - counted) * DV_TICK;
+        reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+        armed = 1'b1;
+        dv_await_limit(limits_before, expected + 4 * DV_TICK, done);
+      end
+    join
+    tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", why,
+                                                             dv_wait_limits() - limits_before));
+    limit = sb.model.low_wait_limit[0];
+    tb_check(limit == expected,
+             $sformatf("%s: limit in cycle %0d of the model, expected %0d after %0d waiting ticks from the last rise",
+                       why, limit, expected, DV_TIMEOUT - counted));
+    tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d",
+                                                             why, irq_rise, limit));
+    tb_check(req_seen == 0 && vid_moved == 0 && above == 0,
+             $sformatf("%s: request at cycle %0d, m_vr_vid moved at %0d, core above ratio %0d at %0d", why,
+                       req_seen, vid_moved, low_ratio, above));
+    $display("MEASURE %s: waiting ticks %s before the last rise, limit %0d ticks after it (DVFS_TIMEOUT %0d), irq at limit + %0d (3)",
+             why, dv_tick_list(phases), (limit - last_start) / DV_TICK, DV_TIMEOUT, irq_rise - limit);
+    dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+
+    // release and a full raise
+    reg_write(REG_IRQ_EN, 32'h1);
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    dv_wait_req(0, 1'b1, 400, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+             $sformatf("%s: raise request %0b for VID 0x%02h after the clear", why, m_vr_req[0], m_vr_vid[7:0]));
+    dv_wait_idle(4000, $sformatf("%s: raise after the clear", why));
+    dv_wait_ratio(0, DV_CPP, 255, 500, $sformatf("%s: raise after the clear", why));
+    dv_check_plane(0, $sformatf("%s: raise after the clear", why));
+
+    // clamp abandoned and started again
+    // A lower need lasts DVFS_HOLD ticks before the clamp, and a commit that
+    // raises it abandons the clamp before the next tick.
+    why = "clamp abandoned and started again";
+    u_vr.set_ack_stuck(0, 1);
+    wait_cycles(8);
+    dv_log_mark();
+    limits_before = dv_wait_limits();
+    counted = 0;
+    phases.delete();
+    at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+    done = 1'b0;
+    armed = 1'b0;
+    fork
+      dv_limit_watch(0, 1, cycle + 200 * DV_TICK, cycle + 200 * DV_TICK, done, armed, irq_rise, req_seen);
+      dv_chatter_watch(top_vid, 255, done, req_seen, vid_moved, above);
+      begin
+        dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+        for (int phase = 0; phase < 2; phase++) begin
+          ticks = 3 + $urandom_range(3);
+          dv_plane_caps_at(DV_LOW_RATIO, at, why);
+          at += longint'(DV_HOLD) * DV_TICK;
+          dv_sw_caps(0, DV_CPP, 255);
+          while (cycle < at + 16) @(posedge clk);
+          dv_read_plane(0, word);
+          tb_check(word[27:24] == DV_CLAMP && word[7:0] == top_vid && word[15:8] == low_vid,
+                   $sformatf("%s: PLANE_STATE 0x%08h in clamp %0d", why, word, phase + 1));
+          dv_check_plane(0, why);
+          at += longint'(ticks) * DV_TICK;
+          dv_plane_caps_at(255, at, why);
+          counted += ticks;
+          phases.push_back(ticks);
+          dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+          while (cycle < at + DV_TICK) @(posedge clk);
+          dv_read_plane(0, word);
+          tb_check(word[27:24] == DV_IDLE && word[7:0] == top_vid && word[15:8] == top_vid,
+                   $sformatf("%s: PLANE_STATE 0x%08h after abandon %0d", why, word, phase + 1));
+          dv_check_plane(0, why);
+          at += longint'(3 + $urandom_range(1)) * DV_TICK;
+        end
+        dv_plane_caps_at(DV_LOW_RATIO, at, why);
+        last_start = at + longint'(DV_HOLD) * DV_TICK;
+        expected = last_start + longint'(DV_TIMEOUT - counted) * DV_TICK;
+        reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+        armed = 1'b1;
+        dv_await_limit(limits_before, expected + 4 * DV_TICK, done);
+      end
+    join
+    tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", why,
+                                                             dv_wait_limits() - limits_before));
+    limit = sb.model.low_wait_limit[0];
+    tb_check(limit == expected,
+             $sformatf("%s: limit in cycle %0d of the model, expected %0d after %0d clamp ticks from the last hold expiry",
+                       why, limit, expected, DV_TIMEOUT - counted));
+    tb_check(dv_irq_after_limit(irq_rise, limit), $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d",
+                                                             why, irq_rise, limit));
+    tb_check(req_seen == 0 && vid_moved == 0, $sformatf("%s: request at cycle %0d, m_vr_vid moved at %0d", why,
+                                                        req_seen, vid_moved));
+    $display("MEASURE %s: clamp ticks %s before the last clamp, limit %0d ticks into it (DVFS_TIMEOUT %0d), irq at limit + %0d (3)",
+             why, dv_tick_list(phases), (limit - last_start) / DV_TICK, DV_TIMEOUT, irq_rise - limit);
+    dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+    tb_check(u_vr.vid_of(0) == top_vid && dv_ratios_at_most(0, DV_CPP, low_ratio),
+             $sformatf("%s: rail at 0x%02h, or a core above ratio %0d", why, u_vr.vid_of(0), low_ratio));
+
+    // clear: idle at the target, then a full raise
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(10);
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    reg_write(REG_IRQ_EN, 32'h1);
+    wait_cycles(DV_TICK * 2);
+    tb_check(m_vr_req[0] === 1'b0, $sformatf("%s: request after the clear", why));
+    dv_wait_idle(2000, why);
+    dv_check_plane(0, $sformatf("%s: idle at the target after the clear", why));
+    dv_sw_caps(0, DV_CPP, 255);
+    dv_commit();
+    dv_wait_req(0, 1'b1, 400, waited);
+    tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+             $sformatf("%s: raise request %0b for VID 0x%02h", why, m_vr_req[0], m_vr_vid[7:0]));
+    dv_wait_idle(4000, $sformatf("%s: raise", why));
+    dv_wait_ratio(0, DV_CPP, 255, 500, $sformatf("%s: raise", why));
+    dv_check_plane(0, $sformatf("%s: raise", why));
+    dv_status(STS_VR_TIMEOUT, 1'b0, value);
+    tb_check(!value, $sformatf("%s: VR_TIMEOUT set again", why));
+    sb_finish("dvfs_ack_limit_chatter");
+  endtask
+
+  // DVFS_ACK_LIMIT_SETUP
+  // A raise from idle whose synchronized acknowledge rises in the cycle in
+  // which m_vr_vid shows the raise's VID. The need VID rises
+  // 4 + (DWELL - 1) + DV_NEED_LAG + 1 cycles after the commit of a higher
+  // cap. The specification does not give the setup cycle after it, so the
+  // test takes the next cycle and checks it on a first raise with the
+  // acknowledge low. The first held-back setup sees its need fall again and
+  // the acknowledge fall before the limit, the second is held to the limit.
+  localparam int DV_SETUP_LEAD = 4 + (DV_DWELL - 1) + DV_NEED_LAG + 2;
+
+  task automatic dvfs_ack_limit_setup();
+    int top_vid, low_vid, low_ratio, lead, limits_before, waited;
+    longint unsigned at, setup, moved, fall, req_rise, expected, limit, irq_rise, req_seen, vid_moved, above;
+    bit done, armed, value;
+    bit [31:0] word;
+    string why;
+
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+    dv_lower_plane0(low_vid, "setup: plane 0 lowered");
+
+    // setup cycle of a raise with the acknowledge low
+    why = "raise with the acknowledge low";
+    at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+    dv_sw_caps(0, DV_CPP, 255);
+    dv_plane_caps_at(255, at, why);
+    moved = 0;
+    while (m_vr_req[0] !== 1'b1 && cycle < at + 4 * DV_TICK) begin
+      @(negedge clk);
+      if (m_vr_vid[7:0] != low_vid && moved == 0) moved = cycle;
+    end
+    tb_check(moved != 0 && moved + 1 == cycle && m_vr_vid[7:0] == top_vid,
+             $sformatf("%s: m_vr_vid 0x%02h from cycle %0d, request at %0d", why, m_vr_vid[7:0], moved, cycle));
+    lead = DV_SETUP_LEAD;
+    tb_check(moved == at + lead, $sformatf("%s: setup at commit + %0d, expected + %0d", why, moved - at, lead));
+    $display("MEASURE %s: m_vr_vid at commit + %0d (%0d), m_vr_req one cycle later", why, moved - at, lead);
+    dv_wait_idle(4000, why);
+    dv_wait_ratio(0, DV_CPP, 255, 500, why);
+    dv_check_plane(0, why);
+
+    for (int trial = 0; trial < 2; trial++) begin
+      why = (trial == 0) ? "held-back setup, acknowledge low before the limit" :
+                           "held-back setup, acknowledge high to the limit";
+      dv_lower_plane0(low_vid, why);
+      dv_log_mark();
+      limits_before = dv_wait_limits();
+
+      // The request is decided in the cycle in which m_vr_vid shows the VID,
+      // so the synchronized acknowledge rises in that cycle.
+      at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+      setup = at + longint'(lead);
+      dv_sw_caps(0, DV_CPP, 255);
+      fork
+        dv_plane_caps_at(255, at, why);
+        dv_ack_edge_at(0, 1, 1'b1, setup, why);
+      join
+      moved = 0;
+      while (cycle < setup + 4) begin
+        @(negedge clk);
+        if (m_vr_vid[7:0] != low_vid && moved == 0) moved = cycle;
+        tb_check(m_vr_req[0] === 1'b0, $sformatf("%s: request in cycle %0d", why, cycle));
+      end
+      tb_check(moved == setup && m_vr_vid[7:0] == top_vid,
+               $sformatf("%s: m_vr_vid 0x%02h from cycle %0d, setup placed at %0d", why, m_vr_vid[7:0], moved, setup));
+      tb_check(sb.model.setup_held[0], $sformatf("%s: the model holds no setup", why));
+      dv_read_plane(0, word);
+      tb_check(word[27:24] == DV_IDLE && word[7:0] == low_vid && word[15:8] == low_vid,
+               $sformatf("%s: PLANE_STATE 0x%08h with the setup held", why, word));
+      dv_check_plane(0, why);
+
+      if (trial == 0) begin
+        // need back to the acknowledged VID, then the acknowledge falls
+        dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+        dv_plane_caps_at(DV_LOW_RATIO, at + 4 * DV_TICK, why);
+        fall = at + 8 * DV_TICK + DV_TICK / 2;
+        done = 1'b0;
+        fork
+          dv_chatter_watch(top_vid, low_ratio, done, req_seen, vid_moved, above);
+          begin
+            dv_ack_edge_at(0, 1, 1'b0, fall, why);
+            while (m_vr_req[0] !== 1'b1 && cycle < fall + 8) @(negedge clk);
+            req_rise = (m_vr_req[0] === 1'b1) ? cycle : 0;
+            done = 1'b1;
+          end
+        join
+        tb_check(req_rise == fall + 1 && m_vr_vid[7:0] == top_vid,
+                 $sformatf("%s: request in cycle %0d for VID 0x%02h, synchronized acknowledge low from %0d", why,
+                           req_rise, m_vr_vid[7:0], fall));
+        tb_check(vid_moved == 0 && req_seen == req_rise,
+                 $sformatf("%s: m_vr_vid moved at %0d, request first seen at %0d", why, vid_moved, req_seen));
+        tb_check(dv_wait_limits() == limits_before, $sformatf("%s: the model timed out", why));
+        $display("MEASURE %s: setup at commit + %0d, acknowledge low from tick %0d of the count, request at its first low cycle + %0d",
+                 why, lead, 8, req_rise - fall);
+        dv_wait_req(0, 1'b0, 4000, waited);
+        dv_wait_state(0, DV_IDLE, 200, why);
+        dv_read_plane(0, word);
+        tb_check(word[7:0] == top_vid, $sformatf("%s: PLANE_STATE 0x%08h after the handshake", why, word));
+        dv_check_plane(0, $sformatf("%s: handshake", why));
+        tb_check(u_vr.vid_of(0) == top_vid, $sformatf("%s: rail at 0x%02h", why, u_vr.vid_of(0)));
+        dv_status(STS_VR_TIMEOUT, 1'b0, value);
+        tb_check(!value, $sformatf("%s: VR_TIMEOUT set", why));
+      end else begin
+        expected = at + longint'(DV_TIMEOUT) * DV_TICK;
+        reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+        done = 1'b0;
+        armed = 1'b1;
+        fork
+          dv_limit_watch(0, 1, expected + 8 * DV_TICK, expected + 8 * DV_TICK, done, armed, irq_rise, req_seen);
+          dv_chatter_watch(top_vid, low_ratio, done, req_seen, vid_moved, above);
+          dv_await_limit(limits_before, expected + 4 * DV_TICK, done);
+        join
+        tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", why,
+                                                                 dv_wait_limits() - limits_before));
+        limit = sb.model.low_wait_limit[0];
+        tb_check(limit == expected, $sformatf("%s: limit in cycle %0d of the model, expected %0d", why, limit,
+                                              expected));
+        tb_check(dv_irq_after_limit(irq_rise, limit),
+                 $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why, irq_rise, limit));
+        tb_check(req_seen == 0 && vid_moved == 0 && above == 0,
+                 $sformatf("%s: request at %0d, m_vr_vid moved at %0d, core above ratio %0d at %0d", why, req_seen,
+                           vid_moved, low_ratio, above));
+        $display("MEASURE %s: setup at commit + %0d, limit at commit + %0d ticks, irq at limit + %0d (3)", why,
+                 lead, (limit - at) / DV_TICK, irq_rise - limit);
+        dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+        tb_check(m_vr_vid[7:0] == top_vid && m_vr_req[0] === 1'b0,
+                 $sformatf("%s: m_vr_vid 0x%02h, m_vr_req %0b in the fault", why, m_vr_vid[7:0], m_vr_req[0]));
+
+        // clear and a full raise
+        reg_write(REG_IRQ_EN, 32'h1);
+        u_vr.set_ack_stuck(0, 0);
+        wait_cycles(10);
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+        dv_wait_req(0, 1'b1, 400, waited);
+        tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+                 $sformatf("%s: raise request %0b for VID 0x%02h after the clear", why, m_vr_req[0], m_vr_vid[7:0]));
+        dv_wait_idle(4000, $sformatf("%s: raise after the clear", why));
+        dv_wait_ratio(0, DV_CPP, 255, 500, $sformatf("%s: raise after the clear", why));
+        dv_check_plane(0, $sformatf("%s: raise after the clear", why));
+      end
+    end
+    sb_finish("dvfs_ack_limit_setup");
+  endtask
+
+  // DVFS_ACK_LIMIT_ABANDON
+  // DWELL is set so that a commit at tick R that raises the need abandons a
+  // clamp at tick R + DV_TICK, since the need VID rises 4 + (DWELL - 1) +
+  // DV_NEED_LAG + 1 cycles after the commit. The first clamp reaches
+  // DVFS_TIMEOUT - 1 ticks at that tick and is abandoned, and in the second
+  // the limit runs out in the cycle of the abandon and wins.
+  localparam int DV_ABANDON_DWELL = DV_TICK - 4 - DV_NEED_LAG;
+
+  task automatic dvfs_ack_limit_abandon();
+    int top_vid, low_vid, low_ratio, limits_before, waited;
+    longint unsigned at, race, limit, irq_rise, req_seen, rise;
+    bit done, armed, value, vid_moved;
+    bit [31:0] word;
+    string why;
+
+    dv_begin();
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(DV_ABANDON_DWELL)});
+    dv_commit();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+
+    for (int trial = 0; trial < 2; trial++) begin
+      int clamp_ticks;
+      clamp_ticks = (trial == 0) ? DV_TIMEOUT - 1 : DV_TIMEOUT;
+      why = (trial == 0) ? "abandon one tick before the limit" : "abandon in the cycle of the limit";
+      u_vr.set_ack_stuck(0, 1);
+      wait_cycles(8);
+      dv_log_mark();
+      limits_before = dv_wait_limits();
+
+      // clamp from the hold expiry, need raised again at the tick before the race
+      at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+      dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+      dv_plane_caps_at(DV_LOW_RATIO, at, why);
+      at += longint'(DV_HOLD) * DV_TICK;
+      race = at + longint'(clamp_ticks) * DV_TICK;
+      dv_sw_caps(0, DV_CPP, 255);
+      while (cycle < at + 16) @(posedge clk);
+      dv_read_plane(0, word);
+      tb_check(word[27:24] == DV_CLAMP && word[15:8] == low_vid, $sformatf("%s: PLANE_STATE 0x%08h in the clamp",
+                                                                          why, word));
+      dv_plane_caps_at(255, race - DV_TICK, why);
+      if (trial == 1) reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+      done = 1'b0;
+      armed = trial == 1;
+      rise = 0;
+      vid_moved = 1'b0;
+      fork
+        dv_limit_watch(0, 1, race + 4 * DV_TICK, race + 4 * DV_TICK, done, armed, irq_rise, req_seen);
+        while (cycle < race + 4 * DV_TICK) begin
+          @(negedge clk);
+          if (m_vr_vid[7:0] != top_vid) vid_moved = 1'b1;
+          if (rise == 0 && !dv_ratios_at_most(0, DV_CPP, low_ratio)) rise = cycle;
+        end
+      join
+      tb_check(req_seen == 0 && !vid_moved, $sformatf("%s: request at %0d or m_vr_vid moved", why, req_seen));
+
+      if (trial == 0) begin
+        // ceiling register at the abandon + 2, the cores two cycles later
+        tb_check(dv_wait_limits() == limits_before, $sformatf("%s: the model timed out", why));
+        tb_check(rise == race + 4, $sformatf("%s: plane 0 above ratio %0d from cycle %0d, abandon placed at %0d", why,
+                                             low_ratio, rise, race));
+        dv_read_plane(0, word);
+        tb_check(word[27:24] == DV_IDLE && word[7:0] == top_vid && word[15:8] == top_vid && !word[28],
+                 $sformatf("%s: PLANE_STATE 0x%08h after the abandon", why, word));
+        dv_check_plane(0, why);
+        dv_status(STS_VR_TIMEOUT, 1'b0, value);
+        tb_check(!value, $sformatf("%s: VR_TIMEOUT set", why));
+        $display("MEASURE %s: clamp of %0d ticks, cores above ratio %0d at abandon + %0d (4), no timeout", why,
+                 clamp_ticks, low_ratio, rise - race);
+        u_vr.set_ack_stuck(0, 0);
+        wait_cycles(DV_TICK);
+        tb_check(m_vr_req[0] === 1'b0, $sformatf("%s: request after the acknowledge fell", why));
+      end else begin
+        tb_check(dv_wait_limits() == limits_before + 1, $sformatf("%s: the model saw %0d wait limits", why,
+                                                                 dv_wait_limits() - limits_before));
+        limit = sb.model.low_wait_limit[0];
+        tb_check(limit == race, $sformatf("%s: limit in cycle %0d of the model, abandon placed at %0d", why, limit,
+                                          race));
+        tb_check(dv_irq_after_limit(irq_rise, limit),
+                 $sformatf("%s: irq rose in cycle %0d, limit ran out in cycle %0d", why, irq_rise, limit));
+        tb_check(rise == 0, $sformatf("%s: plane 0 above ratio %0d from cycle %0d", why, low_ratio, rise));
+        $display("MEASURE %s: clamp of %0d ticks, limit at abandon + %0d, irq at limit + %0d (3), cores held at ratio %0d",
+                 why, clamp_ticks, limit - race, irq_rise - limit, low_ratio);
+        dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+        tb_check(u_vr.vid_of(0) == top_vid, $sformatf("%s: rail at 0x%02h", why, u_vr.vid_of(0)));
+
+        // clear and a full raise to the need
+        reg_write(REG_IRQ_EN, 32'h1);
+        u_vr.set_ack_stuck(0, 0);
+        wait_cycles(10);
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+        dv_wait_req(0, 1'b1, 400, waited);
+        tb_check(m_vr_req[0] === 1'b1 && m_vr_vid[7:0] == top_vid,
+                 $sformatf("%s: raise request %0b for VID 0x%02h after the clear", why, m_vr_req[0], m_vr_vid[7:0]));
+        dv_wait_idle(4000, $sformatf("%s: raise after the clear", why));
+        dv_wait_ratio(0, DV_CPP, 255, 500, $sformatf("%s: raise after the clear", why));
+        dv_check_plane(0, $sformatf("%s: raise after the clear", why));
+      end
+    end
+    sb_finish("dvfs_ack_limit_abandon");
   endtask
