@@ -801,6 +801,7 @@ Step                                                          Small       Large
 ============================================================  ==========  ==========
 desired ratio on ``m_clk_ratio`` at c to the plane need       c + 1       c + 2
 plane need to the need VID used at a tick                     + 1         + 1
+need VID above the acknowledged VID in idle to ``m_vr_vid``   + 1         + 1
 hold expiry at tick T to the ceiling register                 T + 2       T + 2
 abandon seen at A to the ceiling register                     A + 2       A + 2
 synchronized acknowledge high at a to the ceiling register    a + 2       a + 2

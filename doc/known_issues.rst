@@ -64,6 +64,9 @@ Weaknesses
   ``pwr_hold_partial`` settled in 48 to 95 intervals against its bound of
   100 (50 times N/U), and four of its six steps took more than the 50
   intervals that the requirements give for steps with no event.
+* No test times out a plane in the cycle in which software clears
+  ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
+  plane leaves its fault state.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
   (design review DR-46), and no test places a pulse while the sustained loop
@@ -183,11 +186,6 @@ Weaknesses
   return to 64 cycles, so the test compares ``CHIP_BUDGET`` with the model
   only from the 25th tick on, and with the budget rule's arithmetic
   throughout.
-* ``dvfs_ack_limit_setup`` raises the synchronized acknowledge in the setup
-  cycle of a raise, which it takes as the cycle after the need VID rises.
-  The interface specification gives the need VID's latency but not that of
-  the setup cycle, so the test checks it on a first raise with the
-  acknowledge low and fails if it moves.
 * ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read
