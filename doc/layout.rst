@@ -55,30 +55,26 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr JOBS=4`` on eight cores shared with other jobs, on
-the RTL with the headroom limit of the burst loop. The RTL has changed since
-in one place, the regulator timeout compare of the DVFS sequencer, and
-``make pnr`` was not run again after that change.
+Measured with ``make pnr`` on eight cores shared with other jobs, on the
+RTL with the limit on every wait for a low regulator acknowledge and the
+loop settings registered at each run's tick:
 
 ======================================  =================
 Figure                                  Small build
 ======================================  =================
-cells (without fill and tap cells)      122,167
-cell area                               17,289 um2
-utilization of the core                 47.8 %
-routed signal nets                      127,653 of 127,653
+cells (without fill and tap cells)      130,308
+cell area                               18,559.9 um2
+utilization of the core                 47.6 %
+routed signal nets                      136,441 (0 unrouted)
 router DRC violations                   0
-worst setup slack, WC                   +344.1 ps
-worst hold slack, WC                    +43.1 ps
-worst setup slack, BC                   +668.9 ps
-worst hold slack, BC                    +12.8 ps
+worst setup slack, WC                   +434.8 ps
+worst hold slack, WC                    +50.2 ps
+worst setup slack, BC                   +708.2 ps
+worst hold slack, BC                    +11.7 ps
 equivalence with the RTL                proved
-runtime, synthesis and layout           19.1 min
-runtime, equivalence                    3.0 min
+runtime, synthesis and layout           2.4 min
+runtime, equivalence                    0.8 min
 ======================================  =================
-
-The runtimes were taken on a machine loaded several times over. Without
-other jobs the same step took 4.1 and 1.9 minutes before the headroom limit.
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
@@ -118,22 +114,29 @@ Synthesis of the large build
 
 ``make synth`` synthesizes the large build at the slow corner with the same
 libraries, exclusions and constraints, and is not laid out. Measured with
-``make synth`` on the RTL with the allocator's start at the budget report:
+``make synth`` on the same RTL as the layout above:
 
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   359,345
-registers                               67,593
-cell area                               51,927 um2
-worst setup slack, WC                   +67.8 ps
+cells                                   385,937
+registers                               71,496
+cell area                               55,514 um2
+worst setup slack, WC                   +10.4 ps
 total negative slack                    0
 ======================================  =================
 
-The worst setup paths run from ``kp_product_reg`` into the outputs of the
-PI loops (``u_loop.u_pi``). The headroom limit's products
-were split into smaller ones and its divider's subtract made a carry-select,
-so that they meet the clock with more margin than these paths.
+The worst setup path now runs inside the burst error's scaling
+(``u_loop.u_scale``), from its magnitude register into the partial product
+register ``low_high_reg``. Before the loop outputs were compared
+with their upper limits by the sign of one add, the path from the floor
+difference through the output add into ``u_loop.u_pi``'s output registers
+missed by 20.2 ps, with the sum's budget bits reduced to one bit after the
+add.
+
+The headroom limit's products were split into smaller ones and its
+divider's subtract made a carry-select, so that they meet the clock with
+more margin than these paths.
 
 Gate-level simulation
 ---------------------
