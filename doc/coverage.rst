@@ -158,12 +158,10 @@ that every left-out entry is in a list, and ``report.txt`` names them.
 Results
 -------
 
-The table is the ``report.txt`` of ``make coverage JOBS=4`` on the present
-tree, with the 143 runs of the small build (14 entries left out). Every unit
-is at 90% or more of its lines and of its branches and every cover point row
-was hit. The target failed on its runs: 13 of the 14 new ``pwr_hold`` runs,
-``chip_random`` (seed 6039) and ``pwr_windup`` (seed 331) stopped on their
-own checks, on a loop hold rule still in progress, and add no data.
+The table is the ``report.txt`` of ``make coverage`` in a two-core run of
+``.ci/run`` on a clean clone of the present tree, with the small build's
+runs (the entries of ``left_out.txt`` left out). Every unit is at 90% or
+more of its lines and of its branches and every cover point row was hit.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
@@ -172,8 +170,8 @@ alloc     228 / 228        100.0   0         62 / 62          100.0   0
 common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
-dvfs      174 / 178        97.8    0         52 / 56          92.9    0
-loop      410 / 417        98.3    30        224 / 228        98.2    2
+dvfs      192 / 195        98.5    0         59 / 62          95.2    0
+loop      463 / 470        98.5    30        244 / 248        98.4    2
 macros    0 / 0            100.0   9         0 / 0            100.0   6
 pin       58 / 58          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
@@ -181,23 +179,25 @@ reg       319 / 320        99.7    17        71 / 72          98.6    6
 resolve   134 / 134        100.0   0         56 / 56          100.0   0
 sensor    91 / 92          98.9    8         29 / 30          96.7    0
 telem     247 / 249        99.2    0         62 / 62          100.0   0
-total     1908 / 1924      99.2    64        641 / 652        98.3    14
+total     1979 / 1994      99.2    64        668 / 678        98.5    14
 ========  ===============  ======  ========  ===============  ======  ========
 
-The last run over both builds (``make coverage-full`` before it had that
-name, on an earlier tree, 215 runs) gave 98.9% of the lines and 98.5% of the
-branches, with the DVFS unit lowest at 92.9% of its branches. The waiver of
-the 128-word RAM model is not judged stale when only the small build is
+``make coverage-full`` on the same tree (268 runs, both builds, every entry,
+2,332 s of wall time and 11,237 CPU s on eight cores shared with other work)
+gave 1982 of 2001 lines (99.1%) and 672 of 680 branches (98.8%), with every
+unit at 95.2% or more and every cover point row hit. The waiver of the
+128-word RAM model is not judged stale when only the small build is
 measured.
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
 
-The DVFS unit is at 52 of 56 branches (92.9%). ``dvfs_stray_ack`` reaches
-the two arms that no test reached before, a raise decided while a stray
-acknowledge is high and the boot handshake retried after its timeout. The
-four missed arms are the three setup-cycle arms and the tick count's
-saturation (see "Points that no test reaches"). The droop unit's quiet count
+The DVFS unit is at 59 of 62 branches (95.2%). ``dvfs_stray_ack`` reaches
+a raise decided while a stray acknowledge is high and the boot handshake
+retried after its timeout, and ``dvfs_ack_limit_setup`` the setup cycle of a
+raise held back by the acknowledge. The three missed arms are the setup
+cycles held back in the boot wait and in the lowering clamp and the tick
+count's saturation (see "Points that no test reaches"). The droop unit's quiet count
 had a saturating arm that could never run, because the count is held only
 below ``QUIET`` (at most 65,534). That arm is removed from the RTL.
 ``droop_quiet_top`` runs the longest count there is (``QUIET`` of 65,535
@@ -236,11 +236,9 @@ Saturation of the DVFS tick count
 Acknowledge high in the setup cycle
    A sequencer that has put a VID on ``m_vr_vid`` holds the request back if
    the synchronized acknowledge is high in the next cycle. This needs a stray
-   acknowledge that rises in exactly that cycle, in the boot wait, idle or
-   lowering clamp state (three arms). The interface specification cannot be
-   met then, because ``m_vr_vid`` has moved and no request follows one cycle
-   later (see the known issues), and the reference model reports it. No test
-   drives it. ``dvfs_stray_ack`` raises the acknowledge before a request is
+   acknowledge that rises in exactly that cycle. ``dvfs_ack_limit_setup``
+   places it in idle. The same arm in the boot wait and in the lowering
+   clamp (two arms) is driven by no test. ``dvfs_stray_ack`` raises the acknowledge before a request is
    decided, which the specification allows, and checks that the raise and the
    lowering wait for it while it falls within ``DVFS_TIMEOUT``.
 
