@@ -161,15 +161,15 @@ Weaknesses
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``
   run. The netlist runs without cell delays.
-* The specification requires both that ``m_vr_vid`` changes only one cycle
-  before ``m_vr_req`` rises and that a request is made only while the
-  synchronized acknowledge is low. An acknowledge that rises spuriously in
-  the cycle between the two cannot satisfy both, and one that rises within
-  the synchronizer delay before a request is taken as the acknowledge of it,
-  so the ceiling rises with the rail still low. ``chip_random`` therefore
-  holds an acknowledge high only after a handshake has raised it. Seen in
-  development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
-  core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
+* An acknowledge that rises spuriously within the synchronizer delay
+  before a request is taken as the acknowledge of it, so the ceiling rises
+  with the rail still low. One that rises in the cycle after ``m_vr_vid``
+  moved holds the setup back (Waits for a low acknowledge), which
+  ``dvfs_ack_limit_setup`` places. ``chip_random`` holds an acknowledge high
+  only after a handshake has raised it. Seen in development runs before the
+  held-back setup was specified: ``m_vr_vid`` moved without a request (cycle
+  37257), and a core ran at ratio 138 against 120 at the rail's VID (cycle
+  59020).
 * A wait for a low acknowledge that runs out in the lowering clamp takes
   the lowering's target as the acknowledged VID, although no request went
   out and the rail can still be at the old VID. After the fault is cleared,
