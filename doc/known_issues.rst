@@ -69,6 +69,9 @@ Weaknesses
   ``pwr_hold_partial`` settled in 48 to 95 intervals against its bound of
   100 (50 times N/U), and four of its six steps took more than the 50
   intervals that the requirements give for steps with no event.
+* No test times out a plane in the cycle in which software clears
+  ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
+  plane leaves its fault state.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
   (design review DR-46), and no test places a pulse while the sustained loop
@@ -163,15 +166,15 @@ Weaknesses
   allocator output, so the cycle at which the power caps switch is not
   checked there, and only the checkers bound at the ports of ``kpu_top``
   run. The netlist runs without cell delays.
-* The specification requires both that ``m_vr_vid`` changes only one cycle
-  before ``m_vr_req`` rises and that a request is made only while the
-  synchronized acknowledge is low. An acknowledge that rises spuriously in
-  the cycle between the two cannot satisfy both, and one that rises within
-  the synchronizer delay before a request is taken as the acknowledge of it,
-  so the ceiling rises with the rail still low. ``chip_random`` therefore
-  holds an acknowledge high only after a handshake has raised it. Seen in
-  development runs: ``m_vr_vid`` moved without a request (cycle 37257), and a
-  core ran at ratio 138 against 120 at the rail's VID (cycle 59020).
+* An acknowledge that rises spuriously within the synchronizer delay
+  before a request is taken as the acknowledge of it, so the ceiling rises
+  with the rail still low. One that rises in the cycle after ``m_vr_vid``
+  moved holds the setup back (Waits for a low acknowledge), which
+  ``dvfs_ack_limit_setup`` places. ``chip_random`` holds an acknowledge high
+  only after a handshake has raised it. Seen in development runs before the
+  held-back setup was specified: ``m_vr_vid`` moved without a request (cycle
+  37257), and a core ran at ratio 138 against 120 at the rail's VID (cycle
+  59020).
 * A wait for a low acknowledge that runs out in the lowering clamp takes
   the lowering's target as the acknowledged VID, although no request went
   out and the rail can still be at the old VID. After the fault is cleared,
@@ -188,10 +191,6 @@ Weaknesses
   return to 64 cycles, so the test compares ``CHIP_BUDGET`` with the model
   only from the 25th tick on, and with the budget rule's arithmetic
   throughout.
-* A held-back setup cycle, whose VID is on ``m_vr_vid`` with the request
-  held by the acknowledge, is modelled but placed by no directed test. The
-  reference model accepts it when the synchronized acknowledge is high in
-  the cycle after the VID moved.
 * ``chip_random`` reads ``PWR_SHORT``, ``PWR_LONG`` and ``CHIP_BUDGET`` 26
   cycles after a tick, before the loops report that tick's budget, so it
   compares ``CHIP_BUDGET`` with the budget of the tick before. A read
