@@ -7,7 +7,13 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-None.
+* ``chip_random`` (large): seed 6050 of ``release/chip_seeds`` fails its
+  coverage rule, no thermal cause seen, since the brake's calm releases
+  cool every zone and hold the thermal steps off, here through the hot
+  spells of the segments. The design and the model agree in every cycle of
+  the run. The entry covers the build's CI seeds 404 and 405 as well, which
+  pass. The other 124 release seeds that we ran (every small one and 25
+  large) pass.
 
 Missing features
 ----------------
@@ -62,6 +68,23 @@ release`` runs the full coverage of both builds. The bound checkers, about
 Weaknesses
 ----------
 
+* The brake checker holds every core at or below ``BRAKE_CAP`` while the
+  brake is in force, but not at or below P during the ramp, because P is
+  not at a port that the core ratios share. During the ramp only the
+  scoreboard compares the cores with the reference model's P and Q. The
+  brake proof is bounded to 40 cycles and covers the present caps alone.
+* The brake checker's PROCHOT_N rule judges the 4 cycles after a change of
+  the brake's filtered state only when no sensor sample and no commit came
+  in the 16 cycles before, so it sees nothing when a brake lands next to a
+  sample. The pin proof covers the general case.
+* In ``chip_random`` a ramp ends almost only in a calm release, in which
+  PROCHOT_N, VRHOT_N and the thermal steps are held off, because one of
+  them nearly always holds a plane below P or Q. Ramps under these events
+  are exercised, but the rise of the cores when the last of them releases
+  is checked by the scoreboard alone.
+* ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
+  ramp, because the sustained loop binds at 1.6 times the sustained demand,
+  so its burst rule says little about the burst loop after a brake.
 * While an event holds part of the chip, the residual of the long average
   also takes in a fall that a workload step causes, so the sustained loop
   answers such a step with the unheld share of its integral gain until the

@@ -944,7 +944,33 @@ the hold tests allow for settling within 50 intervals.
 * ``pwr_brake_load`` enables every loop and the allocator and brakes for 20
   ticks. Besides the two rules above at ``INTERVAL_TICKS`` 1, ``PWR_SHORT``
   must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
-  end.
+  end. The temperature loop runs with a target of 420, above the die's
+  steady temperature, so it tracks without binding.
+
+The ramp's end is the cycle in which the reference model counts it. Both
+tests are in ``dv/tests/brake_load.list``, on both builds, and passed with
+these figures:
+
+===================================================  ==========  ==========  =====
+Figure                                               Small       Large       Bound
+===================================================  ==========  ==========  =====
+``pwr_hold_brake`` at 1, budget change in % of C     0.17        0.18        2
+``pwr_hold_brake`` at 1, intervals to settle         29          29          50
+``pwr_hold_brake`` at 1,000, budget change in % of   0.00        0.05        2
+C
+``pwr_hold_brake`` at 1,000, worst ``PWR_LONG``      0.28        0.61        2
+error in % from 64 to 200 ticks
+``pwr_brake_load``, budget change in % of C          0.34        0.31        2
+``pwr_brake_load``, intervals to settle              44          45          50
+``pwr_brake_load``, worst ``PWR_SHORT`` over         -16.58      -16.57      5
+``PL_BURST`` in %
+===================================================  ==========  ==========  =====
+
+The ramp took its 4 steps in 3 ticks after the release in every run, so the
+brake stayed well within the 12 ticks of the hold tests. At 1.6 times the
+sustained demand the sustained loop holds ``PWR_SHORT`` far below
+``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
+margin and says little about the burst loop.
 
 ``chip_random`` and ``chip_random_estimator`` gain the platform model: long
 brakes, pulses one cycle either side of the widths, and random commits of
@@ -953,14 +979,59 @@ ramps, steps, ticks of a ramp with the gate closed and assertions during a
 ramp, and a run of 80,000 cycles needs at least three assertions, two ramps
 that end and one assertion during a ramp.
 
+In this test PROCHOT_N, VRHOT_N and the warm zones are active most of the
+time, with caps that hold some plane below P or Q, so the gate stays
+closed and a ramp would rarely end. Some brakes are therefore calm
+releases. For these, PROCHOT_N and VRHOT_N are not asserted again, the
+zones are cooled to 85 C and the RC steps wait, until the model counts the
+ramp's end, a reset ends the ramp, or 40 ticks pass. Every brake is a calm
+release until two ramps have ended, and three in seven after that, except
+the second brake of a run, which is asserted again soon after its release
+so that it lands in its own ramp. ``STATUS.VR_TIMEOUT`` is cleared
+only while the brake is idle, because the end of a fault has no cycle at
+the ports, and with every core held the model would leave too many ticks
+uncertain. Until two ramps have ended, brakes follow each other after 100
+to 400 cycles, and calm brakes are held for at most 700 cycles past the
+assert width, so that their ramps fit in a segment of a 20,000-cycle run.
+Every seed of ``chip.list`` passed with 10 to 23 assertions, 3 to 8 ramps
+that ended and 5 to 13 assertions during a ramp, and the bound monitor
+found no violation.
+
 The bound monitor gains the brake. From the ports and the committed
 configuration, ``pwrbrk_n_i`` low for more than ``ASSERT_WIDTH`` plus 8
 cycles with ``EN`` set puts every core at or below ``BRAKE_CAP.RATIO``, the
-looser of the old and the new values around a commit. A new proof,
-``kpu_resolve_brake`` with the resolver at two planes of one core, shows
-that a core's ratio is at or below P of two cycles before in every cycle
-that follows three cycles in force, and that P and Q rise only at a period
-boundary with the gate open.
+looser of the old and the new values around a commit.
+
+The brake checker (``dv/checkers/kpu_brake_checker.sv``) holds the same
+bounds in every test. It is two checkers, and every property is a clocked
+assertion of one expression, in the form that the proofs take.
+
+* At the ports of ``kpu_top`` it models the shadow and active copies of
+  ``TIMEBASE``, ``PIN_CTRL``, ``DUTY_CTRL`` and the brake registers from the
+  APB transfers, and the timebase that times each commit. After
+  ``pwrbrk_n_i`` has been low for W + 8 cycles with ``EN`` set, every
+  core's ratio must be at or below ``BRAKE_CAP.RATIO`` (``a_ratio_capped``),
+  and from a whole frame later, every window of 32 slots must hold at most
+  ``DUTY`` times ``SLOT_CYCLES`` enabled cycles (``a_duty_capped``). The
+  slots of a lower duty are a subset of those of a higher one, so this
+  holds however the duty moved in the window. For 6 cycles after a commit
+  the looser of the two copies applies. ``prochot_n_oe`` must stay low
+  while ``PROCHOT_OUT_EN`` is clear, and must not move in the 4 cycles
+  after a change of the brake's filtered state, modelled from the pin, when
+  no sensor sample or commit came in the 16 cycles before.
+* At the ports of ``kpu_resolve_brake`` it forms the ramp, the period count
+  and the gate from the specification, the gate from ``plane_caught_up``
+  and the hold-off of P and Q. P and Q may rise only at a period boundary
+  with the gate open and by at most the programmed step, take the lower of
+  themselves and ``BRAKE_CAP`` in every cycle in force, fall out of force
+  only to a lowered field, rest at 255 and 32 while idle, and equal the
+  next values of the cycle before. ``HW_STATE.BRAKE_RAMP`` must follow the
+  ramp one cycle late.
+
+The cap rules of the second checker are proved on ``kpu_resolve_brake``
+alone with two planes, to 40 cycles (the formal notes). The rule that a
+core's ratio is at or below P of two cycles before is not proved and is
+checked at the ports against ``BRAKE_CAP`` only.
 
 Design review findings
 ----------------------
