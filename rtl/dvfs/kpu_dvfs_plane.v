@@ -186,10 +186,15 @@ module kpu_dvfs_plane #(
   // The timeout is compared in every cycle, not only at a tick, so a commit
   // that lowers DVFS_TIMEOUT below the ticks already waited fires in the next
   // cycle. A count of 0 never times out, which makes a limit of 0 act as 1.
-  // Both counts share the compare, selected by the state alone.
-  wire [WIDTH_W-1:0] ticks_now = tick ? ticks_run : ticks_reg;
-  wire [WIDTH_W-1:0] limit_now = low_wait_state ? wait_now : ticks_now;
-  wire               time_up = (limit_now != {WIDTH_W{1'b0}}) && (limit_now >= cfg_dvfs_timeout);
+  // Both counts share the compare, selected by the state alone. The count
+  // with and without this cycle's tick is compared from registers, and the
+  // tick, which fans out to the whole chip, only picks the result.
+  wire [WIDTH_W-1:0] limit_held = low_wait_state ? wait_ticks_reg : ticks_reg;
+  wire [WIDTH_W-1:0] limit_ticked = low_wait_state ? wait_ticks_reg + 1'b1 : ticks_run;
+  wire               up_held = (limit_held != {WIDTH_W{1'b0}}) && (limit_held >= cfg_dvfs_timeout);
+  wire               up_ticked = (limit_ticked != {WIDTH_W{1'b0}}) &&
+      (limit_ticked >= cfg_dvfs_timeout);
+  wire               time_up = tick ? up_ticked : up_held;
   wire               wait_up = ack_blocks && time_up;
   wire [  VID_W-1:0] lowest_vid = (vid_reg < ack_vid_reg) ? vid_reg : ack_vid_reg;
 
