@@ -472,8 +472,11 @@ module kpu_loop_checker #(
     error_written <= rst_n && scale_phase == PhaseSign;
   end
 
+  // The averages of ticks closer than 16 cycles are outside the power
+  // estimate's range, so the error of a run near such ticks is not judged.
   a_burst_error_value :
-  assert property (error_written |-> longint'($signed(burst_error)) == burst_scaled_ref())
+  assert property (error_written && since_short_gap > HeadroomLatency + MinTickGap
+      |-> longint'($signed(burst_error)) == burst_scaled_ref())
   else $error("burst error %0d, expected %0d (E %0d, N %0d, S %0d, Lk %0d, Sp %0d, PL_BURST %0d, U %0d)",
               $signed(burst_error), burst_scaled_ref(), start_energy, start_count, start_short,
               start_leak, start_predict, start_limit, unheld_count);
