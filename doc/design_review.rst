@@ -30,9 +30,9 @@ gave DR-56 to DR-65.
 DR-51 to DR-55 come from the review of the power brake's plan, before its
 specification was written, and DR-53 is the case of DR-37 with the brake
 itself. BR-01 to BR-11 come from the review of the brake's specification,
-which worked it through cycle by cycle on both builds. The brake is not yet
-built, so the tests that cover these rows are planned (test plan, Power
-brake).
+which worked it through cycle by cycle on both builds. A row whose test is
+marked planned names a brake test that is not written yet (known issues,
+Missing features).
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -560,7 +560,7 @@ listed as failing in the known issues list is named there as well.
      - The brake, in force or ramping, is a throttle event of the hold rule
        (DR-37), chip-wide like PROCHOT.
      - ``pwr_hold_brake`` at ``INTERVAL_TICKS`` 1 and 1,000,
-       ``pwr_brake_load`` (planned)
+       ``pwr_brake_load``
    * - DR-54
      - medium
      - A commit raises BRAKE_RATIO from 8 to 40 during a brake, and every
@@ -570,14 +570,14 @@ listed as failing in the known issues list is named there as well.
      - Present caps that only a ramp step raises. An assertion, or a commit
        during a brake, loads the lower of the present and the programmed
        cap, and during a ramp only a commit that lowers the field does.
-     - ``brake_commit``, ``brake_ramp_reassert`` (planned)
+     - ``brake_commit``, ``brake_ramp_reassert``
    * - DR-55
      - medium
      - Firmware written for release 1.0 locks with LOCK = 0xFF. A new lock
        group (bit 8) would leave the brake open, and any later software
        could clear BRAKE_CTRL.EN and commit.
      - The brake registers join the pin group (LOCK bit 1).
-     - ``brake_lock`` (planned)
+     - ``brake_lock``
    * - DR-56
      - medium
      - The first rule for the wait for a low acknowledge restarted its count
@@ -680,7 +680,7 @@ listed as failing in the known issues list is named there as well.
        (interface specification, Ramp gate). The ramp waits while such a
        source holds the cores, and its release lifts them no higher than
        P.
-     - ``brake_sources`` (planned)
+     - ``brake_sources``
    * - BR-02
      - high
      - Large build, a brake longer than DVFS_HOLD with the regulators in
@@ -749,7 +749,7 @@ listed as failing in the known issues list is named there as well.
        in which P and Q are 255 and 32 is dropped, and the new field acts
        at the next assertion (Present caps, and a row of Brake requests
        that meet).
-     - ``brake_commit`` (planned)
+     - ``brake_commit``
    * - BR-07
      - low
      - TICK_CYCLES 425 and 5 ticks counted. A commit at tick X lowers
@@ -758,7 +758,7 @@ listed as failing in the known issues list is named there as well.
      - Field rules name PERIOD beside DVFS_HOLD as a limit judged
        only at ticks, so the boundary is the first tick after the commit,
        if the gate is open there.
-     - ``brake_commit`` (planned)
+     - ``brake_commit``
    * - BR-08
      - low
      - Power brake gave the bound from pwrbrk_n_i "in every
@@ -766,7 +766,7 @@ listed as failing in the known issues list is named there as well.
        with BRAKE_CAP at 255 and 32 nothing is cut.
      - The bound holds with EN set and a cap below the core's target,
        in every other configuration.
-     - ``brake_latency``, ``brake_enable`` (planned)
+     - ``brake_latency``, ``brake_enable``
    * - BR-09
      - low
      - The EN rows of Latency bounds applied while the brake was in
@@ -775,7 +775,7 @@ listed as failing in the known issues list is named there as well.
        were not stated for that case.
      - The EN rows apply whenever the filtered state is asserted, and
        the cap rows while the brake is in force or ramping.
-     - ``brake_enable`` (planned)
+     - ``brake_enable``
    * - BR-10
      - low
      - A commit's lowering at tick X changes P at the end of X + 1, so the
@@ -783,7 +783,7 @@ listed as failing in the known issues list is named there as well.
        (large). At TICK_CYCLES 5 on the small build the term alone
        closes the tick at X + 5, while Ramp gate said it acts only below 5.
      - The term acts at TICK_CYCLES below 6 (small) or 7 (large).
-     - ``brake_commit`` (planned)
+     - ``brake_commit``
    * - BR-11
      - low
      - HYST 100 and STEP 8. The cores stay at 8 while P steps to

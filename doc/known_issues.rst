@@ -18,12 +18,20 @@ runner reads. A listed test still runs, and its failure is reported as known.
 Missing features
 ----------------
 
-The power brake (``pwrbrk_n_i``) is specified in the interface
-specification and the design notes, and is not yet built. The RTL, the
-testbench, the C header and the test lists have none of it, so ``ID``
-still reads revision 1 and the brake registers answer ``pslverr``. Its
-tests are planned in the test plan, and design review rows DR-51 to DR-55
-and BR-01 to BR-11 name them. Every other unit is in the build.
+The power brake (``pwrbrk_n_i``) is built, with its registers, present
+caps, gated release ramp, cause bit, residency slot, events, the hold's event
+set and the DVFS need, and release 1.1 is not marked. These parts of its
+test plan are not done yet:
+
+* the tests ``brake_ramp_dwell``, ``brake_release_lowered``,
+  ``brake_ramp_fault``, ``brake_ramp_spacing``, ``brake_fault_recovery``
+  and ``brake_clock_stuck``, so the largest step of any core's applied
+  ratio after a long brake with the planes lowered (design review DR-51)
+  and a plane in regulator fault during the ramp are not measured;
+* mutation rows drawn over the brake's lines (the table's 30 rows were
+  drawn before the brake, and those in moved lines follow them);
+* ``make coverage-full``, ``make pnr`` and ``make gatesim`` on the RTL
+  with the brake (``make synth`` was run, see the README).
 
 Missed targets
 --------------
