@@ -103,6 +103,12 @@ Weaknesses
 * No test times out a plane in the cycle in which software clears
   ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
   plane leaves its fault state.
+* The loop checker does not judge the burst error of a run that starts
+  within 51 cycles of two ticks closer than 16, which are outside the power
+  estimate's range and change the short average under the run. With the
+  brake's platform model in the testbench, ``reg_random`` (small, seed 19)
+  in Verilator reached a run at ``TICK_CYCLES`` 1 in which the design took
+  a later short average than the checker.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
   (design review DR-46), and no test places a pulse while the sustained loop
