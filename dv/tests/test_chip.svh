@@ -1142,8 +1142,7 @@
     brakes = 0;
     while (cr_running) begin
       int assert_width, deassert_width, pick;
-      if (sb.model.ramp_ends - cr_brake_base[1] < 2) cr_wait(100 + $urandom_range(300));
-      else cr_wait(300 + $urandom_range(2500));
+      cr_wait(300 + $urandom_range(2500));
       if (!cr_running) break;
       assert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][15:0]);
       deassert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][31:16]);
