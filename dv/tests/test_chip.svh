@@ -1156,9 +1156,8 @@
       brakes++;
       case (pick)
         3, 4, 5: begin
-          // short, so that the ramp fits in a segment of a short run
           u_pwrbrk.hold_low();
-          cr_wait(assert_width + 100 + $urandom_range(600));
+          cr_wait(assert_width + 100 + $urandom_range(3000));
           cr_brake_calm_release();
         end
         0: begin
