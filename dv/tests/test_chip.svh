@@ -445,7 +445,7 @@
     for (int attempt = 0; attempt < ATTEMPTS && cr_running; attempt++) begin
       // planes free to request
       reg_read(REG_STATUS, status);
-      if (status[STS_VR_TIMEOUT] && !sb.model.brake_busy) begin
+      if (status[STS_VR_TIMEOUT]) begin
         reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
         cr_note(CR_K_FAULT_CLEAR);
       end
@@ -700,7 +700,7 @@
       9, 10: begin
         bit [31:0] data;
         reg_read(REG_STATUS, data);
-        if (data[STS_VR_TIMEOUT] && !sb.model.brake_busy) begin
+        if (data[STS_VR_TIMEOUT]) begin
           reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
           cr_note(CR_K_FAULT_CLEAR);
         end
@@ -1108,12 +1108,9 @@
 
   // POWER BRAKE
   // Ramps of a few steps a tick apart, so that most of them end before the
-  // next brake, and filter widths short enough for pulses. VR_TIMEOUT is
-  // cleared only while the brake is idle, because the end of a fault has no
-  // cycle at the ports and the model cannot tell whether it let a held core
-  // catch up.
+  // next brake, and filter widths short enough for pulses.
   task automatic cr_brake_setup();
-    cr_write(REG_BRAKE_CTRL, 32'h1);
+    cr_write(REG_BRAKE_CTRL, ($urandom_range(7) == 0) ? 32'h0 : 32'h1);
     cr_write(REG_BRAKE_FILTER, {16'(1 + $urandom_range(30)), 16'(1 + $urandom_range(30))});
     cr_write(REG_BRAKE_CAP, {18'd0, 6'(8 + $urandom_range(24)), 8'(16 + $urandom_range(100))});
     cr_write(REG_BRAKE_RAMP, {2'd0, 6'(2 + $urandom_range(10)), 8'(48 + $urandom_range(80)), 6'd0, 10'd1});
@@ -1147,12 +1144,9 @@
       assert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][15:0]);
       deassert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][31:16]);
       // The first brake's ramp runs to its end, and the second brake lands
-      // in its own ramp, so that even a short run has both. A reset in
-      // mid-traffic can cut a calm ramp, so calm releases go on until two
-      // ramps have ended.
+      // in its own ramp, so that even a short run has both.
       pick = $urandom_range(6);
-      if (brakes == 1) pick = 2;
-      else if (sb.model.ramp_ends - cr_brake_base[1] < 2) pick = 3;
+      if (brakes < 2) pick = (brakes == 0) ? 3 : 2;
       brakes++;
       case (pick)
         3, 4, 5: begin
@@ -1180,7 +1174,7 @@
           cr_note(CR_K_BRAKE);
           cr_log("brake released");
           if (pick == 2) begin
-            cr_wait(deassert_width + 20 + $urandom_range(200));
+            cr_wait(deassert_width + 200 + $urandom_range(1500));
             u_pwrbrk.hold_low();
             cr_wait(assert_width + 100 + $urandom_range(2000));
             u_pwrbrk.hold_high();
