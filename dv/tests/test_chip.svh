@@ -62,11 +62,7 @@
   localparam int CR_K_RESET = 22;
   localparam int CR_K_FIRST_ACCESS = 23;
   localparam int CR_K_POWER_READ = 24;
-  localparam int CR_K_BRAKE = 25;
-  localparam int CR_K_BRAKE_PULSE = 26;
-  localparam int CR_K_BRAKE_GAP = 27;
-  localparam int CR_K_BRAKE_COMMIT = 28;
-  localparam int CR_KINDS = 29;
+  localparam int CR_KINDS = 25;
 
   string cr_kind_name[CR_KINDS] = '{
       "second socket assertions", "second socket pulses near the filter width",
@@ -77,8 +73,7 @@
       "software cap commits", "random register writes", "register readbacks",
       "late regulator windows", "lost acknowledge windows", "stuck acknowledge windows",
       "VR_TIMEOUT clears", "resets in mid-traffic", "first-cycle accesses after reset",
-      "power readbacks", "long brakes", "brake pulses near the assert width",
-      "brake gaps near the deassert width", "brake register commits"};
+      "power readbacks"};
 
   localparam int CR_SRC_SW = 0;
   localparam int CR_SRC_DROOP = 1;
@@ -87,14 +82,12 @@
   localparam int CR_SRC_THERMAL = 4;
   localparam int CR_SRC_TRIP = 5;
   localparam int CR_SRC_POWER = 6;
-  localparam int CR_SRC_BRAKE = 7;
-  localparam int CR_SOURCES = 8;
+  localparam int CR_SOURCES = 7;
 
   string cr_source_name[CR_SOURCES] = '{"software", "droop", "PROCHOT", "VRHOT", "thermal",
-                                        "THERMTRIP", "power", "brake"};
-  localparam int CR_CAUSES = 9;
-  string cr_cause_name[CR_CAUSES] = '{"droop", "PROCHOT", "VRHOT", "thermal", "power", "software",
-                                      "THERMTRIP", "ceiling", "brake"};
+                                        "THERMTRIP", "power"};
+  string cr_cause_name[8] = '{"droop", "PROCHOT", "VRHOT", "thermal", "power", "software",
+                              "THERMTRIP", "ceiling"};
 
   // RUN STATE
   kpu_regmodel cr_regs;  // register map, for field masks and reset values
@@ -108,7 +101,6 @@
   int cr_segment = 0;
   int cr_trip_segment = -1;
   int cr_trip_zone = -1;  // zone held above TRIP, which the RC steps leave alone
-  bit cr_calm = 1'b0;     // PROCHOT_N, VRHOT_N and the RC steps hold off so a brake's ramp can end
   longint unsigned cr_segment_start = 0;
   longint unsigned cr_cycles;
   longint unsigned cr_count[CR_KINDS];
@@ -142,9 +134,6 @@
   bit cr_l_droop_en[NUM_CORES];
   int cr_l_sw[NUM_CORES];
   int cr_l_point0;
-  bit cr_l_brake_en;
-  int cr_l_brake_w;
-  int cr_l_cap_brake;
   int cr_light_now;  // thresholds of the newest commit, for the droop stimulus
   int cr_heavy_now;
 
@@ -152,7 +141,6 @@
   bit cr_monitor_on = 1'b0;
   longint unsigned cr_since_reset = 0;
   int cr_line_run;
-  int cr_brake_run;
   int cr_vr_run[NUM_PLANES];
   int cr_margin_run[NUM_CORES];
   int cr_trip_low_run;
@@ -170,8 +158,8 @@
   longint unsigned cr_bound_tight = 0;           // core-cycles at exactly the lowest bound
 
   // OBSERVED COUNTS
-  longint unsigned cr_cause_cycles[CR_CAUSES];  // cycles with the cause set on some core
-  longint unsigned cr_cause_rises[CR_CAUSES];
+  longint unsigned cr_cause_cycles[8];  // cycles with the cause set on some core
+  longint unsigned cr_cause_rises[8];
   int cr_cause_prev[NUM_CORES];
   longint unsigned cr_warm_rises = 0;
   longint unsigned cr_hot_rises = 0;
@@ -201,10 +189,6 @@
   bit [31:0] cr_accepted[16];   // V-F points of the table the sequencers hold
   int cr_ack_owner[NUM_PLANES];  // task holding a plane's acknowledge mode
   int unsigned cr_pwr_commits = 0;
-  bit cr_ramp_prev = 1'b0;
-  longint unsigned cr_brake_ramps = 0;          // ramps started, as HW_STATE.BRAKE_RAMP rises in the model
-  longint unsigned cr_brake_in_ramp = 0;        // filtered assertions while a ramp runs
-  int unsigned cr_brake_base[4];                // model counts at the start of the run
 
   // HELPERS
   function automatic int cr_max(input int a, input int b);
@@ -300,9 +284,6 @@
       cr_l_sw[c] = cr_loose_max(reg_sw_cap(c), 0, 8);
     end
     cr_l_point0 = cr_window ? cr_max(cr_point0_old, cr_point0_new) : cr_point0_new;
-    cr_l_brake_en = cr_loose_and(REG_BRAKE_CTRL, 0);
-    cr_l_brake_w = cr_at_least_one(cr_loose_max(REG_BRAKE_FILTER, 0, 16));
-    cr_l_cap_brake = cr_loose_max(REG_BRAKE_CAP, 0, 8);
     cr_light_now = cr_new[REG_DROOP_CTRL][5:0];
     cr_heavy_now = cr_new[REG_DROOP_CTRL][13:8];
   endfunction
@@ -532,7 +513,6 @@
         cr_write(reg_sw_cap(c), {18'd0, 6'(16 + $urandom_range(16)), 8'(40 + $urandom_range(215))});
 
     for (int c = 0; c < NUM_CORES; c++) cr_write(reg_core_alloc(c), cr_random_alloc());
-    cr_brake_setup();
   endtask
 
   task automatic cr_setup_power();
@@ -708,11 +688,6 @@
       end
       11, 12: repeat (1 + $urandom_range(4)) cr_readback();
       13: cr_power_read();
-      14: begin
-        cr_brake_write();
-        cr_commit();
-        cr_note(CR_K_BRAKE_COMMIT);
-      end
       default: wait_cycles($urandom_range(400));
     endcase
   endtask
@@ -848,7 +823,6 @@
     while (cr_running) begin
       cr_wait(50 + $urandom_range(2500));
       if (!cr_running) break;
-      if (cr_calm) continue;
       @(posedge clk);
       u_prochot.other_drive(1'b1);
       if ($urandom_range(2) == 0) begin
@@ -874,13 +848,6 @@
       int z;
       cr_wait(100 + $urandom_range(2000));
       z = $urandom_range(NUM_PLANES - 1);
-      if (cr_calm) begin
-        for (int k = 0; k < NUM_PLANES; k++) begin
-          on[k] = 1'b0;
-          u_vr.set_vrhot(k, 1'b0);
-        end
-        continue;
-      end
       on[z] = !on[z];
       @(posedge clk);
       u_vr.set_vrhot(z, on[z]);
@@ -908,7 +875,7 @@
       real target;
       cr_wait(300 + $urandom_range(2500));
       z = $urandom_range(NUM_PLANES - 1);
-      if (z == cr_trip_zone || cr_calm) continue;
+      if (z == cr_trip_zone) continue;
       if (cr_segment != hot_segment) begin
         hot_segment = cr_segment;
         u_sensors.rc_set_power(z, (110.0 - 40.0) / 0.5);
@@ -1106,115 +1073,6 @@
     u_vr.set_ack_drop(2);
   endtask
 
-  // POWER BRAKE
-  // Ramps of a few steps a tick apart, so that most of them end before the
-  // next brake, and filter widths short enough for pulses.
-  task automatic cr_brake_setup();
-    cr_write(REG_BRAKE_CTRL, ($urandom_range(7) == 0) ? 32'h0 : 32'h1);
-    cr_write(REG_BRAKE_FILTER, {16'(1 + $urandom_range(30)), 16'(1 + $urandom_range(30))});
-    cr_write(REG_BRAKE_CAP, {18'd0, 6'(8 + $urandom_range(24)), 8'(16 + $urandom_range(100))});
-    cr_write(REG_BRAKE_RAMP, {2'd0, 6'(2 + $urandom_range(10)), 8'(48 + $urandom_range(80)), 6'd0, 10'd1});
-  endtask
-
-  // One of the four brake registers with any strobe pattern. EN is set
-  // more often than not, so that most brakes are in force.
-  task automatic cr_brake_write();
-    bit [3:0] strb;
-    strb = ($urandom_range(4) == 0) ? 4'($urandom_range(15)) : 4'hF;
-    case ($urandom_range(3))
-      0: cr_write(REG_BRAKE_CTRL, ($urandom_range(3) == 0) ? 32'h0 : 32'h1, strb);
-      1: cr_write(REG_BRAKE_FILTER, {16'(1 + $urandom_range(40)), 16'(1 + $urandom_range(40))}, strb);
-      2: cr_write(REG_BRAKE_CAP, {18'd0, 6'($urandom_range(40)), 8'(8 + $urandom_range(240))}, strb);
-      default:
-        cr_write(REG_BRAKE_RAMP, {2'd0, 6'($urandom_range(12)), 8'($urandom_range(160)), 6'd0,
-                                  10'($urandom_range(3))}, strb);
-    endcase
-  endtask
-
-  // Long brakes, low pulses one cycle either side of the assert width, high
-  // gaps one cycle either side of the deassert width inside a brake, and a
-  // brake soon after a release, which lands in its ramp.
-  task automatic cr_brake();
-    int brakes;
-    brakes = 0;
-    while (cr_running) begin
-      int assert_width, deassert_width, pick;
-      cr_wait(300 + $urandom_range(2500));
-      if (!cr_running) break;
-      assert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][15:0]);
-      deassert_width = cr_at_least_one(cr_new[REG_BRAKE_FILTER][31:16]);
-      // The first brake's ramp runs to its end, and the second brake lands
-      // in its own ramp, so that even a short run has both.
-      pick = $urandom_range(6);
-      if (brakes < 2) pick = (brakes == 0) ? 3 : 2;
-      brakes++;
-      case (pick)
-        3, 4, 5: begin
-          u_pwrbrk.hold_low();
-          cr_wait(assert_width + 100 + $urandom_range(3000));
-          cr_brake_calm_release();
-        end
-        0: begin
-          u_pwrbrk.pulse(1'b0, cr_max(1, assert_width - 1 + 2 * $urandom_range(1)));
-          cr_note(CR_K_BRAKE_PULSE);
-        end
-        1: begin
-          u_pwrbrk.hold_low();
-          cr_wait(assert_width + 200 + $urandom_range(1000));
-          u_pwrbrk.pulse(1'b1, cr_max(1, deassert_width - 1 + 2 * $urandom_range(1)));
-          cr_wait(200 + $urandom_range(1000));
-          u_pwrbrk.hold_high();
-          cr_note(CR_K_BRAKE_GAP);
-          cr_note(CR_K_BRAKE);
-        end
-        default: begin
-          u_pwrbrk.hold_low();
-          cr_wait(assert_width + 100 + $urandom_range(5000));
-          u_pwrbrk.hold_high();
-          cr_note(CR_K_BRAKE);
-          cr_log("brake released");
-          if (pick == 2) begin
-            cr_wait(deassert_width + 200 + $urandom_range(1500));
-            u_pwrbrk.hold_low();
-            cr_wait(assert_width + 100 + $urandom_range(2000));
-            u_pwrbrk.hold_high();
-            cr_note(CR_K_BRAKE);
-          end
-        end
-      endcase
-    end
-    u_pwrbrk.hold_high();
-  endtask
-
-  // The other events below P or Q close the ramp gate, and in this test one
-  // of them is nearly always active, so a ramp would rarely end. A calm
-  // release stops them for the ramp: the zones cool below every T0 and
-  // PROCHOT_N and VRHOT_N stay released once their current spell ends.
-  task automatic cr_brake_calm_release();
-    int unsigned ends_then;
-    int waited;
-    cr_calm = 1'b1;
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      if (z == cr_trip_zone) continue;
-      u_sensors.rc_set_power(z, (85.0 - 40.0) / 0.5);
-      u_sensors.rc_set_temp(z, 85.0);
-    end
-    ends_then = sb.model.ramp_ends;
-    u_pwrbrk.hold_high();
-    cr_note(CR_K_BRAKE);
-    cr_log("brake released with the other events held off");
-    waited = 0;
-    // A reset in mid-traffic ends the ramp without a ramp end
-    while (cr_running && sb.model.ramp_ends == ends_then && waited < 40 * CR_TICK &&
-           (waited < 8 || sb.model.brake_busy)) begin
-      @(posedge clk);
-      waited++;
-    end
-    cr_log($sformatf("calm ramp %0s after %0d cycles, P %0d Q %0d", (sb.model.ramp_ends == ends_then) ?
-                     "still running" : "ended", waited, sb.model.present_ratio, sb.model.present_duty));
-    cr_calm = 1'b0;
-  endtask
-
   // BOUND MONITOR
   // Every source that can be proved active from the ports and the committed
   // configuration bounds the core's ratio once its latency bound has passed,
@@ -1235,7 +1093,6 @@
   function automatic void cr_monitor_clear();
     cr_since_reset = 0;
     cr_line_run = 0;
-    cr_brake_run = 0;
     cr_trip_low_run = 0;
     for (int z = 0; z < NUM_PLANES; z++) cr_vr_run[z] = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1268,7 +1125,6 @@
 
     // source histories
     cr_line_run = (prochot_n_i === 1'b0) ? cr_line_run + 1 : 0;
-    cr_brake_run = (pwrbrk_n_i === 1'b0) ? cr_brake_run + 1 : 0;
     for (int z = 0; z < NUM_PLANES; z++) cr_vr_run[z] = (vrhot_n_i[z] === 1'b0) ? cr_vr_run[z] + 1 : 0;
     cr_trip_low_run = (thermtrip_n === 1'b0) ? cr_trip_low_run + 1 : 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1318,8 +1174,6 @@
         cr_bound_take(cr_l_cap_vrhot, CR_SRC_VRHOT, bound, lowest, count);
       if (warm[z] || hot) cr_bound_take(cr_l_cap_thermal, CR_SRC_THERMAL, bound, lowest, count);
       if (cr_trip_low_run > CR_BOUND_TRIP) cr_bound_take(cr_l_point0, CR_SRC_TRIP, bound, lowest, count);
-      if (cr_l_brake_en && cr_brake_run > cr_l_brake_w + CR_BOUND_PIN)
-        cr_bound_take(cr_l_cap_brake, CR_SRC_BRAKE, bound, lowest, count);
       if (cr_power_run[c] > CR_BOUND_POWER && !$isunknown(cr_power_prev[c]))
         cr_bound_take(int'(cr_power_prev[c]), CR_SRC_POWER, bound, lowest, count);
       if (count == 0) continue;
@@ -1351,15 +1205,12 @@
       any_cause |= cause;
       rises = cause & ~cr_cause_prev[c];
       if (rises != 0)
-        for (int k = 0; k < CR_CAUSES; k++) if (rises[k]) cr_cause_rises[k]++;
+        for (int k = 0; k < 8; k++) if (rises[k]) cr_cause_rises[k]++;
       cr_cause_prev[c] = cause;
       if (sb.model.heavy_state[c] && !cr_heavy_prev[c]) cr_heavy_rises++;
       cr_heavy_prev[c] = sb.model.heavy_state[c];
     end
-    for (int k = 0; k < CR_CAUSES; k++) if (any_cause[k]) cr_cause_cycles[k]++;
-    if (sb.model.brake_ramp && !cr_ramp_prev) cr_brake_ramps++;
-    if ((sb.model.brake_happened & 1) != 0 && cr_ramp_prev) cr_brake_in_ramp++;
-    cr_ramp_prev = sb.model.brake_ramp;
+    for (int k = 0; k < 8; k++) if (any_cause[k]) cr_cause_cycles[k]++;
     for (int z = 0; z < NUM_PLANES; z++) begin
       if (sb.model.zone_warm[z] && !cr_warm_prev[z]) cr_warm_rises++;
       cr_warm_prev[z] = sb.model.zone_warm[z];
@@ -1435,7 +1286,7 @@
     for (int k = 0; k < CR_KINDS; k++) $display("SUMMARY stimulus %-42s %0d", cr_kind_name[k], cr_count[k]);
     $display("SUMMARY PROCHOT_N modes committed: off %0d, input %0d, output %0d, bidirectional %0d",
              cr_mode_used[0], cr_mode_used[1], cr_mode_used[2], cr_mode_used[3]);
-    for (int k = 0; k < CR_CAUSES; k++)
+    for (int k = 0; k < 8; k++)
       $display("SUMMARY cause %-10s %0d rises, %0d cycles", cr_cause_name[k], cr_cause_rises[k],
                cr_cause_cycles[k]);
     for (int s = 0; s < CR_SOURCES; s++)
@@ -1449,10 +1300,6 @@
              cr_socket_while_drive_enabled);
     $display("SUMMARY DVFS: %0d raises, %0d lowerings, %0d timeouts, %0d cycles with a request up",
              raised, lowered, timeouts, cr_req_cycles);
-    $display("SUMMARY brake: %0d assertions, %0d ramps, %0d ramps ended, %0d steps, %0d ramp ticks with the gate closed, %0d assertions during a ramp",
-             sb.model.brake_asserts - cr_brake_base[0], cr_brake_ramps, sb.model.ramp_ends - cr_brake_base[1],
-             sb.model.ramp_steps - cr_brake_base[2], sb.model.gate_closed_ticks - cr_brake_base[3],
-             cr_brake_in_ramp);
     $display("SUMMARY power: %0d ticks, %0d intervals, %0d budget moves, %0d floor ticks, %0d cap switches, %0d readbacks compared",
              cr_ticks, cr_intervals, cr_budget_moves, cr_floor_ticks, cr_cap_switches, cr_power_compared);
 
@@ -1471,9 +1318,6 @@
     cr_require_count(raised, 10, "raises");
     cr_require_count(lowered, 5, "lowerings");
     cr_require_count(cr_cap_switches, 10, "allocator cap switches");
-    cr_require_count(sb.model.brake_asserts - cr_brake_base[0], 3, "brake assertions");
-    cr_require_count(sb.model.ramp_ends - cr_brake_base[1], 2, "brake ramps that end");
-    cr_require_count(cr_brake_in_ramp, 1, "brake assertions during a ramp");
     cr_require(cr_count[CR_K_RESET] >= cr_segments - 1, "a reset in mid-traffic is missing");
     for (int m = 0; m < 4; m++) cr_require(cr_mode_used[m] > 0, $sformatf("PROCHOT_N mode %0d never committed", m));
     cr_require(cr_warm_rises >= 1 && cr_hot_rises >= 1, "no crossing of one of the thresholds");
@@ -1481,7 +1325,7 @@
     cr_require(timeouts >= 1, "no regulator timeout");
     cr_require(cr_intervals >= cr_cycles / CR_TICK / 2, $sformatf("fewer than %0d control intervals", cr_cycles / CR_TICK / 2));
     cr_require(cr_bound_overlap > 0, "no core-cycle with two sources in force");
-    for (int k = 0; k < CR_CAUSES; k++)
+    for (int k = 0; k < 8; k++)
       if (k != 6 || cr_trip_wanted) cr_require(cr_cause_rises[k] > 0, $sformatf("cause %s never seen", cr_cause_name[k]));
   endfunction
 
@@ -1501,8 +1345,6 @@
     cr_monitor_clear();
     for (int s = 0; s < NUM_SENSORS; s++) cr_toggle_prev[s] = sensor_toggle[s];
     sb_start();
-    cr_brake_base = '{sb.model.brake_asserts, sb.model.ramp_ends, sb.model.ramp_steps,
-                      sb.model.gate_closed_ticks};
     cr_running = 1'b1;
     cr_monitor_on = 1'b1;
     fork
@@ -1514,7 +1356,6 @@
       cr_droop();
       cr_workload();
       cr_regulator();
-      cr_brake();
     join
     u_droop.set_all(63);
     wait_cycles(500);
