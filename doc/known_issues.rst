@@ -7,13 +7,7 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``chip_random`` (large): seed 6050 of ``release/chip_seeds`` fails its
-  coverage rule, no thermal cause seen, since the brake's calm releases
-  cool every zone and hold the thermal steps off, here through the hot
-  spells of the segments. The design and the model agree in every cycle of
-  the run. The entry covers the build's CI seeds 404 and 405 as well, which
-  pass. The other 124 release seeds that we ran (every small one and 25
-  large) pass.
+None.
 
 Missing features
 ----------------
@@ -28,6 +22,8 @@ test plan are not done yet:
   and ``brake_clock_stuck``, so the largest step of any core's applied
   ratio after a long brake with the planes lowered (design review DR-51)
   and a plane in regulator fault during the ramp are not measured;
+* the brake in ``chip_random`` and ``chip_random_estimator`` and in their
+  bound monitor (test plan, Power brake);
 * mutation rows drawn over the brake's lines (the table's 30 rows were
   drawn before the brake, and those in moved lines follow them);
 * ``make coverage-full``, ``make pnr`` and ``make gatesim`` on the RTL
@@ -85,11 +81,6 @@ Weaknesses
   the brake's filtered state only when no sensor sample and no commit came
   in the 16 cycles before, so it sees nothing when a brake lands next to a
   sample. The pin proof covers the general case.
-* In ``chip_random`` a ramp ends almost only in a calm release, in which
-  PROCHOT_N, VRHOT_N and the thermal steps are held off, because one of
-  them nearly always holds a plane below P or Q. Ramps under these events
-  are exercised, but the rise of the cores when the last of them releases
-  is checked by the scoreboard alone.
 * ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
   ramp, because the sustained loop binds at 1.6 times the sustained demand,
   so its burst rule says little about the burst loop after a brake.
@@ -103,11 +94,12 @@ Weaknesses
 * No test times out a plane in the cycle in which software clears
   ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
   plane leaves its fault state.
-* The loop checker does not judge the burst error of a run that starts
-  within 51 cycles of two ticks closer than 16, which are outside the power
-  estimate's range and change the short average under the run. With the
+* The loop checker does not judge the headroom limit and the burst error
+  of a run that starts within 51 cycles of two ticks closer than 16, which
+  are outside the power estimate's range and change the short average
+  under the run. With the
   brake's platform model in the testbench, ``reg_random`` (small, seed 19)
-  in Verilator reached a run at ``TICK_CYCLES`` 1 in which the design took
+  in Verilator reached runs at ``TICK_CYCLES`` 1 in which the design took
   a later short average than the checker.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks

@@ -1011,35 +1011,19 @@ sustained demand the sustained loop holds ``PWR_SHORT`` far below
 ``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
 margin and says little about the burst loop.
 
-``chip_random`` and ``chip_random_estimator`` gain the platform model: long
-brakes, pulses one cycle either side of the widths, and random commits of
-the four brake registers. Their ``SUMMARY`` lines count brake assertions,
-ramps, steps, ticks of a ramp with the gate closed and assertions during a
-ramp, and a run of 80,000 cycles needs at least three assertions, two ramps
-that end and one assertion during a ramp.
-
-In this test PROCHOT_N, VRHOT_N and the warm zones are active most of the
-time, with caps that hold some plane below P or Q, so the gate stays
-closed and a ramp would rarely end. Some brakes are therefore calm
-releases. For these, PROCHOT_N and VRHOT_N are not asserted again, the
-zones are cooled to 85 C and the RC steps wait, until the model counts the
-ramp's end, a reset ends the ramp, or 40 ticks pass. Every brake is a calm
-release until two ramps have ended, and three in seven after that, except
-the second brake of a run, which is asserted again soon after its release
-so that it lands in its own ramp. ``STATUS.VR_TIMEOUT`` is cleared
-only while the brake is idle, because the end of a fault has no cycle at
-the ports, and with every core held the model would leave too many ticks
-uncertain. Until two ramps have ended, brakes follow each other after 100
-to 400 cycles, and calm brakes are held for at most 700 cycles past the
-assert width, so that their ramps fit in a segment of a 20,000-cycle run.
-Every seed of ``chip.list`` passed with 10 to 23 assertions, 3 to 8 ramps
-that ended and 5 to 13 assertions during a ramp, and the bound monitor
-found no violation.
-
-The bound monitor gains the brake. From the ports and the committed
-configuration, ``pwrbrk_n_i`` low for more than ``ASSERT_WIDTH`` plus 8
-cycles with ``EN`` set puts every core at or below ``BRAKE_CAP.RATIO``, the
-looser of the old and the new values around a commit.
+``chip_random`` and ``chip_random_estimator`` do not drive the brake yet.
+A first stimulus (long brakes, pulses one cycle either side of the widths,
+random commits of the four brake registers, and calm releases that held
+PROCHOT_N, VRHOT_N and the thermal steps off so that ramps could end) took
+every thermal step from seed 6050 of the large build's release list, which
+then failed its own rule that the thermal cause is seen. A version that
+kept a hot spell in each segment made four other large release seeds fail
+the same rule, so the stimulus was taken out until a thermal window of its
+own is placed in each segment. The plan for it stays: ``SUMMARY`` counts of
+brake assertions, ramps, steps, ticks with the gate closed and assertions
+during a ramp, with at least three assertions, two ramps that end and one
+assertion during a ramp in a run of 80,000 cycles, and the brake in the
+bound monitor.
 
 The brake checker (``dv/checkers/kpu_brake_checker.sv``) holds the same
 bounds in every test. It is two checkers, and every property is a clocked

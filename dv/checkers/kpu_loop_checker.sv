@@ -388,7 +388,7 @@ module kpu_loop_checker #(
   else $error("headroom %0d outside %0d to %0d", headroom, run_floor, run_ceiling);
 
   a_headroom_value :
-  assert property (headroom_written
+  assert property (headroom_written && since_short_gap > HeadroomLatency + MinTickGap
       |-> longint'(headroom) == headroom_ref(run_floor, run_ceiling))
   else
     $error(
@@ -473,7 +473,8 @@ module kpu_loop_checker #(
   end
 
   // The averages of ticks closer than 16 cycles are outside the power
-  // estimate's range, so the error of a run near such ticks is not judged.
+  // estimate's range, so the error of a run near such ticks is not judged,
+  // as its headroom limit is not.
   a_burst_error_value :
   assert property (error_written && since_short_gap > HeadroomLatency + MinTickGap
       |-> longint'($signed(burst_error)) == burst_scaled_ref())
