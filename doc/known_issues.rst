@@ -26,8 +26,9 @@ test plan are not done yet:
   bound monitor (test plan, Power brake);
 * mutation rows drawn over the brake's lines (the table's 30 rows were
   drawn before the brake, and those in moved lines follow them);
-* ``make coverage-full``, ``make pnr`` and ``make gatesim`` on the RTL
-  with the brake (``make synth`` was run, see the README).
+* ``make release`` (its lists and ``make coverage-full``) on the RTL with
+  the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
+  the README).
 
 Missed targets
 --------------
