@@ -98,10 +98,14 @@ Weaknesses
 * The loop checker does not judge the headroom limit and the burst error
   of a run that starts within 51 cycles of two ticks closer than 16, which
   are outside the power estimate's range and change the short average
-  under the run. With the
-  brake's platform model in the testbench, ``reg_random`` (small, seed 19)
-  in Verilator reached runs at ``TICK_CYCLES`` 1 in which the design took
-  a later short average than the checker.
+  under the run. Nor does it judge the budget, integrators and outputs
+  against F and C of a run whose per-core limits or R0 changed in the 7
+  cycles after its tick, which only a commit at a tick closer than 16
+  cycles can do, because the design takes F and C from its adder trees
+  5 (small) or 6 (large) cycles after the tick. With the brake's registers
+  in the register map, ``reg_random`` (small, seed 19) in Verilator reached
+  runs at ``TICK_CYCLES`` 1 in which the design took a later short average
+  and later limits than the checker.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
   (design review DR-46), and no test places a pulse while the sustained loop
