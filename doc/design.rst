@@ -13,8 +13,8 @@ Block diagram
 
 ::
 
-   prochot_n_i, vrhot_n_i --> kpu_pin ----------------------+
-                                 ^ therm_hot                 | prochot_ext, vrhot
+   prochot_n_i, vrhot_n_i, -> kpu_pin ----------------------+
+   pwrbrk_n_i                    ^ therm_hot                 | prochot_ext, vrhot, brake
    sensor_code/toggle -----> kpu_sensor --- zone_warm, hot --+--> kpu_resolve --> m_clk_ratio
                                  |                           |    (per core)  --> core_duty --> kpu_duty --> core_clk_en
                                  +-- thermtrip_n             |                --> core_skip
@@ -31,12 +31,13 @@ Units
 ==============  ===============  ==========================================================
 Unit            Module           Job
 ==============  ===============  ==========================================================
-pin             kpu_pin          PROCHOT_N and VRHOT_N synchronizers, deglitch filters,
-                                 open-drain drive, release blanking, modes
+pin             kpu_pin          PROCHOT_N, VRHOT_N and PWRBRK_N synchronizers, deglitch
+                                 filters, open-drain drive, release blanking, modes
 sensor          kpu_sensor       capture, trim, range and stale checks, zone and chip
                                  maxima, two thresholds with hysteresis, THERMTRIP_N
 resolver        kpu_resolve      per-core merge of every cap, dwell and hysteresis,
-                                 voltage ceiling clamp, clock generator handshake
+                                 voltage ceiling clamp, clock generator handshake, the
+                                 power brake's present caps, release ramp and ramp gate
 duty            kpu_duty         one per core, enabled slots in bit-reversed order
 register        kpu_reg          APB4 slave, shadow and active registers, commit, locks,
                                  sticky status, interrupt, timebase
@@ -70,7 +71,8 @@ Pin path
 ==========  ====================================================================
 Edge        Register
 ==========  ====================================================================
-1, 2        ``kpu_sync`` flops of PROCHOT_N and VRHOT_N (reset released)
+1, 2        ``kpu_sync`` flops of PROCHOT_N, VRHOT_N and PWRBRK_N (reset
+            released)
 2 + W       filter state after W consecutive differing samples
 ==========  ====================================================================
 
@@ -103,17 +105,19 @@ Resolver and duty path
 Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
-            per plane the lowest of the PROCHOT, VRHOT, thermal and
-            THERMTRIP caps with flags of which ones set it, the ceiling,
-            its top flag and the ratio of accepted point 15
+            per plane the lowest of the PROCHOT, VRHOT, thermal,
+            THERMTRIP and brake caps with flags of which ones set it, the
+            lowest of the PROCHOT, VRHOT and thermal caps alone, the
+            ceiling, its top flag and the ratio of accepted point 15
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the software duty), own cap (lowest of power cap,
-            software cap and point 15)
+            software cap and point 15), and per plane the flag of other
+            events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
-            is set, else the applied ratio)
+            is set, else the applied ratio), ramp gate bit
 3           ``core_clk_en`` in ``kpu_duty``
 ==========  ====================================================================
 
@@ -160,6 +164,9 @@ thresholds and hysteresis      compare flags in ``kpu_sensor_channel``      6
                                (4)
 ``DROOP_EN``                   droop state (2), ``core_skip`` (3)           5 (heavy)
 accepted V-F table             accepted table after its check (2)           5 (point 0)
+``BRAKE_CTRL.EN``,             present caps P and Q (2)                     4
+``BRAKE_CAP``
+``BRAKE_FILTER``               brake filter state (2), P and Q (3)          5
 =============================  ===========================================  ===============
 
 A threshold is compared with the values that the trim stage already holds,
@@ -452,11 +459,11 @@ caps stay at 255 until that run ends.
 Telemetry
 ~~~~~~~~~
 
-Nine RAM banks hold the residency counters of every core, one bank per slot.
-A sweep folds the nine pre-counters of one core per step, and a window read
+Ten RAM banks hold the residency counters of every core, one bank per slot.
+A sweep folds the ten pre-counters of one core per step, and a window read
 takes the next fold slot, so every core is folded at least once in 164 cycles
 (large build). The pre-counters are 8 bits in the large build and 5 in the
-small. The event log keeps one pending bit per source (387 in the large
+small. The event log keeps one pending bit per source (390 in the large
 build) and picks the lowest in two levels of 32-bit groups.
 
 Cycle budgets
@@ -467,6 +474,8 @@ Requirement                                Path                                 
 =========================================  ========================================  =========  =========
 PROCHOT_N to every core's ratio and        2 sync, W filter, stage 0, 1, 2, duty     2 + W + 4  2 + W + 6
 enable
+PWRBRK_N to every core's ratio and         2 sync, W filter, stage 0 with P and Q,   2 + W + 4  2 + W + 6
+enable                                     1, 2, duty
 threshold crossing to PROCHOT_N drive      2 sync, capture, trim, hot state, pad     6          8
 threshold crossing to THERMTRIP_N          2 sync, capture, trim, 2-of-N latch, pad  6          8
 droop code to ``core_skip``                port, compare and state, skip register    3          3
@@ -650,3 +659,138 @@ Telemetry
 * A 64-entry event log stamped from the microsecond counter. Each source sets
   a pending bit logged one per cycle. A source that fires again while pending
   counts a dropped event.
+
+Power brake
+-----------
+
+The brake adds one module to the resolver and changes four other units.
+The sequencer and the loop hold take it through paths that exist.
+
+==============  ==========================================================
+Unit            Change
+==============  ==========================================================
+pin             a third ``kpu_sync`` (reset to 1) and ``kpu_filter`` with
+                no hold input, the filtered state as output ``brake``, and
+                assert and release pulses registered beside it
+resolver        ``kpu_resolve_brake``, one per chip, with the present caps
+                P and Q, the state (idle, in force, ramp), the period
+                count, the gate's reduction over the planes and its
+                hold-off count; a fifth shared cap in stage 0, a flag per
+                plane for other events below the brake's caps, a gate bit
+                per slice beside h, and a 9-bit cause vector
+register        ``BRAKE_CTRL``, ``BRAKE_FILTER``, ``BRAKE_CAP`` and
+                ``BRAKE_RAMP`` in the pin group, a lowered flag per
+                ``BRAKE_CAP`` field, bit 16 of ``STATUS`` and ``IRQ_EN``,
+                ``HW_STATE`` bits 5 and 6, and revision 2 in ``ID``
+telemetry       a tenth residency bank and pre-counter per core, and three
+                event sources after those of VRHOT_N
+DVFS            none, because the need comes from D', whose stage 1 target
+                takes the shared minimum that now holds the brake's cap
+loops           none, because the slice's event flag compares the same
+                shared minimum with the own cap
+==============  ==========================================================
+
+Brake path
+~~~~~~~~~~
+
+==========  ====================================================================
+Edge        Register
+==========  ====================================================================
+1, 2        ``kpu_sync`` flops of PWRBRK_N
+2 + W       filter state (``HW_STATE.BRAKE``), assert and release pulses
+3 + W       P and Q, the brake's state, and stage 0's shared caps of every
+            plane, taken from the next values of P and Q
+4 + W       stage 1 targets T and TD
+5 + W       stage 2, ``m_clk_ratio``, DD and cause bit 8
+6 + W       ``core_clk_en``
+==========  ====================================================================
+
+Stage 0 takes the brake's cap from the next values of P and Q rather than
+from their registers, so a load at an assertion or a commit costs no cycle
+and the brake keeps PROCHOT's latency. The in-force term is the filter
+state AND ``EN``, both from flops. Every candidate for the next P and Q
+(held, capped, stepped, stepped and capped) is formed from registers, and
+the in-force term, the lowered flags and the period boundary only select
+among them, so the timebase's tick reaches stage 0 through a select and
+the lowest-of tree, which grows from four inputs to five. In synthesis of
+the small build at the slow corner this path is not among the 40 worst
+endpoints, all of which keep 44 ps or more of slack except three loop
+output registers at 36 ps. The large build has not been synthesized with
+the brake.
+
+A commit replaces every active copy, so once it has loaded, the ramp can no
+longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The
+register unit compares each field's shadow with its active copy in the
+commit cycle (the duty after clamping to 32) and registers a lowered flag
+with the commit. The ramp applies the new field only where the flag is set.
+Without the flag, every commit during a ramp would load the programmed caps
+again and brake the chip once more.
+
+Ramp gate
+~~~~~~~~~
+
+The slice already forms the hold rule's catch-up term beside the ceiling
+compare. The gate bit is that term, registered with ``m_clk_ratio``, with
+no event term of the hold and no feedback. The reduction follows the plane
+need:
+
+=======================  ====================  ====================
+Register                 Small build           Large build
+=======================  ====================  ====================
+gate bit per core        c                     c
+AND of 8 cores           c + 1 (plane)         c + 1 (group)
+AND of a plane's groups  .                     c + 2
+AND of the planes        c + 2                 c + 3
+=======================  ====================  ====================
+
+A step changes P and Q at the end of its boundary's cycle b, and the first
+gate bit formed from the new targets is that of b + 3. Its AND reaches the
+ramp at b + 5 (small) or b + 6 (large). A 3-bit count loaded at every
+change of P or Q holds the gate closed for the 4 or 5 cycles between. A
+commit's lowering changes P one cycle after its tick, so the count only
+matters at ticks shorter than 6 (small) or 7 (large) cycles.
+
+The catch-up term alone lets a core that another event holds below P count
+as caught up, so the ramp would run to its end under PROCHOT and the
+event's release would land it at once. Stage 0 therefore also registers,
+per plane, the lowest ratio and duty caps of PROCHOT, VRHOT and thermal
+alone, a node of its lowest-of tree. Stage 1 compares them with the brake's
+caps of stage 0 and registers one flag per plane beside T, and every slice
+of the plane clears its gate bit while the flag is set. The flag comes from
+the caps behind T, so it shares the gate's pipeline and needs no hold-off
+of its own. THERMTRIP holds every core until reset and would stall the ramp
+for good, so it stays out of the compare, and so does the droop cap, which
+is per core.
+
+The gate is judged at every tick of the ramp, and a tick with the gate
+closed returns the period count to 0. Judging the gate only at boundaries
+would keep the steps on the grid of ``PERIOD``, but cores that caught up
+just before a boundary would take the next step at once, so two rises could
+land a few hundred cycles apart whatever ``PERIOD`` asked. A step therefore
+comes at least ``PERIOD`` - 1 ticks after the cores caught up with the
+previous one. A
+ramp whose cores catch up within a tick keeps one step per period, and
+otherwise each step takes its catch-up time and then a period, less at most
+a tick. The reference model needs the gate at every tick of the ramp.
+
+Counting a faulted plane as caught up keeps the ramp from stalling, but its
+cores then stay at the fault's ceiling while their D follows the ramp.
+``STATUS.VR_TIMEOUT`` is shared by every plane, so one clear ends every
+plane's fault at once and each raises to its need in one handshake. Holding
+the ramp for such a plane would stall every other plane until software
+acts, and ramping a plane out of its fault state would change the
+sequencer for a case that software can handle. The interface specification
+therefore gives software an order (Power brake, Regulator faults during a
+brake), which caps the faulted planes' cores at their ceiling with
+``SW_CAP`` before the clear and then raises ``SW_CAP`` by at most ``STEP``
+per commit.
+
+Telemetry and status
+~~~~~~~~~~~~~~~~~~~~
+
+The sweep folds every slot of one core in a step, so a tenth slot widens
+the fold and the RAM but leaves the sweep's period and the pre-counter
+widths as they are. The event sources grow from 387 to 390 in the large
+build, and the three new ones sit after the VRHOT_N sources, in the order
+of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
+after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.

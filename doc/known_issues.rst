@@ -12,7 +12,23 @@ None.
 Missing features
 ----------------
 
-None. Every unit of the architecture is in the build.
+The power brake (``pwrbrk_n_i``) is built, with its registers, present
+caps, gated release ramp, cause bit, residency slot, events, the hold's event
+set and the DVFS need, and release 1.1 is not marked. These parts of its
+test plan are not done yet:
+
+* the tests ``brake_ramp_dwell``, ``brake_release_lowered``,
+  ``brake_ramp_fault``, ``brake_ramp_spacing``, ``brake_fault_recovery``
+  and ``brake_clock_stuck``, so the largest step of any core's applied
+  ratio after a long brake with the planes lowered (design review DR-51)
+  and a plane in regulator fault during the ramp are not measured;
+* the brake in ``chip_random`` and ``chip_random_estimator`` and in their
+  bound monitor (test plan, Power brake);
+* mutation rows drawn over the brake's lines (the table's 30 rows were
+  drawn before the brake, and those in moved lines follow them);
+* ``make release`` (its lists and ``make coverage-full``) on the RTL with
+  the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
+  the README).
 
 Missed targets
 --------------
@@ -57,6 +73,18 @@ release`` runs the full coverage of both builds. The bound checkers, about
 Weaknesses
 ----------
 
+* The brake checker holds every core at or below ``BRAKE_CAP`` while the
+  brake is in force, but not at or below P during the ramp, because P is
+  not at a port that the core ratios share. During the ramp only the
+  scoreboard compares the cores with the reference model's P and Q. The
+  brake proof is bounded to 40 cycles and covers the present caps alone.
+* The brake checker's PROCHOT_N rule judges the 4 cycles after a change of
+  the brake's filtered state only when no sensor sample and no commit came
+  in the 16 cycles before, so it sees nothing when a brake lands next to a
+  sample. The pin proof covers the general case.
+* ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
+  ramp, because the sustained loop binds at 1.6 times the sustained demand,
+  so its burst rule says little about the burst loop after a brake.
 * While an event holds part of the chip, the residual of the long average
   also takes in a fall that a workload step causes, so the sustained loop
   answers such a step with the unheld share of its integral gain until the
@@ -67,6 +95,17 @@ Weaknesses
 * No test times out a plane in the cycle in which software clears
   ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
   plane leaves its fault state.
+* The loop checker does not judge the headroom limit and the burst error
+  of a run that starts within 51 cycles of two ticks closer than 16, which
+  are outside the power estimate's range and change the short average
+  under the run. Nor does it judge the budget, integrators and outputs
+  against F and C of a run whose per-core limits or R0 changed in the 7
+  cycles after its tick, which only a commit at a tick closer than 16
+  cycles can do, because the design takes F and C from its adder trees
+  5 (small) or 6 (large) cycles after the tick. With the brake's registers
+  in the register map, ``reg_random`` (small, seed 19) in Verilator reached
+  runs at ``TICK_CYCLES`` 1 in which the design took a later short average
+  and later limits than the checker.
 * The hold's residual is updated at every tick of the power estimate, but
   no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
   (design review DR-46), and no test places a pulse while the sustained loop
@@ -245,3 +284,24 @@ Weaknesses
   9.3% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 (both builds)
   before the loop settles again (``pwr_burst_quiet``), because the short
   average falls by 1/a of the way and the power error turns positive.
+* After a brake during which planes entered their fault state, a clear of
+  ``STATUS.VR_TIMEOUT`` that does not follow the recovery order of the
+  interface specification (Power brake, Regulator faults during a brake)
+  raises each faulted plane in one handshake, as after any fault. The bit
+  is shared, so every faulted plane lifts its cores from the fault's
+  ceiling to the ramp's end within the spread of the regulators' settle
+  times (design review BR-02).
+* A core whose clock acknowledge never rises, outside the clock
+  generator's contract, keeps its plane in the boot wait, which has no
+  limit while the regulator acknowledge is low. During a brake's ramp the
+  plane's ceiling can still rise, so the gate stays closed and every core
+  stays at the present caps until reset (design review BR-04).
+* The cause vector has no port, so the scoreboard does not compare it in
+  every cycle. The brake's bit 8 is checked in the model against the rule
+  of Cause vector, and in the design only through residency slot 9, read
+  by ``brake_telemetry`` once each ramp has ended.
+* The reference model's ramp gate takes a plane's fault state in the cycle
+  that ``m_vr_req`` shows. It does not follow the second timing that the
+  model keeps for a timeout in the release wait or the end of a fault, so
+  a brake test that faults a plane near a tick of the ramp can differ by
+  one tick. No written brake test faults a plane.

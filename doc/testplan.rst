@@ -817,6 +817,245 @@ it takes the looser of the old and the new configuration. Every core's ratio
 must be at or below the lowest cap in force. The monitor checks ratios only,
 so duty caps are checked by the scoreboard alone.
 
+Power brake
+-----------
+
+The tests take their expected values from the reference model, which
+follows the interface specification's Power brake rules cycle by cycle: the
+filter, the present caps P and Q, the period count, every core's catch-up
+bit and the gate's pipeline. A platform model drives ``pwrbrk_n_i`` at a
+random phase of ``clk``, away from both edges, so a pulse of k cycles is
+sampled exactly k times. The tests are in ``dv/tests/brake.list``, one seed
+per build.
+
+Unless a test says otherwise, the loops and the allocator are off, the V-F
+table has point i at VID 0x40 + 8i and ratio 16 + 15i, every core's demand
+reaches ratio 255, ``BRAKE_CAP`` is 8 with a duty of 16, ``BRAKE_RAMP`` has
+``PERIOD`` 1, ``STEP`` 32 and ``DUTY_STEP`` 4, and ``RESOLVE_CTRL`` keeps
+``DWELL`` 425 and ``HYST`` 1. Every test runs on both builds, and the
+scoreboard compares every core's ratio, enable, skip and cause vector with
+the model in every cycle.
+
+=========================  ==================================================  ========================================
+Test                       Stimulus                                            Rules and evidence
+=========================  ==================================================  ========================================
+``brake_latency``          line falls with ``ASSERT_WIDTH`` 1, 1,000 and       every core's ratio at W + 5 and enable
+                           65,535, each once alone and once during a register  at W + 6, and at most 2 + W + 6 (W + 8),
+                           write, a commit, a DVFS raise, a DVFS lowering and  printed on ``MEASURE`` lines, and no
+                           an allocator run (allocator on for that case), and  core changes with ``EN`` clear or with
+                           once with ``EN`` clear and once with ``BRAKE_CAP``  caps of 255 and 32
+                           at 255 and 32
+``brake_filter_pulses``    low pulses of ``ASSERT_WIDTH`` - 1 and + 1 cycles   a short pulse changes no
+                           and, during a brake, high pulses of                 ``HW_STATE.BRAKE``, cap, status bit or
+                           ``DEASSERT_WIDTH`` - 1 and + 1, at widths of 2, 4   event, and a long one does
+                           and 1,000
+``brake_ramp_steps``       release after a brake of 20 ticks, with ``PERIOD``  the cycle and the values of every step
+                           1 and 7, ``STEP`` 0, 32 and 100, and ``DUTY_STEP``  and of the ramp's end, against the
+                           0 and 40; ``PERIOD`` 1,023 at ``TICK_CYCLES`` 16    model's P and Q,
+                           with ``STEP`` 128; ``PERIOD`` 1 at ``TICK_CYCLES``  ``HW_STATE.BRAKE_RAMP``, and the step
+                           1                                                   count of each case
+``brake_ramp_reassert``    line falls again in the cycle of the first, a       caps back to the lower of P and
+                           middle and the last step, and one cycle either      ``BRAKE_CAP`` within W + 8, never a
+                           side of each, with a ``BRAKE_CAP`` raised by a      raise, and a new ramp with a new count
+                           commit before one of them                           after the next release
+``brake_enable``           a commit that clears ``EN`` during a brake, line    the ramp starts in the cycle after the
+                           pulses during the ramp that follows, then, once     commit and runs to its end, the pulses
+                           the ramp has ended, a commit that sets ``EN`` with  change nothing, and the cores are capped
+                           the line low                                        4 cycles (enable 5 cycles) after the
+                                                                               last commit
+``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while any core counts a dwell,
+                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    and every rise of a core's ratio at most
+                           then a commit that sets ``HYST`` to 1               ``STEP`` + H - 1, with H the largest
+                                                                               ``HYST`` active since the previous step
+                                                                               (96 against 107 in the second case)
+``brake_release_lowered``  brake of 1 ms with ``DVFS_HOLD`` 1, so every plane  every plane lowered before the release,
+                           lowers to point 0, then release with ``STEP`` 2,    and the largest rise of any core's
+                           ``PERIOD`` 1 and a regulator slew of 12 cycles a    applied ratio in one cycle at most
+                           VID step                                            ``STEP`` + ``HYST`` - 1 (2), below the
+                                                                               larger of ``STEP`` and one point's span
+                                                                               (15)
+``brake_ramp_fault``       the same release with plane 0's regulator holding   the ramp ends with plane 0 in its fault
+                           its acknowledge low until the raise times out,      state, the other planes meet the step
+                           then ``STATUS.VR_TIMEOUT`` cleared after the        bound, and plane 0's rise after the
+                           ramp's end; once more with plane 1's acknowledge    clear follows the model; plane 1 faults
+                           held high after a completed raise of the ramp       after ``DVFS_TIMEOUT`` ticks and the
+                                                                               ramp goes on
+``brake_fault_recovery``   brake of 1 ms with ``DVFS_HOLD`` 1 while every      the ramp ends with every plane in its
+                           regulator holds its acknowledge low, so that every  fault state; with the recovery order
+                           lowering times out, with the regulators answering   every rise of a core's applied ratio is
+                           again after the ramp's end; then the recovery       at most ``STEP`` + ``HYST`` - 1, and
+                           order of Regulator faults during a brake, and in a  with the clear alone each plane raises
+                           second run a clear of ``STATUS.VR_TIMEOUT`` alone   in one handshake, as the model gives
+``brake_ramp_spacing``     ``TICK_CYCLES`` 425, ``PERIOD`` 10, ``DWELL`` 1     every step at the model's tick and at
+                           and 425, ``STEP`` 8, a V-F table whose point i has  least 9 ticks after the gate last
+                           ratio 8 + 16i, every plane lowered during the       opened, and no two rises of one core's
+                           brake, and a regulator that settles in 4,100        applied ratio closer than 3,825 cycles
+                           cycles
+``brake_clock_stuck``      core 5's ``m_clk_ack`` held low from reset,         plane 0 stays in its boot wait, P stops
+                           outside the clock generator's contract, and a       after the first step with
+                           brake of 20 ticks                                   ``HW_STATE.BRAKE_RAMP`` set, and every
+                                                                               core follows the model (a known
+                                                                               weakness)
+``brake_dvfs``             line falls while a plane raises, while a lowering   W + 8 on every core, the rail check in
+                           request is up, and in the cycle of a table commit;  every cycle, and no step while a plane
+                           a second table commit during the ramp               that the ramp needs is raising
+``brake_droop``            heavy droops (margin below ``HEAVY``) on four       the lower of the droop and brake caps
+                           cores during the brake and during the ramp          wins, ``core_skip`` follows the droop
+                                                                               alone, and the ramp ends
+``brake_sources``          PWRBRK_N and PROCHOT_N falling together with        the lowest cap wins, tied caps set both
+                           ``CAP_PROCHOT`` equal to ``BRAKE_CAP``; PROCHOT_N,  cause bits and count in both residency
+                           VRHOT_N on plane 1 and a thermal cap of zone 0      slots, no step while another source
+                           during the brake and in mid-ramp, with caps below,  holds a plane below P or Q, and its
+                           equal to and above P, and each source released      release lifts no core above P
+                           first once
+``brake_thermtrip``        two sensors above ``TRIP`` during a brake, and      enable low on every core, the lower
+                           once during a ramp, with a Q of 0 in one case       ratio cap wins, the duty tie sets both
+                                                                               cause bits, and the ramp ends under the
+                                                                               trip
+``brake_commit``           commits that raise and that lower each brake field  P and Q never rise but by a step, a
+                           (``EN``, both widths, ``RATIO``, ``DUTY``,          lower cap reaches the ratio 4 cycles and
+                           ``PERIOD``, ``STEP``, ``DUTY_STEP``) during a       the enable 5 cycles after the commit, a
+                           brake and during the ramp, a commit of other        commit of other registers leaves the
+                           registers during the ramp, a commit in the cycle    ramp alone, a lowered ``PERIOD`` steps
+                           of a step, a lowering of ``RATIO`` at the step      at the first tick after the commit, the
+                           that ends the ramp, a commit that clears ``EN``     gate's hold-off after a lowering is that
+                           and lowers ``RATIO`` while P and Q are 255 and 32,  of the model, and the requests that meet
+                           ``PERIOD`` lowered from 10 to 2 with 5 ticks        follow the specification
+                           counted, and lowerings during the ramp at
+                           ``TICK_CYCLES`` 5 and 6
+``brake_lock``             pin group locked, then writes with every strobe     every write answers ``pslverr`` and
+                           pattern to the four brake registers                 changes no shadow, and the writes before
+                                                                               the lock land
+``brake_reset``            reset in mid-brake and in mid-ramp, the line held   boot ratio on every core until the brake
+                           low through reset, an APB write to ``BRAKE_CAP``    applies at W + 5 and W + 6 after the
+                           in the first cycle after reset and a read of        first edge with ``rst_n`` high, assert
+                           ``BRAKE_CTRL`` after it                             event and ``STATUS.BRAKE``, the access
+                                                                               completing as specified
+``brake_telemetry``        brakes and ramps with ``RESIDENCY_EN`` set and      residency slot 9 against the model's
+                           cleared, and events left pending to drop            count of cause bit 8, slot 8 as before,
+                                                                               and events 0x07, 0x08 and 0x09 with
+                                                                               index 0, their order and drops
+=========================  ==================================================  ========================================
+
+The table's numbers take too long to simulate in a few places, so the
+tests run these shorter conditions:
+
+* ``TICK_CYCLES`` is 16 unless a case names another, so that commits land
+  within 16 cycles and a ramp of eight steps takes a few thousand cycles.
+* ``brake_latency`` runs the widths of 1 and 1,000 in every case and the
+  width of 65,535 alone and with a commit only. The deassert width is 4.
+  In the commit case the line falls three cycles before the commit's
+  boundary, so the commit lands inside the filter window.
+* ``brake_ramp_steps`` runs ``DWELL`` 1 in the cases of ``STEP`` 0, of
+  ``PERIOD`` 1,023 and of ``TICK_CYCLES`` 1, because every step waits for
+  the dwell. ``PERIOD`` 1,023 runs with a ``DUTY_STEP`` of 8, which takes
+  two steps. At ``TICK_CYCLES`` 1 the DVFS hold and timeout are set to
+  60,000 ticks.
+* ``brake_ramp_reassert`` runs at ``DWELL`` 1 with ``PERIOD`` 8 and a
+  filter width of 1, and places each fall from the model's next boundary.
+* ``brake_sources`` commits the other source's cap two steps into a ramp
+  with ``PERIOD`` 40, so that the cap is placed against a P that stands
+  still while the source applies.
+* ``brake_telemetry`` checks slot 9 of three cores once each ramp has
+  ended, and counts logged and dropped brake events after a train of
+  short pulses without forcing a drop.
+
+``brake_ramp_dwell``, ``brake_release_lowered``, ``brake_ramp_fault``,
+``brake_ramp_spacing``, ``brake_fault_recovery`` and ``brake_clock_stuck``
+are not written yet.
+
+The brake's tests under load run the closed loop of ``pwr_sustained_settle``
+(sustained and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4,
+``TICK_CYCLES`` 425) under 1.6 times the sustained demand, as the hold tests
+do, with ``BRAKE_CAP`` at the ratio of accepted point 0 with a duty of 16,
+``PERIOD`` 1, ``STEP`` 64 and ``DUTY_STEP`` 8. The ramp then takes 4 steps and
+adds about 8 ticks to the event, so the event stays within the 12 ticks that
+the hold tests allow for settling within 50 intervals.
+
+* ``pwr_hold_brake`` brakes for three ticks centred on a tick at which the
+  sustained loop runs, at ``INTERVAL_TICKS`` 1 and 1,000. The budget of the
+  first run whose tick comes after the ramp's end must be within 2% of C of
+  the budget of the last run whose tick came before the assertion. At
+  ``INTERVAL_TICKS`` 1, ``PWR_LONG`` must be within 2% of ``PL_SUSTAINED``
+  at every interval from at most 50 intervals after the ramp's end, and at
+  1,000 at every tick from 64 to 200 ticks after it, for the reason given
+  under Hold during throttle events.
+* ``pwr_brake_load`` enables every loop and the allocator and brakes for 20
+  ticks. Besides the two rules above at ``INTERVAL_TICKS`` 1, ``PWR_SHORT``
+  must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
+  end. The temperature loop runs with a target of 420, above the die's
+  steady temperature, so it tracks without binding.
+
+The ramp's end is the cycle in which the reference model counts it. Both
+tests are in ``dv/tests/brake_load.list``, on both builds, and passed with
+these figures:
+
+===================================================  ==========  ==========  =====
+Figure                                               Small       Large       Bound
+===================================================  ==========  ==========  =====
+``pwr_hold_brake`` at 1, budget change in % of C     0.17        0.18        2
+``pwr_hold_brake`` at 1, intervals to settle         29          29          50
+``pwr_hold_brake`` at 1,000, budget change in % of   0.00        0.05        2
+C
+``pwr_hold_brake`` at 1,000, worst ``PWR_LONG``      0.28        0.61        2
+error in % from 64 to 200 ticks
+``pwr_brake_load``, budget change in % of C          0.34        0.31        2
+``pwr_brake_load``, intervals to settle              44          45          50
+``pwr_brake_load``, worst ``PWR_SHORT`` over         -16.58      -16.57      5
+``PL_BURST`` in %
+===================================================  ==========  ==========  =====
+
+The ramp took its 4 steps in 3 ticks after the release in every run, so the
+brake stayed well within the 12 ticks of the hold tests. At 1.6 times the
+sustained demand the sustained loop holds ``PWR_SHORT`` far below
+``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
+margin and says little about the burst loop.
+
+``chip_random`` and ``chip_random_estimator`` do not drive the brake yet.
+A first stimulus (long brakes, pulses one cycle either side of the widths,
+random commits of the four brake registers, and calm releases that held
+PROCHOT_N, VRHOT_N and the thermal steps off so that ramps could end) took
+every thermal step from seed 6050 of the large build's release list, which
+then failed its own rule that the thermal cause is seen. A version that
+kept a hot spell in each segment made four other large release seeds fail
+the same rule, so the stimulus was taken out until a thermal window of its
+own is placed in each segment. The plan for it stays: ``SUMMARY`` counts of
+brake assertions, ramps, steps, ticks with the gate closed and assertions
+during a ramp, with at least three assertions, two ramps that end and one
+assertion during a ramp in a run of 80,000 cycles, and the brake in the
+bound monitor.
+
+The brake checker (``dv/checkers/kpu_brake_checker.sv``) holds the same
+bounds in every test. It is two checkers, and every property is a clocked
+assertion of one expression, in the form that the proofs take.
+
+* At the ports of ``kpu_top`` it models the shadow and active copies of
+  ``TIMEBASE``, ``PIN_CTRL``, ``DUTY_CTRL`` and the brake registers from the
+  APB transfers, and the timebase that times each commit. After
+  ``pwrbrk_n_i`` has been low for W + 8 cycles with ``EN`` set, every
+  core's ratio must be at or below ``BRAKE_CAP.RATIO`` (``a_ratio_capped``),
+  and from a whole frame later, every window of 32 slots must hold at most
+  ``DUTY`` times ``SLOT_CYCLES`` enabled cycles (``a_duty_capped``). The
+  slots of a lower duty are a subset of those of a higher one, so this
+  holds however the duty moved in the window. For 6 cycles after a commit
+  the looser of the two copies applies. ``prochot_n_oe`` must stay low
+  while ``PROCHOT_OUT_EN`` is clear, and must not move in the 4 cycles
+  after a change of the brake's filtered state, modelled from the pin, when
+  no sensor sample or commit came in the 16 cycles before.
+* At the ports of ``kpu_resolve_brake`` it forms the ramp, the period count
+  and the gate from the specification, the gate from ``plane_caught_up``
+  and the hold-off of P and Q. P and Q may rise only at a period boundary
+  with the gate open and by at most the programmed step, take the lower of
+  themselves and ``BRAKE_CAP`` in every cycle in force, fall out of force
+  only to a lowered field, rest at 255 and 32 while idle, and equal the
+  next values of the cycle before. ``HW_STATE.BRAKE_RAMP`` must follow the
+  ramp one cycle late.
+
+The cap rules of the second checker are proved on ``kpu_resolve_brake``
+alone with two planes, to 40 cycles (the formal notes). The rule that a
+core's ratio is at or below P of two cycles before is not proved and is
+checked at the ports against ``BRAKE_CAP`` only.
+
 Design review findings
 ----------------------
 

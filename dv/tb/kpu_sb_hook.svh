@@ -38,6 +38,7 @@
     sb.model.droop_unit = DROOP_IN_BUILD;
     sb.model.dvfs_unit = DVFS_IN_BUILD;
     sb.model.need_lag = NEED_LAG;
+    sb.model.gate_lag = NEED_LAG - 1;
     if ($value$plusargs("DROOP_UNIT=%d", on)) sb.model.droop_unit = on != 0;
     if ($value$plusargs("DVFS_UNIT=%d", on)) sb.model.dvfs_unit = on != 0;
   end
@@ -56,6 +57,7 @@
     s.irq = irq;
     s.prochot_n_i = prochot_n_i;
     s.prochot_n_oe = prochot_n_oe;
+    s.pwrbrk_n_i = pwrbrk_n_i;
     s.thermtrip_n = thermtrip_n;
     s.vrhot_n_i = '1;
     s.vrhot_n_i[NUM_PLANES-1:0] = vrhot_n_i;
