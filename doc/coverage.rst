@@ -158,31 +158,32 @@ that every left-out entry is in a list, and ``report.txt`` names them.
 Results
 -------
 
-The table is the ``report.txt`` of ``make coverage`` in a two-core run of
-``.ci/run`` on a clean clone of the present tree, with the small build's
-runs (the entries of ``left_out.txt`` left out). Every unit is at 90% or
-more of its lines and of its branches and every cover point row was hit.
+The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
+``.ci/run`` on a clean clone of the present tree, with the power brake,
+with the small build's runs (the entries of ``left_out.txt`` left out).
+Every unit is at 90% or more of its lines and of its branches and every
+cover point row was hit.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     228 / 228        100.0   0         62 / 62          100.0   0
+alloc     227 / 228        99.6    0         61 / 62          98.4    0
 common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
-dvfs      192 / 195        98.5    0         59 / 62          95.2    0
-loop      463 / 470        98.5    30        244 / 248        98.4    2
+dvfs      193 / 196        98.5    0         61 / 64          95.3    0
+loop      465 / 470        98.9    30        245 / 248        98.8    2
 macros    0 / 0            100.0   9         0 / 0            100.0   6
-pin       58 / 58          100.0   0         16 / 16          100.0   0
+pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
-reg       319 / 320        99.7    17        71 / 72          98.6    6
-resolve   134 / 134        100.0   0         56 / 56          100.0   0
+reg       344 / 345        99.7    17        77 / 78          98.7    6
+resolve   211 / 213        99.1    0         96 / 98          98.0    0
 sensor    91 / 92          98.9    8         29 / 30          96.7    0
-telem     247 / 249        99.2    0         62 / 62          100.0   0
-total     1979 / 1994      99.2    64        668 / 678        98.5    14
+telem     250 / 252        99.2    0         62 / 62          100.0   0
+total     2090 / 2106      99.2    64        716 / 728        98.4    14
 ========  ===============  ======  ========  ===============  ======  ========
 
-``make coverage-full`` on the same tree (268 runs, both builds, every entry,
+``make coverage-full`` on the release 1.0 tree, before the brake (268 runs, both builds, every entry,
 2,332 s of wall time and 11,237 CPU s on eight cores shared with other work)
 gave 1982 of 2001 lines (99.1%) and 672 of 680 branches (98.8%), with every
 unit at 95.2% or more and every cover point row hit. The waiver of the
@@ -192,7 +193,7 @@ measured.
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.
 
-The DVFS unit is at 59 of 62 branches (95.2%). ``dvfs_stray_ack`` reaches
+The DVFS unit is at 61 of 64 branches (95.3%). ``dvfs_stray_ack`` reaches
 a raise decided while a stray acknowledge is high and the boot handshake
 retried after its timeout, and ``dvfs_ack_limit_setup`` the setup cycle of a
 raise held back by the acknowledge. The three missed arms are the setup

@@ -39,26 +39,31 @@ CI time
 -------
 
 ``.ci/run`` must take at most 30 minutes on eight cores and at most 90
-minutes on two. We ran it on clean clones of the final tree:
+minutes on two. We ran it on clean clones:
 
-=====================================  ==========  ==========
-Run                                    Wall        CPU
-=====================================  ==========  ==========
-eight cores, nothing else running      21.4 min    8,220 s
-two cores (``taskset -c 0,1``)         59.4 min    6,974 s
-=====================================  ==========  ==========
+=========================================  ==========
+Run                                        Wall
+=========================================  ==========
+eight cores, tree with the power brake     24.6 min
+two cores (``taskset -c 0,1``), release    42.0 min
+1.0 tree
+=========================================  ==========
 
-On eight cores ``make test`` took 681 s (5,200 CPU s, 248 runs),
-``make coverage`` 412 s (2,426 CPU s, the small build's 140 runs) and the
-mutation table, the proofs, the elaboration check and lint about three
-minutes together. The eight-core run was made on the RTL and testbench
-of the final tree except one change, which only adds the unit to three
-MEASURE lines, and the two-core run on the final RTL and testbench. On two
-cores ``make test`` took 2,165 s and ``make
-coverage`` 1,102 s. The two-core run was pinned to CPUs 0 and 1 while
-the release lists ran at the lowest priority on the other six CPUs, so it
-did not run with nothing else on the machine. It shared the caches and
-the memory with that work, which can only have slowed it.
+The total CPU time of these runs was not taken.
+
+On eight cores ``make test`` took 690 s (3,544 CPU s, 300 runs) and
+``make coverage`` 328 s (1,987 CPU s, the small build's runs), and the
+mutation table, the proofs (the brake's bounded proof takes about 5.5
+minutes), the elaboration check and lint took the rest. For its first 8
+minutes the eight-core run shared the machine with a run of three test
+lists on five jobs, which can only have slowed it. That run ended with
+``make mutants`` failing on row M022, whose line the sequencer's tick
+change had moved, and every other target passing. The row now names its
+new line, and ``make mutants`` then passed (26 killed, 4 equivalent), but
+``.ci/run`` was not run again after that one-line change to the table.
+On two cores ``make test`` took 1,369 s and ``make coverage`` 982 s; that
+run was pinned to CPUs 0 and 1 while ``make coverage-full`` and other work
+ran on every CPU.
 
 This is the third attempt at the CI time. The first cut the test lists'
 time from about 40 minutes to under 10 (one compile per build, the large
