@@ -18,6 +18,30 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ("ID", "Unit", "Location", "Old text", "New text", "Test", "Result", "Waiver")
 WAIVERS_ALLOWED = 2
 
+# UNITS
+# A unit is a folder of rtl/ and its list of tests, unless it is named here.
+# The brake's units hold files of other units, where only the lines that
+# name the brake count, and take their tests from the brake's list.
+BRAKE_LINE = re.compile(r"brake|pwrbrk", re.I)
+UNITS = {
+    "brake": ("brake", (("resolve/kpu_resolve_brake.v", None), ("pin/kpu_pin.v", BRAKE_LINE))),
+    "brake_reg": ("brake", (("reg/*.v", BRAKE_LINE), ("kpu_top.v", BRAKE_LINE))),
+    "brake_resolve": ("brake", (("resolve/kpu_resolve.v", BRAKE_LINE),
+                                ("resolve/kpu_resolve_slice.v", BRAKE_LINE))),
+    "brake_telem": ("brake", (("telem/*.v", BRAKE_LINE),)),
+}
+
+
+def unit_lines(unit):
+    """Yield the location and text of every line of the unit."""
+    _, parts = UNITS.get(unit, (unit, ((f"{unit}/*.v", None),)))
+    for pattern, named in parts:
+        for path in sorted((ROOT / "rtl").glob(pattern)):
+            for number, line in enumerate(path.read_text().splitlines(), 1):
+                if named is None or named.search(line):
+                    yield f"{path.relative_to(ROOT)}:{number}", line
+
+
 # CANDIDATE LINES
 SKIP_LINE = re.compile(
     r"^\s*(//|/\*|\*|`|module\b|endmodule\b|input\b|output\b|inout\b|"
@@ -157,21 +181,19 @@ def draw(args):
     lines, draws, rows = read_table()
     taken = {row["Location"] for row in rows}
     control, other = [], []
-    for path in sorted((ROOT / "rtl" / args.unit).glob("*.v")):
-        for number, line in enumerate(path.read_text().splitlines(), 1):
-            location = f"{path.relative_to(ROOT)}:{number}"
-            if line.strip() and not SKIP_LINE.match(line) and location not in taken \
-                    and faults_of(line.strip()):
-                (control if is_control(line.strip()) else other).append(location)
+    for location, line in unit_lines(args.unit):
+        if line.strip() and not SKIP_LINE.match(line) and location not in taken \
+                and faults_of(line.strip()):
+            (control if is_control(line.strip()) else other).append(location)
 
     control_count = math.ceil(args.count / 2)
     picked = shuf(control, control_count)
     picked += shuf(other, args.count - len(picked))
     picked += shuf([loc for loc in control if loc not in picked], args.count - len(picked))
     if not picked:
-        sys.exit(f"error: no candidate lines left in rtl/{args.unit}")
+        sys.exit(f"error: no candidate lines left in unit {args.unit}")
 
-    test_list = ROOT / "dv" / "tests" / f"{args.unit}.list"
+    test_list = ROOT / "dv" / "tests" / f"{UNITS.get(args.unit, (args.unit,))[0]}.list"
     first = test_list.exists() and re.search(r"^\s*([^#\s]+)", test_list.read_text(), re.M)
     test = args.test or (first.group(1) if first else "")
     next_id = 1 + max((int(row["ID"][1:]) for row in rows), default=0)
@@ -336,7 +358,9 @@ def prove(row, builds):
     if not match:
         return False
     top = match.group(1)
-    files = [str(p.relative_to(ROOT / "rtl")) for folder in (row["Unit"], "common", "macros")
+    # The brake's units do not name a folder, so the row's file gives it.
+    home = Path(row["Location"].rsplit(":", 1)[0]).parent.relative_to("rtl")
+    files = [str(p.relative_to(ROOT / "rtl")) for folder in (home, "common", "macros")
              for p in sorted((ROOT / "rtl" / folder).glob("*.v"))]
     header = re.search(rf"^module {top}\s*#\((.*?)\)\s*\(",
                        "".join((ROOT / "rtl" / f).read_text() for f in files), re.S | re.M)
