@@ -24,8 +24,6 @@ test plan are not done yet:
   and a plane in regulator fault during the ramp are not measured;
 * the brake in ``chip_random`` and ``chip_random_estimator`` and in their
   bound monitor (test plan, Power brake);
-* mutation rows drawn over the brake's lines (the table's 30 rows were
-  drawn before the brake, and those in moved lines follow them);
 * ``make release`` (its lists and ``make coverage-full``) on the RTL with
   the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
   the README).
