@@ -188,6 +188,7 @@ module tb_top;
 `include "test_power.svh"
 `include "test_hold.svh"
 `include "test_hold_cases.svh"
+`include "test_hold_more.svh"
 `include "test_brake_load.svh"
 `include "test_telem.svh"
 

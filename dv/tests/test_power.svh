@@ -2492,6 +2492,8 @@
       "pwr_hold_partial": pwr_hold_partial();
       "pwr_hold_phase": pwr_hold_phase();
       "pwr_hold_step": pwr_hold_step();
+      "pwr_hold_dropped": pwr_hold_dropped();
+      "pwr_hold_settling": pwr_hold_settling();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
       "alloc_rounding": alloc_rounding();
