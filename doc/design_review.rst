@@ -484,7 +484,8 @@ listed as failing in the known issues list is named there as well.
        event.
      - d and Lr are updated at every tick of the power estimate, with the
        LONG_SHIFT that formed the window's averages.
-     - ``pwr_hold_phase`` (LONG_SHIFT commit); ticks the loops drop: none
+     - ``pwr_hold_phase`` (LONG_SHIFT commit), ``pwr_hold_dropped``
+       (TICK_CYCLES 40, sustained loop alone)
    * - DR-47
      - medium
      - Third version. A chip-wide event makes U 0, so a sustained loop that
@@ -493,8 +494,9 @@ listed as failing in the known issues list is named there as well.
        the next 1 ms at INTERVAL_TICKS 1,000.
      - The sustained loop's e1 keeps the error that the event did not cause
        in full during the event, and only the dip part is scaled by U/N.
-     - ``pwr_hold_prochot`` at INTERVAL_TICKS 1,000, with the loop settled.
-       A pulse while the loop still settles is not run.
+     - ``pwr_hold_prochot`` at INTERVAL_TICKS 1,000, with the loop settled,
+       and ``pwr_hold_settling`` at INTERVAL_TICKS 1, with the pulse 10
+       intervals after a fall of the demand
    * - DR-48
      - low
      - The reviews found the rule open to several readings for a cycle-exact
@@ -621,8 +623,8 @@ listed as failing in the known issues list is named there as well.
        during a run, and which d the run used was open.
      - A run uses the d of its own tick, after that tick's update. The
        design reads d in cycle 11 of the run, before any dropped tick.
-     - none directed. No test runs the residual at ticks that the loops
-       drop (known issues, DR-46)
+     - none directed. ``pwr_hold_dropped`` runs the residual at one dropped
+       tick a run (TICK_CYCLES 40), and no test at 16 (known issues)
    * - DR-61
      - medium
      - Commits that clear and set a loop's ``LOOP_EN`` bit between two runs

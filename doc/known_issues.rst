@@ -111,10 +111,14 @@ Weaknesses
   in the register map, ``reg_random`` (small, seed 19) in Verilator reached
   runs at ``TICK_CYCLES`` 1 in which the design took a later short average
   and later limits than the checker.
-* The hold's residual is updated at every tick of the power estimate, but
-  no test runs it at a ``TICK_CYCLES`` at which the loops drop ticks
-  (design review DR-46), and no test places a pulse while the sustained loop
-  is still settling (DR-47).
+* ``pwr_hold_dropped`` runs the hold's residual at ``TICK_CYCLES`` 40,
+  where the loops drop every second tick, with the sustained loop alone and
+  ``LOOP_MARGIN`` above C (design review DR-46). No test runs the burst
+  loop, tracking by the usable sum or a tick of 16 to 20 cycles (two
+  dropped ticks a run, DR-60) with an event. In the small build, a residual
+  that moved only at taken ticks gave the same budgets, so only the large
+  build tells it from the rule there. ``pwr_hold_settling`` places a pulse
+  while the sustained loop settles (DR-47) at ``INTERVAL_TICKS`` 1 only.
 * Two moves of the sequencer's fault state have no cycle that a port shows:
   a timeout in the release wait and the end of a fault after
   ``STATUS.VR_TIMEOUT`` is cleared. The reference model follows both

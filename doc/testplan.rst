@@ -484,6 +484,15 @@ Test                   Stimulus                                              Rul
                        from 6 to 4                                           release; settling printed
 ``pwr_hold_step``      PROCHOT_N for 20 ticks from idle, demand step to 1.6  burst bound, settling
                        times 5 ticks after the assertion
+``pwr_hold_settling``  demand step from 1.6 to 1.0 times, then PROCHOT_N     no budget more than 2% of C
+                       for 3 ticks, asserted in the window 10 intervals      below the last before the
+                       after the step                                        assertion up to the first run
+                                                                             after the release, burst bound,
+                                                                             settling from the step within
+                                                                             50 intervals after the release
+``pwr_hold_dropped``   ``TICK_CYCLES`` 40 with the sustained loop alone      continuity between the taken
+                       (see below), PROCHOT_N for 3 ticks centred on a       ticks around the event, settling
+                       taken tick                                            within 50 ticks of the release
 =====================  ====================================================  =================================
 
 The droop and the chatter are placed in the middle of the windows, because
@@ -499,6 +508,78 @@ loop leaves it to the average. A 64-tick average does not settle within 50
 intervals after any disturbance, and the specification's settling figure
 holds for ``LONG_SHIFT`` 4, so the shift case keeps budget continuity and
 the comparison with the model as its rules and prints its settling.
+
+``pwr_hold_settling`` places the pulse while the sustained loop still
+answers a fall of the demand, so its error asks for more at the assertion.
+The budget then rises through the event at the pre-event error, and the rule
+bounds only a fall, which is what a loop that lost its error during the
+event would show. The test requires ``PWR_LONG`` to be more than 2% below
+the limit at the last run before the assertion and U to reach 0. The
+release comes 13 intervals after the step, so settling counted from the
+step is bounded at 63 intervals, and the figure is also printed against
+the 50 intervals of a step with no event.
+
+``pwr_hold_dropped`` runs at ``TICK_CYCLES`` 40. The loops drop a tick that
+comes 40 or fewer cycles after the last tick they took, so they take every
+second tick, 80 cycles apart, and the residual moves alone at the ticks in
+between. The closed loop keeps the sustained gains, the shifts and the
+weights of the hold tests, with these changes:
+
+* An allocator run takes 89 (small) or 187 (large) cycles, longer than the
+  80 cycles between taken ticks, so runs chain and the caps of a tick land
+  132 to 220 (small) or 230 to 416 (large) cycles after it, 3 to 10 ticks.
+  With the window power of the hold tests, the sustained loop's
+  proportional term alone would be unstable behind that lag. The limit and
+  the leakage table are therefore scaled by 40/425 with the power weights
+  unchanged, so the loop holds the same budget and its gain per run falls
+  by the same factor.
+* Only the sustained loop is enabled. The headroom limit is specified only
+  for ``TICK_CYCLES`` above L (Burst limit).
+* Chained runs put cap switches at every phase of the window, and a tick
+  within 6 cycles of a switch of the usable sum cannot be compared with the
+  model while tracking by it applies. ``LOOP_MARGIN`` is 65,535, above C, so
+  tracking never applies with one loop enabled.
+* Every sensor reads 300 with the stale check off, so no temperature moves
+  next to a tick.
+
+The event spans one taken tick and the two dropped ticks around it, and
+the test requires the residual to move at a dropped tick after the
+assertion. The continuity rule compares the budgets of the last taken tick
+before the assertion and the first after the release. ``PWR_LONG`` is read
+at every tick, and the settling is counted in ticks of the estimate, at
+which the average and the residual decay. ``CHIP_BUDGET`` is read after
+every tick and compared with the latest taken tick that has reported, and
+the scoreboard runs throughout.
+
+A first run of ``pwr_hold_dropped`` kept the burst loop enabled. The budget
+swung between F and C in the large build, and in the small build the burst
+loop bound first and the sustained loop, tracked to C by the margin, never
+took over, so ``PWR_LONG`` settled on ``PL_BURST``. Neither settled before
+the event, while every readback matched the model. That is the condition
+above, not the hold, so the loop now runs alone.
+
+Both tests pass on both builds:
+
+==============================================  ============  ==============  =======
+Figure                                          Small         Large           Bound
+==============================================  ============  ==============  =======
+``pwr_hold_dropped``, budget change, % of C     0.07          0.20            2
+``pwr_hold_dropped``, ticks to settle           28            26              50
+``pwr_hold_dropped``, ``PWR_LONG`` at release   14.1% low     15.9% low
+``pwr_hold_settling``, budget fall, % of C      0.00          0.00            2
+``pwr_hold_settling``, budget before, after     1,773, 1,789  14,010, 14,138
+``pwr_hold_settling``, intervals from the step  30            30              63
+``pwr_hold_settling``, burst overshoot, %       -15.9         -15.7           5
+==============================================  ============  ==============  =======
+
+At the assertion of ``pwr_hold_settling``, ``PWR_LONG`` was 7.9% (small)
+and 8.3% (large) below the limit. At ``TICK_CYCLES`` 40 the residual moved
+at 60 (small) and 62 (large) dropped ticks after the assertion. With the
+power model changed for one run to move the residual only at taken ticks,
+the large build's ``CHIP_BUDGET`` differed from it from the second taken
+tick after the release (8,784 against 8,726). The small build's budgets did
+not differ, so that build does not tell the two apart, and only the test's
+own check on the model's residual failed there.
 
 Each test prints every figure on a ``MEASURE`` line, and the runs that the
 event spans with the lowest applied sum during it. A test fails when an
