@@ -117,6 +117,13 @@ Weaknesses
   that moved only at taken ticks gave the same budgets, so only the large
   build tells it from the rule there. ``pwr_hold_settling`` places a pulse
   while the sustained loop settles (DR-47) at ``INTERVAL_TICKS`` 1 only.
+* At ``TICK_CYCLES`` 40 an allocator run is longer than the 80 cycles
+  between the ticks that the loops take, so the caps of a tick land 3 to 10
+  ticks after it. With the hold tests' gains and window power, a first run
+  of ``pwr_hold_dropped`` saw the large build's budget swing between F and
+  C with the burst loop enabled, while every readback matched the model.
+  No settling figure is stated for ticks that short, and the test runs the
+  sustained loop alone with its limits scaled by 40/425.
 * Two moves of the sequencer's fault state have no cycle that a port shows:
   a timeout in the release wait and the end of a fault after
   ``STATUS.VR_TIMEOUT`` is cleared. The reference model follows both
