@@ -985,8 +985,28 @@ the hold tests allow for settling within 50 intervals.
   must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
   end. The temperature loop runs with a target of 420, above the die's
   steady temperature, so it tracks without binding.
+* ``pwr_brake_burst`` runs the burst limit's conditions in place of the
+  closed loop above: only the burst loop, KP 240 and KI 16, ``SHORT_SHIFT``
+  4, ``LONG_SHIFT`` 7, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, a leakage table
+  of 0, and ``PL_BURST`` set so that the unconstrained power is 1.5 times
+  it. As for the step at the limit, the loop settles for 16a (256) ticks
+  after a step from idle, and ``PWR_SHORT`` must then be within 2% of
+  ``PL_BURST``. The brake then holds for 20 ticks from 100 cycles after a
+  tick, with the ``BRAKE_CAP`` and ramp above. ``PWR_SHORT`` must stay at
+  most 5% over ``PL_BURST`` from the first tick after the release at the
+  pin until 32a (512) ticks after the ramp's end, and its highest value
+  there must come within 2% of ``PL_BURST``, so that the test fails if the
+  limit never binds. The loop alone can settle up to about 1% under the
+  limit with ``LOOP_MARGIN`` 0.
 
-The ramp's end is the cycle in which the reference model counts it. Both
+Every core is held until the ramp has raised its caps, so the ramp's end
+acts as the step of the burst conditions, whose overshoot is taken until
+32a ticks after it. The brake leaves the short average at about (15/16)^20,
+28%, of the limit, so the release is a step from below the limit, and the
+interface specification predicts 1.7% (large) and 1.0% (small) for it, as
+for the step from idle to 1.5 times ``PL_BURST``.
+
+The ramp's end is the cycle in which the reference model counts it. The
 tests are in ``dv/tests/brake_load.list``, on both builds, and passed with
 these figures:
 
