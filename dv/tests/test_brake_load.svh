@@ -253,12 +253,89 @@
     pwr_watch_report(1'b1);
   endtask
 
+  // PWR_BRAKE_BURST
+  // The burst limit's conditions with the loop settled at the limit, then a
+  // brake of 20 ticks.
+  localparam int BRAKE_BURST_SHIFT = 4;
+  localparam real BRAKE_BURST_STEP = 1.5;  // unconstrained power over PL_BURST
+  localparam real BRAKE_BURST_REACH = 2.0; // % under PL_BURST that PWR_SHORT must reach
+
+  task automatic pwr_brake_burst();
+    string what;
+    int a, last_before, from, first_after, runs, sustained_runs, applied_low, steps;
+    longint limit;
+    longint unsigned on_at, asserted_at, released_at, ramp_end_at;
+    bit centre_run;
+    real settled, worst;
+
+    a = 1 << BRAKE_BURST_SHIFT;
+    limit = longint'(real'(burst_unconstrained(1.0, 0)) / BRAKE_BURST_STEP + 0.5);
+    tb_check(limit >= BURST_LIMIT_LOW && limit <= BURST_LIMIT_HIGH,
+             $sformatf("PL_BURST %0d is outside the stated range", limit));
+    what = "20-tick brake at the burst limit";
+    sb_start();
+    reg_write(REG_BRAKE_CAP, BRAKE_LOAD_CAP);
+    reg_write(REG_BRAKE_RAMP, BRAKE_LOAD_RAMP);
+    burst_setup(BRAKE_BURST_SHIFT, limit, 0);
+
+    // Idle, then settle at the limit
+    burst_demand(0.0);
+    pwr_watch(4 * a);
+    pwr_after_tick(0);
+    burst_demand(1.0);
+    pwr_watch(16 * a);
+    settled = 100.0 * (real'(pwr_log[$].short_avg) - real'(limit)) / real'(limit);
+    tb_info($sformatf("settled: PWR_SHORT %0d against PL_BURST %0d (%0.2f %%), budget %0d, C %0d",
+                      pwr_log[$].short_avg, limit, settled, pwr_log[$].budget, pwr_model.ceiling_budget()));
+    tb_check(settled <= BRAKE_BURST_REACH && settled >= -BRAKE_BURST_REACH,
+             $sformatf("PWR_SHORT is %0.2f %% off PL_BURST before the brake", settled));
+
+    // Brake and ramp
+    pwr_after_tick(0);
+    on_at = pwr_model.last_tick_cycle + PWR_TICK + BRAKE_LOAD_PHASE;
+    fork
+      pwr_watch(4 + BRAKE_LOAD_TICKS + BRAKE_LOAD_RAMP_TICKS + 32 * a);
+      brake_load_event(on_at, on_at + longint'(BRAKE_LOAD_TICKS) * PWR_TICK, 0, asserted_at, released_at,
+                       ramp_end_at, runs, sustained_runs, applied_low, centre_run, steps);
+    join
+    pwr_closed_loop_stop();
+
+    last_before = throttle_before(asserted_at);
+    if (last_before < 0) begin
+      tb_fail("no reading before the brake");
+      return;
+    end
+    brake_load_evidence(what, last_before, runs, applied_low, steps);
+
+    // Overshoot from the release
+    from = throttle_after(released_at);
+    first_after = throttle_after(ramp_end_at);
+    if (from < 0 || first_after < 0 || pwr_log.size() < first_after + 32 * a) begin
+      tb_fail($sformatf("%s: fewer than %0d readings after the ramp's end", what, 32 * a));
+      return;
+    end
+    tb_info($sformatf("%s: PWR_SHORT %0d at the first tick after the release, %0d after the ramp's end, budget %0d and %0d",
+                      what, pwr_log[from].short_avg, pwr_log[first_after].short_avg, pwr_log[from].budget,
+                      pwr_log[first_after].budget));
+    worst = burst_overshoot(from, first_after + 32 * a - from, limit);
+    pwr_measure_pct($sformatf("%s, SHORT_SHIFT %0d, worst PWR_SHORT over PL_BURST to %0d ticks after the ramp",
+                              what, BRAKE_BURST_SHIFT, 32 * a), worst, BURST_BOUND);
+    tb_check(worst >= -BRAKE_BURST_REACH,
+             $sformatf("%s: PWR_SHORT peaked %0.2f %% under PL_BURST, so the burst limit never bound", what,
+                       -worst));
+    tb_info($sformatf("%s: PWR_SHORT %0d and budget %0d at the window's end", what,
+                      pwr_log[first_after + 32 * a - 1].short_avg, pwr_log[first_after + 32 * a - 1].budget));
+    pwr_watch_report(1'b1);
+    sb_finish("pwr_brake_burst");
+  endtask
+
   // DISPATCH
   task automatic dispatch_brake_load(input string name, output bit found);
     found = 1'b1;
     case (name)
       "pwr_hold_brake": pwr_hold_brake();
       "pwr_brake_load": pwr_brake_load();
+      "pwr_brake_burst": pwr_brake_burst();
       default: found = 1'b0;
     endcase
   endtask
