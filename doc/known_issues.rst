@@ -87,9 +87,11 @@ Weaknesses
   the brake's filtered state only when no sensor sample and no commit came
   in the 16 cycles before, so it sees nothing when a brake lands next to a
   sample. The pin proof covers the general case.
-* ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
-  ramp, because the sustained loop binds at 1.6 times the sustained demand,
-  so its burst rule says little about the burst loop after a brake.
+* Only ``pwr_brake_burst`` checks the burst bound after a brake while the
+  burst loop binds, and it runs that loop alone at ``SHORT_SHIFT`` 4, with
+  a workload of 1.5 times ``PL_BURST`` and one brake of 20 ticks. With every
+  loop enabled, ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below
+  ``PL_BURST`` after the ramp, because the sustained loop binds there.
 * While an event holds part of the chip, the residual of the long average
   also takes in a fall that a workload step causes, so the sustained loop
   answers such a step with the unheld share of its integral gain until the

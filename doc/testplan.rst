@@ -1023,13 +1023,23 @@ error in % from 64 to 200 ticks
 ``pwr_brake_load``, intervals to settle              44          45          50
 ``pwr_brake_load``, worst ``PWR_SHORT`` over         -16.58      -16.57      5
 ``PL_BURST`` in %
+``pwr_brake_burst``, worst ``PWR_SHORT`` over        -0.50       -0.06       5
+``PL_BURST`` in %
 ===================================================  ==========  ==========  =====
 
-The ramp took its 4 steps in 3 ticks after the release in every run, so the
-brake stayed well within the 12 ticks of the hold tests. At 1.6 times the
-sustained demand the sustained loop holds ``PWR_SHORT`` far below
-``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
-margin and says little about the burst loop.
+The ramp took its 4 steps in 3 ticks after the release in every run of the
+first two tests, so the brake stayed well within the 12 ticks of the hold
+tests. At 1.6 times the sustained demand the sustained loop holds
+``PWR_SHORT`` far below ``PL_BURST``, so the burst rule of
+``pwr_brake_load`` is met with a wide margin and says little about the
+burst loop.
+
+In ``pwr_brake_burst`` the ramp ended 2,877 cycles (under 7 ticks) after
+the release on both builds. The short average was at 30% of ``PL_BURST``
+at the first tick after the release and at 43% at the ramp's end, where
+the budget had reached C. It then rose to the limit without passing it, so
+the worst figure is also the closest approach, within the 2% that the test
+requires.
 
 ``chip_random`` and ``chip_random_estimator`` do not drive the brake yet.
 A first stimulus (long brakes, pulses one cycle either side of the widths,
