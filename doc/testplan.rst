@@ -1066,8 +1066,28 @@ the hold tests allow for settling within 50 intervals.
   must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
   end. The temperature loop runs with a target of 420, above the die's
   steady temperature, so it tracks without binding.
+* ``pwr_brake_burst`` runs the burst limit's conditions in place of the
+  closed loop above: only the burst loop, KP 240 and KI 16, ``SHORT_SHIFT``
+  4, ``LONG_SHIFT`` 7, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, a leakage table
+  of 0, and ``PL_BURST`` set so that the unconstrained power is 1.5 times
+  it. As for the step at the limit, the loop settles for 16a (256) ticks
+  after a step from idle, and ``PWR_SHORT`` must then be within 2% of
+  ``PL_BURST``. The brake then holds for 20 ticks from 100 cycles after a
+  tick, with the ``BRAKE_CAP`` and ramp above. ``PWR_SHORT`` must stay at
+  most 5% over ``PL_BURST`` from the first tick after the release at the
+  pin until 32a (512) ticks after the ramp's end, and its highest value
+  there must come within 2% of ``PL_BURST``, so that the test fails if the
+  limit never binds. The loop alone can settle up to about 1% under the
+  limit with ``LOOP_MARGIN`` 0.
 
-The ramp's end is the cycle in which the reference model counts it. Both
+Every core is held until the ramp has raised its caps, so the ramp's end
+acts as the step of the burst conditions, whose overshoot is taken until
+32a ticks after it. The brake leaves the short average at about (15/16)^20,
+28%, of the limit, so the release is a step from below the limit, and the
+interface specification predicts 1.7% (large) and 1.0% (small) for it, as
+for the step from idle to 1.5 times ``PL_BURST``.
+
+The ramp's end is the cycle in which the reference model counts it. The
 tests are in ``dv/tests/brake_load.list``, on both builds, and passed with
 these figures:
 
@@ -1084,13 +1104,23 @@ error in % from 64 to 200 ticks
 ``pwr_brake_load``, intervals to settle              44          45          50
 ``pwr_brake_load``, worst ``PWR_SHORT`` over         -16.58      -16.57      5
 ``PL_BURST`` in %
+``pwr_brake_burst``, worst ``PWR_SHORT`` over        -0.50       -0.06       5
+``PL_BURST`` in %
 ===================================================  ==========  ==========  =====
 
-The ramp took its 4 steps in 3 ticks after the release in every run, so the
-brake stayed well within the 12 ticks of the hold tests. At 1.6 times the
-sustained demand the sustained loop holds ``PWR_SHORT`` far below
-``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
-margin and says little about the burst loop.
+The ramp took its 4 steps in 3 ticks after the release in every run of the
+first two tests, so the brake stayed well within the 12 ticks of the hold
+tests. At 1.6 times the sustained demand the sustained loop holds
+``PWR_SHORT`` far below ``PL_BURST``, so the burst rule of
+``pwr_brake_load`` is met with a wide margin and says little about the
+burst loop.
+
+In ``pwr_brake_burst`` the ramp ended 2,877 cycles (under 7 ticks) after
+the release on both builds. The short average was at 30% of ``PL_BURST``
+at the first tick after the release and at 43% at the ramp's end, where
+the budget had reached C. It then rose to the limit without passing it, so
+the worst figure is also the closest approach, within the 2% that the test
+requires.
 
 ``chip_random`` and ``chip_random_estimator`` do not drive the brake yet.
 A first stimulus (long brakes, pulses one cycle either side of the widths,
