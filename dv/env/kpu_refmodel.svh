@@ -262,6 +262,7 @@ class kpu_refmodel;
 
   // STATUS BITS KEPT BY THE MODEL
   bit sts_vr_timeout, sts_vf_reject;
+  bit sts_vr_timeout_due;  // a wait limit's set, taken in the next cycle
 
   // DVFS SEQUENCER, PER PLANE
   int pl_state[];
@@ -725,6 +726,7 @@ class kpu_refmodel;
     pcap_unsure_from = 1;
     pcap_unsure_to = 0;
     sts_vr_timeout = 1'b0;
+    sts_vr_timeout_due = 1'b0;
     sts_vf_reject = 1'b0;
     reset_brake();
 
@@ -834,6 +836,10 @@ class kpu_refmodel;
     if (apb_write_done(s) && {s.paddr[15:2], 2'b00} == REG_STATUS && s.pstrb[2]) begin
       if (s.pwdata[16]) sts_brake = 1'b0;
     end
+    // A wait limit in cycle n shows in STATUS from n + 2, so its set meets a
+    // clear written in n + 1, not one in n.
+    if (sts_vr_timeout_due) sts_vr_timeout = 1'b1;
+    sts_vr_timeout_due = 1'b0;
 
     power_cap_step(s);
     if (dvfs_unit) rail_check(s);
@@ -1708,7 +1714,7 @@ class kpu_refmodel;
     setup_held[z] = 1'b0;
     due_steps[z] = 0;
     fault_change(z, 1'b1, now + 1, now + 1);
-    sts_vr_timeout = 1'b1;
+    sts_vr_timeout_due = 1'b1;
     timeouts[z]++;
     low_wait_timeouts[z]++;
     low_wait_limit[z] = now;
