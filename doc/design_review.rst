@@ -663,7 +663,8 @@ listed as failing in the known issues list is named there as well.
        state.
      - The set wins (Requests that meet), so no plane leaves its fault
        state at that clear.
-     - none directed. No test times out a plane in the cycle of a clear
+     - ``dvfs_ack_limit_clear`` (clear in the cycle of the set, one
+       cycle before and one after)
    * - BR-01
      - high
      - Large build at reset values, so the PROCHOT and brake caps are both

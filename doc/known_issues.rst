@@ -97,9 +97,6 @@ Weaknesses
   ``pwr_hold_partial`` settled in 48 to 95 intervals against its bound of
   100 (50 times N/U), and four of its six steps took more than the 50
   intervals that the requirements give for steps with no event.
-* No test times out a plane in the cycle in which software clears
-  ``STATUS.VR_TIMEOUT`` (design review DR-65), where the set wins and no
-  plane leaves its fault state.
 * The loop checker does not judge the headroom limit and the burst error
   of a run that starts within 51 cycles of two ticks closer than 16, which
   are outside the power estimate's range and change the short average

@@ -135,6 +135,7 @@ acknowledge low in the cycle of its wait limit         ``dvfs_ack_limit_boot``
 need falling and rising under a high acknowledge       ``dvfs_ack_limit_chatter``
 setup cycle held back by the acknowledge               ``dvfs_ack_limit_setup``
 wait limit and clamp abandon in one cycle              ``dvfs_ack_limit_abandon``
+wait limit and a clear of ``VR_TIMEOUT`` in one cycle  ``dvfs_ack_limit_clear``
 wait limit at ``DVFS_TIMEOUT`` 0 and 65,535            ``dvfs_ack_limit_zero``, ``dvfs_ack_limit_top``
 boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
@@ -545,9 +546,13 @@ Test                        Stimulus                                            
 ``dvfs_ack_limit_abandon``  a clamp abandoned at the tick of its 19th and of      abandon wins at 19 (cores up at
                             its 20th waiting tick                                 the abandon + 4), timeout wins
                                                                                   at 20
+``dvfs_ack_limit_clear``    plane 0 faulted, then plane 1's clamp limit in        in c + 1 the bit stays set and
+                            cycle c with the clear of ``STATUS.VR_TIMEOUT``       both planes stay faulted, in c
+                            written in c + 1 (the cycle of the set, which reads   plane 0 leaves and plane 1
+                            from c + 2), in c and in c + 2                        faults, in c + 2 both leave
 ==========================  ====================================================  ================================
 
-The last three tests place every need change with software caps committed
+The last four tests place every need change with software caps committed
 at ticks (``TICK_CYCLES`` 32). A lower cap moves the need VID 6 or 7 cycles
 after its commit tick, and a higher one after 4 + (``DWELL`` - 1) + 1 or 2 +
 1 cycles, so each change lands between two ticks and the test knows which

@@ -1782,6 +1782,7 @@
       "dvfs_ack_limit_chatter": dvfs_ack_limit_chatter();
       "dvfs_ack_limit_setup": dvfs_ack_limit_setup();
       "dvfs_ack_limit_abandon": dvfs_ack_limit_abandon();
+      "dvfs_ack_limit_clear": dvfs_ack_limit_clear();
       default: found = 1'b0;
     endcase
   endtask
@@ -2941,4 +2942,240 @@
       end
     end
     sb_finish("dvfs_ack_limit_abandon");
+  endtask
+
+  // DVFS_ACK_LIMIT_CLEAR
+  // Plane 0 faults at a clamp's wait limit, and plane 1's clamp runs out
+  // while STATUS.VR_TIMEOUT is still set. A limit in cycle c sets the bit
+  // at the edge that ends c + 1, so the clear's access phase is placed in
+  // c + 1, where the set wins, and in c and c + 2. An APB read is taken as
+  // the register of its access cycle or of the cycle before, and irq gives
+  // STATUS of every cycle with one cycle's lag.
+  localparam int DV_CLEAR_LAG = 4;  // ticks from plane 0's lowering commit to plane 1's
+  localparam int DV_CLEAR_BEFORE = 3;  // reads ahead of the clear
+  localparam int DV_CLEAR_AFTER = 12;
+
+  typedef struct {
+    bit [15:0] addr;
+    longint unsigned at;
+    bit [31:0] data;
+  } dv_read_record;
+
+  // Expected values around the clear written in cycle `clear` and plane
+  // 1's limit in cycle `limit`. A plane that leaves does so in clear + 1 or
+  // clear + 2, so clear + 1 takes either value.
+  function automatic bit dv_clear_status(input longint unsigned n, input longint unsigned clear,
+                                         input longint unsigned limit);
+    return n <= clear || (limit + 1 >= clear && n >= limit + 2);
+  endfunction
+
+  function automatic bit dv_clear_fault_ok(input int z, input bit seen, input longint unsigned n,
+                                           input longint unsigned clear, input longint unsigned limit);
+    bit faulted, leaves;
+    faulted = (z == 0) || n >= limit + 1;
+    leaves = (clear != limit + 1) && (z == 0 || clear >= limit + 2);
+    if (!leaves || n <= clear) return seen == faulted;
+    return n == clear + 1 || !seen;
+  endfunction
+
+  // Back-to-back reads of PLANE_STATE 1 and 0 and STATUS around the clear,
+  // which is the transfer whose access phase is in cycle `clear`.
+  task automatic dv_clear_stream(input longint unsigned clear, output longint unsigned written,
+                                 ref dv_read_record reads[$]);
+    bit [15:0] order[3];
+    order = '{reg_plane_state(1), reg_plane_state(0), REG_STATUS};
+    reads.delete();
+    do @(negedge clk); while (cycle + 1 + 2 * DV_CLEAR_BEFORE < clear);
+    for (int i = 0; i < DV_CLEAR_BEFORE + 1 + DV_CLEAR_AFTER; i++) begin
+      dv_read_record record;
+      if (i == DV_CLEAR_BEFORE) begin
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+        written = apb_drv.last_access_edge;
+        continue;
+      end
+      record.addr = order[i % 3];
+      reg_read(record.addr, record.data);
+      record.at = apb_drv.last_access_edge;
+      reads.push_back(record);
+    end
+  endtask
+
+  task automatic dvfs_ack_limit_clear();
+    int offsets[3] = '{0, -1, 1};
+    int top_vid, low_vid, low_ratio;
+
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+
+    foreach (offsets[trial]) begin
+      longint unsigned at, first_limit, limit, clear, written, irq_rise, req_seen, stop;
+      int limits_before, planes[$];
+      bit done, armed, value;
+      bit [31:0] word;
+      dv_read_record reads[$];
+      bit irq_seen[longint unsigned];
+      bit model_status[longint unsigned];
+      bit [1:0][1:0] model_fault[longint unsigned];  // by plane, main and latest timing
+      longint unsigned req_cycle, vid_cycle;
+      string why;
+      why = (offsets[trial] == 0) ? "clear in the cycle of the set" :
+            (offsets[trial] < 0) ? "clear one cycle before the set" : "clear one cycle after the set";
+
+      // both clamps under a high acknowledge
+      u_vr.set_ack_stuck(0, 1);
+      u_vr.set_ack_stuck(1, 1);
+      wait_cycles(8);
+      dv_log_mark();
+      limits_before = dv_wait_limits();
+      at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+      dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+      dv_plane_caps_at(DV_LOW_RATIO, at, why);
+      dv_sw_caps(DV_CPP, DV_CPP, DV_LOW_RATIO);
+      dv_plane_caps_at(DV_LOW_RATIO, at + DV_CLEAR_LAG * DV_TICK, why);
+      reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+
+      // plane 0 faults first
+      first_limit = at + longint'(DV_HOLD + DV_TIMEOUT) * DV_TICK;
+      done = 1'b0;
+      armed = 1'b1;
+      fork
+        dv_limit_watch(0, 2, first_limit + 8 * DV_TICK, first_limit + 8 * DV_TICK, done, armed, irq_rise,
+                       req_seen);
+        dv_await_limit(limits_before, first_limit + 4 * DV_TICK, done);
+      join
+      tb_check(dv_wait_limits() == limits_before + 1 && sb.model.low_wait_limit[0] == first_limit,
+               $sformatf("%s: plane 0 limit in cycle %0d of the model, expected %0d", why,
+                         sb.model.low_wait_limit[0], first_limit));
+      tb_check(dv_irq_after_limit(irq_rise, first_limit) && req_seen == 0,
+               $sformatf("%s: irq rose in cycle %0d after plane 0's limit in %0d, request at %0d", why, irq_rise,
+                         first_limit, req_seen));
+      dv_check_limit_fault(0, 1, low_vid, low_ratio, why);
+      u_vr.set_ack_stuck(0, 0);
+
+      // clear placed from plane 1's count in the model
+      tb_check(sb.model.low_wait_on[1] && sb.model.pl_state[1] == DV_CLAMP,
+               $sformatf("%s: plane 1 not counting in its clamp", why));
+      limit = dv_tick_from(sb.model.low_wait_start[1], DV_TICK) + longint'(DV_TIMEOUT - 1) * DV_TICK;
+      tb_check(limit == first_limit + DV_CLEAR_LAG * DV_TICK,
+               $sformatf("%s: plane 1 count from cycle %0d gives limit %0d, commits give %0d", why,
+                         sb.model.low_wait_start[1], limit, first_limit + DV_CLEAR_LAG * DV_TICK));
+      clear = limit + 1 + longint'(offsets[trial]);
+      stop = clear + 2 * DV_CLEAR_AFTER + 8;
+      req_cycle = 0;
+      vid_cycle = 0;
+      fork
+        dv_clear_stream(clear, written, reads);
+        while (cycle < stop) begin
+          @(negedge clk);
+          irq_seen[cycle] = irq;
+          model_status[sb.model.now] = sb.model.sts_vr_timeout;
+          for (int z = 0; z < 2; z++) begin
+            model_fault[sb.model.now][z][0] = sb.model.fault_hist[z][0];
+            model_fault[sb.model.now][z][1] = sb.model.fault_hist_alt[z][0];
+          end
+          if (m_vr_req !== '0 && req_cycle == 0) req_cycle = cycle;
+          if (vid_cycle == 0)
+            for (int z = 0; z < NUM_PLANES; z++) if (m_vr_vid[z*8+:8] != top_vid) vid_cycle = cycle;
+        end
+      join
+      u_vr.set_ack_stuck(1, 0);
+      wait_cycles(8);
+
+      // limit, clear and pins
+      tb_check(dv_wait_limits() == limits_before + 2 && sb.model.low_wait_limit[1] == limit,
+               $sformatf("%s: plane 1 limit in cycle %0d of the model, placed for %0d", why,
+                         sb.model.low_wait_limit[1], limit));
+      tb_check(written == clear, $sformatf("%s: clear in cycle %0d, placed for %0d", why, written, clear));
+      tb_check(req_cycle == 0 && vid_cycle == 0,
+               $sformatf("%s: request in cycle %0d, m_vr_vid moved in %0d", why, req_cycle, vid_cycle));
+
+      // irq and the model's STATUS by cycle
+      for (longint unsigned n = limit - 4; n < stop - 4; n++) begin
+        bit expected;
+        expected = dv_clear_status(n - 1, clear, limit);
+        tb_check(irq_seen.exists(n) && irq_seen[n] === expected,
+                 $sformatf("%s: irq %0b in cycle %0d (limit + %0d), expected %0b", why, irq_seen[n], n, n - limit,
+                           expected));
+        tb_check(model_status.exists(n - 1) && model_status[n - 1] == dv_clear_status(n, clear, limit),
+                 $sformatf("%s: model STATUS.VR_TIMEOUT %0b in cycle %0d (limit + %0d)", why, model_status[n - 1],
+                           n, n - limit));
+        for (int z = 0; z < 2; z++)
+          tb_check(model_fault.exists(n) && dv_clear_fault_ok(z, model_fault[n][z][0], n, clear, limit) &&
+                   dv_clear_fault_ok(z, model_fault[n][z][1], n, clear, limit),
+                   $sformatf("%s: model fault state %0b/%0b of plane %0d in cycle %0d (limit + %0d)", why,
+                             model_fault[n][z][0], model_fault[n][z][1], z, n, n - limit));
+      end
+
+      // reads against the spec and the model
+      foreach (reads[i]) begin
+        longint unsigned r;
+        r = reads[i].at;
+        if (reads[i].addr == REG_STATUS) begin
+          value = reads[i].data[STS_VR_TIMEOUT];
+          tb_check(value == dv_clear_status(r, clear, limit) || value == dv_clear_status(r - 1, clear, limit),
+                   $sformatf("%s: STATUS.VR_TIMEOUT read %0b in cycle %0d (limit + %0d)", why, value, r,
+                             r - limit));
+        end else begin
+          int z;
+          z = (reads[i].addr == reg_plane_state(0)) ? 0 : 1;
+          value = reads[i].data[28];
+          tb_check(value == (reads[i].data[27:24] == DV_FAULT),
+                   $sformatf("%s: plane %0d PLANE_STATE 0x%08h in cycle %0d", why, z, reads[i].data, r));
+          tb_check(dv_clear_fault_ok(z, value, r, clear, limit) || dv_clear_fault_ok(z, value, r - 1, clear, limit),
+                   $sformatf("%s: plane %0d PLANE_STATE 0x%08h in cycle %0d (limit + %0d, clear + %0d)", why, z,
+                             reads[i].data, r, r - limit, r - clear));
+          tb_check(value == model_fault[r][z][0] || value == model_fault[r][z][1] ||
+                   value == model_fault[r - 1][z][0] || value == model_fault[r - 1][z][1],
+                   $sformatf("%s: plane %0d fault flag %0b in cycle %0d, model %0b/%0b", why, z, value, r,
+                             model_fault[r][z][0], model_fault[r][z][1]));
+        end
+      end
+      dv_log_timeouts(planes);
+      tb_check(planes.size() == 1 && planes[0] == 1,
+               $sformatf("%s: %0d timeout events after plane 0's, first for plane %0d", why, planes.size(),
+                         (planes.size() > 0) ? planes[0] : -1));
+
+      // planes after the window
+      for (int z = 0; z < 2; z++) begin
+        bit faulted;
+        faulted = dv_clear_fault_ok(z, 1'b1, stop, clear, limit);
+        dv_read_plane(z, word);
+        tb_check(word[28] == faulted && word[27:24] == (faulted ? DV_FAULT : DV_IDLE) && word[7:0] == low_vid &&
+                 word[15:8] == low_vid && word[23:16] == low_ratio,
+                 $sformatf("%s: plane %0d PLANE_STATE 0x%08h after the clear, expected %0s at VID 0x%02h", why, z,
+                           word, faulted ? "fault" : "idle", low_vid));
+        dv_check_plane(z, $sformatf("%s: after the clear", why));
+      end
+      dv_status(STS_VR_TIMEOUT, 1'b0, value);
+      tb_check(value == dv_clear_status(stop, clear, limit), $sformatf("%s: VR_TIMEOUT %0b after the clear", why,
+                                                                        value));
+      tb_check(irq === value, $sformatf("%s: irq %0b with VR_TIMEOUT %0b", why, irq, value));
+      $display("MEASURE %s: plane 0 limit in cycle %0d, plane 1 limit in %0d, clear at limit + %0d, VR_TIMEOUT %0b, %0s after it",
+               why, first_limit, limit, clear - limit, value,
+               (offsets[trial] == 0) ? "planes 0 and 1 faulted" :
+               (offsets[trial] < 0) ? "plane 1 faulted and plane 0 idle" : "planes 0 and 1 idle");
+
+      // a second clear ends every fault
+      reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+      wait_cycles(4);
+      tb_check(irq === 1'b0, $sformatf("%s: irq still high after the second clear", why));
+      reg_write(REG_IRQ_EN, 32'h1);
+      for (int z = 0; z < 2; z++) begin
+        dv_wait_state(z, DV_IDLE, 200, $sformatf("%s: second clear", why));
+        dv_check_plane(z, $sformatf("%s: second clear", why));
+      end
+      dv_status(STS_VR_TIMEOUT, 1'b0, value);
+      tb_check(!value, $sformatf("%s: VR_TIMEOUT set after the second clear", why));
+
+      // back to the top point
+      dv_sw_caps(0, 2 * DV_CPP, 255);
+      dv_commit();
+      dv_wait_ratio(0, 2 * DV_CPP, 255, 4000, $sformatf("%s: raise", why));
+      dv_wait_idle(4000, $sformatf("%s: raise", why));
+      for (int z = 0; z < 2; z++) dv_check_plane(z, $sformatf("%s: raise", why));
+    end
+    sb_finish("dvfs_ack_limit_clear");
   endtask
