@@ -1,0 +1,201 @@
+  // BRAKE RELEASE WITH LOWERED PLANES AND REGULATOR FAULTS
+
+  localparam int FLT_CPP = NUM_CORES / NUM_PLANES;
+  localparam int FLT_TICK = 16;
+  localparam int FLT_TOP = 16 + 15 * 15;  // ratio of point 15
+  localparam int FLT_FLOOR = 16;          // ratio of point 0
+  localparam int FLT_STEP = 2;
+  localparam int FLT_HYST = 1;
+  localparam int FLT_SPAN = 15;           // ratio span of one V-F point
+  localparam int FLT_SLEW = 12;           // regulator cycles per VID step
+  localparam int FLT_TIMEOUT = 200;       // DVFS_TIMEOUT in ticks
+  localparam int FLT_BRAKE_TICKS = 400;
+  localparam int FLT_RAMP_LIMIT = 400_000;
+
+  // RISE MONITOR
+  // Largest one-cycle rise per plane of the ratio at the port, of the ratio
+  // the clock generator runs at once settled, and of the model's ratio.
+  bit flt_watching = 1'b0;
+  int flt_prev_port[NUM_CORES];
+  int flt_prev_clock[NUM_CORES];
+  int flt_prev_model[NUM_CORES];
+  int flt_rise_port[NUM_PLANES];
+  int flt_rise_clock[NUM_PLANES];
+  int flt_rise_model[NUM_PLANES];
+  longint unsigned flt_rise_at[NUM_PLANES];
+  int flt_req_rises[NUM_PLANES];
+  logic [NUM_PLANES-1:0] flt_req_prev = '0;
+
+  // The monitor is forked from the test, so the tests of the other groups
+  // keep the process seeds they had.
+  bit flt_monitor_on = 1'b0;
+
+  task automatic flt_monitor();
+    forever begin
+      @(negedge clk);
+      if (!flt_watching) continue;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int z, port, clock, model;
+        z = c / FLT_CPP;
+        port = int'(m_clk_ratio[c*8+:8]);
+        clock = u_clkgen.ratio_of(c);
+        model = sb.model.ratio_out[c];
+        if (port - flt_prev_port[c] > flt_rise_port[z]) begin
+          flt_rise_port[z] = port - flt_prev_port[c];
+          flt_rise_at[z] = cycle;
+        end
+        if (clock - flt_prev_clock[c] > flt_rise_clock[z]) flt_rise_clock[z] = clock - flt_prev_clock[c];
+        if (model - flt_prev_model[c] > flt_rise_model[z]) flt_rise_model[z] = model - flt_prev_model[c];
+        flt_prev_port[c] = port;
+        flt_prev_clock[c] = clock;
+        flt_prev_model[c] = model;
+      end
+      for (int z = 0; z < NUM_PLANES; z++)
+        if (m_vr_req[z] === 1'b1 && flt_req_prev[z] !== 1'b1) flt_req_rises[z]++;
+      flt_req_prev = m_vr_req;
+    end
+  endtask
+
+  task automatic flt_watch();
+    if (!flt_monitor_on) begin
+      flt_monitor_on = 1'b1;
+      fork
+        flt_monitor();
+      join_none
+    end
+    @(negedge clk);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      flt_prev_port[c] = int'(m_clk_ratio[c*8+:8]);
+      flt_prev_clock[c] = u_clkgen.ratio_of(c);
+      flt_prev_model[c] = sb.model.ratio_out[c];
+    end
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      flt_rise_port[z] = 0;
+      flt_rise_clock[z] = 0;
+      flt_rise_model[z] = 0;
+      flt_rise_at[z] = 0;
+      flt_req_rises[z] = 0;
+    end
+    flt_req_prev = m_vr_req;
+    flt_watching = 1'b1;
+  endtask
+
+  // The model runs two cycles behind the ports, so it is followed a little
+  // longer before the window closes.
+  task automatic flt_unwatch();
+    wait_cycles(4);
+    flt_watching = 1'b0;
+  endtask
+
+  // Largest rise over the planes whose bit is set in the mask, of the port
+  // (0), the clock generator (1) or the model (2).
+  function automatic int flt_largest(input int kind, input bit [NUM_PLANES-1:0] planes);
+    int largest;
+    largest = 0;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      if (!planes[z]) continue;
+      case (kind)
+        0: largest = brk_max(largest, flt_rise_port[z]);
+        1: largest = brk_max(largest, flt_rise_clock[z]);
+        default: largest = brk_max(largest, flt_rise_model[z]);
+      endcase
+    end
+    return largest;
+  endfunction
+
+  // SETUP
+  task automatic flt_begin();
+    brk_begin(FLT_TICK, 425);
+    u_vr.set_slew(FLT_SLEW);
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, FLT_STEP, 4));
+    reg_write(REG_DVFS_HOLD, 32'd1);
+    reg_write(REG_DVFS_TIMEOUT, 32'(FLT_TIMEOUT));
+    brk_commit();
+  endtask
+
+  // Holds the brake for FLT_BRAKE_TICKS, long enough for the hold, the
+  // clamp, a full lowering at the slew and a timeout of the request.
+  task automatic flt_brake(input string why);
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, why);
+    wait_cycles(FLT_BRAKE_TICKS * FLT_TICK);
+  endtask
+
+  // Every plane at point 0 and idle, in the design and in the model.
+  task automatic flt_check_lowered(input string why);
+    bit [31:0] word;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      reg_read(reg_plane_state(z), word);
+      tb_check(word[7:0] == 8'h40 && word[23:16] == 8'(FLT_FLOOR) && word[27:24] == 4'(DV_IDLE),
+               $sformatf("%s: plane %0d PLANE_STATE 0x%08h, lowered to point 0 expected", why, z, word));
+      dv_check_plane(z, why);
+    end
+  endtask
+
+  task automatic flt_check_faulted(input int z, input string why);
+    bit [31:0] word;
+    reg_read(reg_plane_state(z), word);
+    tb_check(word[27:24] == 4'(DV_FAULT) && word[28],
+             $sformatf("%s: plane %0d PLANE_STATE 0x%08h, fault state expected", why, z, word));
+    dv_check_plane(z, why);
+  endtask
+
+  task automatic flt_wait_ramp_end(input string why);
+    int waited;
+    waited = 0;
+    while (sb.model.brake_busy && waited <= FLT_RAMP_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    tb_check(!sb.model.brake_busy, $sformatf("%s: ramp still running after %0d cycles, %s", why,
+                                             FLT_RAMP_LIMIT, brk_state_text()));
+    wait_cycles(64);
+  endtask
+
+  function automatic bit flt_plane_at(input int z, input int ratio);
+    for (int c = z * FLT_CPP; c < (z + 1) * FLT_CPP; c++)
+      if (m_clk_ratio[c*8+:8] !== 8'(ratio)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit flt_all_out_of_fault();
+    for (int z = 0; z < NUM_PLANES; z++) if (sb.model.pl_state[z] == DV_FAULT) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic flt_clear_timeout();
+    bit [31:0] data;
+    reg_read(REG_STATUS, data);
+    tb_check(data[STS_VR_TIMEOUT], "no STATUS.VR_TIMEOUT set to clear");
+    reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+    reg_read(REG_STATUS, data);
+    tb_check(!data[STS_VR_TIMEOUT], "STATUS.VR_TIMEOUT still set after its clear");
+  endtask
+
+  // BRAKE_RELEASE_LOWERED
+  task automatic brake_release_lowered();
+    int largest, clock_largest, model_largest;
+    flt_begin();
+
+    flt_brake("long brake");
+    flt_check_lowered("end of the brake");
+
+    flt_watch();
+    u_pwrbrk.hold_high();
+    brk_wait_idle(FLT_TOP, FLT_RAMP_LIMIT, "ramp from point 0");
+    flt_unwatch();
+
+    largest = flt_largest(0, '1);
+    clock_largest = flt_largest(1, '1);
+    model_largest = flt_largest(2, '1);
+    tb_info($sformatf("largest rise: port %0d, clock generator %0d, model %0d, %0d ramp steps",
+                      largest, clock_largest, model_largest, sb.model.ramp_steps));
+    tb_measure("brake release from point 0, largest ratio rise", largest, FLT_STEP + FLT_HYST - 1,
+               "ratio units");
+    tb_measure("brake release from point 0, largest applied clock rise", clock_largest,
+               FLT_STEP + FLT_HYST - 1, "ratio units");
+    tb_check(largest == model_largest,
+             $sformatf("largest rise %0d, model %0d", largest, model_largest));
+    tb_check(largest < brk_max(FLT_STEP, FLT_SPAN), "largest rise not below one point's span");
+    sb_finish("brake_release_lowered");
+  endtask
