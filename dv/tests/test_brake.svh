@@ -1286,6 +1286,7 @@
       "brake_dvfs": brake_dvfs();
       "brake_telemetry": brake_telemetry();
       "brake_release_lowered": brake_release_lowered();
+      "brake_ramp_fault": brake_ramp_fault();
       default: found = 1'b0;
     endcase
   endtask

@@ -199,3 +199,100 @@
     tb_check(largest < brk_max(FLT_STEP, FLT_SPAN), "largest rise not below one point's span");
     sb_finish("brake_release_lowered");
   endtask
+
+  // BRAKE_RAMP_FAULT
+  task automatic flt_raise_timeout_case();
+    int rise_after;
+    flt_brake("brake before the raise timeout");
+    flt_check_lowered("brake before the raise timeout");
+
+    // PLANE 0 NEVER ACKNOWLEDGES THE RAISE
+    u_vr.set_ack_stuck(0, 2);
+    flt_watch();
+    u_pwrbrk.hold_high();
+    flt_wait_ramp_end("ramp with plane 0 faulted");
+    flt_unwatch();
+    flt_check_faulted(0, "end of the ramp, plane 0");
+    tb_check(flt_plane_at(0, FLT_FLOOR), "plane 0's cores not at the fault's ceiling at the ramp's end");
+    for (int z = 1; z < NUM_PLANES; z++)
+      tb_check(flt_plane_at(z, FLT_TOP), $sformatf("plane %0d's cores not at the top after the ramp", z));
+    tb_measure("brake ramp with plane 0 faulted, largest ratio rise", flt_largest(0, '1),
+               FLT_STEP + FLT_HYST - 1, "ratio units");
+
+    // CLEAR AFTER THE RAMP
+    u_vr.set_ack_stuck(0, 0);
+    wait_cycles(20);
+    flt_watch();
+    flt_clear_timeout();
+    brk_wait_idle(FLT_TOP, 20_000, "plane 0 after the clear");
+    flt_unwatch();
+    rise_after = flt_largest(0, NUM_PLANES'(1));
+    tb_check(rise_after == flt_largest(2, NUM_PLANES'(1)),
+             $sformatf("plane 0's rise after the clear %0d, model %0d", rise_after,
+                       flt_largest(2, NUM_PLANES'(1))));
+    tb_check(flt_req_rises[0] == 1,
+             $sformatf("plane 0 took %0d handshakes after the clear, one expected", flt_req_rises[0]));
+    tb_measure("brake ramp fault, plane 0's rise at the clear", rise_after, FLT_TOP - FLT_FLOOR,
+               "ratio units");
+  endtask
+
+  task automatic flt_stuck_high_case();
+    longint unsigned req_fall, model_fault, seen_fault;
+    bit [31:0] word;
+    int steps_at_fault;
+    flt_brake("brake before the stuck acknowledge");
+    flt_check_lowered("brake before the stuck acknowledge");
+
+    // PLANE 1 HOLDS ITS ACKNOWLEDGE AFTER A RAISE
+    flt_watch();
+    u_pwrbrk.hold_high();
+    @(posedge m_vr_req[1]);
+    @(negedge m_vr_req[1]);
+    u_vr.set_ack_stuck(1, 1);
+    req_fall = cycle;
+    tb_info($sformatf("plane 1's raise completed at cycle %0d, %s", req_fall, brk_state_text()));
+    do begin
+      reg_read(reg_plane_state(1), word);
+    end while (word[27:24] != 4'(DV_FAULT) && cycle < req_fall + 2 * FLT_TIMEOUT * FLT_TICK);
+    seen_fault = cycle;
+    while (sb.model.pl_state[1] != DV_FAULT && cycle < seen_fault + 20) @(negedge clk);
+    model_fault = sb.model.now;
+    steps_at_fault = sb.model.ramp_steps;
+    tb_info($sformatf("plane 1 faulted in cycle %0d (model) and read so at %0d, %0d cycles after its request fell",
+                      model_fault, seen_fault, model_fault - req_fall));
+    tb_check(word[27:24] == 4'(DV_FAULT), "plane 1 did not fault with its acknowledge held high");
+    tb_check(seen_fault + 8 >= model_fault && seen_fault <= model_fault + 8,
+             $sformatf("plane 1's fault read at cycle %0d, model at %0d", seen_fault, model_fault));
+    tb_measure("brake ramp, plane 1 acknowledge held high to its fault",
+               (model_fault - req_fall + FLT_TICK - 1) / FLT_TICK, FLT_TIMEOUT, "ticks");
+    tb_check(model_fault - req_fall > (FLT_TIMEOUT - 1) * FLT_TICK,
+             $sformatf("plane 1 faulted %0d cycles after its request fell", model_fault - req_fall));
+
+    // THE RAMP GOES ON
+    flt_wait_ramp_end("ramp with plane 1 faulted");
+    flt_unwatch();
+    tb_check(sb.model.ramp_steps > steps_at_fault, "no ramp step after plane 1's fault");
+    flt_check_faulted(1, "end of the ramp, plane 1");
+    for (int z = 0; z < NUM_PLANES; z++)
+      if (z != 1)
+        tb_check(flt_plane_at(z, FLT_TOP), $sformatf("plane %0d's cores not at the top after the ramp", z));
+    tb_measure("brake ramp with plane 1 faulted, other planes' largest ratio rise",
+               flt_largest(0, ~NUM_PLANES'(2)), FLT_STEP + FLT_HYST - 1, "ratio units");
+
+    u_vr.set_ack_stuck(1, 0);
+    wait_cycles(20);
+    flt_watch();
+    flt_clear_timeout();
+    brk_wait_idle(FLT_TOP, 20_000, "plane 1 after the clear");
+    flt_unwatch();
+    tb_check(flt_largest(0, NUM_PLANES'(2)) == flt_largest(2, NUM_PLANES'(2)),
+             $sformatf("plane 1's rise after the clear %0d, model %0d", flt_largest(0, NUM_PLANES'(2)),
+                       flt_largest(2, NUM_PLANES'(2))));
+  endtask
+
+  task automatic brake_ramp_fault();
+    flt_begin();
+    flt_raise_timeout_case();
+    flt_stuck_high_case();
+    sb_finish("brake_ramp_fault");
+  endtask
