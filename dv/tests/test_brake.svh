@@ -1287,6 +1287,7 @@
       "brake_telemetry": brake_telemetry();
       "brake_release_lowered": brake_release_lowered();
       "brake_ramp_fault": brake_ramp_fault();
+      "brake_fault_recovery": brake_fault_recovery();
       default: found = 1'b0;
     endcase
   endtask

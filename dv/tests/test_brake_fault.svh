@@ -296,3 +296,75 @@
     flt_stuck_high_case();
     sb_finish("brake_ramp_fault");
   endtask
+
+  // BRAKE_FAULT_RECOVERY
+  task automatic flt_brake_all_faulted(input string why);
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 2);
+    flt_brake(why);
+    for (int z = 0; z < NUM_PLANES; z++) flt_check_faulted(z, why);
+    u_pwrbrk.hold_high();
+    flt_wait_ramp_end(why);
+    for (int z = 0; z < NUM_PLANES; z++) flt_check_faulted(z, {why, ", end of the ramp"});
+    tb_check(brk_ratios_are(FLT_FLOOR), $sformatf("%s: cores not at the fault's ceiling", why));
+    for (int z = 0; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 0);
+    wait_cycles(20);
+  endtask
+
+  task automatic brake_fault_recovery();
+    int ceiling[NUM_PLANES];
+    int cap;
+    bit [31:0] word;
+    int waited;
+    int largest;
+    flt_begin();
+
+    // RECOVERY ORDER
+    flt_brake_all_faulted("brake with every lowering timed out");
+    flt_watch();
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      reg_read(reg_plane_state(z), word);
+      ceiling[z] = int'(word[23:16]);
+      for (int c = z * FLT_CPP; c < (z + 1) * FLT_CPP; c++) reg_write(reg_sw_cap(c), brk_cap(ceiling[z], 32));
+    end
+    brk_commit();
+    flt_clear_timeout();
+    waited = 0;
+    while (!flt_all_out_of_fault() && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    tb_check(flt_all_out_of_fault(), "a plane stayed in its fault state after the clear");
+    cap = FLT_FLOOR;
+    while (cap < 255) begin
+      cap = brk_min(255, cap + FLT_STEP);
+      for (int z = 0; z < NUM_PLANES; z++)
+        for (int c = z * FLT_CPP; c < (z + 1) * FLT_CPP; c++)
+          reg_write(reg_sw_cap(c), brk_cap(brk_max(cap, ceiling[z]), 32));
+      brk_commit();
+      brk_wait_ratio(brk_min(cap, FLT_TOP), 20_000, $sformatf("SW_CAP raised to %0d", cap));
+    end
+    brk_wait_idle(FLT_TOP, 20_000, "recovery order");
+    flt_unwatch();
+    largest = flt_largest(0, '1);
+    tb_info($sformatf("recovery order: largest rise at cycle %0d, %0d handshakes on plane 0",
+                      flt_rise_at[0], flt_req_rises[0]));
+    tb_measure("brake fault recovery order, largest ratio rise", largest, FLT_STEP + FLT_HYST - 1,
+               "ratio units");
+    tb_measure("brake fault recovery order, largest applied clock rise", flt_largest(1, '1),
+               FLT_STEP + FLT_HYST - 1, "ratio units");
+
+    // CLEAR ALONE
+    flt_brake_all_faulted("second brake with every lowering timed out");
+    flt_watch();
+    flt_clear_timeout();
+    brk_wait_idle(FLT_TOP, 20_000, "clear alone");
+    flt_unwatch();
+    largest = flt_largest(0, '1);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(flt_req_rises[z] == 1,
+               $sformatf("clear alone: plane %0d took %0d handshakes, one expected", z, flt_req_rises[z]));
+    tb_check(largest == flt_largest(2, '1),
+             $sformatf("clear alone: largest rise %0d, model %0d", largest, flt_largest(2, '1)));
+    tb_measure("brake fault clear alone, largest ratio rise", largest, flt_largest(2, '1), "ratio units");
+    sb_finish("brake_fault_recovery");
+  endtask
