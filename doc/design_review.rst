@@ -542,7 +542,7 @@ listed as failing in the known issues list is named there as well.
        so the ramp never stalls. The faulted plane still lands its
        difference when the fault is cleared, which the specification
        states.
-     - ``brake_release_lowered``, ``brake_ramp_fault`` (planned)
+     - ``brake_release_lowered``, ``brake_ramp_fault``
    * - DR-52
      - medium
      - DWELL 4,250, PERIOD 1 and STEP 4. The dwell starts at the first ramp
@@ -698,7 +698,7 @@ listed as failing in the known issues list is named there as well.
        specification, Regulator faults during a brake). A clear without
        this procedure raises each faulted plane in one handshake, as after
        any fault, which the known issues list records.
-     - ``brake_fault_recovery`` (planned)
+     - ``brake_fault_recovery``
    * - BR-03
      - medium
      - Plane 2's m_vr_ack stays high after a completed raise, and the
@@ -709,7 +709,7 @@ listed as failing in the known issues list is named there as well.
      - Fixed in Hold during throttle events, which now gives the limit of
        Waits for a low acknowledge. After DVFS_TIMEOUT ticks the plane
        enters its fault state and counts as caught up.
-     - ``brake_ramp_fault`` (planned)
+     - ``brake_ramp_fault``
    * - BR-04
      - medium
      - Core 5's m_clk_ack never rises after reset, outside the clock

@@ -17,11 +17,8 @@ caps, gated release ramp, cause bit, residency slot, events, the hold's event
 set and the DVFS need, and release 1.1 is not marked. These parts of its
 test plan are not done yet:
 
-* the tests ``brake_ramp_dwell``, ``brake_release_lowered``,
-  ``brake_ramp_fault``, ``brake_ramp_spacing``, ``brake_fault_recovery``
-  and ``brake_clock_stuck``, so the largest step of any core's applied
-  ratio after a long brake with the planes lowered (design review DR-51)
-  and a plane in regulator fault during the ramp are not measured;
+* the tests ``brake_ramp_dwell``, ``brake_ramp_spacing`` and
+  ``brake_clock_stuck``;
 * the brake in ``chip_random`` and ``chip_random_estimator`` and in their
   bound monitor (test plan, Power brake);
 * mutation rows drawn over the brake's lines (the table's 30 rows were
@@ -295,7 +292,10 @@ Weaknesses
   raises each faulted plane in one handshake, as after any fault. The bit
   is shared, so every faulted plane lifts its cores from the fault's
   ceiling to the ramp's end within the spread of the regulators' settle
-  times (design review BR-02).
+  times (design review BR-02). ``brake_fault_recovery`` measured a rise of
+  225 (ratio 16 to 241) in one cycle on both builds, and
+  ``brake_ramp_fault`` the same rise on a single plane that faulted during
+  the ramp (DR-51).
 * A core whose clock acknowledge never rises, outside the clock
   generator's contract, keeps its plane in the boot wait, which has no
   limit while the regulator acknowledge is low. During a brake's ramp the
@@ -309,4 +309,19 @@ Weaknesses
   that ``m_vr_req`` shows. It does not follow the second timing that the
   model keeps for a timeout in the release wait or the end of a fault, so
   a brake test that faults a plane near a tick of the ramp can differ by
-  one tick. No written brake test faults a plane.
+  one tick. ``brake_ramp_fault`` and ``brake_fault_recovery`` fault planes
+  only by a request that is never acknowledged or an acknowledge held high
+  after a raise, whose cycles ``m_vr_req`` shows, and clear
+  ``STATUS.VR_TIMEOUT`` only after the ramp's end, so they do not reach
+  this case.
+* ``brake_fault_recovery`` follows the recovery order with a commit only
+  once every core runs at the previous cap. Firmware that commits raises
+  of ``STEP`` more often than once a ``DWELL`` lets T run several steps
+  ahead of D, and the next dwell then lifts the cores by more than
+  ``STEP``. No test runs that case.
+* ``brake_ramp_fault`` reads plane 1's fault from ``PLANE_STATE`` by
+  polling, so the fault's cycle is checked within 8 cycles of the model's.
+  The cores' ratios are compared with the model in every cycle.
+* The release and fault tests hold the brake for 400 ticks, not 1 ms (test
+  plan, Power brake). Every plane has lowered or faulted well before the
+  release, so a longer brake changes nothing that the model shows.

@@ -959,10 +959,43 @@ tests run these shorter conditions:
 * ``brake_telemetry`` checks slot 9 of three cores once each ramp has
   ended, and counts logged and dropped brake events after a train of
   short pulses without forcing a drop.
+* ``brake_release_lowered``, ``brake_ramp_fault`` and
+  ``brake_fault_recovery`` hold the brake for 400 ticks (6,400 cycles) in
+  place of 1 ms (425,000 cycles). With ``DVFS_HOLD`` 1 the lowering starts
+  at the first tick after the need falls, and at a slew of 12 cycles a VID
+  step the regulator takes 1,440 cycles from point 15 to point 0.
+  ``DVFS_TIMEOUT`` is 200 ticks (3,200 cycles), so a lowering that is never
+  acknowledged has timed out as well before the release. The tests read
+  ``PLANE_STATE`` of every plane at the release and compare it with the
+  model.
+* ``brake_fault_recovery`` raises ``SW_CAP`` by ``STEP`` per commit and
+  commits again once every core runs at the new cap. Its second run is a
+  second brake in the same simulation, after the recovery has brought every
+  core back to the top point.
 
-``brake_ramp_dwell``, ``brake_release_lowered``, ``brake_ramp_fault``,
-``brake_ramp_spacing``, ``brake_fault_recovery`` and ``brake_clock_stuck``
-are not written yet.
+``brake_ramp_dwell``, ``brake_ramp_spacing`` and ``brake_clock_stuck`` are
+not written yet.
+
+The release and fault tests passed ``make test`` with these figures. A rise
+is the largest rise of any core's ``m_clk_ratio`` from one cycle to the
+next. The rise of the ratio that the clock generator reports as applied was
+the same in ``brake_release_lowered`` and in the recovery order.
+
+===========================================================  =====  =====  =====
+Figure                                                       Small  Large  Bound
+===========================================================  =====  =====  =====
+``brake_release_lowered``, rise during the ramp              2      2      2
+``brake_ramp_fault``, rise during the ramp, plane 0 faulted  2      2      2
+``brake_ramp_fault``, plane 0's rise at the clear            225    225    model
+``brake_ramp_fault``, plane 1's held acknowledge, ticks      200    200    200
+``brake_ramp_fault``, other planes' rise, plane 1 faulted    2      2      2
+``brake_fault_recovery``, rise in the recovery order         2      2      2
+``brake_fault_recovery``, rise at the clear alone            225    225    model
+===========================================================  =====  =====  =====
+
+A rise at the clear of a fault goes from the fault's ceiling (point 0,
+ratio 16) to the top point (ratio 241) in one cycle, as the specification
+gives and the model follows. The known issues list records it.
 
 The brake's tests under load run the closed loop of ``pwr_sustained_settle``
 (sustained and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4,
