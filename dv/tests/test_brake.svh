@@ -1285,6 +1285,7 @@
       "brake_droop": brake_droop();
       "brake_dvfs": brake_dvfs();
       "brake_telemetry": brake_telemetry();
+      "brake_ramp_dwell": brake_ramp_dwell();
       default: found = 1'b0;
     endcase
   endtask

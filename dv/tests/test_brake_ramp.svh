@@ -1,0 +1,226 @@
+  // BRAKE RAMP TESTS
+
+  localparam int RMP_DEPTH = 16;
+  localparam int RMP_TICK = 16;
+  localparam int RMP_TOP = 16 + 15 * 15;  // point 15 of the default table
+
+  function automatic int rmp_max(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // RAMP MONITOR
+  // The model runs three cycles behind the ports at the falling edge, so the
+  // port ratios are kept by cycle and every rule is judged in the model's
+  // cycle.
+  logic [NUM_CORES*8-1:0] rmp_ratios[RMP_DEPTH];
+  int rmp_hyst[RMP_DEPTH];
+
+  bit rmp_watching = 1'b0;
+  longint unsigned rmp_seen = 0;
+  int rmp_step;                     // STEP of the ramp under watch
+  int rmp_top;                      // ratio of accepted point 15
+  int rmp_h;                        // largest HYST since the previous step
+  int rmp_p;                        // P before the newest step
+  int rmp_reports;
+  int rmp_steps;
+  int rmp_model_dwell;              // steps with a model dwell count running
+  int rmp_port_dwell;               // steps with a port ratio that still counts
+  int rmp_largest_rise;
+  int rmp_largest_bound;
+  int rmp_rise_core;
+  longint unsigned rmp_rise_at;
+  longint unsigned rmp_spacing;     // 0 leaves the spacing unchecked
+  longint unsigned rmp_last_rise[NUM_CORES];
+  longint unsigned rmp_closest;
+  int rmp_closest_core;
+  longint unsigned rmp_closest_at;
+  int rmp_off_tick;
+  bit rmp_gate_was;
+  longint unsigned rmp_open_at;
+  longint unsigned rmp_open_to_step;
+
+  always @(negedge clk) rmp_ratios[cycle % RMP_DEPTH] = m_clk_ratio;
+
+  function automatic void rmp_report(input string msg);
+    rmp_reports++;
+    if (rmp_reports <= 10) tb_fail(msg);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rmp_watching && sb.model.synced && sb.model.now != rmp_seen) begin
+      kpu_refmodel m;
+      longint unsigned now;
+      int slot, prior;
+      m = sb.model;
+      now = m.now;
+      rmp_seen = now;
+      slot = int'(now % RMP_DEPTH);
+      prior = int'((now - 1) % RMP_DEPTH);
+      rmp_hyst[slot] = m.hyst;
+      rmp_h = rmp_max(rmp_h, m.hyst);
+      if (m.gate_now && !rmp_gate_was) rmp_open_at = now;
+      rmp_gate_was = m.gate_now;
+
+      // RISES OF THE APPLIED RATIO
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int was, is;
+        was = int'(rmp_ratios[prior][c*8+:8]);
+        is = int'(rmp_ratios[slot][c*8+:8]);
+        if (is > was) begin
+          tb_checks++;
+          if (is - was > rmp_largest_rise) begin
+            rmp_largest_rise = is - was;
+            rmp_largest_bound = rmp_step + rmp_h - 1;
+            rmp_rise_core = c;
+            rmp_rise_at = now;
+          end
+          if (is - was > rmp_step + rmp_h - 1)
+            rmp_report($sformatf("cycle %0d: core %0d ratio rose from %0d to %0d, bound STEP %0d + H %0d - 1",
+                                 now, c, was, is, rmp_step, rmp_h));
+          if (rmp_spacing != 0 && rmp_last_rise[c] != 0) begin
+            tb_checks++;
+            if (now - rmp_last_rise[c] < rmp_closest) begin
+              rmp_closest = now - rmp_last_rise[c];
+              rmp_closest_core = c;
+              rmp_closest_at = now;
+            end
+            if (now - rmp_last_rise[c] < rmp_spacing)
+              rmp_report($sformatf("cycle %0d: core %0d rose %0d cycles after its previous rise, at least %0d",
+                                   now, c, now - rmp_last_rise[c], rmp_spacing));
+          end
+          rmp_last_rise[c] = now;
+        end
+      end
+
+      // STEPS
+      // H restarts at the step from the HYST of the cycles whose catch-up
+      // bits opened the gate for it.
+      if (m.brake_happened & 8) begin
+        int h_gate;
+        h_gate = m.hyst;
+        for (int k = 1; k <= 5; k++) h_gate = rmp_max(h_gate, rmp_hyst[int'((now - k) % RMP_DEPTH)]);
+        rmp_steps++;
+        if (m.tick_count != 0) rmp_off_tick++;
+        if (now - rmp_open_at < rmp_open_to_step) rmp_open_to_step = now - rmp_open_at;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          int applied;
+          applied = int'(rmp_ratios[slot][c*8+:8]);
+          if (m.r_count[c] != 0 || m.u_count[c] != 0) begin
+            rmp_model_dwell++;
+            rmp_report($sformatf("cycle %0d: step to P %0d while core %0d counts a dwell (ratio %0d, duty %0d)",
+                                 now, m.present_ratio, c, m.r_count[c], m.u_count[c]));
+          end
+          if (!(applied >= rmp_top || rmp_p <= applied || rmp_p < applied + h_gate)) begin
+            rmp_port_dwell++;
+            rmp_report($sformatf("cycle %0d: step to P %0d with core %0d at ratio %0d below P %0d by HYST %0d or more",
+                                 now, m.present_ratio, c, applied, rmp_p, h_gate));
+          end
+        end
+        tb_checks++;
+        rmp_p = m.present_ratio;
+        rmp_h = h_gate;
+      end
+    end
+  end
+
+  // Starts the monitor with the model caught up with the ports.
+  task automatic rmp_watch(input int step, input int top, input int spacing);
+    brk_model_catch_up();
+    rmp_step = rmp_max(step, 1);
+    rmp_top = top;
+    rmp_spacing = spacing;
+    rmp_h = sb.model.hyst;
+    rmp_p = sb.model.present_ratio;
+    rmp_reports = 0;
+    rmp_steps = 0;
+    rmp_model_dwell = 0;
+    rmp_port_dwell = 0;
+    rmp_largest_rise = 0;
+    rmp_largest_bound = 0;
+    rmp_rise_core = -1;
+    rmp_rise_at = 0;
+    foreach (rmp_last_rise[c]) rmp_last_rise[c] = 0;
+    rmp_closest = '1;
+    rmp_closest_core = -1;
+    rmp_closest_at = 0;
+    rmp_off_tick = 0;
+    rmp_gate_was = sb.model.gate_now;
+    rmp_open_at = sb.model.now;
+    rmp_open_to_step = '1;
+    for (int k = 0; k < RMP_DEPTH; k++) rmp_hyst[k] = sb.model.hyst;
+    rmp_seen = sb.model.now;
+    rmp_watching = 1'b1;
+  endtask
+
+  task automatic rmp_unwatch(input string label);
+    brk_model_catch_up();
+    rmp_watching = 1'b0;
+    if (rmp_reports > 10)
+      tb_fail($sformatf("%s: %0d further ramp reports not listed", label, rmp_reports - 10));
+  endtask
+
+  // BRAKE_RAMP_DWELL
+  task automatic rmp_brake(input int ticks, input string label);
+    u_pwrbrk.hold_low();
+    wait_cycles(ticks * RMP_TICK);
+    tb_check(brk_ratios_are(8), $sformatf("%s: cores not at the brake's ratio 8", label));
+    brk_check_hw_state(1'b1, 1'b0, {label, " in force"});
+  endtask
+
+  task automatic rmp_dwell_report(input string label, input int expect_steps);
+    tb_check(rmp_steps == expect_steps,
+             $sformatf("%s: %0d steps, %0d expected", label, rmp_steps, expect_steps));
+    tb_check(rmp_model_dwell == 0 && rmp_port_dwell == 0,
+             $sformatf("%s: %0d steps over a model dwell count, %0d over a port ratio still counting",
+                       label, rmp_model_dwell, rmp_port_dwell));
+    tb_check(rmp_largest_rise > 0, $sformatf("%s: no core rose during the ramp", label));
+    tb_info($sformatf("%s: largest rise %0d on core %0d in cycle %0d", label, rmp_largest_rise,
+                      rmp_rise_core, rmp_rise_at));
+    tb_measure($sformatf("brake_ramp_dwell %s largest rise of an applied ratio", label),
+               rmp_largest_rise, rmp_largest_bound, "ratio units");
+  endtask
+
+  task automatic brake_ramp_dwell();
+    int waited;
+    brk_begin();
+    // The planes stay at point 15, so every rise comes from D alone.
+    reg_write(REG_DVFS_HOLD, 32'd60000);
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd4250});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 4, 4));
+    brk_commit();
+
+    // STEP 4 BEHIND A LONG DWELL
+    rmp_brake(100, "STEP 4");
+    rmp_watch(4, RMP_TOP, 0);
+    u_pwrbrk.hold_high();
+    brk_wait_idle(RMP_TOP, 500_000, "STEP 4");
+    rmp_unwatch("STEP 4");
+    rmp_dwell_report("STEP 4", brk_steps_needed(8, 16, 4, 4));
+
+    // HYST 100 UNTIL P REACHES 104, THEN HYST 1
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd100, 16'd4250});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 8, 4));
+    brk_commit();
+    rmp_brake(100, "HYST 100");
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd4250});
+    rmp_watch(8, RMP_TOP, 0);
+    u_pwrbrk.hold_high();
+    waited = 0;
+    while (sb.model.present_ratio < 96 && waited < 100_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    // The commit lands at the next tick, which steps P from 96 to 104.
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio == 104 && sb.model.hyst == 1,
+             $sformatf("HYST 100: P %0d and HYST %0d after the commit, 104 and 1 expected",
+                       sb.model.present_ratio, sb.model.hyst));
+    brk_wait_idle(RMP_TOP, 300_000, "HYST 100");
+    rmp_unwatch("HYST 100");
+    rmp_dwell_report("HYST 100", brk_steps_needed(8, 16, 8, 4));
+    tb_check(rmp_largest_rise == 104 - 8,
+             $sformatf("HYST 100: largest rise %0d, the cores should go from 8 to 104",
+                       rmp_largest_rise));
+    sb_finish("brake_ramp_dwell");
+  endtask
