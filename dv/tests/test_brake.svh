@@ -1286,6 +1286,7 @@
       "brake_dvfs": brake_dvfs();
       "brake_telemetry": brake_telemetry();
       "brake_ramp_dwell": brake_ramp_dwell();
+      "brake_ramp_spacing": brake_ramp_spacing();
       default: found = 1'b0;
     endcase
   endtask

@@ -224,3 +224,73 @@
                        rmp_largest_rise));
     sb_finish("brake_ramp_dwell");
   endtask
+
+  // BRAKE_RAMP_SPACING
+  localparam int RMP_WIDE_TOP = 8 + 16 * 15;  // point 15 of the spacing table
+  localparam int RMP_SPACING_TICK = 425;
+  localparam int RMP_SPACING_PERIOD = 10;
+  localparam int RMP_SLEW = 512;  // 8 VID steps settle in about 4,100 cycles
+
+  task automatic rmp_spacing_case(input int dwell);
+    int waited;
+    bit lowered;
+    int closed_before;
+    string label;
+    label = $sformatf("DWELL %0d", dwell);
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(dwell)});
+    brk_commit();
+
+    // BRAKE UNTIL EVERY PLANE IS AT POINT 0
+    u_vr.set_slew(2);
+    u_pwrbrk.hold_low();
+    waited = 0;
+    lowered = 1'b0;
+    while (!lowered && waited < 40 * RMP_SPACING_TICK) begin
+      @(negedge clk);
+      waited++;
+      lowered = m_vr_req === '0;
+      for (int z = 0; z < NUM_PLANES; z++) if (u_vr.vid_of(z) != 'h40) lowered = 1'b0;
+    end
+    tb_check(lowered, $sformatf("%s: planes not lowered to point 0 during the brake", label));
+    wait_cycles(2 * RMP_SPACING_TICK);
+    tb_check(brk_ratios_are(8), $sformatf("%s: cores not at the brake's ratio 8", label));
+
+    // RELEASE WITH A SLOW REGULATOR
+    u_vr.set_slew(RMP_SLEW);
+    rmp_watch(8, RMP_WIDE_TOP, (RMP_SPACING_PERIOD - 1) * RMP_SPACING_TICK);
+    closed_before = sb.model.gate_closed_ticks;
+    u_pwrbrk.hold_high();
+    brk_wait_idle(RMP_WIDE_TOP, 900_000, label);
+    rmp_unwatch(label);
+    u_vr.set_slew(2);
+
+    tb_check(rmp_steps == brk_steps_needed(8, 16, 8, 4),
+             $sformatf("%s: %0d steps, %0d expected", label, rmp_steps, brk_steps_needed(8, 16, 8, 4)));
+    tb_check(rmp_off_tick == 0, $sformatf("%s: %0d steps away from a tick", label, rmp_off_tick));
+    tb_check(rmp_open_to_step >= (RMP_SPACING_PERIOD - 1) * RMP_SPACING_TICK,
+             $sformatf("%s: a step %0d cycles after the gate opened, at least %0d", label,
+                       rmp_open_to_step, (RMP_SPACING_PERIOD - 1) * RMP_SPACING_TICK));
+    tb_check(sb.model.gate_closed_ticks > closed_before,
+             $sformatf("%s: the gate never closed at a tick", label));
+    tb_check(rmp_closest_core >= 0, $sformatf("%s: no core rose twice", label));
+    tb_info($sformatf("%s: %0d ticks with the gate closed, closest rises on core %0d ending in cycle %0d, fewest %0d cycles from the gate opening to a step",
+                      label, sb.model.gate_closed_ticks - closed_before, rmp_closest_core,
+                      rmp_closest_at, rmp_open_to_step));
+    tb_checks++;
+    $display("MEASURE brake_ramp_spacing %s closest rises of one core = %0d cycles (at least %0d)",
+             label, rmp_closest, rmp_spacing);
+  endtask
+
+  task automatic brake_ramp_spacing();
+    brk_begin();
+    reg_write(REG_TIMEBASE, {16'd1, 16'(RMP_SPACING_TICK)});
+    for (int i = 0; i < 16; i++) reg_write(reg_vf_point(i), {16'd0, 8'(8 + 16 * i), 8'(8'h40 + 8 * i)});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(RMP_SPACING_PERIOD, 8, 4));
+    reg_write(REG_DVFS_HOLD, 32'd1);
+    reg_write(REG_DVFS_TIMEOUT, 32'd100);
+    brk_commit();
+    brk_wait_idle(RMP_WIDE_TOP, 40_000, "new table");
+    rmp_spacing_case(1);
+    rmp_spacing_case(425);
+    sb_finish("brake_ramp_spacing");
+  endtask
