@@ -16,6 +16,7 @@ module kpu_clkgen_model #(
   int running[NUM_CORES];
   int since_change[NUM_CORES];
   bit acked[NUM_CORES];
+  bit ack_held_low[NUM_CORES];  // outside the generator's contract
   longint unsigned enabled_count[NUM_CORES];
   longint unsigned skip_count[NUM_CORES];
 
@@ -26,6 +27,7 @@ module kpu_clkgen_model #(
       running[c] = 0;
       since_change[c] = 0;
       acked[c] = 1'b0;
+      ack_held_low[c] = 1'b0;
       enabled_count[c] = 0;
       skip_count[c] = 0;
     end
@@ -41,6 +43,10 @@ module kpu_clkgen_model #(
     for (int c = 0; c < NUM_CORES; c++) begin
       if (m_clk_ratio[c*8+:8] !== presented[c]) begin
         presented[c] = m_clk_ratio[c*8+:8];
+        since_change[c] = 1;
+        acked[c] = 1'b0;
+        m_clk_ack[c] <= 1'b0;
+      end else if (ack_held_low[c]) begin
         since_change[c] = 1;
         acked[c] = 1'b0;
         m_clk_ack[c] <= 1'b0;
@@ -60,6 +66,12 @@ module kpu_clkgen_model #(
   // CONTROLS
   task automatic set_settle(input int cycles);
     settle_cycles = cycles;
+  endtask
+
+  // A held core never acknowledges. Clearing the hold acknowledges the
+  // present ratio as after a change.
+  task automatic hold_ack_low(input int core, input bit held);
+    ack_held_low[core] = held;
   endtask
 
   function automatic int ratio_of(input int core);

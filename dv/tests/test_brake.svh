@@ -1287,6 +1287,7 @@
       "brake_telemetry": brake_telemetry();
       "brake_ramp_dwell": brake_ramp_dwell();
       "brake_ramp_spacing": brake_ramp_spacing();
+      "brake_clock_stuck": brake_clock_stuck();
       default: found = 1'b0;
     endcase
   endtask

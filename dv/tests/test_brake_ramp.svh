@@ -294,3 +294,69 @@
     rmp_spacing_case(425);
     sb_finish("brake_ramp_spacing");
   endtask
+
+  // BRAKE_CLOCK_STUCK
+  localparam int RMP_STUCK_CORE = 5;
+
+  // Waits until every core of plane 0 runs at the boot ratio and every other
+  // core at the ratio for 64 cycles in a row.
+  task automatic rmp_wait_split(input int ratio, input int limit, input string why);
+    int quiet, waited;
+    quiet = 0;
+    waited = 0;
+    while (quiet < 64 && waited <= limit) begin
+      bit split;
+      @(negedge clk);
+      waited++;
+      split = 1'b1;
+      for (int c = 0; c < NUM_CORES; c++)
+        if (m_clk_ratio[c*8+:8] !== 8'((c < NUM_CORES / NUM_PLANES) ? 8 : ratio)) split = 1'b0;
+      if (split) quiet++;
+      else quiet = 0;
+    end
+    tb_check(quiet >= 64, $sformatf("%s: plane 0 not at 8 and the rest at %0d after %0d cycles", why,
+                                    ratio, limit));
+  endtask
+
+  task automatic rmp_check_plane_state(input int z, input int state, input string why);
+    bit [31:0] data;
+    reg_read(reg_plane_state(z), data);
+    tb_check(int'(data[27:24]) == state && sb.model.pl_state[z] == state,
+             $sformatf("%s: plane %0d state %0d, model %0d, expected %0d", why, z, data[27:24],
+                       sb.model.pl_state[z], state));
+  endtask
+
+  // Core 5 never acknowledges, so plane 0 never leaves its boot wait and its
+  // ceiling can still rise.
+  task automatic brake_clock_stuck();
+    int expect_ratio;
+    u_clkgen.hold_ack_low(RMP_STUCK_CORE, 1'b1);
+    do_reset(8);
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(RMP_TICK)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd425});
+    brk_vf_table();
+    reg_write(REG_BRAKE_RAMP, brk_ramp(1, 32, 4));
+    brk_commit();
+    rmp_wait_split(RMP_TOP, 20_000, "boot with core 5 unacknowledged");
+    rmp_check_plane_state(0, DV_BOOT_WAIT, "before the brake");
+
+    rmp_brake(20, "brake of 20 ticks");
+    rmp_watch(32, RMP_TOP, 0);
+    u_pwrbrk.hold_high();
+    wait_cycles(200 * RMP_TICK);
+    rmp_unwatch("ramp");
+
+    // ONE STEP, THEN A CLOSED GATE
+    expect_ratio = 8 + 32;
+    tb_check(rmp_steps == 1, $sformatf("ramp took %0d steps, 1 expected", rmp_steps));
+    tb_check(sb.model.brake_ramp && sb.model.present_ratio == expect_ratio &&
+             sb.model.present_duty == 16 + 4,
+             $sformatf("model %s, P %0d and Q 20 expected", brk_state_text(), expect_ratio));
+    brk_check_hw_state(1'b0, 1'b1, "after the first step");
+    rmp_check_plane_state(0, DV_BOOT_WAIT, "after the first step");
+    rmp_wait_split(expect_ratio, 1000, "after the first step");
+    tb_check(rmp_model_dwell == 0 && rmp_port_dwell == 0, "a step came while a core counted a dwell");
+    sb_finish("brake_clock_stuck");
+  endtask
