@@ -550,7 +550,7 @@ listed as failing in the known issues list is named there as well.
        jumps from 12 to about 50 one dwell later.
      - The ramp gate of DR-51. A core counting a dwell has not caught up,
        so the next step waits until D has reached the present cap.
-     - ``brake_ramp_dwell`` (planned)
+     - ``brake_ramp_dwell``
    * - DR-53
      - high
      - INTERVAL_TICKS 1,000 and a 3 us brake that spans the sustained loop's
@@ -722,7 +722,7 @@ listed as failing in the known issues list is named there as well.
        outside the brake, and a generator that never acknowledges breaks
        its contract. Ramp gate states the case, and the known issues list
        records it.
-     - ``brake_clock_stuck`` (planned)
+     - ``brake_clock_stuck``
    * - BR-05
      - medium
      - Large build, TICK_CYCLES 425, PERIOD 10, DWELL 1,
@@ -736,7 +736,7 @@ listed as failing in the known issues list is named there as well.
        PERIOD ticks in a row with the gate open, so at least
        PERIOD - 1 ticks after the cores caught up with the previous
        one.
-     - ``brake_ramp_spacing`` (planned)
+     - ``brake_ramp_spacing``
    * - BR-06
      - medium
      - PERIOD 1, INTERVAL_TICKS 1, P 248 and STEP 8. At one tick
@@ -792,4 +792,4 @@ listed as failing in the known issues list is named there as well.
        to 104, against a bound of 8 with the new value.
      - The rise bound takes the largest HYST active since the previous
        step.
-     - ``brake_ramp_dwell`` (planned)
+     - ``brake_ramp_dwell``

@@ -17,9 +17,8 @@ caps, gated release ramp, cause bit, residency slot, events, the hold's event
 set and the DVFS need, and release 1.1 is not marked. These parts of its
 test plan are not done yet:
 
-* the tests ``brake_ramp_dwell``, ``brake_release_lowered``,
-  ``brake_ramp_fault``, ``brake_ramp_spacing``, ``brake_fault_recovery``
-  and ``brake_clock_stuck``, so the largest step of any core's applied
+* the tests ``brake_release_lowered``, ``brake_ramp_fault`` and
+  ``brake_fault_recovery``, so the largest step of any core's applied
   ratio after a long brake with the planes lowered (design review DR-51)
   and a plane in regulator fault during the ramp are not measured;
 * the brake in ``chip_random`` and ``chip_random_estimator`` and in their
@@ -301,6 +300,11 @@ Weaknesses
   limit while the regulator acknowledge is low. During a brake's ramp the
   plane's ceiling can still rise, so the gate stays closed and every core
   stays at the present caps until reset (design review BR-04).
+* ``brake_ramp_dwell`` and ``brake_ramp_spacing`` judge the rise bound,
+  the spacing of rises and the wait for a dwell on the applied ratio at the
+  ports. The duty's rise bound (``DUTY_STEP``) and its dwell are judged
+  only through the reference model, which the scoreboard compares with
+  ``core_clk_en``.
 * The cause vector has no port, so the scoreboard does not compare it in
   every cycle. The brake's bit 8 is checked in the model against the rule
   of Cause vector, and in the design only through residency slot 9, read

@@ -959,10 +959,19 @@ tests run these shorter conditions:
 * ``brake_telemetry`` checks slot 9 of three cores once each ramp has
   ended, and counts logged and dropped brake events after a train of
   short pulses without forcing a drop.
+* ``brake_ramp_dwell`` sets ``DVFS_HOLD`` to 60,000 ticks, so the planes
+  stay at point 15 and every rise of an applied ratio comes from D. Its
+  brakes last 100 ticks, and the ``HYST`` commit lands at the tick of the
+  step from 96 to 104.
+* ``brake_ramp_spacing`` lowers the planes during the brake with a slew of
+  2 cycles a VID step and ``DVFS_HOLD`` of 1 tick, and releases with a slew
+  of 512 cycles, so a raise of one point (8 VID steps) settles in about
+  4,100 cycles.
+* ``brake_clock_stuck`` holds the acknowledge low through a reset of its
+  own and watches the ramp for 200 ticks after the release.
 
-``brake_ramp_dwell``, ``brake_release_lowered``, ``brake_ramp_fault``,
-``brake_ramp_spacing``, ``brake_fault_recovery`` and ``brake_clock_stuck``
-are not written yet.
+``brake_release_lowered``, ``brake_ramp_fault`` and
+``brake_fault_recovery`` are not written yet.
 
 The brake's tests under load run the closed loop of ``pwr_sustained_settle``
 (sustained and burst loops, ``SHORT_SHIFT`` 4, ``LONG_SHIFT`` 4,
