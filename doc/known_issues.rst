@@ -17,8 +17,6 @@ caps, gated release ramp, cause bit, residency slot, events, the hold's event
 set and the DVFS need, and release 1.1 is not marked. These parts of its
 test plan are not done yet:
 
-* the tests ``brake_ramp_dwell``, ``brake_ramp_spacing`` and
-  ``brake_clock_stuck``;
 * the brake in ``chip_random`` and ``chip_random_estimator`` and in their
   bound monitor (test plan, Power brake);
 * ``make release`` (its lists and ``make coverage-full``) on the RTL with
@@ -309,6 +307,11 @@ Weaknesses
   limit while the regulator acknowledge is low. During a brake's ramp the
   plane's ceiling can still rise, so the gate stays closed and every core
   stays at the present caps until reset (design review BR-04).
+* ``brake_ramp_dwell`` and ``brake_ramp_spacing`` judge the rise bound,
+  the spacing of rises and the wait for a dwell on the applied ratio at the
+  ports. The duty's rise bound (``DUTY_STEP``) and its dwell are judged
+  only through the reference model, which the scoreboard compares with
+  ``core_clk_en``.
 * The cause vector has no port, so the scoreboard does not compare it in
   every cycle. The brake's bit 8 is checked in the model against the rule
   of Cause vector, and in the design only through residency slot 9, read

@@ -1058,9 +1058,16 @@ tests run these shorter conditions:
   commits again once every core runs at the new cap. Its second run is a
   second brake in the same simulation, after the recovery has brought every
   core back to the top point.
-
-``brake_ramp_dwell``, ``brake_ramp_spacing`` and ``brake_clock_stuck`` are
-not written yet.
+* ``brake_ramp_dwell`` sets ``DVFS_HOLD`` to 60,000 ticks, so the planes
+  stay at point 15 and every rise of an applied ratio comes from D. Its
+  brakes last 100 ticks, and the ``HYST`` commit lands at the tick of the
+  step from 96 to 104.
+* ``brake_ramp_spacing`` lowers the planes during the brake with a slew of
+  2 cycles a VID step and ``DVFS_HOLD`` of 1 tick, and releases with a slew
+  of 512 cycles, so a raise of one point (8 VID steps) settles in about
+  4,100 cycles.
+* ``brake_clock_stuck`` holds the acknowledge low through a reset of its
+  own and watches the ramp for 200 ticks after the release.
 
 The release and fault tests passed ``make test`` with these figures. A rise
 is the largest rise of any core's ``m_clk_ratio`` from one cycle to the

@@ -260,6 +260,7 @@ module tb_top;
 `include "test_chip.svh"
 
 `include "test_brake_fault.svh"
+`include "test_brake_ramp.svh"
 `include "test_brake.svh"
 
   initial begin

@@ -1288,6 +1288,9 @@
       "brake_release_lowered": brake_release_lowered();
       "brake_ramp_fault": brake_ramp_fault();
       "brake_fault_recovery": brake_fault_recovery();
+      "brake_ramp_dwell": brake_ramp_dwell();
+      "brake_ramp_spacing": brake_ramp_spacing();
+      "brake_clock_stuck": brake_clock_stuck();
       default: found = 1'b0;
     endcase
   endtask
