@@ -78,15 +78,13 @@ release`` runs the full coverage of both builds. The bound checkers, about
 Weaknesses
 ----------
 
-* The brake checker holds every core at or below ``BRAKE_CAP`` while the
-  brake is in force, but not at or below P during the ramp, because P is
-  not at a port that the core ratios share. During the ramp only the
-  scoreboard compares the cores with the reference model's P and Q. The
-  brake proof is bounded to 40 cycles and covers the present caps alone.
-* The brake checker's PROCHOT_N rule judges the 4 cycles after a change of
-  the brake's filtered state only when no sensor sample and no commit came
-  in the 16 cycles before, so it sees nothing when a brake lands next to a
-  sample. The pin proof covers the general case.
+* The brake proof is bounded to 40 cycles and covers the present caps
+  alone. The cores are held at or below P and Q by the brake checker in
+  simulation only.
+* The brake checker's PROCHOT_N rule leaves out a change of the brake's
+  filtered state within 8 cycles of a sensor sample or 16 of a commit, and
+  it does not model a sensor that turns stale at a tick, which can also
+  move the drive. The pin proof covers the general case.
 * ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
   ramp, because the sustained loop binds at 1.6 times the sustained demand,
   so its burst rule says little about the burst loop after a brake.

@@ -1040,8 +1040,22 @@ assertion of one expression, in the form that the proofs take.
   holds however the duty moved in the window. For 6 cycles after a commit
   the looser of the two copies applies. ``prochot_n_oe`` must stay low
   while ``PROCHOT_OUT_EN`` is clear, and must not move in the 4 cycles
-  after a change of the brake's filtered state, modelled from the pin, when
-  no sensor sample or commit came in the 16 cycles before.
+  after a change of the brake's filtered state, modelled from the pin,
+  unless a sensor sample came in the 8 cycles before the move (the bound
+  from ``sensor_toggle``) or a commit in the 16 before.
+* The same checker reads P and Q from the outputs ``brake_ratio`` and
+  ``brake_duty`` of ``kpu_resolve_brake`` through a hierarchical reference
+  in its bind, because neither is at a port of ``kpu_top`` and the cores
+  follow them during the ramp. Every core's ratio must be at or below the
+  highest P of the cycle and the 2 before, or the 5 before in the cycles
+  just after the modelled filtered state asserts (``a_ratio_present``). A
+  commit moves P at edge 2 and the cores at edge 4, and the pin moves P at
+  edge 3 + W with the cores due by W + 8. Every window of 32 slots must
+  hold at most Q times ``SLOT_CYCLES`` enabled cycles, with Q the highest
+  from 5 cycles before the window to its end (``a_duty_present``). Every
+  other source only lowers a core, so both rules apply in every state (P
+  and Q rest at 255 and 32 while the brake is idle). The hierarchical
+  reference keeps this checker off a flat netlist.
 * At the ports of ``kpu_resolve_brake`` it forms the ramp, the period count
   and the gate from the specification, the gate from ``plane_caught_up``
   and the hold-off of P and Q. P and Q may rise only at a period boundary
@@ -1052,9 +1066,9 @@ assertion of one expression, in the form that the proofs take.
   ramp one cycle late.
 
 The cap rules of the second checker are proved on ``kpu_resolve_brake``
-alone with two planes, to 40 cycles (the formal notes). The rule that a
-core's ratio is at or below P of two cycles before is not proved and is
-checked at the ports against ``BRAKE_CAP`` only.
+alone with two planes, to 40 cycles (the formal notes). The rules that
+hold the cores at or below P and Q are not proved and are checked in
+simulation only.
 
 Design review findings
 ----------------------

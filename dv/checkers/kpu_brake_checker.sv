@@ -19,7 +19,10 @@ module kpu_brake_checker #(
     input logic                     prochot_n_oe,
     input logic [  NUM_SENSORS-1:0] sensor_toggle,
     input logic [NUM_CORES*8-1:0]   m_clk_ratio,
-    input logic [  NUM_CORES-1:0]   core_clk_en
+    input logic [  NUM_CORES-1:0]   core_clk_en,
+
+    input logic [7:0] present_ratio,  // P
+    input logic [5:0] present_duty    // Q
 );
 
   localparam logic [13:0] WORD_COMMIT = 14'h0008 >> 2;
@@ -34,7 +37,11 @@ module kpu_brake_checker #(
   localparam integer LOOSE = 6;       // cycles after a commit with either copy in force
   localparam integer QUIET = 16;      // cycles without a sensor sample or commit
   localparam integer DRIVE_LAG = 4;   // filter edge to the pin unit's output register
+  localparam integer SAMPLE_LAG = 8;  // sensor_toggle to prochot_n_oe bound
   localparam integer FRAME_MAX = 1024;
+  localparam integer PRESENT_LAG = 2;      // P to m_clk_ratio, commit rows of 4 less 2
+  localparam integer PRESENT_LAG_PIN = 5;  // P after a filter edge, W + 8 less 3 + W
+  localparam integer DUTY_LAG = 5;         // Q to core_clk_en, the pin bound
 
   // Nothing is judged before the first reset, so the random start state of
   // the block never counts.
@@ -94,6 +101,7 @@ module kpu_brake_checker #(
   // COMMIT
   int since_commit;       // edges since the last commit edge
   int since_duty_change;  // edges since a commit that moved a field of the duty bound
+  int since_slot_change;  // edges since reset or a commit that moved SLOT_CYCLES
 
   wire duty_fields_move = commit && (
       ctrl_shadow[0] != ctrl_active[0] || filter_shadow[15:0] != filter_active[15:0] ||
@@ -120,6 +128,7 @@ module kpu_brake_checker #(
       pending          <= 1'b0;
       since_commit     <= LOOSE + QUIET;
       since_duty_change <= FRAME_MAX + BOUND;
+      since_slot_change <= 0;  // slot counters restart
     end else begin
       if (apb_wr) begin
         case (apb_word)
@@ -151,6 +160,9 @@ module kpu_brake_checker #(
 
       if (duty_fields_move) since_duty_change <= 0;
       else if (since_duty_change < FRAME_MAX + BOUND) since_duty_change <= since_duty_change + 1;
+
+      if (commit && duty_ctrl_shadow[5:0] != duty_ctrl_active[5:0]) since_slot_change <= 0;
+      else if (since_slot_change < FRAME_MAX + BOUND) since_slot_change <= since_slot_change + 1;
 
       if (commit_write) pending <= 1'b1;
       else if (commit) pending <= 1'b0;
@@ -255,9 +267,11 @@ module kpu_brake_checker #(
               $sampled(duty_above));
 
   // PROCHOT_N
-  // The brake never drives the pin. The drive needs PROCHOT_OUT_EN, and with
-  // no sensor sample and no commit nearby nothing else can move it, so it
-  // must hold across every change of the brake's filtered state.
+  // The brake never drives the pin. The drive needs PROCHOT_OUT_EN, and only
+  // a sample within its bound of 8 or a commit can move it, so it must hold
+  // across every change of the brake's filtered state away from those. The
+  // commit margin stays at 16 because a SENSOR_RANGE or SENSOR_TRIM commit
+  // can move chip hot and has no stated latency.
   logic sync_1, sync_2, brake_state;
   int filter_count;
   int since_brake_edge;
@@ -298,7 +312,7 @@ module kpu_brake_checker #(
 
   always_ff @(posedge clk) oe_prev <= prochot_n_oe;
 
-  wire quiet = since_sample >= QUIET && since_commit >= QUIET;
+  wire quiet = since_sample >= SAMPLE_LAG && since_commit >= QUIET;
   wire after_brake_edge = since_brake_edge <= DRIVE_LAG;
 
   a_no_drive_without_out_en :
@@ -307,13 +321,90 @@ module kpu_brake_checker #(
 
   a_drive_steady_at_brake :
   assert property (@(posedge clk) !(live && quiet && after_brake_edge) || prochot_n_oe == oe_prev)
-  else $error("prochot_n_oe moved %0d cycles after the brake's filtered state changed, with no sample or commit",
-              $sampled(since_brake_edge));
+  else $error("prochot_n_oe moved %0d cycles after the brake's filtered state changed, %0d after a sample, with no commit",
+              $sampled(since_brake_edge), $sampled(since_sample));
+
+  // PRESENT CAPS
+  // P and Q are not at the ports, so the bind takes them from the outputs of
+  // kpu_resolve_brake. A fall of P reaches the cores two edges later (the
+  // commit rows of 4, P moving at edge 2), and within five after the filter
+  // asserts (W + 8 from the pin, P moving at edge 3 + W). Every other source
+  // only lowers a core, so P is an upper bound in every state, idle included.
+  logic state_prev;
+  int since_assert;  // edges since the modelled filtered state asserted
+
+  always_ff @(posedge clk) begin
+    state_prev <= brake_state;
+    if (!rst_n) since_assert <= PRESENT_LAG_PIN;
+    else if (brake_state && !state_prev) since_assert <= 0;
+    else if (since_assert < PRESENT_LAG_PIN) since_assert <= since_assert + 1;
+  end
+
+  logic [7:0] ratio_history[PRESENT_LAG_PIN];  // P of the edges before, latest first
+  logic [7:0] ratio_room;
+
+  always_ff @(posedge clk) begin
+    ratio_history[0] <= present_ratio;
+    for (int i = 1; i < PRESENT_LAG_PIN; i++) ratio_history[i] <= ratio_history[i-1];
+  end
+
+  always_comb begin
+    ratio_room = present_ratio;
+    for (int i = 0; i < PRESENT_LAG_PIN; i++)
+      if ((i < PRESENT_LAG || since_assert < PRESENT_LAG_PIN) && ratio_history[i] > ratio_room)
+        ratio_room = ratio_history[i];
+  end
+
+  logic [NUM_CORES-1:0] ratio_above_present;
+
+  always_comb
+    for (int c = 0; c < NUM_CORES; c++) ratio_above_present[c] = m_clk_ratio[c*8+:8] > ratio_room;
+
+  a_ratio_present :
+  assert property (@(posedge clk) !live || ratio_above_present == '0)
+  else $error("core ratio above P %0d, the highest P of the last %0d cycles (cores %h)",
+              $sampled(ratio_room), $sampled(since_assert < PRESENT_LAG_PIN) ? PRESENT_LAG_PIN : PRESENT_LAG,
+              $sampled(ratio_above_present));
+
+  // The frame count of the duty cap is bounded by the highest Q from DUTY_LAG
+  // edges before the frame to its end. Edges in or before reset count as a Q
+  // of 32.
+  int edge_count;
+  int duty_above_at[32];  // last edge at which Q was above the index
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_count <= 0;
+      for (int v = 0; v < 32; v++) duty_above_at[v] <= 0;
+    end else begin
+      edge_count <= edge_count + 1;
+      for (int v = 0; v < 32; v++) if (present_duty > 6'(v)) duty_above_at[v] <= edge_count;
+    end
+  end
+
+  int duty_room;
+  logic [NUM_CORES-1:0] duty_above_present;
+
+  always_comb begin
+    duty_room = 0;
+    for (int v = 0; v < 32; v++)
+      if (duty_above_at[v] >= edge_count - frame_cycles - DUTY_LAG) duty_room = v + 1;
+    for (int c = 0; c < NUM_CORES; c++)
+      duty_above_present[c] = enabled_count[c] > duty_room * int'(slot_cycles);
+  end
+
+  wire slot_steady = since_slot_change >= frame_cycles + BOUND;
+
+  a_duty_present :
+  assert property (@(posedge clk) !(live && slot_steady) || duty_above_present == '0)
+  else $error("more than %0d enabled cycles in a frame of %0d, Q at most %0d (cores %h)",
+              $sampled(duty_room * int'(slot_cycles)), $sampled(frame_cycles), $sampled(duty_room),
+              $sampled(duty_above_present));
 
 endmodule
 
-// Sizes come from the port widths, so the checker also binds to a
-// synthesized netlist, which has no parameters.
+// Sizes come from the port widths. P and Q are read from inside the
+// hierarchy, so the checker does not bind to a flat netlist.
 bind kpu_top kpu_brake_checker #(
     .NUM_CORES  ($bits(core_clk_en)),
     .NUM_SENSORS($bits(sensor_toggle))
@@ -332,7 +423,9 @@ bind kpu_top kpu_brake_checker #(
     .prochot_n_oe (prochot_n_oe),
     .sensor_toggle(sensor_toggle),
     .m_clk_ratio  (m_clk_ratio),
-    .core_clk_en  (core_clk_en)
+    .core_clk_en  (core_clk_en),
+    .present_ratio(u_resolve.u_brake.brake_ratio),
+    .present_duty (u_resolve.u_brake.brake_duty)
 );
 
 // Assertions on the brake's present caps, period count and ramp gate.
