@@ -935,6 +935,16 @@ Test                       Stimulus                                            R
                            cleared, and events left pending to drop            count of cause bit 8, slot 8 as before,
                                                                                and events 0x07, 0x08 and 0x09 with
                                                                                index 0, their order and drops
+``brake_duty_high``        ``BRAKE_CAP.DUTY`` of 63 and then 40 committed      a duty field above 32 acts as 32: the
+                           while the brake is idle, a fall with caps of 20     idle commits change nothing, the fall
+                           and 40, and one with 30 and 63; during a brake      takes every core to the ratio cap
+                           with a duty of 16, commits of 33 and 63, and in     within W + 8 with no enable low, the
+                           the ramp that follows commits of 33, 32 and 33      raises leave Q at 16, the ramp commits
+                           (``PERIOD`` 10, ``STEP`` 16, ``DUTY_STEP`` 2,       lower neither P nor any core's ratio or
+                           ``DWELL`` 1), and once more at ``TICK_CYCLES`` 4    duty, and each ramp takes the steps of
+                           with ``PERIOD`` 1, ``STEP`` 8 and ``DUTY_STEP`` 1   its caps; ``HW_STATE``, the enabled
+                                                                               cycles of a frame and the model's P
+                                                                               and Q at every stage
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the

@@ -258,6 +258,7 @@ module tb_top;
   // that each new process leaves the random seeds of the older ones as they were.
 `include "test_chip.svh"
 
+`include "test_brake_duty.svh"
 `include "test_brake.svh"
 
   initial begin

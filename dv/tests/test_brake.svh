@@ -1285,6 +1285,7 @@
       "brake_droop": brake_droop();
       "brake_dvfs": brake_dvfs();
       "brake_telemetry": brake_telemetry();
+      "brake_duty_high": brake_duty_high();
       default: found = 1'b0;
     endcase
   endtask
