@@ -261,6 +261,7 @@ module tb_top;
 
 `include "test_brake_fault.svh"
 `include "test_brake_ramp.svh"
+`include "test_brake_duty.svh"
 `include "test_brake.svh"
 
   initial begin

@@ -1291,6 +1291,7 @@
       "brake_ramp_dwell": brake_ramp_dwell();
       "brake_ramp_spacing": brake_ramp_spacing();
       "brake_clock_stuck": brake_clock_stuck();
+      "brake_duty_high": brake_duty_high();
       default: found = 1'b0;
     endcase
   endtask
