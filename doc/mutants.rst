@@ -33,8 +33,10 @@ test runs, gave 32 killed and 4 equivalent rows, none waived, in 127
 seconds. Row M034 went back to ``pwr_windup``, its first test, because the
 faster ``pwr_burst_dropped`` no longer kills it since the burst error is
 taken in budget units. Row M042 names ``reg_random`` from the register
-list, because no brake test programs a BRAKE_CAP.DUTY above 32, where the
-clamp of its line matters.
+list, because no brake test programmed a BRAKE_CAP.DUTY above 32 when it
+was drawn. ``brake_duty_high``, written for it, kills it as well (``make
+mutants`` with the row's test set to it on a copy of the table), but takes
+longer than ``reg_random``, so the row keeps its test.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
