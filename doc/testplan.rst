@@ -811,9 +811,10 @@ software cap, a droop margin below HEAVY for more than 5 cycles, PROCHOT_N or
 a plane's VRHOT_N low for more than the filter width plus 8 cycles with the
 input enabled, a sensor sample at or above T0 (the zone) or T1 (every core)
 more than 10 cycles old, ``thermtrip_n`` low for more than 3 cycles (point
-0 of the accepted table), and the allocator output held for more than 4
-cycles. Between a COMMIT write and a few cycles after PENDING reads clear,
-it takes the looser of the old and the new configuration. Every core's ratio
+0 of the accepted table), PWRBRK_N low for more than the brake's assert
+width plus 8 cycles with ``EN`` set (``BRAKE_CAP.RATIO``), and the allocator
+output held for more than 4 cycles. Between a COMMIT write and a few cycles
+after PENDING reads clear, it takes the looser of the old and the new configuration. Every core's ratio
 must be at or below the lowest cap in force. The monitor checks ratios only,
 so duty caps are checked by the scoreboard alone.
 
@@ -1011,19 +1012,56 @@ sustained demand the sustained loop holds ``PWR_SHORT`` far below
 ``PL_BURST``, so the burst rule of ``pwr_brake_load`` is met with a wide
 margin and says little about the burst loop.
 
-``chip_random`` and ``chip_random_estimator`` do not drive the brake yet.
-A first stimulus (long brakes, pulses one cycle either side of the widths,
-random commits of the four brake registers, and calm releases that held
-PROCHOT_N, VRHOT_N and the thermal steps off so that ramps could end) took
-every thermal step from seed 6050 of the large build's release list, which
-then failed its own rule that the thermal cause is seen. A version that
-kept a hot spell in each segment made four other large release seeds fail
-the same rule, so the stimulus was taken out until a thermal window of its
-own is placed in each segment. The plan for it stays: ``SUMMARY`` counts of
-brake assertions, ramps, steps, ticks with the gate closed and assertions
-during a ramp, with at least three assertions, two ramps that end and one
-assertion during a ramp in a run of 80,000 cycles, and the brake in the
-bound monitor.
+``chip_random`` and ``chip_random_estimator`` drive the brake in every
+segment. A brake at a low cap hides every other cause bit, and a release
+whose ramp must end has to hold PROCHOT_N, VRHOT_N and the thermal steps off.
+An earlier stimulus that mixed the two into the whole segment took the
+thermal cause from some seeds, so each segment is now split in two windows:
+
+* The thermal window opens when the segment's setup is done. The line stays
+  high, so the brake is idle from the reset. The segment's hot spell (one
+  zone at 110 C for three ticks) starts in the window's first cycle, and the
+  segment's lost acknowledge is looked for from then on. The window closes
+  once the hot spell is over, the trip of a trip segment has ended, and the
+  thermal, VRHOT and, with the PROCHOT_N input enabled, PROCHOT cause bits
+  have each risen in the segment. If a cause is late, it closes at half of
+  the segment's time after setup.
+* The brake window takes the rest of the segment and ends 300 cycles before
+  the segment's end, with the line released. It opens with a short brake
+  and, soon after its release, a calm brake that lands in its ramp. A pulse
+  one cycle either side of the assert width follows, and random brakes fill
+  the rest: long brakes, pulses one cycle either side of the assert width,
+  high gaps one cycle either side of the deassert width inside a brake, and
+  brakes that fall again soon after their release.
+
+The calm brake is the one whose ramp must end. It releases PROCHOT_N and
+VRHOT_N, cools every zone to 85 C, and starts no new second-socket
+assertion, VRHOT_N change, thermal step, acknowledge window, table hold or
+PROCHOT_FORCE until the ramp ends or the window closes. The software commits a fast ramp for it: ``EN`` set,
+``BRAKE_CAP`` at a ratio of 24 to 119, ``PERIOD`` 1, ``STEP`` 96 to 159 and
+``DUTY_STEP`` 12 to 19, with PROCHOT_FORCE cleared, so that the ramp takes at
+most three steps. The line is released once the acknowledge windows and
+table holds that were running have ended and a sensor period has passed since
+the cooling.
+
+Each segment's setup writes the filter widths (1 to 30) and the fast ramp,
+and its first commit carries a random write of one brake register. After
+that, one in three of the software's idle actions is a random commit of one
+of the four brake registers, outside a calm brake, with a random strobe
+pattern in one in five. ``EN`` is cleared in one in four ``BRAKE_CTRL``
+writes, and ``BRAKE_CAP``, ``BRAKE_FILTER`` and ``BRAKE_RAMP`` take any value of their
+ranges up to a ratio of 247, widths of 40, ``STEP`` 160, ``DUTY_STEP`` 12 and
+``PERIOD`` 3. ``STATUS.VR_TIMEOUT`` is cleared only while the brake is idle,
+because the end of a fault has no cycle at the ports. The brake draws from a
+generator of its own, so the other processes keep their draws in order.
+
+Every run prints ``SUMMARY brake`` lines with the model's filtered
+assertions, ramps started, ramps ended, ramp steps, ramp ticks with the gate
+closed and assertions during a ramp, the calm ramps that ended and the
+cycles of both windows. For a run of 80,000 cycles it needs at least three
+brake assertions, two ramps that end, one assertion during a ramp, two pulses
+near the assert width and two random brake register commits, scaled as the
+other counts are, and the brake's cause bit like every other cause bit.
 
 The brake checker (``dv/checkers/kpu_brake_checker.sv``) holds the same
 bounds in every test. It is two checkers, and every property is a clocked
