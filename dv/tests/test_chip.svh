@@ -62,7 +62,14 @@
   localparam int CR_K_RESET = 22;
   localparam int CR_K_FIRST_ACCESS = 23;
   localparam int CR_K_POWER_READ = 24;
-  localparam int CR_KINDS = 25;
+  localparam int CR_K_BRAKE = 25;
+  localparam int CR_K_BRAKE_PULSE = 26;
+  localparam int CR_K_BRAKE_GAP = 27;
+  localparam int CR_K_BRAKE_AGAIN = 28;
+  localparam int CR_K_BRAKE_CALM = 29;
+  localparam int CR_K_BRAKE_COMMIT = 30;
+  localparam int CR_K_CALM_COMMIT = 31;
+  localparam int CR_KINDS = 32;
 
   string cr_kind_name[CR_KINDS] = '{
       "second socket assertions", "second socket pulses near the filter width",
@@ -73,7 +80,9 @@
       "software cap commits", "random register writes", "register readbacks",
       "late regulator windows", "lost acknowledge windows", "stuck acknowledge windows",
       "VR_TIMEOUT clears", "resets in mid-traffic", "first-cycle accesses after reset",
-      "power readbacks"};
+      "power readbacks", "brakes", "brake pulses near the assert width",
+      "brake gaps near the deassert width", "brakes soon after a release", "calm brake releases",
+      "random brake register commits", "calm commits"};
 
   localparam int CR_SRC_SW = 0;
   localparam int CR_SRC_DROOP = 1;
@@ -82,12 +91,17 @@
   localparam int CR_SRC_THERMAL = 4;
   localparam int CR_SRC_TRIP = 5;
   localparam int CR_SRC_POWER = 6;
-  localparam int CR_SOURCES = 7;
+  localparam int CR_SRC_BRAKE = 7;
+  localparam int CR_SOURCES = 8;
 
   string cr_source_name[CR_SOURCES] = '{"software", "droop", "PROCHOT", "VRHOT", "thermal",
-                                        "THERMTRIP", "power"};
-  string cr_cause_name[8] = '{"droop", "PROCHOT", "VRHOT", "thermal", "power", "software",
-                              "THERMTRIP", "ceiling"};
+                                        "THERMTRIP", "power", "brake"};
+  localparam int CR_CAUSES = 9;
+  localparam int CR_CAUSE_PROCHOT = 1;
+  localparam int CR_CAUSE_VRHOT = 2;
+  localparam int CR_CAUSE_THERMAL = 3;
+  string cr_cause_name[CR_CAUSES] = '{"droop", "PROCHOT", "VRHOT", "thermal", "power", "software",
+                                      "THERMTRIP", "ceiling", "brake"};
 
   // RUN STATE
   kpu_regmodel cr_regs;  // register map, for field masks and reset values
@@ -101,7 +115,11 @@
   int cr_segment = 0;
   int cr_trip_segment = -1;
   int cr_trip_zone = -1;  // zone held above TRIP, which the RC steps leave alone
+  bit cr_trip_done = 1'b0;
   longint unsigned cr_segment_start = 0;
+  longint unsigned cr_segment_end = 0;
+  int cr_live_segment = -1;  // segment whose setup is done, -1 from a reset to the end of setup
+  int cr_hot_done = -1;      // last segment whose hot spell has run
   longint unsigned cr_cycles;
   longint unsigned cr_count[CR_KINDS];
   int cr_mode_used[4];  // PROCHOT_N modes committed: off, input, output, bidirectional
@@ -134,6 +152,9 @@
   bit cr_l_droop_en[NUM_CORES];
   int cr_l_sw[NUM_CORES];
   int cr_l_point0;
+  bit cr_l_brake_en;
+  int cr_l_brake_w;
+  int cr_l_cap_brake;
   int cr_light_now;  // thresholds of the newest commit, for the droop stimulus
   int cr_heavy_now;
 
@@ -141,6 +162,7 @@
   bit cr_monitor_on = 1'b0;
   longint unsigned cr_since_reset = 0;
   int cr_line_run;
+  int cr_brake_run;
   int cr_vr_run[NUM_PLANES];
   int cr_margin_run[NUM_CORES];
   int cr_trip_low_run;
@@ -158,8 +180,8 @@
   longint unsigned cr_bound_tight = 0;           // core-cycles at exactly the lowest bound
 
   // OBSERVED COUNTS
-  longint unsigned cr_cause_cycles[8];  // cycles with the cause set on some core
-  longint unsigned cr_cause_rises[8];
+  longint unsigned cr_cause_cycles[CR_CAUSES];  // cycles with the cause set on some core
+  longint unsigned cr_cause_rises[CR_CAUSES];
   int cr_cause_prev[NUM_CORES];
   longint unsigned cr_warm_rises = 0;
   longint unsigned cr_hot_rises = 0;
@@ -189,6 +211,20 @@
   bit [31:0] cr_accepted[16];   // V-F points of the table the sequencers hold
   int cr_ack_owner[NUM_PLANES];  // task holding a plane's acknowledge mode
   int unsigned cr_pwr_commits = 0;
+
+  // BRAKE STATE
+  int unsigned cr_brake_state = 1;  // own generator, so the other processes keep their draws
+  bit cr_calm = 1'b0;               // other events held off so that a ramp can end
+  bit cr_calm_due = 1'b0;           // the calm commit waits for the software
+  bit cr_regulator_busy = 1'b0;     // a late, lost or stuck acknowledge window runs
+  bit cr_table_busy = 1'b0;         // a table commit holds raises
+  bit cr_ramp_prev = 1'b0;
+  longint unsigned cr_brake_ramps = 0;     // ramps started, from the model's HW_STATE.BRAKE_RAMP
+  longint unsigned cr_brake_in_ramp = 0;   // filtered assertions while a ramp runs
+  longint unsigned cr_calm_ended = 0;      // calm releases whose ramp ended
+  longint unsigned cr_window_cycles = 0;   // cycles of brake windows
+  longint unsigned cr_thermal_window_cycles = 0;
+  int unsigned cr_brake_base[4];           // model counts at the start of the run
 
   // HELPERS
   function automatic int cr_max(input int a, input int b);
@@ -284,6 +320,9 @@
       cr_l_sw[c] = cr_loose_max(reg_sw_cap(c), 0, 8);
     end
     cr_l_point0 = cr_window ? cr_max(cr_point0_old, cr_point0_new) : cr_point0_new;
+    cr_l_brake_en = cr_loose_and(REG_BRAKE_CTRL, 0);
+    cr_l_brake_w = cr_at_least_one(cr_loose_max(REG_BRAKE_FILTER, 0, 16));
+    cr_l_cap_brake = cr_loose_max(REG_BRAKE_CAP, 0, 8);
     cr_light_now = cr_new[REG_DROOP_CTRL][5:0];
     cr_heavy_now = cr_new[REG_DROOP_CTRL][13:8];
   endfunction
@@ -418,6 +457,8 @@
     int held;
     int landed_then;
 
+    cr_calm_wait();
+    cr_table_busy = 1'b1;
     monotone = cr_count[CR_K_TABLE] % 3 != 0;
     cr_make_table(monotone, points);
     u_vr.set_slew(20 + $urandom_range(20));
@@ -426,7 +467,7 @@
     for (int attempt = 0; attempt < ATTEMPTS && cr_running; attempt++) begin
       // planes free to request
       reg_read(REG_STATUS, status);
-      if (status[STS_VR_TIMEOUT]) begin
+      if (status[STS_VR_TIMEOUT] && !sb.model.brake_busy) begin
         reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
         cr_note(CR_K_FAULT_CLEAR);
       end
@@ -472,6 +513,7 @@
       cr_log("table commit missed the transition, again");
     end
     u_vr.set_slew(1 + $urandom_range(2));
+    cr_table_busy = 1'b0;
   endtask
 
   // SEGMENT SETUP
@@ -513,6 +555,7 @@
         cr_write(reg_sw_cap(c), {18'd0, 6'(16 + $urandom_range(16)), 8'(40 + $urandom_range(215))});
 
     for (int c = 0; c < NUM_CORES; c++) cr_write(reg_core_alloc(c), cr_random_alloc());
+    cr_brake_setup();
   endtask
 
   task automatic cr_setup_power();
@@ -595,6 +638,7 @@
     apb.penable <= 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
+    cr_live_segment = -1;
     u_sensors.set_periodic_all(0);
     @(posedge clk);
     apb.psel <= 1'b0;
@@ -627,16 +671,22 @@
       if (seg > 0) cr_reset_in_traffic();
       else reg_write(REG_IRQ_EN, 32'h1);
       cr_setup();
+      seg_end = start + (seg + 1) * (cr_cycles / cr_segments);
       cr_segment = seg;
       cr_segment_start = cycle;
+      cr_segment_end = seg_end;
+      cr_live_segment = seg;
       // one of each software action in every segment, then random ones
       cr_sw_caps();
       cr_power_read();
       repeat (2) cr_random_write();
+      if (!cr_calm) begin
+        cr_brake_write();
+        cr_note(CR_K_BRAKE_COMMIT);
+      end
       cr_commit();
       cr_table_in_flight();
       cr_force_pulses();
-      seg_end = start + (seg + 1) * (cr_cycles / cr_segments);
       while (cycle < seg_end) cr_action();
     end
     cr_running = 1'b0;
@@ -646,8 +696,9 @@
   // straight after the commit that ends the first.
   task automatic cr_force_pulses();
     bit [31:0] pin;
-    pin = cr_shadow[REG_PIN_CTRL];
     repeat (2) begin
+      cr_calm_wait();
+      pin = cr_shadow[REG_PIN_CTRL];
       pin[CR_PIN_FORCE] = 1'b1;
       cr_write(REG_PIN_CTRL, pin);
       cr_commit();
@@ -660,6 +711,7 @@
   endtask
 
   task automatic cr_action();
+    if (cr_calm_due) cr_calm_commit();
     case ($urandom_range(19))
       0, 1, 2: cr_sw_caps();
       3, 4, 5: begin
@@ -670,7 +722,7 @@
         int mode;
         bit force_on;
         mode = $urandom_range(3);
-        force_on = $urandom_range(4) == 0;
+        force_on = $urandom_range(4) == 0 && !cr_calm;
         cr_write(REG_PIN_CTRL, {cr_shadow[REG_PIN_CTRL][31:8], 5'd0, force_on, 2'(mode)});
         cr_commit();
         cr_note(CR_K_MODE);
@@ -680,7 +732,7 @@
       9, 10: begin
         bit [31:0] data;
         reg_read(REG_STATUS, data);
-        if (data[STS_VR_TIMEOUT]) begin
+        if (data[STS_VR_TIMEOUT] && !sb.model.brake_busy) begin
           reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
           cr_note(CR_K_FAULT_CLEAR);
         end
@@ -688,7 +740,17 @@
       end
       11, 12: repeat (1 + $urandom_range(4)) cr_readback();
       13: cr_power_read();
-      default: wait_cycles($urandom_range(400));
+      default: begin
+        int idle;
+        idle = $urandom_range(400);
+        if (!cr_calm && cr_brake_random(2) == 0) begin
+          cr_brake_write();
+          cr_commit();
+          cr_note(CR_K_BRAKE_COMMIT);
+        end else begin
+          wait_cycles(idle);
+        end
+      end
     endcase
   endtask
 
@@ -823,6 +885,7 @@
     while (cr_running) begin
       cr_wait(50 + $urandom_range(2500));
       if (!cr_running) break;
+      if (cr_calm) continue;
       @(posedge clk);
       u_prochot.other_drive(1'b1);
       if ($urandom_range(2) == 0) begin
@@ -848,6 +911,10 @@
       int z;
       cr_wait(100 + $urandom_range(2000));
       z = $urandom_range(NUM_PLANES - 1);
+      if (cr_calm) begin
+        for (int k = 0; k < NUM_PLANES; k++) on[k] = 1'b0;
+        continue;
+      end
       on[z] = !on[z];
       @(posedge clk);
       u_vr.set_vrhot(z, on[z]);
@@ -859,10 +926,11 @@
 
   // THERMAL RC DIE
   // Zone powers are stepped so that the temperatures wander across both
-  // thresholds, sometimes with a jump. The first step of every segment is a
-  // jump of one zone to 110 C (code 440), above the highest T1 with the
-  // lowest trim and below TRIP with the highest, so that every run crosses
-  // both thresholds.
+  // thresholds, sometimes with a jump. Every segment starts with a jump of
+  // one zone to 110 C (code 440), above the highest T1 with the lowest trim
+  // and below TRIP with the highest, so that every run crosses both
+  // thresholds. The jump is made in the first cycle after the segment's
+  // setup, inside its thermal window.
   task automatic cr_thermal();
     int hot_segment;
     hot_segment = -1;
@@ -871,20 +939,24 @@
       u_sensors.rc_set_temp(z, 85.0 + $urandom_range(15));
     end
     while (cr_running) begin
-      int z;
+      int z, pause;
       real target;
-      cr_wait(300 + $urandom_range(2500));
+      pause = 300 + $urandom_range(2500);
+      for (int i = 0; i < pause && cr_running && (cr_live_segment < 0 || cr_live_segment == hot_segment); i++)
+        @(posedge clk);
       z = $urandom_range(NUM_PLANES - 1);
-      if (z == cr_trip_zone) continue;
-      if (cr_segment != hot_segment) begin
-        hot_segment = cr_segment;
+      if (cr_live_segment >= 0 && cr_live_segment != hot_segment) begin
+        hot_segment = cr_live_segment;
+        if (z == cr_trip_zone) z = (z + 1) % NUM_PLANES;
         u_sensors.rc_set_power(z, (110.0 - 40.0) / 0.5);
         u_sensors.rc_set_temp(z, 110.0);
         cr_log($sformatf("zone %0d hot spell", z));
         cr_note(CR_K_THERMAL);
         cr_wait(3 * CR_TICK);
+        cr_hot_done = hot_segment;
         continue;
       end
+      if (z == cr_trip_zone || cr_calm) continue;
       target = 86.0 + $urandom_range(22);
       u_sensors.rc_set_power(z, (target - 40.0) / 0.5);
       cr_log($sformatf("zone %0d heads for %0.1f C", z, target));
@@ -905,6 +977,7 @@
     cr_wait(2 * CR_TICK);
     u_sensors.rc_set_temp(z, 95.0);
     cr_trip_zone = -1;
+    cr_trip_done = 1'b1;
   endtask
 
   function automatic bit cr_segment_half();
@@ -984,21 +1057,31 @@
   // REGULATOR AND CLOCK GENERATOR
   // Slow slews make acknowledges late, some past DVFS_TIMEOUT. A lost
   // acknowledge never rises until a timeout, and a stuck one never falls.
+  // The lost acknowledge of a segment is looked for as soon as its setup is
+  // done, so that it lands in the thermal window and not in a calm ramp.
   task automatic cr_regulator();
     int segment_seen;
+    bit lost_due;
     segment_seen = -1;
+    lost_due = 1'b0;
     while (cr_running) begin
       int z;
       int pick;
-      cr_wait(300 + $urandom_range(3000));
+      int pause;
+      pause = 300 + $urandom_range(3000);
+      for (int i = 0; i < pause && cr_running && (cr_live_segment < 0 || cr_live_segment == segment_seen); i++)
+        @(posedge clk);
       if (!cr_running) break;
       z = $urandom_range(NUM_PLANES - 1);
       pick = $urandom_range(5);
       // every segment loses at least one acknowledge
-      if (cr_segment != segment_seen) begin
-        segment_seen = cr_segment;
-        pick = 1;
+      if (cr_live_segment >= 0 && cr_live_segment != segment_seen) begin
+        segment_seen = cr_live_segment;
+        lost_due = 1'b1;
       end
+      if (lost_due) pick = 1;
+      while (cr_calm && cr_running) @(posedge clk);
+      cr_regulator_busy = pick <= 2;
       case (pick)
         0: begin
           u_vr.set_slew(10 + $urandom_range(30));
@@ -1024,10 +1107,11 @@
               end
           end
           if (cr_ack_owner[z] != CR_OWNER_NONE) begin
-            segment_seen = -1;
+            cr_regulator_busy = 1'b0;
             continue;
           end
           cr_ack_owner[z] = CR_OWNER_REGULATOR;
+          lost_due = 1'b0;
           timeouts_then = sb.model.timeouts[z];
           u_vr.set_ack_stuck(z, 2);
           cr_log($sformatf("plane %0d acknowledge lost", z));
@@ -1051,7 +1135,10 @@
             @(posedge clk);
             waited++;
           end
-          if (m_vr_ack[z] !== 1'b1 || cr_ack_owner[z] != CR_OWNER_NONE) continue;
+          if (m_vr_ack[z] !== 1'b1 || cr_ack_owner[z] != CR_OWNER_NONE) begin
+            cr_regulator_busy = 1'b0;
+            continue;
+          end
           cr_ack_owner[z] = CR_OWNER_REGULATOR;
           u_vr.set_ack_stuck(z, 1);
           cr_log($sformatf("plane %0d acknowledge stuck high", z));
@@ -1064,6 +1151,7 @@
         3: u_vr.set_ack_drop(1 + $urandom_range(20));
         default: u_clkgen.set_settle(2 + $urandom_range(8));
       endcase
+      cr_regulator_busy = 1'b0;
     end
     for (int z = 0; z < NUM_PLANES; z++) begin
       u_vr.set_ack_stuck(z, 0);
@@ -1071,6 +1159,251 @@
     end
     u_vr.set_slew(2);
     u_vr.set_ack_drop(2);
+  endtask
+
+  // POWER BRAKE
+  // The brake draws from a generator of its own, so that adding it leaves
+  // the draws of the other processes in the same order.
+  function automatic int cr_brake_random(input int hi);
+    cr_brake_state ^= cr_brake_state << 13;
+    cr_brake_state ^= cr_brake_state >> 17;
+    cr_brake_state ^= cr_brake_state << 5;
+    return int'(cr_brake_state % (hi + 1));
+  endfunction
+
+  task automatic cr_brake_setup();
+    cr_write(REG_BRAKE_FILTER, {16'(1 + cr_brake_random(29)), 16'(1 + cr_brake_random(29))});
+    cr_brake_fast();
+  endtask
+
+  // EN set, caps of 24 or more and at PERIOD 1 a STEP of 96 or more and a
+  // DUTY_STEP of 12 or more, so that a calm ramp ends in three steps.
+  task automatic cr_brake_fast();
+    cr_write(REG_BRAKE_CTRL, 32'h1);
+    cr_write(REG_BRAKE_CAP, {18'd0, 6'(8 + cr_brake_random(23)), 8'(24 + cr_brake_random(95))});
+    cr_write(REG_BRAKE_RAMP, {2'd0, 6'(12 + cr_brake_random(7)), 8'(96 + cr_brake_random(63)), 6'd0, 10'd1});
+  endtask
+
+  // Made by the software for a calm brake. PROCHOT_FORCE is cleared too,
+  // because in the input modes the chip's own drive holds the PROCHOT caps.
+  task automatic cr_calm_commit();
+    bit [31:0] pin;
+    cr_brake_fast();
+    pin = cr_shadow[REG_PIN_CTRL];
+    pin[CR_PIN_FORCE] = 1'b0;
+    cr_write(REG_PIN_CTRL, pin);
+    cr_commit();
+    cr_note(CR_K_CALM_COMMIT);
+    cr_calm_due = 1'b0;
+  endtask
+
+  // Software steps that would close the gate wait for the calm to end, and
+  // make the calm commit meanwhile.
+  task automatic cr_calm_wait();
+    while (cr_calm && cr_running) begin
+      if (cr_calm_due) cr_calm_commit();
+      else @(posedge clk);
+    end
+  endtask
+
+  task automatic cr_brake_write();
+    bit [3:0] strb;
+    strb = (cr_brake_random(4) == 0) ? 4'(cr_brake_random(15)) : 4'hF;
+    case (cr_brake_random(3))
+      0: cr_write(REG_BRAKE_CTRL, (cr_brake_random(3) == 0) ? 32'h0 : 32'h1, strb);
+      1: cr_write(REG_BRAKE_FILTER, {16'(1 + cr_brake_random(39)), 16'(1 + cr_brake_random(39))}, strb);
+      2: cr_write(REG_BRAKE_CAP, {18'd0, 6'(cr_brake_random(39)), 8'(8 + cr_brake_random(239))}, strb);
+      default:
+        cr_write(REG_BRAKE_RAMP, {2'd0, 6'(cr_brake_random(12)), 8'(cr_brake_random(160)), 6'd0,
+                                  10'(cr_brake_random(3))}, strb);
+    endcase
+  endtask
+
+  function automatic int cr_brake_assert_width();
+    return cr_at_least_one(cr_new[REG_BRAKE_FILTER][15:0]);
+  endfunction
+
+  function automatic int cr_brake_deassert_width();
+    return cr_at_least_one(cr_new[REG_BRAKE_FILTER][31:16]);
+  endfunction
+
+  // SEGMENT SCHEDULE
+  // Every segment starts with a thermal window and ends with a brake window.
+  // The brake stays idle from the reset through the thermal window, which
+  // holds the segment's hot spell, the trip of a trip segment and the first
+  // rise of the thermal, PROCHOT and VRHOT causes in the segment, or half of
+  // the segment if a cause is late. The calm release, which holds those
+  // sources off, is made only in the brake window.
+  localparam int CR_BRAKE_MARGIN = 300;  // line high this long before the segment's end
+
+  task automatic cr_brake();
+    int segment;
+    cr_brake_state = $urandom | 32'h1;
+    segment = -1;
+    while (cr_running) begin
+      cr_thermal_window(segment);
+      if (!cr_running) break;
+      cr_brake_segment(segment);
+    end
+    u_pwrbrk.hold_high();
+  endtask
+
+  function automatic bit cr_caused_since(input longint unsigned rises[CR_CAUSES]);
+    return cr_cause_rises[CR_CAUSE_THERMAL] > rises[CR_CAUSE_THERMAL] &&
+           (cr_cause_rises[CR_CAUSE_PROCHOT] > rises[CR_CAUSE_PROCHOT] || !cr_l_in_en) &&
+           cr_cause_rises[CR_CAUSE_VRHOT] > rises[CR_CAUSE_VRHOT];
+  endfunction
+
+  task automatic cr_thermal_window(inout int segment);
+    longint unsigned rises[CR_CAUSES];
+    longint unsigned opened, latest;
+    bit trip_due;
+    while (cr_running && (cr_live_segment < 0 || cr_live_segment == segment)) @(posedge clk);
+    if (!cr_running) return;
+    segment = cr_live_segment;
+    rises = cr_cause_rises;
+    opened = cycle;
+    latest = cr_segment_start + (cr_segment_end - cr_segment_start) / 2;
+    trip_due = cr_trip_wanted && segment == cr_trip_segment;
+    while (cr_running && cr_live_segment == segment &&
+           !(cr_hot_done == segment && !(trip_due && !cr_trip_done) &&
+             (cycle >= latest || cr_caused_since(rises))))
+      @(posedge clk);
+    cr_thermal_window_cycles += cycle - opened;
+    cr_log($sformatf("thermal window of segment %0d closed after %0d cycles", segment, cycle - opened));
+  endtask
+
+  // The window opens with a short brake and, soon after its release, a
+  // calm brake inside its ramp, whose own ramp should end. A pulse near the
+  // assert width follows, and random brakes fill the rest.
+  task automatic cr_brake_segment(input int segment);
+    longint unsigned close, opened;
+    close = cr_segment_end - CR_BRAKE_MARGIN;
+    if (cycle + 2 * CR_TICK > close) return;
+    opened = cycle;
+
+    u_pwrbrk.hold_low();
+    cr_wait(cr_brake_assert_width() + 50 + cr_brake_random(100));
+    u_pwrbrk.hold_high();
+    cr_note(CR_K_BRAKE);
+    cr_wait(cr_brake_deassert_width() + 20 + cr_brake_random(80));
+    cr_brake_calm(close);
+    cr_brake_pulse();
+
+    while (cr_running && cr_live_segment == segment) begin
+      int room;
+      cr_wait(50 + cr_brake_random(400));
+      room = int'(close) - int'(cycle) - 40;
+      if (room < 200 || cr_live_segment != segment) break;
+      case (cr_brake_random(5))
+        0, 1: cr_brake_pulse();
+        2: cr_brake_gap(room);
+        3: cr_brake_again(close);
+        default: cr_brake_long(room);
+      endcase
+    end
+
+    u_pwrbrk.hold_high();
+    cr_window_cycles += cycle - opened;
+  endtask
+
+  // A low pulse one cycle shorter or longer than the assert width
+  task automatic cr_brake_pulse();
+    u_pwrbrk.pulse(1'b0, cr_max(1, cr_brake_assert_width() - 1 + 2 * cr_brake_random(1)));
+    cr_note(CR_K_BRAKE_PULSE);
+  endtask
+
+  task automatic cr_brake_long(input int room);
+    int hold;
+    hold = cr_min(room, cr_brake_assert_width() + 100 + cr_brake_random(3000));
+    u_pwrbrk.hold_low();
+    cr_wait(hold);
+    u_pwrbrk.hold_high();
+    cr_note(CR_K_BRAKE);
+  endtask
+
+  // A high gap one cycle either side of the deassert width inside a brake
+  task automatic cr_brake_gap(input int room);
+    int first, second, gap;
+    gap = cr_max(1, cr_brake_deassert_width() - 1 + 2 * cr_brake_random(1));
+    first = cr_brake_assert_width() + 100 + cr_brake_random(800);
+    second = 100 + cr_brake_random(800);
+    if (first + gap + second > room) return;
+    u_pwrbrk.hold_low();
+    cr_wait(first);
+    u_pwrbrk.pulse(1'b1, gap);
+    cr_wait(second);
+    u_pwrbrk.hold_high();
+    cr_note(CR_K_BRAKE_GAP);
+    cr_note(CR_K_BRAKE);
+  endtask
+
+  // A brake, and another one soon after its filtered release
+  task automatic cr_brake_again(input longint unsigned close);
+    int first, pause, second;
+    first = cr_brake_assert_width() + 100 + cr_brake_random(300);
+    pause = cr_brake_deassert_width() + 20 + cr_brake_random(180);
+    second = cr_brake_assert_width() + 100 + cr_brake_random(600);
+    if (cycle + first + pause + second + 40 > close) return;
+    u_pwrbrk.hold_low();
+    cr_wait(first);
+    u_pwrbrk.hold_high();
+    cr_wait(pause);
+    u_pwrbrk.hold_low();
+    cr_wait(second);
+    u_pwrbrk.hold_high();
+    cr_note(CR_K_BRAKE_AGAIN);
+    cr_log("brake again after its release");
+  endtask
+
+  // The other events below P or Q close the ramp gate, and in this test one
+  // of them is nearly always active. A calm brake stops them for its ramp.
+  // The zones are cooled below every T0, PROCHOT_N and VRHOT_N are released,
+  // and no new acknowledge window, table hold or PROCHOT_FORCE starts. The
+  // software's calm commit restores the fast ramp and clears PROCHOT_FORCE.
+  // The line is released once the windows that run have ended and a sensor
+  // period has passed since the cooling. The calm ends with the ramp or at
+  // the window's close.
+  task automatic cr_brake_calm(input longint unsigned close);
+    int unsigned ends_then;
+    int waited;
+    longint unsigned cooled;
+    if (cycle + 4 * CR_TICK > close) begin
+      u_pwrbrk.hold_high();
+      return;
+    end
+    cr_calm = 1'b1;
+    cr_calm_due = 1'b1;
+    u_pwrbrk.hold_low();
+    u_prochot.other_drive(1'b0);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      u_vr.set_vrhot(z, 1'b0);
+      if (z == cr_trip_zone) continue;
+      u_sensors.rc_set_power(z, (85.0 - 40.0) / 0.5);
+      u_sensors.rc_set_temp(z, 85.0);
+    end
+    cooled = cycle;
+    while (cr_running && cycle + 3 * CR_TICK < close &&
+           (cr_calm_due || cr_regulator_busy || cr_table_busy ||
+            cycle < cooled + CR_TICK + cr_brake_assert_width() + 100))
+      @(posedge clk);
+    cr_wait(cr_brake_random(300));
+    ends_then = sb.model.ramp_ends;
+    u_pwrbrk.hold_high();
+    cr_note(CR_K_BRAKE);
+    cr_note(CR_K_BRAKE_CALM);
+    cr_log($sformatf("calm release after %0d cycles low", cycle - cooled));
+    waited = 0;
+    while (cr_running && sb.model.ramp_ends == ends_then && cycle < close &&
+           (waited < 8 || sb.model.brake_busy)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (sb.model.ramp_ends != ends_then) cr_calm_ended++;
+    cr_log($sformatf("calm ramp %0s after %0d cycles, P %0d Q %0d", (sb.model.ramp_ends == ends_then) ?
+                     "still running" : "ended", waited, sb.model.present_ratio, sb.model.present_duty));
+    cr_calm = 1'b0;
+    cr_calm_due = 1'b0;
   endtask
 
   // BOUND MONITOR
@@ -1093,6 +1426,7 @@
   function automatic void cr_monitor_clear();
     cr_since_reset = 0;
     cr_line_run = 0;
+    cr_brake_run = 0;
     cr_trip_low_run = 0;
     for (int z = 0; z < NUM_PLANES; z++) cr_vr_run[z] = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1125,6 +1459,7 @@
 
     // source histories
     cr_line_run = (prochot_n_i === 1'b0) ? cr_line_run + 1 : 0;
+    cr_brake_run = (pwrbrk_n_i === 1'b0) ? cr_brake_run + 1 : 0;
     for (int z = 0; z < NUM_PLANES; z++) cr_vr_run[z] = (vrhot_n_i[z] === 1'b0) ? cr_vr_run[z] + 1 : 0;
     cr_trip_low_run = (thermtrip_n === 1'b0) ? cr_trip_low_run + 1 : 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1174,6 +1509,8 @@
         cr_bound_take(cr_l_cap_vrhot, CR_SRC_VRHOT, bound, lowest, count);
       if (warm[z] || hot) cr_bound_take(cr_l_cap_thermal, CR_SRC_THERMAL, bound, lowest, count);
       if (cr_trip_low_run > CR_BOUND_TRIP) cr_bound_take(cr_l_point0, CR_SRC_TRIP, bound, lowest, count);
+      if (cr_l_brake_en && cr_brake_run > cr_l_brake_w + CR_BOUND_PIN)
+        cr_bound_take(cr_l_cap_brake, CR_SRC_BRAKE, bound, lowest, count);
       if (cr_power_run[c] > CR_BOUND_POWER && !$isunknown(cr_power_prev[c]))
         cr_bound_take(int'(cr_power_prev[c]), CR_SRC_POWER, bound, lowest, count);
       if (count == 0) continue;
@@ -1205,12 +1542,15 @@
       any_cause |= cause;
       rises = cause & ~cr_cause_prev[c];
       if (rises != 0)
-        for (int k = 0; k < 8; k++) if (rises[k]) cr_cause_rises[k]++;
+        for (int k = 0; k < CR_CAUSES; k++) if (rises[k]) cr_cause_rises[k]++;
       cr_cause_prev[c] = cause;
       if (sb.model.heavy_state[c] && !cr_heavy_prev[c]) cr_heavy_rises++;
       cr_heavy_prev[c] = sb.model.heavy_state[c];
     end
-    for (int k = 0; k < 8; k++) if (any_cause[k]) cr_cause_cycles[k]++;
+    for (int k = 0; k < CR_CAUSES; k++) if (any_cause[k]) cr_cause_cycles[k]++;
+    if (sb.model.brake_ramp && !cr_ramp_prev) cr_brake_ramps++;
+    if ((sb.model.brake_happened & 1) != 0 && cr_ramp_prev) cr_brake_in_ramp++;
+    cr_ramp_prev = sb.model.brake_ramp;
     for (int z = 0; z < NUM_PLANES; z++) begin
       if (sb.model.zone_warm[z] && !cr_warm_prev[z]) cr_warm_rises++;
       cr_warm_prev[z] = sb.model.zone_warm[z];
@@ -1286,7 +1626,7 @@
     for (int k = 0; k < CR_KINDS; k++) $display("SUMMARY stimulus %-42s %0d", cr_kind_name[k], cr_count[k]);
     $display("SUMMARY PROCHOT_N modes committed: off %0d, input %0d, output %0d, bidirectional %0d",
              cr_mode_used[0], cr_mode_used[1], cr_mode_used[2], cr_mode_used[3]);
-    for (int k = 0; k < 8; k++)
+    for (int k = 0; k < CR_CAUSES; k++)
       $display("SUMMARY cause %-10s %0d rises, %0d cycles", cr_cause_name[k], cr_cause_rises[k],
                cr_cause_cycles[k]);
     for (int s = 0; s < CR_SOURCES; s++)
@@ -1300,6 +1640,12 @@
              cr_socket_while_drive_enabled);
     $display("SUMMARY DVFS: %0d raises, %0d lowerings, %0d timeouts, %0d cycles with a request up",
              raised, lowered, timeouts, cr_req_cycles);
+    $display("SUMMARY brake: %0d assertions, %0d ramps, %0d ramps ended, %0d steps, %0d ramp ticks with the gate closed, %0d assertions during a ramp",
+             sb.model.brake_asserts - cr_brake_base[0], cr_brake_ramps, sb.model.ramp_ends - cr_brake_base[1],
+             sb.model.ramp_steps - cr_brake_base[2], sb.model.gate_closed_ticks - cr_brake_base[3],
+             cr_brake_in_ramp);
+    $display("SUMMARY brake: %0d calm ramps ended, %0d cycles of thermal windows, %0d cycles of brake windows",
+             cr_calm_ended, cr_thermal_window_cycles, cr_window_cycles);
     $display("SUMMARY power: %0d ticks, %0d intervals, %0d budget moves, %0d floor ticks, %0d cap switches, %0d readbacks compared",
              cr_ticks, cr_intervals, cr_budget_moves, cr_floor_ticks, cr_cap_switches, cr_power_compared);
 
@@ -1318,6 +1664,11 @@
     cr_require_count(raised, 10, "raises");
     cr_require_count(lowered, 5, "lowerings");
     cr_require_count(cr_cap_switches, 10, "allocator cap switches");
+    cr_require_count(sb.model.brake_asserts - cr_brake_base[0], 3, "brake assertions");
+    cr_require_count(sb.model.ramp_ends - cr_brake_base[1], 2, "brake ramps that end");
+    cr_require_count(cr_brake_in_ramp, 1, "brake assertions during a ramp");
+    cr_require_count(cr_count[CR_K_BRAKE_PULSE], 2, "brake pulses near the assert width");
+    cr_require_count(cr_count[CR_K_BRAKE_COMMIT], 2, "brake register commits");
     cr_require(cr_count[CR_K_RESET] >= cr_segments - 1, "a reset in mid-traffic is missing");
     for (int m = 0; m < 4; m++) cr_require(cr_mode_used[m] > 0, $sformatf("PROCHOT_N mode %0d never committed", m));
     cr_require(cr_warm_rises >= 1 && cr_hot_rises >= 1, "no crossing of one of the thresholds");
@@ -1325,7 +1676,7 @@
     cr_require(timeouts >= 1, "no regulator timeout");
     cr_require(cr_intervals >= cr_cycles / CR_TICK / 2, $sformatf("fewer than %0d control intervals", cr_cycles / CR_TICK / 2));
     cr_require(cr_bound_overlap > 0, "no core-cycle with two sources in force");
-    for (int k = 0; k < 8; k++)
+    for (int k = 0; k < CR_CAUSES; k++)
       if (k != 6 || cr_trip_wanted) cr_require(cr_cause_rises[k] > 0, $sformatf("cause %s never seen", cr_cause_name[k]));
   endfunction
 
@@ -1345,6 +1696,8 @@
     cr_monitor_clear();
     for (int s = 0; s < NUM_SENSORS; s++) cr_toggle_prev[s] = sensor_toggle[s];
     sb_start();
+    cr_brake_base = '{sb.model.brake_asserts, sb.model.ramp_ends, sb.model.ramp_steps,
+                      sb.model.gate_closed_ticks};
     cr_running = 1'b1;
     cr_monitor_on = 1'b1;
     fork
@@ -1356,6 +1709,7 @@
       cr_droop();
       cr_workload();
       cr_regulator();
+      cr_brake();
     join
     u_droop.set_all(63);
     wait_cycles(500);
