@@ -119,7 +119,7 @@
   longint unsigned cr_segment_start = 0;
   longint unsigned cr_segment_end = 0;
   int cr_live_segment = -1;  // segment whose setup is done, -1 from a reset to the end of setup
-  int cr_hot_done = -1;      // last segment whose hot spell has run
+  int cr_hot_segment = -1;   // last segment whose hot spell has started
   longint unsigned cr_cycles;
   longint unsigned cr_count[CR_KINDS];
   int cr_mode_used[4];  // PROCHOT_N modes committed: off, input, output, bidirectional
@@ -216,6 +216,8 @@
   int unsigned cr_brake_state = 1;  // own generator, so the other processes keep their draws
   bit cr_calm = 1'b0;               // other events held off so that a ramp can end
   bit cr_calm_due = 1'b0;           // the calm commit waits for the software
+  bit cr_reset_due = 1'b0;          // the software waits for the line to be released
+  bit cr_brake_active = 1'b0;       // a brake window runs
   bit cr_regulator_busy = 1'b0;     // a late, lost or stuck acknowledge window runs
   bit cr_table_busy = 1'b0;         // a table commit holds raises
   bit cr_ramp_prev = 1'b0;
@@ -668,8 +670,12 @@
     start = cycle;
     for (int seg = 0; seg < cr_segments; seg++) begin
       longint unsigned seg_end;
-      if (seg > 0) cr_reset_in_traffic();
-      else reg_write(REG_IRQ_EN, 32'h1);
+      if (seg > 0) begin
+        cr_brake_stop();
+        cr_reset_in_traffic();
+      end else begin
+        reg_write(REG_IRQ_EN, 32'h1);
+      end
       cr_setup();
       seg_end = start + (seg + 1) * (cr_cycles / cr_segments);
       cr_segment = seg;
@@ -680,10 +686,6 @@
       cr_sw_caps();
       cr_power_read();
       repeat (2) cr_random_write();
-      if (!cr_calm) begin
-        cr_brake_write();
-        cr_note(CR_K_BRAKE_COMMIT);
-      end
       cr_commit();
       cr_table_in_flight();
       cr_force_pulses();
@@ -950,10 +952,10 @@
         if (z == cr_trip_zone) z = (z + 1) % NUM_PLANES;
         u_sensors.rc_set_power(z, (110.0 - 40.0) / 0.5);
         u_sensors.rc_set_temp(z, 110.0);
+        cr_hot_segment = hot_segment;
         cr_log($sformatf("zone %0d hot spell", z));
         cr_note(CR_K_THERMAL);
         cr_wait(3 * CR_TICK);
-        cr_hot_done = hot_segment;
         continue;
       end
       if (z == cr_trip_zone || cr_calm) continue;
@@ -1171,9 +1173,13 @@
     return int'(cr_brake_state % (hi + 1));
   endfunction
 
+  // The random write rides on the setup's commit, before the segment can
+  // have a calm brake, so that every segment commits one.
   task automatic cr_brake_setup();
     cr_write(REG_BRAKE_FILTER, {16'(1 + cr_brake_random(29)), 16'(1 + cr_brake_random(29))});
     cr_brake_fast();
+    cr_brake_write();
+    cr_note(CR_K_BRAKE_COMMIT);
   endtask
 
   // EN set, caps of 24 or more and at PERIOD 1 a STEP of 96 or more and a
@@ -1230,11 +1236,12 @@
   // SEGMENT SCHEDULE
   // Every segment starts with a thermal window and ends with a brake window.
   // The brake stays idle from the reset through the thermal window, which
-  // holds the segment's hot spell, the trip of a trip segment and the first
-  // rise of the thermal, PROCHOT and VRHOT causes in the segment, or half of
-  // the segment if a cause is late. The calm release, which holds those
-  // sources off, is made only in the brake window.
-  localparam int CR_BRAKE_MARGIN = 300;  // line high this long before the segment's end
+  // holds the start of the segment's hot spell, the trip of a trip segment
+  // and the first rise of the thermal, PROCHOT and VRHOT causes in the
+  // segment, or half of the segment if a cause is late. The calm brake,
+  // which holds those sources off, is made only in the brake window. The
+  // brake window lasts until the software asks for the reset.
+  localparam int CR_BRAKE_QUIET = 64;  // line high before a reset, above every deassert width
 
   task automatic cr_brake();
     int segment;
@@ -1243,9 +1250,20 @@
     while (cr_running) begin
       cr_thermal_window(segment);
       if (!cr_running) break;
-      cr_brake_segment(segment);
+      cr_brake_segment();
     end
     u_pwrbrk.hold_high();
+  endtask
+
+  // Called by the software before a reset in mid-traffic
+  task automatic cr_brake_stop();
+    cr_reset_due = 1'b1;
+    while (cr_brake_active) @(posedge clk);
+    cr_reset_due = 1'b0;
+  endtask
+
+  task automatic cr_brake_wait(input int n);
+    for (int i = 0; i < n && cr_running && !cr_reset_due; i++) @(posedge clk);
   endtask
 
   function automatic bit cr_caused_since(input longint unsigned rises[CR_CAUSES]);
@@ -1263,10 +1281,11 @@
     segment = cr_live_segment;
     rises = cr_cause_rises;
     opened = cycle;
-    latest = cr_segment_start + (cr_segment_end - cr_segment_start) / 2;
+    latest = cr_segment_start;
+    if (cr_segment_end > cr_segment_start) latest += (cr_segment_end - cr_segment_start) / 2;
     trip_due = cr_trip_wanted && segment == cr_trip_segment;
     while (cr_running && cr_live_segment == segment &&
-           !(cr_hot_done == segment && !(trip_due && !cr_trip_done) &&
+           !(cr_hot_segment == segment && !(trip_due && !cr_trip_done) &&
              (cycle >= latest || cr_caused_since(rises))))
       @(posedge clk);
     cr_thermal_window_cycles += cycle - opened;
@@ -1276,35 +1295,34 @@
   // The window opens with a short brake and, soon after its release, a
   // calm brake inside its ramp, whose own ramp should end. A pulse near the
   // assert width follows, and random brakes fill the rest.
-  task automatic cr_brake_segment(input int segment);
-    longint unsigned close, opened;
-    close = cr_segment_end - CR_BRAKE_MARGIN;
-    if (cycle + 2 * CR_TICK > close) return;
+  task automatic cr_brake_segment();
+    longint unsigned opened;
     opened = cycle;
+    cr_brake_active = 1'b1;
 
     u_pwrbrk.hold_low();
-    cr_wait(cr_brake_assert_width() + 50 + cr_brake_random(100));
+    cr_brake_wait(cr_brake_assert_width() + 50 + cr_brake_random(100));
     u_pwrbrk.hold_high();
     cr_note(CR_K_BRAKE);
-    cr_wait(cr_brake_deassert_width() + 20 + cr_brake_random(80));
-    cr_brake_calm(close);
-    cr_brake_pulse();
+    cr_brake_wait(cr_brake_deassert_width() + 20 + cr_brake_random(80));
+    if (cr_running && !cr_reset_due) cr_brake_calm();
+    if (cr_running && !cr_reset_due) cr_brake_pulse();
 
-    while (cr_running && cr_live_segment == segment) begin
-      int room;
-      cr_wait(50 + cr_brake_random(400));
-      room = int'(close) - int'(cycle) - 40;
-      if (room < 200 || cr_live_segment != segment) break;
+    while (cr_running && !cr_reset_due) begin
+      cr_brake_wait(50 + cr_brake_random(400));
+      if (!cr_running || cr_reset_due) break;
       case (cr_brake_random(5))
         0, 1: cr_brake_pulse();
-        2: cr_brake_gap(room);
-        3: cr_brake_again(close);
-        default: cr_brake_long(room);
+        2: cr_brake_gap();
+        3: cr_brake_again();
+        default: cr_brake_long();
       endcase
     end
 
     u_pwrbrk.hold_high();
+    cr_wait(CR_BRAKE_QUIET);
     cr_window_cycles += cycle - opened;
+    cr_brake_active = 1'b0;
   endtask
 
   // A low pulse one cycle shorter or longer than the assert width
@@ -1313,44 +1331,33 @@
     cr_note(CR_K_BRAKE_PULSE);
   endtask
 
-  task automatic cr_brake_long(input int room);
-    int hold;
-    hold = cr_min(room, cr_brake_assert_width() + 100 + cr_brake_random(3000));
+  task automatic cr_brake_long();
     u_pwrbrk.hold_low();
-    cr_wait(hold);
+    cr_brake_wait(cr_brake_assert_width() + 100 + cr_brake_random(3000));
     u_pwrbrk.hold_high();
     cr_note(CR_K_BRAKE);
   endtask
 
   // A high gap one cycle either side of the deassert width inside a brake
-  task automatic cr_brake_gap(input int room);
-    int first, second, gap;
-    gap = cr_max(1, cr_brake_deassert_width() - 1 + 2 * cr_brake_random(1));
-    first = cr_brake_assert_width() + 100 + cr_brake_random(800);
-    second = 100 + cr_brake_random(800);
-    if (first + gap + second > room) return;
+  task automatic cr_brake_gap();
     u_pwrbrk.hold_low();
-    cr_wait(first);
-    u_pwrbrk.pulse(1'b1, gap);
-    cr_wait(second);
+    cr_brake_wait(cr_brake_assert_width() + 100 + cr_brake_random(800));
+    u_pwrbrk.pulse(1'b1, cr_max(1, cr_brake_deassert_width() - 1 + 2 * cr_brake_random(1)));
+    cr_brake_wait(100 + cr_brake_random(800));
     u_pwrbrk.hold_high();
     cr_note(CR_K_BRAKE_GAP);
     cr_note(CR_K_BRAKE);
   endtask
 
   // A brake, and another one soon after its filtered release
-  task automatic cr_brake_again(input longint unsigned close);
-    int first, pause, second;
-    first = cr_brake_assert_width() + 100 + cr_brake_random(300);
-    pause = cr_brake_deassert_width() + 20 + cr_brake_random(180);
-    second = cr_brake_assert_width() + 100 + cr_brake_random(600);
-    if (cycle + first + pause + second + 40 > close) return;
+  task automatic cr_brake_again();
     u_pwrbrk.hold_low();
-    cr_wait(first);
+    cr_brake_wait(cr_brake_assert_width() + 100 + cr_brake_random(300));
     u_pwrbrk.hold_high();
-    cr_wait(pause);
+    cr_brake_wait(cr_brake_deassert_width() + 20 + cr_brake_random(180));
+    if (!cr_running || cr_reset_due) return;
     u_pwrbrk.hold_low();
-    cr_wait(second);
+    cr_brake_wait(cr_brake_assert_width() + 100 + cr_brake_random(600));
     u_pwrbrk.hold_high();
     cr_note(CR_K_BRAKE_AGAIN);
     cr_log("brake again after its release");
@@ -1362,16 +1369,13 @@
   // and no new acknowledge window, table hold or PROCHOT_FORCE starts. The
   // software's calm commit restores the fast ramp and clears PROCHOT_FORCE.
   // The line is released once the windows that run have ended and a sensor
-  // period has passed since the cooling. The calm ends with the ramp or at
-  // the window's close.
-  task automatic cr_brake_calm(input longint unsigned close);
+  // period has passed since the cooling, or after eight ticks low. The calm
+  // ends with the ramp, ten ticks after the release or at the reset, so
+  // that the software steps waiting for it are not held for long.
+  task automatic cr_brake_calm();
     int unsigned ends_then;
     int waited;
     longint unsigned cooled;
-    if (cycle + 4 * CR_TICK > close) begin
-      u_pwrbrk.hold_high();
-      return;
-    end
     cr_calm = 1'b1;
     cr_calm_due = 1'b1;
     u_pwrbrk.hold_low();
@@ -1383,18 +1387,18 @@
       u_sensors.rc_set_temp(z, 85.0);
     end
     cooled = cycle;
-    while (cr_running && cycle + 3 * CR_TICK < close &&
+    while (cr_running && !cr_reset_due && cycle < cooled + 8 * CR_TICK &&
            (cr_calm_due || cr_regulator_busy || cr_table_busy ||
             cycle < cooled + CR_TICK + cr_brake_assert_width() + 100))
       @(posedge clk);
-    cr_wait(cr_brake_random(300));
+    cr_brake_wait(cr_brake_random(300));
     ends_then = sb.model.ramp_ends;
     u_pwrbrk.hold_high();
     cr_note(CR_K_BRAKE);
     cr_note(CR_K_BRAKE_CALM);
     cr_log($sformatf("calm release after %0d cycles low", cycle - cooled));
     waited = 0;
-    while (cr_running && sb.model.ramp_ends == ends_then && cycle < close &&
+    while (cr_running && !cr_reset_due && sb.model.ramp_ends == ends_then && waited < 10 * CR_TICK &&
            (waited < 8 || sb.model.brake_busy)) begin
       @(posedge clk);
       waited++;
