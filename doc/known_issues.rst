@@ -22,13 +22,12 @@ test plan are not done yet:
   and ``brake_clock_stuck``, so the largest step of any core's applied
   ratio after a long brake with the planes lowered (design review DR-51)
   and a plane in regulator fault during the ramp are not measured;
-* the brake in ``chip_random`` and ``chip_random_estimator`` and in their
-  bound monitor (test plan, Power brake);
 * mutation rows drawn over the brake's lines (the table's 30 rows were
   drawn before the brake, and those in moved lines follow them);
-* ``make release`` (its lists and ``make coverage-full``) on the RTL with
-  the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
-  the README).
+* ``make release`` on the RTL with the brake, apart from the list
+  ``release/chip_seeds``: its other lists and ``make coverage-full``
+  (``make synth``, ``make pnr`` and ``make gatesim`` were run, see the
+  README).
 
 Missed targets
 --------------
@@ -87,6 +86,26 @@ Weaknesses
   the brake's filtered state only when no sensor sample and no commit came
   in the 16 cycles before, so it sees nothing when a brake lands next to a
   sample. The pin proof covers the general case.
+* The brake ramps that end in ``chip_random`` are its calm ramps, during
+  which PROCHOT_N, VRHOT_N, the thermal steps, acknowledge windows, table
+  holds and PROCHOT_FORCE are held off and a fast ramp is committed. Ramps
+  under the other events run and their ticks with the gate closed are
+  counted, but they seldom end before the next brake or the reset.
+* ``chip_random`` clears ``STATUS.VR_TIMEOUT`` only while the brake is
+  idle, because the end of a fault has no cycle at the ports for the
+  reference model's gate. A fault that ends during a ramp is not exercised
+  at random.
+* ``chip_random``'s bound monitor holds the cores at ``BRAKE_CAP.RATIO``
+  while the line is low, like the brake checker. It checks neither P
+  during the ramp nor the duty cap Q.
+* ``chip_random``'s thermal window closes on the reference model's cause
+  bits, so the brake's placement follows the model. A cause that the
+  design misses still shows in the scoreboard's compare of every core's
+  ratio with the model.
+* The calm brake holds the software's table commit and PROCHOT_FORCE pulses
+  until its ramp ends, so a segment whose brake window opens early runs
+  them later. In the large build's runs of 20,000 cycles the segments then
+  overrun their share, and the later ones are shorter.
 * ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below ``PL_BURST`` after the
   ramp, because the sustained loop binds at 1.6 times the sustained demand,
   so its burst rule says little about the burst loop after a brake.

@@ -1022,36 +1022,38 @@ thermal cause from some seeds, so each segment is now split in two windows:
   high, so the brake is idle from the reset. The segment's hot spell (one
   zone at 110 C for three ticks) starts in the window's first cycle, and the
   segment's lost acknowledge is looked for from then on. The window closes
-  once the hot spell is over, the trip of a trip segment has ended, and the
-  thermal, VRHOT and, with the PROCHOT_N input enabled, PROCHOT cause bits
-  have each risen in the segment. If a cause is late, it closes at half of
-  the segment's time after setup.
-* The brake window takes the rest of the segment and ends 300 cycles before
-  the segment's end, with the line released. It opens with a short brake
-  and, soon after its release, a calm brake that lands in its ramp. A pulse
-  one cycle either side of the assert width follows, and random brakes fill
-  the rest: long brakes, pulses one cycle either side of the assert width,
+  once the hot spell has started, the trip of a trip segment has ended, and
+  the thermal, VRHOT and, with the PROCHOT_N input enabled, PROCHOT cause bits
+  have each risen in the segment. If a cause is late, it closes at half
+  of the segment's time after setup.
+* The brake window takes the rest of the segment. Before its reset the
+  software waits until the line has been released for 64 cycles, longer
+  than any deassert width, so that no brake outlives the segment. The
+  window opens with a short brake and, soon after its release, a calm brake
+  that lands in its ramp. A pulse one cycle either side of the assert width
+  follows, and random brakes fill the rest: long brakes, pulses one cycle either side of the assert width,
   high gaps one cycle either side of the deassert width inside a brake, and
   brakes that fall again soon after their release.
 
 The calm brake is the one whose ramp must end. It releases PROCHOT_N and
 VRHOT_N, cools every zone to 85 C, and starts no new second-socket
 assertion, VRHOT_N change, thermal step, acknowledge window, table hold or
-PROCHOT_FORCE until the ramp ends or the window closes. The software commits a fast ramp for it: ``EN`` set,
-``BRAKE_CAP`` at a ratio of 24 to 119, ``PERIOD`` 1, ``STEP`` 96 to 159 and
+PROCHOT_FORCE until the ramp ends, ten ticks after the release or the
+reset. The software commits a fast ramp for it: ``EN`` set, ``BRAKE_CAP``
+at a ratio of 24 to 119, ``PERIOD`` 1, ``STEP`` 96 to 159 and
 ``DUTY_STEP`` 12 to 19, with PROCHOT_FORCE cleared, so that the ramp takes at
 most three steps. The line is released once the acknowledge windows and
 table holds that were running have ended and a sensor period has passed since
-the cooling.
+the cooling, or after eight ticks low.
 
-Each segment's setup writes the filter widths (1 to 30) and the fast ramp,
-and its first commit carries a random write of one brake register. After
+Each segment's setup writes the filter widths (1 to 30), the fast ramp and
+then a random value to one brake register, all in the setup's commit. After
 that, one in three of the software's idle actions is a random commit of one
 of the four brake registers, outside a calm brake, with a random strobe
 pattern in one in five. ``EN`` is cleared in one in four ``BRAKE_CTRL``
-writes, and ``BRAKE_CAP``, ``BRAKE_FILTER`` and ``BRAKE_RAMP`` take any value of their
-ranges up to a ratio of 247, widths of 40, ``STEP`` 160, ``DUTY_STEP`` 12 and
-``PERIOD`` 3. ``STATUS.VR_TIMEOUT`` is cleared only while the brake is idle,
+writes, and ``BRAKE_CAP``, ``BRAKE_FILTER`` and ``BRAKE_RAMP`` take any
+value of their ranges up to a ratio of 247, widths of 40, ``STEP`` 160,
+``DUTY_STEP`` 12 and ``PERIOD`` 3. ``STATUS.VR_TIMEOUT`` is cleared only while the brake is idle,
 because the end of a fault has no cycle at the ports. The brake draws from a
 generator of its own, so the other processes keep their draws in order.
 
@@ -1062,6 +1064,36 @@ cycles of both windows. For a run of 80,000 cycles it needs at least three
 brake assertions, two ramps that end, one assertion during a ramp, two pulses
 near the assert width and two random brake register commits, scaled as the
 other counts are, and the brake's cause bit like every other cause bit.
+
+Every entry of ``dv/tests/chip.list`` (``make test``) and all 200 of
+``release/chip_seeds`` (``make release``) passed with this stimulus,
+among them large seeds 6018, 6023, 6038, 6042 and 6050, which the earlier
+stimulus failed. The table gives the median and, in parentheses, the least
+count over the runs of each build and length, both tests together:
+
+==================================  ===========  ===========  ===========  ===========  ========
+Count                               Small        Small        Large        Large        Least at
+                                    60,000       30,000       28,000       20,000       80,000
+==================================  ===========  ===========  ===========  ===========  ========
+runs                                7            102          52           50
+brake assertions                    50 (36)      22 (13)      19 (13)      21 (15)      3
+ramps started                       47 (37)      22 (12)      19 (12)      21 (14)
+ramps that end                      4 (4)        4 (3)        4 (3)        4 (4)        2
+calm ramps that end                 4 (4)        4 (3)        4 (3)        4 (4)
+ramp steps                          15 (13)      13 (8)       10 (6)       11 (8)
+ramp ticks with the gate closed     40 (25)      8 (1)        4 (0)        6 (1)
+assertions during a ramp            42 (28)      14 (4)       11 (5)       13 (6)       1
+pulses near the assert width        14 (7)       7 (3)        7 (3)        7 (4)        2
+gaps near the deassert width        6 (3)        2 (0)        1 (0)        2 (0)
+random brake register commits       16 (12)      6 (4)        4 (4)        4 (4)        2
+thermal cause rises                 131 (69)     81 (41)      562 (319)    467 (150)    1
+brake cause rises                   243 (124)    156 (82)     1061 (742)   1039 (752)   1
+==================================  ===========  ===========  ===========  ===========  ========
+
+The large runs of 20,000 cycles are ``chip_random_estimator``'s release
+entries. A calm ramp ended in at least three of the four segments of every
+run. Ramps that start under other events seldom end before the next brake
+or the reset.
 
 The brake checker (``dv/checkers/kpu_brake_checker.sv``) holds the same
 bounds in every test. It is two checkers, and every property is a clocked
