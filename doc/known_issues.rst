@@ -17,8 +17,6 @@ caps, gated release ramp, cause bit, residency slot, events, the hold's event
 set and the DVFS need, and release 1.1 is not marked. These parts of its
 test plan are not done yet:
 
-* the brake in ``chip_random`` and ``chip_random_estimator`` and in their
-  bound monitor (test plan, Power brake);
 * ``make release`` (its lists and ``make coverage-full``) on the RTL with
   the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
   the README).
@@ -83,6 +81,26 @@ Weaknesses
   a workload of 1.5 times ``PL_BURST`` and one brake of 20 ticks. With every
   loop enabled, ``pwr_brake_load`` keeps ``PWR_SHORT`` 16.6% below
   ``PL_BURST`` after the ramp, because the sustained loop binds there.
+* The brake ramps that end in ``chip_random`` are its calm ramps, during
+  which PROCHOT_N, VRHOT_N, the thermal steps, acknowledge windows, table
+  holds and PROCHOT_FORCE are held off and a fast ramp is committed. Ramps
+  under the other events run and their ticks with the gate closed are
+  counted, but they seldom end before the next brake or the reset.
+* ``chip_random`` clears ``STATUS.VR_TIMEOUT`` only while the brake is
+  idle, because the end of a fault has no cycle at the ports for the
+  reference model's gate. A fault that ends during a ramp is not exercised
+  at random.
+* ``chip_random``'s bound monitor holds the cores at ``BRAKE_CAP.RATIO``
+  while the line is low. It checks neither P during the ramp nor the duty
+  cap Q, which the brake checker holds the cores to in every test.
+* ``chip_random``'s thermal window closes on the reference model's cause
+  bits, so the brake's placement follows the model. A cause that the
+  design misses still shows in the scoreboard's compare of every core's
+  ratio with the model.
+* The calm brake holds the software's table commit and PROCHOT_FORCE pulses
+  until its ramp ends, so a segment whose brake window opens early runs
+  them later. In the large build's runs of 20,000 cycles the segments then
+  overrun their share, and the later ones are shorter.
 * While an event holds part of the chip, the residual of the long average
   also takes in a fall that a workload step causes, so the sustained loop
   answers such a step with the unheld share of its integral gain until the
