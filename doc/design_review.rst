@@ -30,9 +30,7 @@ gave DR-56 to DR-65.
 DR-51 to DR-55 come from the review of the power brake's plan, before its
 specification was written, and DR-53 is the case of DR-37 with the brake
 itself. BR-01 to BR-11 come from the review of the brake's specification,
-which worked it through cycle by cycle on both builds. A row whose test is
-marked planned names a brake test that is not written yet (known issues,
-Missing features).
+which worked it through cycle by cycle on both builds.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
