@@ -1,10 +1,11 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. Each finding below was shown with
-a concrete failing case, and the fix is now part of the design notes and the
-interface specification. A second reading of the plan added DR-13 to DR-18.
+The architecture was reviewed before design work by reviewers who had no
+part in it and saw only the requirements and the architecture's description.
+Each finding below was shown with a concrete failing case, and the fix is now
+part of the design notes and the interface specification. A second reading
+of the architecture added DR-13 to DR-18.
 The headroom limit of the burst loop was reviewed the same way, from the
 requirements and its own design notes, before its RTL was written, and gave
 DR-19 to DR-28. The burst error in budget units with the range of
@@ -14,21 +15,20 @@ their RTL was changed, and gave DR-29 to DR-34. The burst loop's tracking
 with no margin while its own headroom limit holds it was reviewed the same
 way and gave DR-35 and DR-36.
 
-DR-37 is a finding of the review of the power brake's plan, which showed
-that tracking to the applied sum already fails for PROCHOT_N, VRHOT_N and
-thermal caps. Its fix, the loops' hold during throttle events, was reviewed
-three times from the requirements and its own notes before its RTL was
-written. The first two versions failed, and DR-38 to DR-47 are the cases
+DR-37 is a finding of the review of the power brake's architecture, which
+showed that tracking to the applied sum already fails for PROCHOT_N, VRHOT_N
+and thermal caps. Its fix, the loops' hold during throttle events, was
+reviewed three times from the requirements and its own notes before its RTL
+was written. The first two versions failed, and DR-38 to DR-47 are the cases
 that broke them or the third, with the fix that the present rule carries.
-DR-49 and DR-50 were not found by a review but by the hold tests on the
-first RTL of the rule, and changed the rule in the same way. The limit on
-every wait for a low regulator acknowledge and the rule that a loop run
-keeps the settings of its own tick were reviewed the same way, from the
-requirements and their changed notes, before their RTL was written, and
-gave DR-56 to DR-65.
+DR-49 and DR-50 were not found by a review but by the hold tests on the first
+RTL of the rule, and changed the rule in the same way. The limit on every wait
+for a low regulator acknowledge and the rule that a loop run keeps the
+settings of its own tick were reviewed the same way, from the requirements and
+their changed notes, before their RTL was written, and gave DR-56 to DR-65.
 
-DR-51 to DR-55 come from the review of the power brake's plan, before its
-specification was written, and DR-53 is the case of DR-37 with the brake
+DR-51 to DR-55 come from the review of the power brake's architecture, before
+its specification was written, and DR-53 is the case of DR-37 with the brake
 itself. BR-01 to BR-11 come from the review of the brake's specification,
 which worked it through cycle by cycle on both builds.
 

@@ -19,7 +19,7 @@ The target fails when any net is left unrouted, the router reports a DRC
 violation, the worst setup or hold slack is negative at either corner, the
 proof does not end in a pass, or any figure is missing from the summary. It
 also fails at once when a tool or ``$FLOW_HOME`` is missing. The tools that
-run each step are listed in ``tools/README.rst``. Gate-level simulation of
+run each step are listed in the tools notes, Steps. Gate-level simulation of
 the synthesized netlist is a target of its own, ``make gatesim`` (see below).
 
 Settings
