@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw, run and prove the mutation rows of doc/mutants.rst."""
+"""Draw, run and prove the rows of the mutation table (Mutation tests)."""
 
 import argparse
 import concurrent.futures

@@ -67,7 +67,7 @@ module kpu_loop_checker #(
 
   localparam int BudgetLatency = 40;
   localparam int TickGap = 41;  // a tick this far after the last taken one is taken
-  localparam int HeadroomLatency = 35;  // tick to the new H, the design plan
+  localparam int HeadroomLatency = 35;  // tick to the new H, design notes, Control loops
   localparam int PhaseClamp = 25;  // headroom phase in which H is written
   localparam int PowerBound = 16;
   localparam int SettleCycles = 8;  // longer than any sum pipeline

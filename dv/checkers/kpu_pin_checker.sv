@@ -35,6 +35,7 @@ module kpu_pin_checker #(
     input logic [NUM_PLANES-1:0] vrhot_state
 );
 
+  // Only part of the shared header is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

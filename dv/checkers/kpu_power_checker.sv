@@ -32,6 +32,7 @@ module kpu_power_checker #(
     pwr_leak
 );
 
+  // Only part of the shared header is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -35,6 +35,7 @@ module kpu_sensor_checker #(
     evt_sensor_high
 );
 
+  // Only part of the shared header is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -32,6 +32,7 @@ BUILDS = ("small", "large")
 PASS_MARK = "TEST PASSED"
 ERROR_RE = re.compile(r"%Error|^ERROR:|^FATAL:|TEST FAILED", re.MULTILINE)
 
+# Warnings are left to make lint, which judges the RTL on its own.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line", "--coverage-user",

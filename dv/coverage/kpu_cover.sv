@@ -46,6 +46,7 @@ module kpu_cover #(
     input logic [NUM_PLANES-1:0] zone_lost
 );
 
+  // Only part of the shared header is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "kpu_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

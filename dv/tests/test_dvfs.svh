@@ -3109,7 +3109,7 @@
                              model_fault[n][z][0], model_fault[n][z][1], z, n, n - limit));
       end
 
-      // reads against the spec and the model
+      // reads against the specification and the model
       foreach (reads[i]) begin
         longint unsigned r;
         r = reads[i].at;
