@@ -483,7 +483,7 @@ tick to every core's power cap (large)     loop 40, allocator 187, resolver 3   
 =========================================  ========================================  =========  =========
 
 The measured values are printed by ``make test`` (lines starting with
-``MEASURE``) and collected in the README.
+``MEASURE``) and collected in the Kintore-PCU overview, Measured results.
 
 Timing rules
 ------------
