@@ -1351,14 +1351,6 @@ class kpu_refmodel;
     return cause_out[core];
   endfunction
 
-  function int plane_ceiling_of(int plane);
-    return ceil_value(plane);
-  endfunction
-
-  function int safe_vid_of(int plane);
-    return safe_vid[plane];
-  endfunction
-
   function bit [31:0] plane_state_word(int plane);
     return {3'd0, pl_state[plane] == DV_FAULT, 4'(pl_state[plane]), 8'(ceil_value(plane)),
             8'(safe_vid[plane]), 8'(ack_vid[plane])};

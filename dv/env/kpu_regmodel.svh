@@ -168,16 +168,6 @@ typedef enum int {
   ACC_W1S
 } kpu_access_e;
 
-function automatic string access_name(input kpu_access_e access);
-  case (access)
-    ACC_RO:  return "RO";
-    ACC_RW:  return "RW";
-    ACC_RWS: return "RWS";
-    ACC_W1C: return "W1C";
-    default: return "W1S";
-  endcase
-endfunction
-
 // SHORT_SHIFT as the register file stores a write of it
 localparam int SHORT_SHIFT_MIN = 4;
 localparam int SHORT_SHIFT_MAX = 7;
@@ -682,14 +672,6 @@ class kpu_regmodel;
   endfunction
 
   // QUERIES FOR TESTS
-  function bit [31:0] shadow_of(input bit [15:0] addr);
-    return find(addr).value;
-  endfunction
-
-  function bit [31:0] active_of(input bit [15:0] addr);
-    return find(addr).active;
-  endfunction
-
   // Registers that a test may write freely: RW and RWS.
   function void writable_data_regs(ref kpu_reg_desc list[$]);
     list.delete();

@@ -43,10 +43,6 @@ module kpu_prochot_model (
     other_pull <= #0.3 on;
   endtask
 
-  task automatic other_hot(input bit on);
-    other_drive(on);
-  endtask
-
   task automatic set_rise_cycles(input int n);
     rise_cycles = n;
   endtask

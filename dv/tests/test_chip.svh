@@ -424,14 +424,6 @@
     cr_put_table(points);
   endtask
 
-  // Cycles until the next interval boundary, from the power model's timebase.
-  function automatic int cr_to_boundary();
-    int ticks_left;
-    ticks_left = pwr_model.interval_ticks - 1 - pwr_model.tick_index;
-    if (ticks_left < 0) ticks_left = 0;
-    return pwr_model.tick_cycles - 1 - pwr_model.tick_count + ticks_left * pwr_model.tick_cycles;
-  endfunction
-
   // A plane whose raise or lowering request is up and whose regulator is
   // still at least two steps from the VID, so no acknowledge is on its way.
   function automatic bit cr_request_far(input int z);

@@ -1081,33 +1081,6 @@
                                               pwr_log[i].cycles);
   endfunction
 
-  // Highest budget that reading i may show when every loop tracked the
-  // applied sum at reading i - 1. Each loop then restarts from A + margin
-  // with one run of integration, or from the floor budget where the
-  // tracking value clamps there.
-  function automatic longint pwr_tracking_bound(input int i);
-    longint f, c, a, bound;
-    f = pwr_model.floor_budget();
-    c = pwr_model.ceiling_budget();
-    a = pwr_log[i-1].applied;
-    bound = c;
-    foreach (pwr_model.kp[l]) begin
-      longint e_now, e_prev, kp, ki, tracked, floored, out;
-      if (!pwr_model.loop_en[l] || l == kpu_power_model::LOOP_TEMP) continue;
-      kp = pwr_model.kp[l];
-      ki = pwr_model.ki[l];
-      e_now = pwr_read_error(l, i);
-      e_prev = pwr_read_error(l, i - 1);
-      tracked = a + PWR_MARGIN + ((ki * e_prev - kp * e_prev + kp * e_now) >>> 8);
-      floored = f + ((kp * e_now) >>> 8);
-      out = (tracked > floored) ? tracked : floored;
-      if (out > c) out = c;
-      if (out < f) out = f;
-      if (out < bound) bound = out;
-    end
-    return bound;
-  endfunction
-
   // Lowest output of the enabled loops at reading i with every integrator at
   // C << 8, from the model's values of that tick.
   function automatic longint pwr_unwound_output(input int i);
