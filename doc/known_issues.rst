@@ -61,8 +61,7 @@ time from about 40 minutes to under 10 (one compile per build, the large
 build's longer burst windows in a release list) and the mutation table's
 from about 30 to under 2. The second measured about 40 minutes on eight
 cores, two thirds in coverage. The third runs CI's coverage on the small
-build only and leaves its three longest runs out (``doc/coverage.rst``,
-Runs), which took coverage from 9,370 to 2,426 CPU seconds. ``make
+build only and leaves its three longest runs out (the coverage notes, Runs), which took coverage from 9,370 to 2,426 CPU seconds. ``make
 release`` runs the full coverage of both builds. The bound checkers, about
 60% of the simulator's time in the large build, were not changed.
 
@@ -156,7 +155,7 @@ Weaknesses
   The compiled start state is drawn from seed 1, and each test draws its
   own random two-state start again at time 0 from its seed, the same start
   that a single run with that seed had. This uses a trial mode of the
-  simulator (``tools/README.rst``). The logs of 23 tests of both builds,
+  simulator (the tools notes). The logs of 23 tests of both builds,
   with their ``MEASURE`` lines, check counts and one known failure, were the
   same line for line as those of single runs, but a new release of the
   simulator could break this. A mutation row still compiles its changed
@@ -242,7 +241,7 @@ Weaknesses
   core holds, but a core whose clock generator has not settled in all that
   time can still run at its older ratio. This needs a regulator that holds
   its acknowledge high and a clock generator that does not settle at once.
-  The DVFS ratio proof leaves this timeout out (``doc/formal.rst``).
+  The DVFS ratio proof leaves this timeout out (the formal proofs notes, Assumptions and models).
 * ``dvfs_ack_limit_top`` counts at ``TICK_CYCLES`` 1 until 40 ticks before
   the limit, below the power path's specified range. The power model's
   budget then differs from the design for about a dozen ticks after the
