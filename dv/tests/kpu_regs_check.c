@@ -144,6 +144,41 @@ long long kpu_hdr_reset(const char *name, int index, int num_cores, int num_plan
     return -1;
 }
 
+/* A field's mask, or -3 where its shift macro is not the mask's lowest bit. */
+static long long field_mask(unsigned mask, unsigned shift)
+{
+    if (mask == 0u || shift > 31u || (mask >> shift) << shift != mask || !((mask >> shift) & 1u))
+        return -3;
+    return mask;
+}
+
+/* Mask of a field named REGISTER.FIELD, or -1 for a field the header does
+ * not know. */
+long long kpu_hdr_field(const char *name)
+{
+#ifdef KPU_BRAKE_CTRL_EN_MASK
+    if (SAME("BRAKE_CTRL.EN")) return field_mask(KPU_BRAKE_CTRL_EN_MASK, KPU_BRAKE_CTRL_EN_SHIFT);
+    if (SAME("BRAKE_FILTER.ASSERT_WIDTH"))
+        return field_mask(KPU_FILTER_ASSERT_WIDTH_MASK, KPU_FILTER_ASSERT_WIDTH_SHIFT);
+    if (SAME("BRAKE_FILTER.DEASSERT_WIDTH"))
+        return field_mask(KPU_FILTER_DEASSERT_WIDTH_MASK, KPU_FILTER_DEASSERT_WIDTH_SHIFT);
+    if (SAME("BRAKE_CAP.RATIO"))
+        return field_mask(KPU_BRAKE_CAP_RATIO_MASK, KPU_BRAKE_CAP_RATIO_SHIFT);
+    if (SAME("BRAKE_CAP.DUTY")) return field_mask(KPU_BRAKE_CAP_DUTY_MASK, KPU_BRAKE_CAP_DUTY_SHIFT);
+    if (SAME("BRAKE_RAMP.PERIOD"))
+        return field_mask(KPU_BRAKE_RAMP_PERIOD_MASK, KPU_BRAKE_RAMP_PERIOD_SHIFT);
+    if (SAME("BRAKE_RAMP.STEP"))
+        return field_mask(KPU_BRAKE_RAMP_STEP_MASK, KPU_BRAKE_RAMP_STEP_SHIFT);
+    if (SAME("BRAKE_RAMP.DUTY_STEP"))
+        return field_mask(KPU_BRAKE_RAMP_DUTY_STEP_MASK, KPU_BRAKE_RAMP_DUTY_STEP_SHIFT);
+    if (SAME("STATUS.BRAKE")) return 1LL << KPU_STS_BRAKE;
+    if (SAME("HW_STATE.BRAKE")) return 1LL << KPU_HW_STATE_BRAKE_SHIFT;
+    if (SAME("HW_STATE.BRAKE_RAMP")) return 1LL << KPU_HW_STATE_BRAKE_RAMP_SHIFT;
+#endif
+    if (SAME("LOCK.PIN")) return 1LL << KPU_LOCK_PIN;
+    return -1;
+}
+
 /* Window addresses and table sizes. */
 long long kpu_hdr_constant(const char *name, int first, int second)
 {
@@ -178,6 +213,12 @@ long long kpu_hdr_reset(const char *name, int index, int num_cores, int num_plan
     (void)num_cores;
     (void)num_planes;
     (void)num_sensors;
+    return -2;
+}
+
+long long kpu_hdr_field(const char *name)
+{
+    (void)name;
     return -2;
 }
 
