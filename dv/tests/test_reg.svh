@@ -7,6 +7,7 @@ import "DPI-C" function longint kpu_hdr_reset(input string name, input int index
                                               input int num_sensors);
 import "DPI-C" function longint kpu_hdr_constant(input string name, input int first,
                                                  input int second);
+import "DPI-C" function longint kpu_hdr_field(input string name);
 
 // PORT RECORDER
 // Port values after each rising edge, keyed by the edge index, while rec_on.
@@ -1080,6 +1081,206 @@ function automatic void check_header_constant(input string name, input int first
                      second, value, expected));
 endfunction
 
+// POWER BRAKE REGISTERS
+// Fields, resets and defined bits as the specification's register map gives them.
+string brake_field_name[$];
+bit [15:0] brake_field_addr[$];
+int brake_field_lsb[$];
+int brake_field_width[$];
+int brake_field_reset[$];
+
+function automatic void brake_field(input string name, input bit [15:0] addr, input int lsb,
+                                    input int width, input int reset_value);
+  brake_field_name.push_back(name);
+  brake_field_addr.push_back(addr);
+  brake_field_lsb.push_back(lsb);
+  brake_field_width.push_back(width);
+  brake_field_reset.push_back(reset_value);
+endfunction
+
+function automatic bit [31:0] brake_field_mask(input int i);
+  return ((33'h1 << brake_field_width[i]) - 1) << brake_field_lsb[i];
+endfunction
+
+function automatic int brake_field_value(input int i, input bit [31:0] data);
+  return int'((data & brake_field_mask(i)) >> brake_field_lsb[i]);
+endfunction
+
+task automatic brake_status_bits(input bit status, input bit brake, input bit ramp,
+                                 input string what);
+  bit [31:0] data;
+  bit err;
+  apb_drv.read(REG_STATUS, data, err);
+  tb_check(!err && data[16] == status,
+           $sformatf("%s: STATUS 0x%08h, BRAKE expected %0b", what, data, status));
+  apb_drv.read(REG_HW_STATE, data, err);
+  tb_check(!err && data[5] == brake && data[6] == ramp,
+           $sformatf("%s: HW_STATE 0x%08h, BRAKE %0b and BRAKE_RAMP %0b expected", what, data,
+                     brake, ramp));
+endtask
+
+task automatic brake_commit_checked();
+  longint commit_edge;
+  checked_write(REG_COMMIT, 32'h1);
+  commit_edge = regs.next_boundary(longint'(apb_drv.last_access_edge));
+  wait_edge(commit_edge + 2);
+endtask
+
+task automatic test_reg_brake();
+  bit [15:0] brake_regs[4];
+  bit [31:0] defined[4];
+  bit [31:0] data;
+  bit [31:0] other;
+  bit err;
+  longint mask;
+  longint start;
+
+  brake_field_name.delete();
+  brake_field_addr.delete();
+  brake_field_lsb.delete();
+  brake_field_width.delete();
+  brake_field_reset.delete();
+  brake_field("BRAKE_CTRL.EN", 16'h0110, 0, 1, 1);
+  brake_field("BRAKE_FILTER.ASSERT_WIDTH", 16'h0114, 0, 16, 4);
+  brake_field("BRAKE_FILTER.DEASSERT_WIDTH", 16'h0114, 16, 16, 4);
+  brake_field("BRAKE_CAP.RATIO", 16'h0118, 0, 8, 8);
+  brake_field("BRAKE_CAP.DUTY", 16'h0118, 8, 6, 16);
+  brake_field("BRAKE_RAMP.PERIOD", 16'h011C, 0, 10, 10);
+  brake_field("BRAKE_RAMP.STEP", 16'h011C, 16, 8, 8);
+  brake_field("BRAKE_RAMP.DUTY_STEP", 16'h011C, 24, 6, 2);
+  brake_regs = '{16'h0110, 16'h0114, 16'h0118, 16'h011C};
+  defined = '{32'h0000_0001, 32'hFFFF_FFFF, 32'h0000_3FFF, 32'h3FFF_03FF};
+
+  // RESET VALUES
+  apb_drv.read(REG_ID, data, err);
+  tb_check(!err && data == 32'h4B50_0002 && data[15:0] == 16'd2,
+           $sformatf("ID 0x%08h, revision 2 expected", data));
+  foreach (brake_field_name[i]) begin
+    checked_read(brake_field_addr[i], data);
+    tb_check(brake_field_value(i, data) == brake_field_reset[i],
+             $sformatf("%s reads %0d after reset, %0d expected", brake_field_name[i],
+                       brake_field_value(i, data), brake_field_reset[i]));
+  end
+  apb_drv.read(REG_IRQ_EN, data, err);
+  tb_check(!err && data == 0, $sformatf("IRQ_EN 0x%08h after reset", data));
+  brake_status_bits(1'b0, 1'b0, 1'b0, "after reset");
+
+  // UNDEFINED HW_STATE BITS
+  apb_drv.read(REG_HW_STATE, data, err);
+  other = 32'hFF00_0080;
+  for (int z = NUM_PLANES; z < 8; z++) other |= (32'h1 << (8 + z)) | (32'h1 << (16 + z));
+  tb_check(!err && (data & other) == 0,
+           $sformatf("HW_STATE 0x%08h sets undefined bits (0x%08h)", data, other));
+
+  // C HEADER FIELDS
+  foreach (brake_field_name[i]) begin
+    mask = kpu_hdr_field(brake_field_name[i]);
+    tb_check(mask == longint'(brake_field_mask(i)),
+             $sformatf("C header gives %s mask 0x%0h, the specification 0x%08h",
+                       brake_field_name[i], mask, brake_field_mask(i)));
+  end
+  tb_check(kpu_hdr_field("STATUS.BRAKE") == 64'h1_0000, "C header STATUS.BRAKE is not bit 16");
+  tb_check(kpu_hdr_field("HW_STATE.BRAKE") == 64'h20, "C header HW_STATE.BRAKE is not bit 5");
+  tb_check(kpu_hdr_field("HW_STATE.BRAKE_RAMP") == 64'h40,
+           "C header HW_STATE.BRAKE_RAMP is not bit 6");
+  tb_check(kpu_hdr_field("LOCK.PIN") == 64'h2, "C header pin lock group is not bit 1");
+
+  // EVERY FIELD ALL ONES AND ALL ZEROS
+  // The other bits of the word take random values, reserved bits included.
+  foreach (brake_field_name[i]) begin
+    other = $urandom();
+    checked_write(brake_field_addr[i], other | brake_field_mask(i));
+    checked_read(brake_field_addr[i], data);
+    tb_check(data == ((other | brake_field_mask(i)) & defined[brake_field_addr[i][3:2]]),
+             $sformatf("%s all ones: read 0x%08h", brake_field_name[i], data));
+    checked_write(brake_field_addr[i], other & ~brake_field_mask(i));
+    checked_read(brake_field_addr[i], data);
+    tb_check(data == ((other & ~brake_field_mask(i)) & defined[brake_field_addr[i][3:2]]),
+             $sformatf("%s all zeros: read 0x%08h", brake_field_name[i], data));
+  end
+  foreach (brake_regs[r]) begin
+    checked_write(brake_regs[r], 32'hFFFF_FFFF);
+    checked_read(brake_regs[r], data);
+    tb_check(data == defined[r], $sformatf("0x%04h reads 0x%08h after all ones, 0x%08h expected",
+                                           brake_regs[r], data, defined[r]));
+    checked_write(brake_regs[r], 32'h0);
+    checked_read(brake_regs[r], data);
+    tb_check(data == 0, $sformatf("0x%04h reads 0x%08h after all zeros", brake_regs[r], data));
+  end
+
+  // STATUS.BRAKE WITH EN CLEAR
+  // A period of 2 ticks keeps the ramp below running for at least one tick,
+  // and a step of 255 and 32 ends it there.
+  checked_write(REG_BRAKE_CTRL, 32'h0);
+  checked_write(REG_BRAKE_FILTER, 32'h0004_0004);
+  checked_write(REG_BRAKE_CAP, 32'h0000_1008);
+  checked_write(REG_BRAKE_RAMP, {2'd0, 6'd32, 8'd255, 6'd0, 10'd2});
+  brake_commit_checked();
+  quiet_status();
+  checked_write(REG_IRQ_EN, 32'h1 << 16);
+  wait_cycles(2);
+  rec_start();
+  tb_check(irq === 1'b0, "irq high with STATUS clear");
+  u_pwrbrk.hold_low();
+  wait_cycles(24);
+  brake_status_bits(1'b1, 1'b1, 1'b0, "line low with EN clear");
+  tb_check(irq === 1'b1, "irq low with STATUS.BRAKE and IRQ_EN bit 16 set");
+
+  // CLEARS AND MASKS
+  checked_write(REG_STATUS, 32'h1 << 16, 4'b1011);
+  brake_status_bits(1'b1, 1'b1, 1'b0, "clear without the byte 2 strobe");
+  tb_check(irq === 1'b1, "irq dropped by a clear without the byte 2 strobe");
+  checked_write(REG_IRQ_EN, 32'h0000_FFFF);
+  expect_irq_step(longint'(apb_drv.last_access_edge), 1'b1, 1'b0, "IRQ_EN bit 16 cleared");
+  checked_write(REG_IRQ_EN, 32'h1 << 16);
+  expect_irq_step(longint'(apb_drv.last_access_edge), 1'b0, 1'b1, "IRQ_EN bit 16 set");
+  checked_write(REG_STATUS, 32'h1 << 16, 4'b0100);
+  expect_irq_step(longint'(apb_drv.last_access_edge), 1'b1, 1'b0, "STATUS.BRAKE cleared");
+  wait_cycles(20);
+  brake_status_bits(1'b0, 1'b1, 1'b0, "cleared while the line stays low");
+  u_pwrbrk.hold_high();
+  wait_cycles(24);
+  brake_status_bits(1'b0, 1'b0, 1'b0, "line released with EN clear");
+  tb_check(irq === 1'b0, "irq raised by a release");
+
+  // EN SET: IN FORCE, RAMP AND IDLE
+  checked_write(REG_BRAKE_CTRL, 32'h1);
+  brake_commit_checked();
+  checked_write(REG_STATUS, 32'h1);
+  u_pwrbrk.hold_low();
+  wait_cycles(24);
+  brake_status_bits(1'b1, 1'b1, 1'b0, "brake in force");
+  tb_check(irq === 1'b1, "irq low with the brake in force");
+  u_pwrbrk.hold_high();
+  wait_cycles(12);
+  brake_status_bits(1'b1, 1'b0, 1'b1, "release ramp");
+  start = longint'(cycle);
+  do begin
+    wait_cycles(50);
+    apb_drv.read(REG_HW_STATE, data, err);
+  end while (data[6] && longint'(cycle) < start + 40_000);
+  brake_status_bits(1'b1, 1'b0, 1'b0, "ramp ended");
+  checked_write(REG_STATUS, 32'h1 << 16);
+  expect_irq_step(longint'(apb_drv.last_access_edge), 1'b1, 1'b0, "STATUS.BRAKE cleared at idle");
+
+  // PIN GROUP LOCK
+  foreach (brake_regs[r]) checked_write(brake_regs[r], defined[r] & 32'h0005_0005);
+  checked_write(REG_LOCK, 32'h1 << 1);
+  foreach (brake_regs[r]) begin
+    apb_drv.write(brake_regs[r], 32'hFFFF_FFFF, 4'hF, err);
+    void'(regs.predict_write(brake_regs[r], 32'hFFFF_FFFF, 4'hF,
+                             longint'(apb_drv.last_access_edge)));
+    tb_check(err, $sformatf("write to 0x%04h with the pin group locked answered no pslverr",
+                            brake_regs[r]));
+    checked_read(brake_regs[r], data);
+    tb_check(data == (defined[r] & 32'h0005_0005),
+             $sformatf("0x%04h reads 0x%08h after a refused write", brake_regs[r], data));
+  end
+  checked_write(REG_IRQ_EN, 32'h1_0001);
+  checked_read(REG_IRQ_EN, data);
+  rec_on = 1'b0;
+endtask
+
 // DISPATCH
 task automatic dispatch_reg(input string name, output bit found);
   found = 1'b1;
@@ -1098,6 +1299,7 @@ task automatic dispatch_reg(input string name, output bit found);
     "reg_reset_traffic": test_reg_reset_traffic();
     "reg_random":        test_reg_random();
     "reg_header":        test_reg_header();
+    "reg_brake":         test_reg_brake();
     default:             found = 1'b0;
   endcase
 endtask
