@@ -55,6 +55,7 @@ sticky status and interrupt              ``reg_status_race``, ``reg_irq``
 reset in mid-traffic, first access       ``reg_reset_traffic``
 mixed random register traffic            ``reg_random``
 C header against the map                 ``reg_header``
+brake register fields and interrupt      ``reg_brake``
 PROCHOT_N latency, both input modes      ``pin_prochot_latency``, ``res_prochot_path``
 VRHOT_N latency per plane                ``pin_vrhot_latency``
 deglitch filter widths                   ``pin_filter_pulses``
@@ -118,6 +119,18 @@ window access timing                     ``telem_windows``
 telemetry under random traffic           ``telem_random``
 every source at once, resets in traffic  ``chip_random``
 =======================================  =============================================
+
+``reg_brake`` checks the brake's registers against the register map field
+by field. It reads the reset value of every brake field and the ``ID``
+revision, writes each field with all ones and with all zeros while the
+other bits of the word take random values, compares the C header's field
+masks with the map, and has every brake register refused once the pin group
+is locked. With ``EN`` clear and then set it pulls PWRBRK_N low and checks
+that ``STATUS.BRAKE`` is set either way, that a clear without the byte 2
+strobe keeps it, that ``irq`` follows ``IRQ_EN`` bit 16, and that
+``HW_STATE.BRAKE`` and ``HW_STATE.BRAKE_RAMP`` show the filtered state and
+the ramp. The undefined bits of ``HW_STATE`` must read 0, which the register
+model does not check because the register is live.
 
 Corner cases of the requirements
 --------------------------------
