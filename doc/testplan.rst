@@ -1032,6 +1032,13 @@ Test                       Stimulus                                            R
                            with ``PERIOD`` 1, ``STEP`` 8 and ``DUTY_STEP`` 1   its caps; ``HW_STATE``, the enabled
                                                                                cycles of a frame and the model's P
                                                                                and Q at every stage
+``brake_corners``          ``PERIOD`` 0 with ``STEP`` 255 and ``DUTY_STEP``    one step ends the first ramp, the
+                           63; one commit that clears ``EN`` and lowers        lowering applies as the ramp starts
+                           ``BRAKE_CAP`` to 4 and 8 during a brake; after the  (``HW_STATE`` 1 and 1), the first step
+                           first step of that ramp, with the line still low,   gives 36 and 12, the commit puts the
+                           a commit that sets ``EN`` and raises ``BRAKE_CAP``  brake in force with P and Q unchanged,
+                           to 100 and 30; in the next ramp, a locked write     and the locked write changes neither
+                           to ``BRAKE_CAP`` and a commit                       the shadow nor P and Q
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the

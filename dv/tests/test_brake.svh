@@ -1268,6 +1268,75 @@
     sb_finish("brake_telemetry");
   endtask
 
+  // BRAKE_CORNERS
+  task automatic brk_check_caps(input int ratio, input int duty, input string why);
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio == ratio && sb.model.present_duty == duty,
+             $sformatf("%s: %s, P %0d and Q %0d expected", why, brk_state_text(), ratio, duty));
+  endtask
+
+  task automatic brake_corners();
+    bit err;
+    bit [31:0] data;
+    int p_before, q_before;
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd1000);
+
+    // ONE SATURATING STEP AT A PERIOD OF 0
+    reg_write(REG_BRAKE_RAMP, brk_ramp(0, 255, 63));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before a saturating step");
+    brk_check_caps(8, 16, "brake before a saturating step");
+    brk_release_and_ramp(BRK_SETTLE_LIMIT, "saturating step", 1);
+
+    // EN CLEARED AND CAP LOWERED IN ONE COMMIT
+    reg_write(REG_BRAKE_RAMP, brk_ramp(40, 32, 4));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before EN is cleared");
+    reg_write(REG_BRAKE_CTRL, 32'h0);
+    reg_write(REG_BRAKE_CAP, brk_cap(4, 8));
+    brk_commit();
+    brk_check_caps(4, 8, "EN cleared and cap lowered during a brake");
+    brk_check_hw_state(1'b1, 1'b1, "EN cleared and cap lowered during a brake");
+
+    // EN SET WITH A RAISED CAP WHILE THE RAMP RUNS
+    // The line stays low, so the commit puts the brake in force again, and
+    // neither the raised field nor the assertion may lift P or Q.
+    while (sb.model.present_ratio == 4 && sb.model.brake_ramp) @(negedge clk);
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio == 36 && sb.model.present_duty == 12,
+             $sformatf("first step with EN clear: %s, P 36 and Q 12 expected", brk_state_text()));
+    reg_write(REG_BRAKE_CTRL, 32'h1);
+    reg_write(REG_BRAKE_CAP, brk_cap(100, 30));
+    p_before = sb.model.present_ratio;
+    q_before = sb.model.present_duty;
+    brk_commit();
+    brk_check_caps(p_before, q_before, "EN set with a raised cap during the ramp");
+    tb_check(sb.model.brake_in_force, "EN set with the line low left the brake out of force");
+    brk_check_hw_state(1'b1, 1'b0, "EN set with a raised cap during the ramp");
+    brk_hold_ratio(p_before, 200, "EN set with a raised cap during the ramp");
+
+    // LOCKED WRITE AND A COMMIT DURING THE RAMP
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == 0 || sb.model.present_ratio <= p_before) @(negedge clk);
+    reg_write(REG_LOCK, 32'h1 << LOCK_PIN);
+    apb_drv.write(REG_BRAKE_CAP, brk_cap(2, 2), 4'hF, err);
+    tb_check(err, "write to a locked BRAKE_CAP answered no pslverr");
+    brk_model_catch_up();
+    p_before = sb.model.present_ratio;
+    q_before = sb.model.present_duty;
+    brk_commit();
+    brk_model_catch_up();
+    tb_check(sb.model.present_ratio >= p_before && sb.model.present_duty >= q_before,
+             $sformatf("commit after a locked write lowered P/Q: %s", brk_state_text()));
+    reg_read(REG_BRAKE_CAP, data);
+    tb_check(data == brk_cap(100, 30), $sformatf("locked BRAKE_CAP reads 0x%08h", data));
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after the locked write");
+    sb_finish("brake_corners");
+  endtask
+
   // DISPATCH
   task automatic dispatch_brake(input string name, output bit found);
     found = 1'b1;
@@ -1292,6 +1361,7 @@
       "brake_ramp_spacing": brake_ramp_spacing();
       "brake_clock_stuck": brake_clock_stuck();
       "brake_duty_high": brake_duty_high();
+      "brake_corners": brake_corners();
       default: found = 1'b0;
     endcase
   endtask
