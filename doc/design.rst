@@ -715,8 +715,9 @@ among them, so the timebase's tick reaches stage 0 through a select and
 the lowest-of tree, which grows from four inputs to five. In synthesis of
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
-output registers at 36 ps. The large build has not been synthesized with
-the brake.
+output registers at 36 ps. In ``make synth`` of the large build with the
+brake, the worst setup slack is +56.5 ps, on a path inside the headroom
+limit (``u_loop.u_headroom``), not on the brake's path.
 
 A commit replaces every active copy, so once it has loaded, the ramp can no
 longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The
@@ -754,7 +755,8 @@ The catch-up term alone lets a core that another event holds below P count
 as caught up, so the ramp would run to its end under PROCHOT and the
 event's release would land it at once. Stage 0 therefore also registers,
 per plane, the lowest ratio and duty caps of PROCHOT, VRHOT and thermal
-alone, a node of its lowest-of tree. Stage 1 compares them with the brake's
+alone, from a three-input minimum of its own beside the lowest-of
+logic. Stage 1 compares them with the brake's
 caps of stage 0 and registers one flag per plane beside T, and every slice
 of the plane clears its gate bit while the flag is set. The flag comes from
 the caps behind T, so it shares the gate's pipeline and needs no hold-off
