@@ -146,8 +146,8 @@ What is left out
 * The brake proof is bounded to 40 cycles, which holds several ramps with
   a tick in every cycle. PDR did not converge within 15 minutes, and
   induction needs the harness's period count tied to the module's own,
-  which the harness does not read. The cores' ratios against P are checked
-  in simulation only, against ``BRAKE_CAP`` at the ports.
+  which the harness does not read. The cores' ratios and duties against P
+  and Q are checked in simulation only, by the brake checker.
 * The ratio proof does not hold a core to a table committed after a lowering
   went out. Its cores are clamped at the commit cycle plus 5, but the rail may
   fall while they still run at the old ceiling (see Weaknesses in the known

@@ -156,8 +156,8 @@ Weaknesses
   own random two-state start again at time 0 from its seed, the same start
   that a single run with that seed had. This uses a trial mode of the
   simulator (the tools notes). The logs of 23 tests of both builds,
-  with their ``MEASURE`` lines, check counts and one known failure, were the
-  same line for line as those of single runs, but a new release of the
+  with their ``MEASURE`` lines, check counts and one failure then listed as known, were
+  the same line for line as those of single runs, but a new release of the
   simulator could break this. A mutation row still compiles its changed
   copy of the design once, and the coverage script's reruns of known issues
   compile per run.
@@ -300,9 +300,11 @@ Weaknesses
   under ``PL_BURST``. In the small build at a budget near 1,400 the budget
   alternates between two adjacent values: the applied sum at the tick is
   one unit under the budget, so tracking sets the integrator to the
-  applied sum, and ``KI * eb`` is then under one unit. ``pwr_burst_floor``
-  showed it (``PWR_SHORT`` 10,336 against 10,440). The burst bound and the
-  settling rule hold, but the loop does not reach the limit.
+  applied sum, and ``KI * eb`` is then under one unit. An earlier form of
+  ``pwr_burst_floor`` showed it (``PWR_SHORT`` 10,336 against 10,440). The
+  present test settles at a budget of 1,330 and does not print
+  ``PWR_SHORT`` at the limit. The burst bound and the settling rule hold,
+  but the loop does not reach the limit.
 * After one window with no activity the budgets of the next 16a ticks span
   9.3% of C at ``SHORT_SHIFT`` 4 and 1.1% at 7 (both builds)
   before the loop settles again (``pwr_burst_quiet``), because the short
@@ -324,9 +326,10 @@ Weaknesses
   stays at the present caps until reset (design review BR-04).
 * ``brake_ramp_dwell`` and ``brake_ramp_spacing`` judge the rise bound,
   the spacing of rises and the wait for a dwell on the applied ratio at the
-  ports. The duty's rise bound (``DUTY_STEP``) and its dwell are judged
-  only through the reference model, which the scoreboard compares with
-  ``core_clk_en``.
+  ports. A core's duty rise (``DUTY_STEP``) and its dwell are judged only
+  through the reference model, which the scoreboard compares with
+  ``core_clk_en``. The brake checker bounds Q's own rise by ``DUTY_STEP``
+  and every core's enabled cycles by Q.
 * The cause vector has no port, so the scoreboard does not compare it in
   every cycle. The brake's bit 8 is checked in the model against the rule
   of Cause vector, and in the design only through residency slot 9, read
@@ -348,6 +351,24 @@ Weaknesses
 * ``brake_ramp_fault`` reads plane 1's fault from ``PLANE_STATE`` by
   polling, so the fault's cycle is checked within 8 cycles of the model's.
   The cores' ratios are compared with the model in every cycle.
+* The large build's VRHOT_N and thermal hold runs at ``INTERVAL_TICKS``
+  1,000 are only in ``release/hold_large``, which ``make ci`` does not run,
+  and ``pwr_hold_long``, ``pwr_hold_partial`` and ``pwr_hold_phase`` run on
+  the small build only (test plan, Hold during throttle events).
+* At ``INTERVAL_TICKS`` 1,000, 50 intervals are about 21 million cycles, so
+  the hold tests and ``pwr_hold_brake`` check ``PWR_LONG`` within 2% from 64
+  to 200 ticks after the release in place of the 50-interval rule.
+* Three brake cases are not stated in the interface specification, and the
+  tests do not judge them. In the cycle in which a ``HYST`` commit lands,
+  the ramp gate uses the ``HYST`` of the raise decision made one cycle
+  earlier. When a new assertion cuts a ramp short, ``HW_STATE.BRAKE_RAMP``
+  clears one edge after the first cycle in force. While P is already 255
+  and Q is still below 32, a lowered ``BRAKE_CAP.RATIO`` caps the ratio
+  again, because a lowered field is dropped only while P and Q both rest.
+* ``make test`` starts ``kpu_top`` from the simulator's random two-state
+  values, so a register without a reset cannot show as x there. Only
+  ``make gatesim`` starts from x, and it runs twelve tests of the small
+  build.
 * The release and fault tests hold the brake for 400 ticks, not 1 ms (test
   plan, Power brake). Every plane has lowered or faulted well before the
   release, so a longer brake changes nothing that the model shows.

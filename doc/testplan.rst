@@ -92,6 +92,9 @@ limit on a wait for a low acknowledge    ``dvfs_ack_limit_boot``, ``dvfs_ack_lim
                                          ``dvfs_ack_limit_clamp``, ``dvfs_ack_limit_chatter``,
                                          ``dvfs_ack_limit_setup``, ``dvfs_ack_limit_abandon``
 DVFS_HOLD lowered in mid-count           ``dvfs_hold_commit``
+reset under load, regulator parked       ``dvfs_reset_load``
+dwell during a lowering                  ``dvfs_dwell_lowering``
+cap between applied and desired ratio    ``dvfs_cap_between``
 V-F table acceptance                     ``dvfs_table_reject``, ``dvfs_table_in_flight``
 power estimate and leakage table         ``pwr_estimate``
 sustained limit settling                 ``pwr_sustained_settle``
@@ -400,6 +403,9 @@ centred on a tick at which the sustained loop runs:
 * a thermal cap on zone 0 (zone 0 above ``THERM_T0`` for three ticks),
   with ``CAP_THERMAL`` the same.
 
+The three tests are ``pwr_hold_prochot``, ``pwr_hold_vrhot`` and
+``pwr_hold_thermal``, in that order.
+
 Each runs at ``INTERVAL_TICKS`` 1 and 1,000. At 1,000 the loops settle at
 an interval of 1 first, and the event spans the first sustained run after
 the commit of the longer interval. Two rules are checked against the
@@ -660,7 +666,8 @@ model's, and ``irq`` must rise three cycles after it.
 ``dvfs_ack_limit_abandon`` sets ``DWELL`` to 27 (small) or 26 (large), so
 that a raising commit at one tick abandons the clamp at the next.
 ``dvfs_ack_limit_setup`` takes the setup cycle of a raise as the cycle after
-the need VID rises, which the interface specification does not state, and
+the need VID rises, as the interface specification's sequencer latencies
+give it (need VID above the acknowledged VID to ``m_vr_vid``, + 1), and
 checks it on a first raise with the acknowledge low (commit + 22 small,
 + 23 large). The synchronized acknowledge then rises in that setup cycle,
 in which the request would be decided. One cycle later it would be taken as
@@ -828,7 +835,8 @@ regulator and clock generator    slow slews (late acknowledges, some past the
 Some settings stay fixed so that the models stay exact. ``LOOP_MARGIN`` is
 65,535, above every ceiling budget, because the applied sum that the loops
 sample at a tick is not tied to a port cycle and every source moves the
-ratios at random; tracking by the applied sum is left to ``pwr_windup``. The
+ratios at random; tracking by the applied sum is compared with the model
+wherever a closed-loop test reaches it (known issues). The
 leakage table depends on temperature only, so the VID at a tick does not
 move the estimate, and the sensors report halfway between ticks. TIMEBASE,
 the trims, the leakage grid and table stay as set up in each segment. The
@@ -933,8 +941,8 @@ table has point i at VID 0x40 + 8i and ratio 16 + 15i, every core's demand
 reaches ratio 255, ``BRAKE_CAP`` is 8 with a duty of 16, ``BRAKE_RAMP`` has
 ``PERIOD`` 1, ``STEP`` 32 and ``DUTY_STEP`` 4, and ``RESOLVE_CTRL`` keeps
 ``DWELL`` 425 and ``HYST`` 1. Every test runs on both builds, and the
-scoreboard compares every core's ratio, enable, skip and cause vector with
-the model in every cycle.
+scoreboard compares every core's ratio, enable and skip with the model in
+every cycle.
 
 =========================  ==================================================  ========================================
 Test                       Stimulus                                            Rules and evidence
