@@ -967,6 +967,7 @@
     wait_cycles(3000);
     brk_model_catch_up();
     tb_check(!sb.model.brake_busy, $sformatf("ramp under the trip did not end: %s", brk_state_text()));
+    brk_check_hw_state(sb.model.brake_in_force, sb.model.brake_ramp, "ramp under a trip during a brake");
     tb_check(brk_ratios_are(16) && core_clk_en === '0, "trip released its hold after the ramp");
     u_sensors.set_periodic_all(0);
     u_sensors.send_all(300);
@@ -985,6 +986,7 @@
     wait_cycles(4000);
     brk_model_catch_up();
     tb_check(!sb.model.brake_busy, $sformatf("ramp under the trip did not end: %s", brk_state_text()));
+    brk_check_hw_state(sb.model.brake_in_force, sb.model.brake_ramp, "ramp under a trip during a ramp");
     tb_check(brk_ratios_are(16), "cores not at the trip ratio after the ramp");
     u_sensors.set_periodic_all(0);
     u_sensors.send_all(300);
