@@ -128,3 +128,214 @@ M040  brake_resolve  rtl/resolve/kpu_resolve.v:263        ``event_below_reg <= (
 M041  brake_telem    rtl/telem/kpu_telem_log.v:92         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+
+Fault trials of the brake tests
+-------------------------------
+
+The rows above name only ``brake_droop`` (M036, M037, M041), ``brake_reset``
+(M038) and ``brake_sources`` (M040) among the brake tests. Every other test
+of ``brake.list`` and ``brake_load.list`` was given a fault trial of its own.
+Each trial is a deliberate bug, a one-line change applied to a copy of
+``rtl/`` in the build folder, never to ``rtl/`` itself, and the test's
+small-build lines were run against that copy with the runner of ``make
+test`` restricted to the small build::
+
+  python3 dv/run_tests.py --build small --jobs 1 --rtl BUILD/rtl_FAULT --test TEST --out BUILD/f_FAULT/tests
+
+with the simulator settings that ``make test`` exports. ``make test
+TEST=TEST RTL=BUILD/rtl_FAULT`` runs the same lines and the large build's as
+well. The same lines pass on ``rtl/``. A cycle below is the one that the
+failing message names, or else the simulation time of the first assertion
+divided by the clock period, which can be one cycle off. "Checker" is an
+assertion of the checkers under ``dv/checkers``, and "scoreboard" the
+per-cycle compare with the reference model.
+
+Every test compares the ports with the reference model in every cycle
+through the scoreboard, except ``pwr_hold_brake`` and ``pwr_brake_load``,
+which do not start it. Those two check the power readbacks against the
+power model and the bounds of the interface specification (Hold during
+throttle events). No test takes an expected value from the design. Two
+checks compare the design with its own earlier readings against a stated
+rule: the budget change across a brake in the ``pwr_*`` tests, and the
+logged and dropped brake events of ``brake_telemetry``, whose sum must be
+the number of edges fired. Many ``tb_check`` calls test the model's own
+state (for example ``sb.model.brake_busy``), which only confirms that the
+stimulus reached the intended case. Where that case cannot be seen at the
+ports, the design must be checked through a register as well, which
+``brake_thermtrip`` missed (see the table).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 12 28 30
+
+   * - Test
+     - Checks
+     - Expected values
+     - Fault
+     - Result (small build)
+   * - brake_lock
+     - pslverr on every strobe pattern to a locked brake register, and the
+       value written before the lock
+     - the test's own writes, Lock groups
+     - ``kpu_reg_apb.v:304`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]``
+       to ``1'b0``
+     - fails, test check "write to locked 0x0110 ... answered no pslverr"
+       and the register checker, cycle 23
+   * - brake_latency
+     - caps 8 and 16 within W + 8 cycles for W of 1, 1,000 and 65,535
+       beside writes, commits, DVFS and the allocator, HW_STATE
+     - model, latency bound
+     - ``kpu_resolve.v:193`` brake ratio cap from ``brake_ratio_next`` to
+       ``brake_ratio`` (one cycle late)
+     - fails, resolve checker and scoreboard (ratio 241 where 8 is
+       expected), cycle 849. The test's own bound did not report it.
+   * - brake_filter_pulses
+     - pulses of W - 1 ignored and W + 1 taken on both edges, STATUS.BRAKE,
+       HW_STATE
+     - model, filter widths
+     - ``kpu_reg_file.v:839`` assert width ``[0+:WIDTH_W]`` to
+       ``[1+:WIDTH_W]``
+     - fails, register checker at cycle 434, then scoreboard at 851 and
+       test check "W=2 low pulse of W - 1: a core left ratio 241" at 877
+   * - brake_ramp_steps
+     - number, values and tick spacing of the steps for seven field sets,
+       ramp end, HW_STATE
+     - step formula of Release ramp, model
+     - ``kpu_resolve_brake.v:83`` a ``DUTY_STEP`` of 0 acts as ``6'd2``
+       instead of ``6'd1``
+     - fails, brake checker "Q rose from 16 to 18 beyond the step to 17"
+       at 7730, scoreboard at 7733
+   * - brake_ramp_reassert
+     - reassertion before, at and after a boundary, P never rises under
+       an assertion, a raised cap never raises P
+     - model
+     - ``kpu_resolve_brake.v:94`` ``ratio_capped`` from
+       ``min_ratio(ratio_reg, cfg_brake_ratio)`` to ``cfg_brake_ratio``
+     - fails, brake checker "P 200 after a cycle in force" at 18751,
+       scoreboard (72 expected, 200 seen) at 18753
+   * - brake_enable
+     - clearing EN in a brake starts the ramp, the line is ignored with EN
+       clear, EN commit to ratio in 4 cycles
+     - model, latency bound
+     - ``kpu_resolve_brake.v:69`` ``in_force`` from
+       ``brake && cfg_brake_en`` to ``brake``
+     - fails, brake checker at 835, test check "EN cleared during a brake:
+       HW_STATE.BRAKE 1 BRAKE_RAMP 0, expected 1 1" at 843
+   * - brake_commit
+     - cap lowered and raised in a brake and a ramp, commits of other
+       registers, dropped lowering at rest
+     - model, latency bound
+     - ``kpu_reg_file.v:868`` ratio lowering flag ``<`` to ``<=``
+     - fails through the register checker alone ("BRAKE_CAP lowered flags
+       disagree with the commit", cycle 434). The test's checks and the
+       scoreboard pass, because its commits of other registers come while
+       P is below the cap.
+   * - brake_thermtrip
+     - trip with a Q of 0 and during a ramp, cause vector, trip hold, end
+       of the ramp under the trip
+     - model
+     - ``kpu_resolve.v:240`` gate compare takes the THERMTRIP cap in place
+       of PROCHOT's
+     - survived, because the end of the ramp was checked in the model
+       alone and the trip hides the ramp at the ports. With HW_STATE now
+       compared with the model it fails, test check "ramp under a trip
+       during a brake: HW_STATE.BRAKE 0 BRAKE_RAMP 1, expected 0 0",
+       cycle 4150.
+   * - brake_dvfs
+     - brake during a raise and a lowering within W + 8 cycles, ramp
+       behind the gate, table commits
+     - model, latency bound
+     - ``kpu_resolve_slice.v:270`` catch-up term
+       ``(!ceiling_below || ceiling_top)`` removed
+     - fails, resolve checker at 504, scoreboard at 5373, sequencer check
+       at 6792
+   * - brake_telemetry
+     - residency slot 9, brake events and their order, dropped events
+     - model's cause bit 8 per cycle, event codes
+     - ``kpu_telem_residency.v:120`` slot 9 hit from
+       ``cause[CAUSE_BRAKE]`` to ``1'b0``
+     - fails, telemetry checker at 789, test check "core 0 slot 9 reads 0,
+       expected 418" at 1297
+   * - brake_ramp_dwell
+     - no step while a core counts a dwell, rise bound STEP + H - 1,
+       largest rise 96 after a HYST commit
+     - model, rise bound
+     - ``kpu_resolve_slice.v:278`` gate bit from
+       ``caught_up && !event_below_brake`` to ``!event_below_brake``
+     - fails, ramp monitor "core 0 ratio rose from 12 to 241" and
+       scoreboard, cycle 10967
+   * - brake_ramp_spacing
+     - rises of one core at least PERIOD - 1 ticks apart, steps on ticks,
+       gate closed at a tick
+     - model, spacing bound
+     - ``kpu_resolve_brake.v:128`` count restart from
+       ``!gate_open || period_done`` to ``period_done``
+     - fails, brake checker at 11066, ramp monitor "rose 143 cycles after
+       its previous rise, at least 3825" and scoreboard at 11068
+   * - brake_clock_stuck
+     - one step and then a closed gate while core 5 never acknowledges,
+       PLANE_STATE
+     - model
+     - ``kpu_resolve_brake.v:159`` gate from ``&plane_caught_up`` to
+       ``|plane_caught_up``
+     - fails, brake checker at 1659, scoreboard at 2085, test check
+       "after the first step: plane 0 not at 8" at 5365
+   * - brake_release_lowered
+     - largest rise at the port and the clock generator at most
+       STEP + HYST - 1 and equal to the model's
+     - model, rise bound
+     - as brake_dvfs
+     - fails, resolve checker at 504, scoreboard at 9868
+   * - brake_ramp_fault
+     - a faulted plane counts as caught up, the ramp ends, rises at the
+       clear
+     - model
+     - ``kpu_resolve_slice.v:270`` ``(!ceiling_below || ceiling_top)`` to
+       ``!ceiling_below``
+     - fails, resolve checker at 755, scoreboard at 13068, test check
+       "ramp still running after 400000 cycles"
+   * - brake_fault_recovery
+     - recovery order, one raise per plane, largest rises
+     - model, rise bound
+     - as brake_ramp_fault
+     - fails, resolve checker at 755, sequencer check at 174768, test check
+       "clear alone: cores not idle at ratio 241"
+   * - brake_duty_high
+     - a duty field above 32 acts as 32, duty frames, ramp steps, HW_STATE
+     - model
+     - ``kpu_reg_file.v:859`` clamp removed (the change of M042)
+     - fails through the register checker alone, cycle 1010. The test's
+       checks and the scoreboard pass.
+   * - pwr_hold_brake
+     - budget change across the brake within 2% of C, PWR_LONG after the
+       ramp, power readbacks
+     - power model, bounds of Hold during throttle events
+     - ``kpu_resolve_slice.v:273`` usable ratio from
+       ``hold_next ? own_cap_reg : m_clk_ratio_next`` to
+       ``m_clk_ratio_next``
+     - both lines fail, resolve checker, then CHIP_BUDGET readback against
+       the power model (1,124 expected, 272 seen) at 31502 for
+       INTERVAL_TICKS 1 and at 454802 for 1,000
+   * - pwr_brake_load
+     - as pwr_hold_brake with every loop, burst overshoot after the ramp
+     - power model, bounds
+     - as pwr_hold_brake
+     - fails, CHIP_BUDGET readback (1,126 expected, 272 seen) at 26827
+   * - pwr_brake_burst
+     - burst bound after a brake of 20 ticks, scoreboard
+     - power model, model, bounds
+     - as pwr_hold_brake
+     - fails, CHIP_BUDGET readback (2,707 expected, 269 seen) at 139027
+
+Not tried:
+
+* ``brake_droop``, ``brake_reset`` and ``brake_sources``, whose kills the
+  rows above record.
+* The large-build lines of every test. The faulted lines do not depend on
+  the build's parameters, and the small build shows them in seconds.
+* ``chip_random`` and ``chip_random_estimator``, which run the brake inside
+  the chip lists but are not brake tests.
+
+The trials of ``brake_commit`` and ``brake_duty_high`` are kills of the
+register checker, not of the tests, whose own checks and scoreboard pass
+with either fault.
