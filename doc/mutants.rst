@@ -134,7 +134,8 @@ Fault trials of the brake tests
 
 The rows above name only ``brake_droop`` (M036, M037, M041), ``brake_reset``
 (M038) and ``brake_sources`` (M040) among the brake tests. Every other test
-of ``brake.list`` and ``brake_load.list`` was given a fault trial of its own.
+of ``brake.list`` and ``brake_load.list``, and ``reg_brake`` of ``reg.list``,
+was given a fault trial of its own.
 Each trial is a deliberate bug, a one-line change applied to a copy of
 ``rtl/`` in the build folder, never to ``rtl/`` itself, and the test's
 small-build lines were run against that copy with the runner of ``make
@@ -151,8 +152,9 @@ assertion of the checkers under ``dv/checkers``, and "scoreboard" the
 per-cycle compare with the reference model.
 
 Every test compares the ports with the reference model in every cycle
-through the scoreboard, except ``pwr_hold_brake`` and ``pwr_brake_load``,
-which do not start it. Those two check the power readbacks against the
+through the scoreboard, except ``reg_brake``, which checks the register map
+and the C header, and ``pwr_hold_brake`` and ``pwr_brake_load``, which do
+not start it. Those two check the power readbacks against the
 power model and the bounds of the interface specification (Hold during
 throttle events). No test takes an expected value from the design. Two
 checks compare the design with its own earlier readings against a stated
@@ -326,6 +328,22 @@ ports, the design must be checked through a register as well, which
      - power model, model, bounds
      - as pwr_hold_brake
      - fails, CHIP_BUDGET readback (2,707 expected, 269 seen) at 139027
+   * - brake_corners
+     - a saturating step at a PERIOD of 0, EN cleared with a lowered cap,
+       EN set with a raised cap in a ramp, a locked write in a ramp
+     - model, the test's own writes
+     - ``kpu_resolve_brake.v:86`` saturation of the stepped ratio removed
+     - fails, brake checker "P fell from 8 to 7 out of force" at 802,
+       scoreboard (241 expected, 7 seen) at 804. The test's step count
+       is taken from the model, so it did not report the extra steps.
+   * - reg_brake
+     - reset values, field masks, C header, lock, STATUS.BRAKE, ``irq``
+       with IRQ_EN bit 16, HW_STATE bits 5 and 6
+     - register map, C header
+     - ``kpu_reg_apb.v:190`` HW_STATE.BRAKE_RAMP from ``hw_brake_ramp`` to
+       ``hw_brake``
+     - fails, test check "line low with EN clear: HW_STATE 0x00000060,
+       BRAKE 1 and BRAKE_RAMP 0 expected", cycle 682
 
 Not tried:
 
