@@ -50,6 +50,8 @@
   longint unsigned brk_last_seen = 0;
   longint unsigned brk_force_at[$];  // first cycle of every stretch in force
   bit brk_was_in_force = 1'b0;
+  longint unsigned brk_commit_at[$];
+  int unsigned brk_commits_seen = 0;
 
   always @(negedge clk) begin
     if (brk_recording && sb.model.synced && sb.model.now != brk_last_seen) begin
@@ -66,6 +68,8 @@
       if (happened & 2) brk_release_at.push_back(sb.model.now);
       if (sb.model.brake_in_force && !brk_was_in_force) brk_force_at.push_back(sb.model.now);
       brk_was_in_force = sb.model.brake_in_force;
+      if (sb.model.commits > brk_commits_seen) brk_commit_at.push_back(sb.model.now);
+      brk_commits_seen = sb.model.commits;
     end
   end
 
@@ -77,6 +81,7 @@
     brk_assert_at.delete();
     brk_release_at.delete();
     brk_force_at.delete();
+    brk_commit_at.delete();
   endfunction
 
   // SETUP
@@ -725,6 +730,55 @@
     brk_commit();
     brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "lowering near the last step");
     brk_hold_still(BRK_TOP, 200, "after the last step");
+
+    // A LOWERING IN THE CYCLE OF THE STEP THAT WOULD END THE RAMP
+    // At TICK_CYCLES 1 a commit's lowering applies in the cycle after the
+    // commit, which can be the cycle of the last step. The stepped caps then
+    // take the lowered fields and the ramp runs on. The commit is moved one
+    // cycle at a time until it lands in the cycle before that step.
+    reg_write(REG_TIMEBASE, {16'd1, 16'd1});
+    reg_write(REG_DVFS_HOLD, 32'd60000);
+    reg_write(REG_DVFS_TIMEOUT, 32'd60000);
+    reg_write(REG_BRAKE_FILTER, brk_filter(1, 1));
+    reg_write(REG_BRAKE_RAMP, brk_ramp(64, 255, 32));
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    begin
+      bit met;
+      met = 1'b0;
+      for (int lead = 1; lead <= 8 && !met; lead++) begin
+        longint unsigned boundary;
+        string label;
+        label = $sformatf("lowering at the last step, commit %0d cycles ahead", lead);
+        u_pwrbrk.hold_low();
+        wait_cycles(100);
+        reg_write(REG_BRAKE_CAP, brk_cap(4, 8));
+        u_pwrbrk.hold_high();
+        while (!(sb.model.brake_ramp && sb.model.ramp_count >= 8)) @(negedge clk);
+        boundary = brk_next_boundary();
+        while (cycle + lead < boundary) @(negedge clk);
+        brk_commit();
+        brk_model_catch_up();
+        if (brk_commit_at.size() > 0 && brk_step_at.size() > 0 &&
+            brk_commit_at[$] + 1 == brk_step_at[$]) begin
+          met = 1'b1;
+          tb_info($sformatf("%s: commit in cycle %0d, last step in %0d", label, brk_commit_at[$],
+                            brk_step_at[$]));
+          tb_check(sb.model.present_ratio == 4 && sb.model.present_duty == 8 &&
+                   sb.model.brake_ramp, $sformatf("%s: model %s", label, brk_state_text()));
+          tb_check(brk_end_at.size() == 0 || brk_end_at[$] < brk_step_at[$],
+                   $sformatf("%s: ramp end logged at the step", label));
+          brk_wait_ratio(4, 20, label);
+          brk_check_hw_state(1'b0, 1'b1, label);
+        end
+        brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+        reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+        brk_commit();
+      end
+      tb_check(met, "no commit landed in the cycle before the step that ends the ramp");
+    end
+    reg_write(REG_TIMEBASE, {16'd1, 16'(BRK_TICK)});
+    brk_commit();
     sb_finish("brake_commit");
   endtask
 
