@@ -569,8 +569,8 @@ brake on.
   set. ``EN`` is set at reset, with caps of the boot ratio and half duty,
   so a brake that comes before firmware has run throttles the cores.
 * With ``EN`` set and a brake cap below the core's target, the bound from
-  ``pwrbrk_n_i`` to every core is 2 + W + 6 cycles (Latency bounds) in
-  every other configuration. It holds during register writes, commits,
+  ``pwrbrk_n_i`` to every core is 2 + W + 6 cycles (Latency bounds),
+  whatever the other registers hold. It holds during register writes, commits,
   DVFS transitions and allocator runs, none of which the path passes
   through.
 
@@ -595,8 +595,12 @@ raises them.
 * While the brake is idle, ``BRAKE_CAP`` acts only at the next assertion.
   A lowered field that would apply, with the brake not in force, in a cycle
   in which P and Q are 255 and 32 is dropped, whether the brake is idle
-  then or its ramp ends in that cycle. P and Q stay at 255 and 32, and the
-  new field acts at the next assertion.
+  then or becomes idle in that cycle because its caps were 255 and 32 when
+  it stopped being in force. P and Q stay at 255 and 32, and the new field
+  acts at the next assertion.
+* A lowering that applies in the cycle of a step, the last step included,
+  lowers the stepped cap, and the ramp goes on. While only one of P and Q
+  is at its maximum, a lowered field of either cap still applies.
 
 Release ramp
 ^^^^^^^^^^^^
@@ -631,7 +635,8 @@ to their maxima in steps.
   while the filtered state is asserted puts the brake in force.
 * ``HW_STATE.BRAKE_RAMP`` is set while the ramp runs. It rises at edge
   3 + W after the line rises (edge 2 after a commit that clears ``EN``) and
-  falls at the end of the cycle of the last step. A ramp that ends in its
+  falls at the end of the cycle of the last step, or at the end of the
+  first cycle in which the brake is in force again. A ramp that ends in its
   first cycle never sets it.
 
 A step reaches the cores through the raise rule. When it lifts a core's
@@ -651,14 +656,14 @@ large steps, on every core at once, which is the load step that the ramp is
 there to avoid. A step is therefore taken only once every core has caught up
 with the previous one.
 
-* Core n's catch-up bit of cycle c is set when all of these hold for D, DD
-  and ``m_clk_ratio`` of cycle c and for the targets T and TD of cycle
-  c - 1 behind them: T does not count towards a raise of D (T is at or below
+* Core n's catch-up bit of cycle c is set when all of these hold for
+  ``m_clk_ratio`` of cycle c, the D and DD that it shows, and the targets T
+  and TD behind those: T does not count towards a raise of D (T is at or below
   D, or above it by less than ``HYST`` and below 255), TD is at or below DD,
   and ``m_clk_ratio`` equals D or the plane's ceiling cannot rise.
 * T is the core's target with every cap, the droop cap and P included, so it
-  is never above P while the brake is active. ``HYST`` is the one that the
-  raise rule uses in cycle c. The ceiling cannot rise when it is at or above
+  is never above P while the brake is active. ``HYST`` is the one with
+  which the raise rule formed that D. The ceiling cannot rise when it is at or above
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
