@@ -30,7 +30,11 @@ their changed notes, before their RTL was written, and gave DR-56 to DR-65.
 DR-51 to DR-55 come from the review of the power brake's architecture, before
 its specification was written, and DR-53 is the case of DR-37 with the brake
 itself. BR-01 to BR-11 come from the review of the brake's specification,
-which worked it through cycle by cycle on both builds.
+which worked it through cycle by cycle on both builds. BR-12 to BR-15 come
+from two later reviews before release 1.1, one of the brake's RTL against
+the specification and one that worked brake cases through the specification
+and the reference model without the RTL. Neither found a fault in the RTL
+or the model. Their rows record where the text was unclear.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -794,3 +798,41 @@ listed as failing in the known issues list is named there as well.
      - The rise bound takes the largest HYST active since the previous
        step.
      - ``brake_ramp_dwell``
+   * - BR-12
+     - low
+     - ``TICK_CYCLES`` 1, ``BRAKE_RAMP`` of 64, 255 and 32, caps 8 and 16,
+       and a commit that lowers ``BRAKE_CAP`` to 4 and 8 lands in the cycle
+       of the step that would end the ramp. Present caps said such a
+       lowering is dropped when the ramp ends in that cycle, while the
+       commit table said the stepped cap takes the new field. Model and
+       design lower P to 4 and Q to 8 and the ramp goes on.
+     - A lowering in the cycle of any step, the last included, lowers the
+       stepped cap. Only a brake that becomes idle because its caps were
+       at 255 and 32 when it stopped being in force drops it.
+     - ``brake_commit`` (commit moved cycle by cycle until it lands one
+       cycle before the last step)
+   * - BR-13
+     - low
+     - ``HW_STATE.BRAKE_RAMP`` had a rise and a fall at the last step, but
+       no rule for a ramp cut short by a new assertion or an ``EN`` set.
+     - It clears at the end of the first cycle in force.
+     - ``brake_corners`` (reads it clear after ``EN`` is set during the
+       ramp); the clearing cycle itself is not read (known issues)
+   * - BR-14
+     - low
+     - The catch-up bit took D, DD and ``m_clk_ratio`` of one cycle, but
+       ``m_clk_ratio`` of cycle c shows the D formed a cycle earlier, and
+       the ``HYST`` of cycle c is not the one that formed it. The two
+       readings differ only at ``TICK_CYCLES`` of 5 or less, or in the cycle
+       in which a ``HYST`` commit lands.
+     - The bit takes ``m_clk_ratio`` of cycle c, the D and DD that it shows,
+       the targets behind those, and the ``HYST`` that formed that D.
+     - Scoreboard compare of the cores in every brake test (the ``HYST``
+       commit cycle has no test, known issues)
+   * - BR-15
+     - low
+     - The pin bound was stated as holding "in every other configuration"
+       without saying which.
+     - It holds whatever the other registers hold, with ``EN`` set and a
+       cap below the core's target.
+     - ``brake_latency``, ``brake_enable``
