@@ -1393,6 +1393,354 @@
     sb_finish("brake_corners");
   endtask
 
+  // BRAKE_RULES
+  localparam int RULES_DEPTH = 64;
+  localparam int RULES_HYST = 100;
+
+  // HW_STATE bits by cycle, from the model's step of the cycle before
+  bit rules_watch = 1'b0;
+  longint unsigned rules_stamp[RULES_DEPTH];
+  bit rules_ramp_shown[RULES_DEPTH];
+  bit rules_brake_shown[RULES_DEPTH];
+  int rules_offsets[$];
+  int rules_commit_offsets[$];
+
+  // Forked from the test, so that no static process moves the group's seed.
+  task automatic rules_monitor();
+    longint unsigned seen;
+    seen = sb.model.now;
+    while (rules_watch) begin
+      @(negedge clk);
+      if (sb.model.synced && sb.model.now != seen) begin
+        int slot;
+        seen = sb.model.now;
+        slot = int'((seen + 1) % RULES_DEPTH);
+        rules_stamp[slot] = seen + 1;
+        rules_ramp_shown[slot] = sb.model.brake_ramp;
+        rules_brake_shown[slot] = sb.model.b_filt;
+      end
+    end
+  endtask
+
+  function automatic bit rules_known(input longint unsigned at);
+    return rules_stamp[at % RULES_DEPTH] == at;
+  endfunction
+
+  // Starts a HW_STATE read whose setup phase falls in cycle `setup`.
+  task automatic rules_read_at(input longint unsigned setup, output bit [31:0] data,
+                               output longint unsigned sampled);
+    @(negedge clk);
+    while (cycle + 1 < setup) @(negedge clk);
+    @(posedge clk);
+    reg_read(REG_HW_STATE, data);
+    sampled = apb_drv.last_access_edge - 1;
+  endtask
+
+  // The read data is registered at the end of the setup cycle and shown in
+  // the access cycle, so it holds HW_STATE of the setup cycle.
+  task automatic rules_check_read(input bit [31:0] data, input longint unsigned sampled,
+                                  input longint unsigned first, input string why);
+    int slot;
+    int offset;
+    slot = int'(sampled % RULES_DEPTH);
+    offset = int'(longint'(sampled) - longint'(first));
+    tb_check(rules_known(sampled) && rules_known(first) && rules_known(first + 1),
+             $sformatf("%s: model state of cycle %0d not recorded", why, sampled));
+    if (!rules_known(sampled)) return;
+    rules_offsets.push_back(offset);
+    tb_info($sformatf("%s: read set up in cycle %0d gives BRAKE %0b BRAKE_RAMP %0b", why, sampled,
+                      data[HW_BRAKE], data[HW_BRAKE_RAMP]));
+    tb_check(data[HW_BRAKE] == rules_brake_shown[slot] && data[HW_BRAKE_RAMP] == rules_ramp_shown[slot],
+             $sformatf("%s: read set up in cycle %0d (%0d from the first cycle in force %0d) gives BRAKE %0b BRAKE_RAMP %0b, model %0b %0b",
+                       why, sampled, offset, first, data[HW_BRAKE], data[HW_BRAKE_RAMP],
+                       rules_brake_shown[slot], rules_ramp_shown[slot]));
+    tb_check(rules_ramp_shown[first % RULES_DEPTH] && !rules_ramp_shown[(first + 1) % RULES_DEPTH],
+             $sformatf("%s: model BRAKE_RAMP %0b in the first cycle in force %0d and %0b after it",
+                       why, rules_ramp_shown[first % RULES_DEPTH], first,
+                       rules_ramp_shown[(first + 1) % RULES_DEPTH]));
+  endtask
+
+  function automatic void rules_check_offsets(input int low, input int high, input string why);
+    for (int offset = low; offset <= high; offset++) begin
+      bit met;
+      met = 1'b0;
+      foreach (rules_offsets[i]) if (rules_offsets[i] == offset) met = 1'b1;
+      tb_check(met, $sformatf("%s: no read set up %0d cycles from the first cycle in force", why,
+                              offset));
+    end
+  endfunction
+
+  // A lowered field of one cap while the other is already at its maximum.
+  task automatic rules_lowered_ratio();
+    int edges;
+    int q_before;
+    string label;
+    label = "RATIO lowered with P at 255";
+    reg_write(REG_BRAKE_RAMP, brk_ramp(20, 255, 1));
+    reg_write(REG_BRAKE_CAP, brk_cap(120, 16));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(120, 40, label);
+    brk_check_caps(120, 16, label);
+    brk_release_and_ramp_start(label);
+    brk_wait_ratio(BRK_TOP, 200, {label, ", first step"});
+    brk_check_caps(255, 17, {label, ", first step"});
+    brk_check_hw_state(1'b0, 1'b1, {label, ", first step"});
+    q_before = sb.model.present_duty;
+
+    reg_write(REG_BRAKE_CAP, brk_cap(100, 16));
+    fork
+      reg_commit();
+      begin
+        @(posedge irq);
+        res_count_ratio(0, NUM_CORES, 100, 64, edges);
+      end
+    join
+    reg_write(REG_STATUS, 32'h1);
+    tb_measure("brake_rules RATIO lowered with P at 255, commit to ratio", edges + 2, 4);
+    tb_check(edges + 2 == 4, $sformatf("%s: commit to ratio took %0d cycles, 4 exactly", label,
+                                       edges + 2));
+    brk_check_caps(100, q_before, label);
+    brk_check_hw_state(1'b0, 1'b1, label);
+    brk_hold_ratio(100, 100, label);
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+    tb_check(brk_step_at.size() >= 16, $sformatf("%s: %0d steps recorded", label, brk_step_at.size()));
+  endtask
+
+  task automatic rules_lowered_duty();
+    int edges;
+    int p_before;
+    string label;
+    label = "DUTY lowered with Q at 32";
+    reg_write(REG_BRAKE_RAMP, brk_ramp(20, 1, 32));
+    reg_write(REG_BRAKE_CAP, brk_cap(236, 16));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(236, 40, label);
+    brk_check_caps(236, 16, label);
+    brk_release_and_ramp_start(label);
+    brk_wait_ratio(237, 200, {label, ", first step"});
+    brk_check_caps(237, 32, {label, ", first step"});
+    duty_high_check_frames(32, {label, ", first step"});
+    p_before = sb.model.present_ratio;
+
+    // Every frame of duty 8 stops most cores in every cycle, so the first
+    // clock that stops gives the latency.
+    reg_write(REG_BRAKE_CAP, brk_cap(236, 8));
+    fork
+      reg_commit();
+      begin
+        @(posedge irq);
+        edges = 0;
+        do begin
+          @(posedge clk);
+          edges++;
+          @(negedge clk);
+        end while (core_clk_en === '1 && edges <= 64);
+      end
+    join
+    reg_write(REG_STATUS, 32'h1);
+    tb_measure("brake_rules DUTY lowered with Q at 32, commit to first enable low", edges + 2, 5);
+    tb_check(edges + 2 == 5, $sformatf("%s: commit to the first enable low took %0d cycles, 5 exactly",
+                                       label, edges + 2));
+    brk_check_caps(p_before, 8, label);
+    brk_check_hw_state(1'b0, 1'b1, label);
+    duty_high_check_frames(sb.model.present_duty, label);
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+  endtask
+
+  // Releases the line and waits for the first step of the ramp.
+  task automatic brk_release_and_ramp_start(input string why);
+    int steps_before;
+    brk_model_catch_up();
+    steps_before = brk_step_at.size();
+    u_pwrbrk.hold_high();
+    while (brk_step_at.size() == steps_before && sb.model.brake_busy) @(negedge clk);
+    brk_model_catch_up();
+    tb_check(sb.model.brake_ramp, $sformatf("%s: no ramp after the first step, %s", why,
+                                            brk_state_text()));
+  endtask
+
+  // A new assertion of the line during the ramp, with filter widths of 1.
+  task automatic rules_ramp_bit_at_fall();
+    string label;
+    rules_offsets.delete();
+    reg_write(REG_BRAKE_FILTER, brk_filter(1, 1));
+    reg_write(REG_BRAKE_RAMP, brk_ramp(8, 32, 4));
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before the new assertions");
+    for (int offset = -3; offset <= 3; offset++) begin
+      longint unsigned target, sampled;
+      bit [31:0] data;
+      label = $sformatf("new assertion, read %0d cycles from the first cycle in force", offset);
+      brk_release_and_ramp_start(label);
+      target = cycle + 12;
+      fork
+        brk_fall_at(target);
+        rules_read_at(longint'(target) + longint'(offset), data, sampled);
+      join
+      wait_cycles(8);
+      tb_check(brk_force_at.size() > 0, {label, ": the brake was never in force"});
+      rules_check_read(data, sampled, brk_force_at[$], label);
+    end
+    rules_check_offsets(-2, 2, "new assertion");
+    u_pwrbrk.hold_high();
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "after the new assertions");
+  endtask
+
+  // A commit that sets EN during the ramp with the line low. The commit is
+  // requested 8 cycles ahead of a tick, so that it lands at that tick.
+  task automatic rules_ramp_bit_at_enable();
+    string label;
+    rules_offsets.delete();
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(8, 40, "brake before the EN commits");
+    for (int offset = -3; offset <= 3; offset++) begin
+      longint unsigned tick, sampled;
+      bit [31:0] data;
+      label = $sformatf("EN set, read %0d cycles from the first cycle in force", offset);
+      reg_write(REG_BRAKE_CTRL, 32'h0);
+      brk_commit();
+      brk_model_catch_up();
+      tb_check(sb.model.brake_ramp && !sb.model.brake_in_force,
+               $sformatf("%s: EN cleared gives %s, a ramp expected", label, brk_state_text()));
+      begin
+        int steps_before;
+        steps_before = brk_step_at.size();
+        while (brk_step_at.size() == steps_before && sb.model.brake_busy) @(negedge clk);
+      end
+      reg_write(REG_BRAKE_CTRL, 32'h1);
+      brk_model_catch_up();
+      tick = sb.model.now + longint'(sb.model.tick_cycles - sb.model.tick_count);
+      while (tick < cycle + 12) tick += longint'(sb.model.tick_cycles);
+      while (cycle + 8 < tick) @(negedge clk);
+      reg_write(REG_COMMIT, 32'h1);
+      rules_read_at(tick + 1 + longint'(offset), data, sampled);
+      reg_write(REG_STATUS, 32'h1);
+      wait_cycles(8);
+      tb_check(brk_commit_at.size() > 0 && brk_commit_at[$] == tick,
+               $sformatf("%s: commit in cycle %0d, tick %0d expected", label,
+                         brk_commit_at.size() > 0 ? brk_commit_at[$] : 0, tick));
+      tb_check(brk_force_at.size() > 0 && brk_force_at[$] > tick - 8,
+               {label, ": the brake was not in force after the commit"});
+      rules_check_read(data, sampled, brk_force_at[$], label);
+    end
+    rules_check_offsets(-2, 2, "EN set");
+    u_pwrbrk.hold_high();
+    brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "after the EN commits");
+  endtask
+
+  // Commits a HYST `lead` cycles after the given step of the ramp, and keeps
+  // the commit's distance to the nearest step.
+  task automatic rules_hyst_commit(input int hyst, input int after_step, input int lead,
+                                   input string why);
+    longint unsigned step_cycle;
+    longint unsigned landed;
+    longint nearest;
+    int steps_before;
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'(hyst), 16'd1});
+    steps_before = brk_step_at.size();
+    while (brk_step_at.size() - steps_before < after_step && sb.model.brake_busy) @(negedge clk);
+    if (!sb.model.brake_busy) begin
+      tb_check(1'b0, {why, ": the ramp ended before the HYST commit"});
+      brk_commit();
+      return;
+    end
+    step_cycle = brk_step_at[$];
+    while (cycle < step_cycle + longint'(lead)) @(negedge clk);
+    brk_commit();
+    wait_cycles(40);
+    landed = brk_commit_at[$];
+    nearest = longint'(landed) - longint'(step_cycle);
+    foreach (brk_step_at[i]) begin
+      longint distance;
+      distance = longint'(landed) - longint'(brk_step_at[i]);
+      if ((distance < 0 ? -distance : distance) < (nearest < 0 ? -nearest : nearest))
+        nearest = distance;
+    end
+    rules_commit_offsets.push_back(int'(nearest));
+    tb_check(sb.model.hyst == hyst, $sformatf("%s: model HYST %0d after the commit, %0d expected",
+                                              why, sb.model.hyst, hyst));
+    tb_info($sformatf("%s: HYST %0d commit in cycle %0d, %0d cycles from the nearest step", why,
+                      hyst, landed, nearest));
+  endtask
+
+  task automatic rules_hyst_sweep(input int tick_cycles, input int leads);
+    int expected;
+    int span;
+    expected = brk_steps_needed(8, 16, 16, 2);
+    rules_commit_offsets.delete();
+    reg_write(REG_TIMEBASE, {16'd1, 16'(tick_cycles)});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(2, 16, 2));
+    brk_commit();
+    for (int lead = 4; lead < 4 + leads; lead++) begin
+      string label;
+      int steps_before;
+      label = $sformatf("TICK_CYCLES %0d, HYST commits %0d cycles after a step", tick_cycles, lead);
+      u_pwrbrk.hold_low();
+      wait_cycles(100);
+      brk_check_caps(8, 16, label);
+      rmp_watch(16, BRK_TOP, 0);
+      steps_before = brk_step_at.size();
+      u_pwrbrk.hold_high();
+      rules_hyst_commit(RULES_HYST, 3, lead, label);
+      rules_hyst_commit(1, 2, lead, label);
+      brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, label);
+      rmp_unwatch(label);
+      tb_check(brk_step_at.size() - steps_before == expected,
+               $sformatf("%s: %0d steps, %0d expected", label, brk_step_at.size() - steps_before,
+                         expected));
+      tb_check(rmp_model_dwell == 0 && rmp_port_dwell == 0,
+               $sformatf("%s: %0d steps over a model dwell count, %0d over a port ratio below P by HYST",
+                         label, rmp_model_dwell, rmp_port_dwell));
+      tb_check(rmp_largest_rise <= rmp_largest_bound,
+               $sformatf("%s: largest rise %0d on core %0d in cycle %0d, bound %0d", label,
+                         rmp_largest_rise, rmp_rise_core, rmp_rise_at, rmp_largest_bound));
+    end
+    // Steps come every few ticks, so at TICK_CYCLES above 1 the nearest step
+    // is at most one tick away.
+    span = (tick_cycles == 1) ? 2 : 1;
+    for (int offset = -span; offset <= span; offset++) begin
+      bit met;
+      met = 1'b0;
+      foreach (rules_commit_offsets[i]) if (rules_commit_offsets[i] == offset * tick_cycles) met = 1'b1;
+      tb_check(met, $sformatf("TICK_CYCLES %0d: no HYST commit %0d ticks from a step", tick_cycles,
+                              offset));
+    end
+  endtask
+
+  task automatic brake_rules();
+    brk_begin(BRK_TICK, 1);
+    reg_write(REG_DVFS_HOLD, 32'd60000);
+    reg_write(REG_DVFS_TIMEOUT, 32'd60000);
+    brk_commit();
+    rules_watch = 1'b1;
+    fork
+      rules_monitor();
+    join_none
+
+    // LOWERED CAP WITH THE OTHER AT ITS MAXIMUM
+    rules_lowered_ratio();
+    rules_lowered_duty();
+
+    // BRAKE_RAMP IN THE FIRST CYCLE IN FORCE
+    rules_ramp_bit_at_fall();
+    rules_ramp_bit_at_enable();
+
+    // HYST COMMITS NEAR THE GATE'S TICKS
+    reg_write(REG_BRAKE_CAP, brk_cap(8, 16));
+    brk_commit();
+    rules_hyst_sweep(1, 14);
+    rules_hyst_sweep(3, 18);
+
+    reg_write(REG_TIMEBASE, {16'd1, 16'(BRK_TICK)});
+    brk_commit();
+    rules_watch = 1'b0;
+    sb_finish("brake_rules");
+  endtask
+
   // DISPATCH
   task automatic dispatch_brake(input string name, output bit found);
     found = 1'b1;
@@ -1418,6 +1766,7 @@
       "brake_clock_stuck": brake_clock_stuck();
       "brake_duty_high": brake_duty_high();
       "brake_corners": brake_corners();
+      "brake_rules": brake_rules();
       default: found = 1'b0;
     endcase
   endtask
