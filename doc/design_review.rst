@@ -816,8 +816,9 @@ listed as failing in the known issues list is named there as well.
      - ``HW_STATE.BRAKE_RAMP`` had a rise and a fall at the last step, but
        no rule for a ramp cut short by a new assertion or an ``EN`` set.
      - It clears at the end of the first cycle in force.
-     - ``brake_corners`` (reads it clear after ``EN`` is set during the
-       ramp); the clearing cycle itself is not read (known issues)
+     - ``brake_rules`` (reads from three cycles before to three after the
+       first cycle in force, on a new fall and on an ``EN`` set),
+       ``brake_corners``
    * - BR-14
      - low
      - The catch-up bit took D, DD and ``m_clk_ratio`` of one cycle, but
@@ -827,8 +828,9 @@ listed as failing in the known issues list is named there as well.
        in which a ``HYST`` commit lands.
      - The bit takes ``m_clk_ratio`` of cycle c, the D and DD that it shows,
        the targets behind those, and the ``HYST`` that formed that D.
-     - Scoreboard compare of the cores in every brake test (the ``HYST``
-       commit cycle has no test, known issues)
+     - ``brake_rules`` (``HYST`` commits moved one cycle at a time across
+       the steps at ``TICK_CYCLES`` 1 and 3), and the scoreboard compare of
+       the cores in every brake test
    * - BR-15
      - low
      - The pin bound was stated as holding "in every other configuration"

@@ -358,13 +358,6 @@ Weaknesses
 * At ``INTERVAL_TICKS`` 1,000, 50 intervals are about 21 million cycles, so
   the hold tests and ``pwr_hold_brake`` check ``PWR_LONG`` within 2% from 64
   to 200 ticks after the release in place of the 50-interval rule.
-* Three brake rules of the interface specification (Power brake) are
-  judged only through the scoreboard's compare of the cores with the
-  reference model, with no test placed on them: the ``HYST`` that the ramp
-  gate uses in the cycle in which a ``HYST`` commit lands, the cycle in
-  which ``HW_STATE.BRAKE_RAMP`` clears on a new assertion (``brake_corners``
-  reads it cleared some cycles later), and a lowered ``BRAKE_CAP.RATIO``
-  while P is 255 and Q is still below 32.
 * ``make test`` starts ``kpu_top`` from the simulator's random two-state
   values, so a register without a reset cannot show as x there. Only
   ``make gatesim`` starts from x, and it runs twelve tests of the small

@@ -1060,6 +1060,21 @@ Test                       Stimulus                                            R
                            a commit that sets ``EN`` and raises ``BRAKE_CAP``  brake in force with P and Q unchanged,
                            to 100 and 30; in the next ramp, a locked write     and the locked write changes neither
                            to ``BRAKE_CAP`` and a commit                       the shadow nor P and Q
+``brake_rules``            ``BRAKE_CAP.RATIO`` lowered from 120 to 100 in a    the lowering reaches every core's ratio
+                           ramp with ``STEP`` 255, ``DUTY_STEP`` 1 and         4 cycles and the first stopped clock 5
+                           ``PERIOD`` 20 after its first step (P 255, Q 17),   cycles after the commit, at the model's
+                           and ``DUTY`` lowered from 16 to 8 in one with       P and Q, with the frames of the new duty
+                           ``STEP`` 1 and ``DUTY_STEP`` 32 (Q 32, P 237);      and the ramp running on; both
+                           ``HW_STATE`` read with its setup cycle from 3       ``HW_STATE`` brake bits equal the
+                           before to 3 after the first cycle in force of a     model's in the setup cycle of every
+                           new fall of the line and of a commit that sets      read, ``BRAKE_RAMP`` set in the first
+                           ``EN`` with the line low, both during the ramp; at  cycle in force and clear in the next;
+                           ``TICK_CYCLES`` 1 and 3, commits of ``HYST`` 100    the ``HYST`` commits land before, at and
+                           and back to 1 moved one cycle at a time from 4      after a step, no step while a core's
+                           cycles after a step of the ramp                     applied ratio is below P by the ``HYST``
+                                                                               of the cycles behind the gate, every
+                                                                               rise within ``STEP`` + H - 1, and each
+                                                                               ramp takes the steps of its caps
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the
