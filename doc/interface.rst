@@ -126,8 +126,8 @@ Registers
 
 The register unit is an APB4 slave with a 16-bit byte address and 32-bit data.
 Register accesses complete with zero wait states (``pready`` high in the
-first access cycle). A read returns the value that the register held at the
-end of the setup cycle, so a live field that changes in the access cycle
+first access cycle). A read returns the value that the register holds in the
+setup cycle, so a live field that changes at the end of the setup cycle
 shows its earlier value. Accesses to the residency and event-log windows may
 insert wait states.
 
