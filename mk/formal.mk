@@ -1,7 +1,8 @@
 # FORMAL PROOFS
 # Each job is one SymbiYosys file in formal/, or one task of it as FILE-TASK.
-# sby exits 0 only on a pass, so a failed, undecided or timed-out proof
-# fails the target.
+# A job passes only when sby exits 0 and its log ends with a PASS, so a
+# failed, undecided or timed-out proof, or a log without a result, fails
+# the target.
 FORMAL_DIR := formal
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
@@ -36,10 +37,15 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@file=$(firstword $(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	start=$$(date +%s); \
-	if (cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* $$file.sby $$task) \
-	    > $(FORMAL_BUILD)/$*.log 2>&1; then \
-	  echo "formal $*: $$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$*.log | tail -n 1 | cut -c7-), $$(( $$(date +%s) - start )) s"; \
+	status=0; \
+	(cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* $$file.sby $$task) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1 || status=$$?; \
+	result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$*.log | tail -n 1 | cut -c7- || true); \
+	if [ $$status -eq 0 ] && [ "$$result" = PASS ]; then \
+	  echo "formal $*: PASS, $$(( $$(date +%s) - start )) s"; \
 	else \
 	  grep -E 'summary|DONE|ERROR' $(FORMAL_BUILD)/$*.log | tail -n 12 || true; \
-	  echo "formal $*: FAILED (log $(FORMAL_BUILD)/$*.log)"; exit 1; \
+	  [ $$status -ne 124 ] || echo "formal $*: no result within $(FORMAL_TIMEOUT) s"; \
+	  echo "formal $*: FAILED (exit $$status, result $${result:-not found}, log $(FORMAL_BUILD)/$*.log)"; \
+	  exit 1; \
 	fi
