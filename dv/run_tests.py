@@ -328,6 +328,9 @@ def main():
     else:
         selected = [entry for entry in entries if entry["ci"]]
     if args.test:
+        unknown = sorted(set(args.test) - {entry["name"] for entry in selected})
+        if unknown:
+            sys.exit("error: no test " + ", ".join(unknown) + " in the selected lists")
         selected = [entry for entry in selected if entry["name"] in args.test]
     if args.build:
         selected = [entry for entry in selected if entry["build"] == args.build]
