@@ -15,7 +15,9 @@ checkers on, and is stopped by a cycle watchdog if it hangs.
 
 The test lists are ``dv/tests/*.list``. ``make test`` runs them all and prints
 a closing line ``N passed, N failed``. A test whose name is in the known issues
-list may fail without failing the target.
+list may fail without failing the target. A listed test that passes on every
+seed of the run fails the target instead, and so does a listed test that is
+in no test list, so the list must be kept current.
 
 Environment
 -----------

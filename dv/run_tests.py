@@ -381,11 +381,12 @@ def main():
             new_failures += 1
         print(f"  {tag} {result['name']} {result['build']} seed={result['seed']}: "
               f"{result['status']}, {result['reason']} ({result['log']})")
-    for result in passed:
-        key = (result["name"], result["build"])
-        if key in known:
-            print(f"  note: {result['name']} ({result['build']}) passes but is "
-                  f"listed as a known issue")
+    # A known issue that passed on every seed run is no longer an issue.
+    failed_keys = {(result["name"], result["build"]) for result in failed}
+    fixed_known = sorted({(result["name"], result["build"]) for result in passed
+                          if (result["name"], result["build"]) in known} - failed_keys)
+    for name, build in fixed_known:
+        print(f"  error: {name} ({build}) passes but is listed as a known issue")
     for name, build in stale_known:
         print(f"  error: known issue {name} ({build}) is in no test list")
 
@@ -394,7 +395,7 @@ def main():
     times = "".join(f"{result['id']} {result['seconds']}\n" for result in results)
     (log_dir / "durations.txt").write_text(times)
 
-    return 1 if new_failures or stale_known else 0
+    return 1 if new_failures or stale_known or fixed_known else 0
 
 
 if __name__ == "__main__":
