@@ -62,6 +62,10 @@ ELAB_FLAGS = --top kpu_top --rules chip --no-latches
 ELAB_MACRO_MODELS = $(wildcard $(RTL)/macros/*.v)
 ELAB_CMD = $(ELAB) $(ELAB_FLAGS) $(addprefix --ours ,$(ELAB_MACRO_MODELS)) \
   $(addprefix -G ,$(1)) -F $(2)
+# Passes the log $(1) of build $(2) only when each line is the header, a
+# note or a warning waived in elab_waivers.txt, and no waiver of the build
+# is left unused.
+ELAB_JUDGE = python3 tools/elab_check.py --log $(1) --build $(2) --rtl $(RTL)
 
 # SYNTHESIS
 # ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C). The cells that
