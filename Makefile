@@ -63,7 +63,9 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $*"
 	@$(call ELAB_CMD,$(PARAMS_$*),$(RTL)/kpu.f) > $(BUILD)/elab/$*.log 2>&1 \
-	  || { cat $(BUILD)/elab/$*.log; exit 1; }
+	  || { cat $(BUILD)/elab/$*.log; echo "elab $*: FAILED (log $(BUILD)/elab/$*.log)"; exit 1; }
+	@$(call ELAB_JUDGE,$(BUILD)/elab/$*.log,$*) \
+	  || { echo "elab $*: FAILED (log $(BUILD)/elab/$*.log)"; exit 1; }
 
 # SYNTHESIS
 # Full-size large build at the slow corner, outside ci
