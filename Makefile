@@ -21,6 +21,10 @@ PARAMS_large := NUM_CORES=128 NUM_PLANES=8 NUM_SENSORS=64
 PARAMS_small := NUM_CORES=16 NUM_PLANES=2 NUM_SENSORS=8
 
 # LINT
+# A clean run leaves Verilator's closing report and nothing from slang, so
+# any other line, or a missing report, fails the step even on exit 0.
+LINT_EXTRA = grep -q -v -E '^- (V e r i l a t i o n   R e p o r t|Verilator): ' $(1)
+LINT_REPORT = grep -q '^- V e r i l a t i o n   R e p o r t' $(1)
 VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
   $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
@@ -38,10 +42,13 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	@mkdir -p $(BUILD)/lint
 	@echo "lint $*: Verilator"
 	@$(call VERILATOR_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-verilator.log 2>&1 \
-	  || { cat $(BUILD)/lint/$*-verilator.log; exit 1; }
+	  && $(call LINT_REPORT,$(BUILD)/lint/$*-verilator.log) \
+	  && ! $(call LINT_EXTRA,$(BUILD)/lint/$*-verilator.log) \
+	  || { cat $(BUILD)/lint/$*-verilator.log; echo "lint $*: Verilator FAILED (log $(BUILD)/lint/$*-verilator.log)"; exit 1; }
 	@echo "lint $*: slang"
 	@$(call SLANG_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-slang.log 2>&1 \
-	  || { cat $(BUILD)/lint/$*-slang.log; exit 1; }
+	  && ! $(call LINT_EXTRA,$(BUILD)/lint/$*-slang.log) \
+	  || { cat $(BUILD)/lint/$*-slang.log; echo "lint $*: slang FAILED (log $(BUILD)/lint/$*-slang.log)"; exit 1; }
 
 # SIMULATION
 test: tools-check
