@@ -6,8 +6,10 @@ The change is applied only to a copy of the design in the build folder, and
 the named test is run against that copy. A mutant is killed when the test
 fails through an assertion, a mismatch or the testbench's cycle watchdog. A
 mutant that does not compile is not built, and a wall-clock time-out is not
-a kill. A surviving mutant either needs a better test or a waiver that says
-why the change cannot be seen at the ports.
+a kill. Nor is a run that ends without a failure reported by the testbench
+or a checker, such as a simulator crash, which fails the target. A
+surviving mutant either needs a better test or a waiver that says why the
+change cannot be seen at the ports.
 
 ``make mutants`` runs every row against the first line of its test in the
 small build, where a fault shows in a few seconds of simulation. A row that

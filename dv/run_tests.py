@@ -167,6 +167,15 @@ def judge(returncode, log_text, settings):
     return "pass", ""
 
 
+def caught(log_text, settings):
+    """True when the testbench or a checker reported the failure itself,
+    not only the simulator's exit status or a missing pass line."""
+    if FAIL_MARK in log_text:
+        return True
+    return any(not settings["build_error_re"].search(match.group(0))
+               for match in settings["error_re"].finditer(log_text))
+
+
 def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
     words = command_line(settings, entry, rtl_dir, dv_dir)
     log_path = log_dir / f"{entry['id']}.log"
@@ -189,8 +198,8 @@ def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
         status, reason = "timeout", f"wall-clock limit of {timeout} s"
     else:
         status, reason = judge(returncode, text, settings)
-    return dict(entry, status=status, reason=reason, seconds=round(elapsed, 1),
-                log=str(log_path))
+    return dict(entry, status=status, reason=reason, caught=caught(text, settings),
+                seconds=round(elapsed, 1), log=str(log_path))
 
 
 # BATCH
@@ -226,8 +235,8 @@ def row_result(entry, record, settings, out, row):
         status, reason = "timeout", "wall-clock limit per test"
     else:
         status, reason = judge(int(record.group("status")), text, settings)
-    return dict(entry, status=status, reason=reason, seconds=round(seconds, 1),
-                log=str(log_path))
+    return dict(entry, status=status, reason=reason, caught=caught(text, settings),
+                seconds=round(seconds, 1), log=str(log_path))
 
 
 def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):

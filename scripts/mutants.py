@@ -233,7 +233,7 @@ def apply_row(row, copy):
 
 
 def run_tests(rtl, tests, out, jobs=1, build=None):
-    """Run the first line of each test and build; return {(test, build): status}."""
+    """Run the first line of each test and build; return {(test, build): result}."""
     results = out / "results.json"
     results.unlink(missing_ok=True)
     command = [sys.executable, "dv/run_tests.py", "--rtl", str(rtl), "--test", *tests,
@@ -243,7 +243,7 @@ def run_tests(rtl, tests, out, jobs=1, build=None):
                    capture_output=True)
     if not results.exists():
         return {}
-    return {(result["name"], result["build"]): result["status"]
+    return {(result["name"], result["build"]): result
             for result in json.loads(results.read_text())}
 
 
@@ -255,13 +255,18 @@ def judge(row, build):
     problem = apply_row(row, work / "rtl")
     if problem:
         return f"not built ({problem})"
-    status = run_tests(work / "rtl", [row["Test"]], work / build, build=build)
-    status = status.get((row["Test"], build), "build")
-    # A build error or a wall-clock time-out is never a kill.
+    result = run_tests(work / "rtl", [row["Test"]], work / build, build=build)
+    result = result.get((row["Test"], build), {"status": "build"})
+    status = result["status"]
+    # A build error or a wall-clock time-out is never a kill, and nor is a
+    # failure that the testbench did not report, such as a simulator crash.
     if status == "build":
         return "not built"
     if status == "fail":
-        return "killed"
+        if result["caught"]:
+            return "killed"
+        print(f"{row['ID']} ({build}): {result['reason']}", file=sys.stderr, flush=True)
+        return "not run (no verdict from the testbench)"
     return "survived (time-out)" if status == "timeout" else "survived"
 
 
@@ -274,6 +279,7 @@ def judge_rows(rows, build, jobs):
     tests = sorted({row["Test"] for row in rows if row["Test"]})
     clean = run_tests(ROOT / "rtl", tests, WORK / "clean" / build, jobs=jobs,
                       build=build) if tests else {}
+    clean = {key: result["status"] for key, result in clean.items()}
     for test in tests:
         if clean.get((test, build), "pass") != "pass":
             print(f"error: test {test} does not pass on the {build} build of the design",
