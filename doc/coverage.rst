@@ -38,7 +38,9 @@ The target fails when:
 
 * a run fails, unless the test is listed in the known issues and the
   simulator fails it too on the same build and seed (the script runs the
-  simulator on such a test again to see this),
+  simulator on such a test again to see this), and a run whose coverage
+  data is missing, empty or without its header counts as failed,
+* a unit folder of ``rtl/kpu.f`` has no line or no branch in the data,
 * the line or branch total, or that of any unit, is below 90%,
 * a cover point row of the test plan is not hit, or a cover point of
   ``dv/coverage/kpu_cover.sv`` is missing from the data,

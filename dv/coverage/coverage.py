@@ -31,6 +31,7 @@ GOAL = 90.0
 BUILDS = ("small", "large")
 PASS_MARK = "TEST PASSED"
 ERROR_RE = re.compile(r"%Error|^ERROR:|^FATAL:|TEST FAILED", re.MULTILINE)
+DATA_HEADER = "# SystemC::Coverage"
 
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert",
@@ -281,6 +282,10 @@ def run_test(entry, binary, out_dir, timeout):
         reasons.append(f"no {PASS_MARK}")
     if not reasons and not data_path.exists():
         reasons.append("no coverage data written")
+    elif not reasons:
+        with open(data_path, errors="replace") as data:
+            if not data.readline().startswith(DATA_HEADER):
+                reasons.append("coverage data empty or without its header")
     return dict(entry, passed=not reasons, reason="; ".join(reasons),
                 seconds=seconds, cpu=usage["cpu"], data=str(data_path), log=str(log_path))
 
@@ -342,7 +347,7 @@ def read_points(merged, rtl_dir):
     arms, covers = {}, {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for number, raw in enumerate(merged.read_text(errors="replace").splitlines(), 1):
-        if number == 1 and raw.startswith("# SystemC::Coverage"):
+        if number == 1 and raw.startswith(DATA_HEADER):
             continue
         match = pattern.match(raw)
         if not match:
@@ -424,6 +429,18 @@ def waiver_for(waivers, file_name, line, kind, count):
 
 
 # TOTALS
+def expected_units(rtl_dir):
+    """The unit folders that kpu.f names, each of which must show up."""
+    units = set()
+    for raw in (rtl_dir / "kpu.f").read_text().splitlines():
+        words = raw.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] == "-F":
+            units.add(Path(words[1]).parts[0])
+    if not units:
+        fail(f"no unit folder named in {rtl_dir / 'kpu.f'}")
+    return units
+
+
 def tally(lines, arms, waivers):
     units, missed = {}, []
     for kind, points in (("line", lines), ("branch", arms)):
@@ -595,6 +612,11 @@ def main():
                  for result in results]}, indent=2) + "\n")
 
     problems = [f"{len(new_failures)} runs failed"] if new_failures else []
+    # A unit with nothing measured would show 100%.
+    for unit in sorted(expected_units(rtl_dir)):
+        for kind in ("line", "branch"):
+            if unit not in units or not units[unit][kind][1]:
+                problems.append(f"{unit}: no {kind} of the unit in the coverage data")
     for unit, row in sorted(units.items()) + [("total", total)]:
         for kind in ("line", "branch"):
             value = percent(*row[kind][:2])
