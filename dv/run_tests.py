@@ -41,6 +41,7 @@ def read_lists(tests_dir):
     for path in list_files:
         in_ci = path.parent == tests_dir
         stem = path.stem if in_ci else f"release/{path.stem}"
+        count = len(entries)
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -66,6 +67,8 @@ def read_lists(tests_dir):
                 "seed": int(seed),
                 "plusargs": plusargs,
             })
+        if len(entries) == count:
+            raise ListError(f"{stem}.list holds no test")
     return entries
 
 
