@@ -6,7 +6,7 @@
 FORMAL_DIR := formal
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_TOOLS := sby yosys yosys-abc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 # Longest first, as measured by make formal JOBS=8
 FORMAL_JOBS := \
   brake \
