@@ -41,6 +41,7 @@ def read_lists(tests_dir):
     for path in list_files:
         in_ci = path.parent == tests_dir
         stem = path.stem if in_ci else f"release/{path.stem}"
+        count = len(entries)
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -66,6 +67,8 @@ def read_lists(tests_dir):
                 "seed": int(seed),
                 "plusargs": plusargs,
             })
+        if len(entries) == count:
+            raise ListError(f"{stem}.list holds no test")
     return entries
 
 
@@ -167,6 +170,15 @@ def judge(returncode, log_text, settings):
     return "pass", ""
 
 
+def caught(log_text, settings):
+    """True when the testbench or a checker reported the failure itself,
+    not only the simulator's exit status or a missing pass line."""
+    if FAIL_MARK in log_text:
+        return True
+    return any(not settings["build_error_re"].search(match.group(0))
+               for match in settings["error_re"].finditer(log_text))
+
+
 def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
     words = command_line(settings, entry, rtl_dir, dv_dir)
     log_path = log_dir / f"{entry['id']}.log"
@@ -189,8 +201,8 @@ def run_one(entry, settings, rtl_dir, dv_dir, log_dir, timeout):
         status, reason = "timeout", f"wall-clock limit of {timeout} s"
     else:
         status, reason = judge(returncode, text, settings)
-    return dict(entry, status=status, reason=reason, seconds=round(elapsed, 1),
-                log=str(log_path))
+    return dict(entry, status=status, reason=reason, caught=caught(text, settings),
+                seconds=round(elapsed, 1), log=str(log_path))
 
 
 # BATCH
@@ -226,8 +238,8 @@ def row_result(entry, record, settings, out, row):
         status, reason = "timeout", "wall-clock limit per test"
     else:
         status, reason = judge(int(record.group("status")), text, settings)
-    return dict(entry, status=status, reason=reason, seconds=round(seconds, 1),
-                log=str(log_path))
+    return dict(entry, status=status, reason=reason, caught=caught(text, settings),
+                seconds=round(seconds, 1), log=str(log_path))
 
 
 def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):
@@ -328,6 +340,9 @@ def main():
     else:
         selected = [entry for entry in entries if entry["ci"]]
     if args.test:
+        unknown = sorted(set(args.test) - {entry["name"] for entry in selected})
+        if unknown:
+            sys.exit("error: no test " + ", ".join(unknown) + " in the selected lists")
         selected = [entry for entry in selected if entry["name"] in args.test]
     if args.build:
         selected = [entry for entry in selected if entry["build"] == args.build]
@@ -378,11 +393,12 @@ def main():
             new_failures += 1
         print(f"  {tag} {result['name']} {result['build']} seed={result['seed']}: "
               f"{result['status']}, {result['reason']} ({result['log']})")
-    for result in passed:
-        key = (result["name"], result["build"])
-        if key in known:
-            print(f"  note: {result['name']} ({result['build']}) passes but is "
-                  f"listed as a known issue")
+    # A known issue that passed on every seed run is no longer an issue.
+    failed_keys = {(result["name"], result["build"]) for result in failed}
+    fixed_known = sorted({(result["name"], result["build"]) for result in passed
+                          if (result["name"], result["build"]) in known} - failed_keys)
+    for name, build in fixed_known:
+        print(f"  error: {name} ({build}) passes but is listed as a known issue")
     for name, build in stale_known:
         print(f"  error: known issue {name} ({build}) is in no test list")
 
@@ -391,7 +407,7 @@ def main():
     times = "".join(f"{result['id']} {result['seconds']}\n" for result in results)
     (log_dir / "durations.txt").write_text(times)
 
-    return 1 if new_failures or stale_known else 0
+    return 1 if new_failures or stale_known or fixed_known else 0
 
 
 if __name__ == "__main__":
