@@ -55,25 +55,24 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr`` on eight cores shared with other jobs, on the
-RTL with the limit on every wait for a low regulator acknowledge and the
-loop settings registered at each run's tick:
+Measured with ``make pnr`` on six cores shared with other jobs, on the RTL
+with the power brake:
 
 ======================================  =================
 Figure                                  Small build
 ======================================  =================
-cells (without fill and tap cells)      130,308
-cell area                               18,559.9 um2
+cells (without fill and tap cells)      135,692
+cell area                               19,315.8 um2
 utilization of the core                 47.6 %
-routed signal nets                      136,441 (0 unrouted)
+routed signal nets                      141,844 (0 unrouted)
 router DRC violations                   0
-worst setup slack, WC                   +434.8 ps
-worst hold slack, WC                    +50.2 ps
-worst setup slack, BC                   +708.2 ps
-worst hold slack, BC                    +11.7 ps
+worst setup slack, WC                   +256.8 ps
+worst hold slack, WC                    +44.3 ps
+worst setup slack, BC                   +618.6 ps
+worst hold slack, BC                    +12.2 ps
 equivalence with the RTL                proved
-runtime, synthesis and layout           2.4 min
-runtime, equivalence                    0.8 min
+runtime, synthesis and layout           5.6 min
+runtime, equivalence                    2.0 min
 ======================================  =================
 
 The clock is 2353 ps at both corners, with the port delays of
@@ -119,24 +118,25 @@ libraries, exclusions and constraints, and is not laid out. Measured with
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   385,937
-registers                               71,496
-cell area                               55,514 um2
-worst setup slack, WC                   +10.4 ps
+cells                                   394,171
+registers                               73,326
+cell area                               57,057 um2
+worst setup slack, WC                   +56.5 ps
 total negative slack                    0
 ======================================  =================
 
-The worst setup path now runs inside the burst error's scaling
-(``u_loop.u_scale``), from its magnitude register into the partial product
-register ``low_high_reg``. Before the loop outputs were compared
-with their upper limits by the sign of one add, the path from the floor
-difference through the output add into ``u_loop.u_pi``'s output registers
-missed by 20.2 ps, with the sum's budget bits reduced to one bit after the
-add.
+The worst setup path runs inside the headroom limit (``u_loop.u_headroom``),
+from its energy register into the partial product register
+``high_low_reg``. The next paths, at +128 ps and more, are in the same
+products and in the hold's decay (``u_loop.u_hold``). None of the 40 worst
+endpoints that synthesis lists, down to +212.7 ps, is in the resolver, so
+the brake's path from the timebase tick through stage 0 keeps more.
 
 The headroom limit's products were split into smaller ones and its
-divider's subtract made a carry-select, so that they meet the clock with
-more margin than these paths.
+divider's subtract made a carry-select when the loops were first closed.
+Before the loop outputs were compared with their upper limits by the sign
+of one add, the path from the floor difference through the output add into
+``u_loop.u_pi``'s output registers missed by 20.2 ps.
 
 Gate-level simulation
 ---------------------
@@ -201,7 +201,8 @@ The define ``KPU_NETLIST`` adapts the testbench to a flat netlist:
   value. A test in which the allocator caps a core therefore fails on the
   netlist by a mismatch rather than passing unchecked.
 
-``make gatesim`` took 2.4 min, the tests running one after another.
+``make gatesim`` took 3.9 min on the RTL with the brake, on a machine shared
+with other jobs, the tests running one after another.
 
 Not run
 -------
