@@ -1372,7 +1372,8 @@ external assertion while driving, in the window, after it     ``pin_blanking``
 every lock group locked                                       ``reg_lock``
 W1C and hardware set in one cycle                             ``reg_status_race``
 write and COMMIT in the commit cycle                          ``reg_commit``
-each source the sole winner, and two sources tied             ``res_overlap_random``, ``droop_sole_winner``
+each source the sole winner, and two sources tied             ``res_overlap_random``, ``droop_sole_winner``,
+                                                              tests of ``brake.list`` (brake)
 raise refused by hysteresis, raise after dwell                ``res_dwell``
 every duty from 0 to 32, slot length 1 and 32                 ``duty_frame``
 sensor low, high, stale, never sampled                        ``sensor_range``, ``sensor_stale_boot``
@@ -1386,4 +1387,7 @@ allocation with every class fitting, and one water-filled     ``alloc_classes``
 allocator overrun                                             ``alloc_overrun``
 event dropped while pending, ring wrap                        ``telem_log``
 residency read during a fold                                  ``telem_read_race``
+brake from idle, again in a ramp, EN cleared in force        tests of ``brake.list``
+ramp step, saturating step, closed and held-off ticks, end    tests of ``brake.list``
+brake cap lowered in force, in a ramp, at rest                tests of ``brake.list``
 ============================================================  ==========================================

@@ -80,6 +80,12 @@ COVER_ROWS = [
     ("allocator overrun", ["cp_alloc_overrun"]),
     ("event dropped while pending, ring wrap", ["cp_log_*"]),
     ("residency read during a fold", ["cp_residency_*"]),
+    ("brake from idle, again in a ramp, EN cleared in force", ["cp_brake_from_idle",
+     "cp_brake_again_in_ramp", "cp_brake_enable_cleared"]),
+    ("ramp step, saturating step, closed and held-off ticks, end",
+     ["cp_brake_step", "cp_brake_step_saturates", "cp_brake_gate_closed_tick",
+      "cp_brake_held_off_tick", "cp_brake_ramp_end"]),
+    ("brake cap lowered in force, in a ramp, at rest", ["cp_brake_lowered_*"]),
 ]
 
 

@@ -127,7 +127,8 @@ module kpu_cover #(
       if ($onehot(cause)) sole_seen = sole_seen | cause;
       // Ratio and duty sources only: droop is also set by the skip request
       // and the ceiling by the plane's voltage.
-      if ($countones(cause[CAUSE_THERMTRIP:CAUSE_PROCHOT]) >= 2) tie_seen = 1'b1;
+      if ($countones(cause[CAUSE_THERMTRIP:CAUSE_PROCHOT]) + int'(cause[CAUSE_BRAKE]) >= 2)
+        tie_seen = 1'b1;
       if (duty <= 6'd32) duty_seen[duty] = 1'b1;
       if (duty < DUTY_FULL) duty_throttled = 1'b1;
     end
@@ -141,6 +142,7 @@ module kpu_cover #(
   `KPU_COVER_BIT(cp_sole_software, sole_seen, CAUSE_SOFTWARE)
   `KPU_COVER_BIT(cp_sole_thermtrip, sole_seen, CAUSE_THERMTRIP)
   `KPU_COVER_BIT(cp_sole_ceiling, sole_seen, CAUSE_CEILING)
+  `KPU_COVER_BIT(cp_sole_brake, sole_seen, CAUSE_BRAKE)
 
   cp_sources_tied: cover property (@(posedge clk) disable iff (!rst_n) tie_seen);
 
@@ -382,6 +384,56 @@ module kpu_cover_residency (
 
 endmodule
 
+// Power brake present caps and release ramp.
+module kpu_cover_brake (
+    input logic clk,
+    input logic rst_n,
+    input logic tick,
+    input logic in_force,
+    input logic brake,
+    input logic cfg_brake_en,
+    input logic busy,
+    input logic ramping,
+    input logic ramp,
+    input logic at_rest,
+    input logic boundary,
+    input logic ratio_carry,
+    input logic duty_saturates,
+    input logic gate,
+    input logic gate_open,
+    input logic ratio_lowered,
+    input logic duty_lowered,
+    input logic ramp_end
+);
+
+  // ASSERTIONS
+  cp_brake_from_idle: cover property (@(posedge clk) disable iff (!rst_n)
+      in_force && !busy);
+  cp_brake_again_in_ramp: cover property (@(posedge clk) disable iff (!rst_n)
+      in_force && ramp);
+  cp_brake_enable_cleared: cover property (@(posedge clk) disable iff (!rst_n)
+      brake && !cfg_brake_en && ramping);
+
+  // RAMP STEPS AND GATE
+  cp_brake_step: cover property (@(posedge clk) disable iff (!rst_n) boundary);
+  cp_brake_step_saturates: cover property (@(posedge clk) disable iff (!rst_n)
+      boundary && (ratio_carry || duty_saturates));
+  cp_brake_gate_closed_tick: cover property (@(posedge clk) disable iff (!rst_n)
+      ramping && tick && !gate);
+  cp_brake_held_off_tick: cover property (@(posedge clk) disable iff (!rst_n)
+      ramping && tick && gate && !gate_open);
+  cp_brake_ramp_end: cover property (@(posedge clk) disable iff (!rst_n) ramp_end);
+
+  // COMMITTED LOWERINGS
+  cp_brake_lowered_in_force: cover property (@(posedge clk) disable iff (!rst_n)
+      in_force && (ratio_lowered || duty_lowered));
+  cp_brake_lowered_in_ramp: cover property (@(posedge clk) disable iff (!rst_n)
+      ramping && !at_rest && (ratio_lowered || duty_lowered));
+  cp_brake_lowered_at_rest: cover property (@(posedge clk) disable iff (!rst_n)
+      !in_force && at_rest && (ratio_lowered || duty_lowered));
+
+endmodule
+
 bind kpu_top kpu_cover #(
     .NUM_CORES (NUM_CORES),
     .NUM_PLANES(NUM_PLANES)
@@ -482,6 +534,27 @@ bind kpu_alloc kpu_cover_alloc u_cover_alloc (
     .full_mask (full_mask_reg),
     .fill_valid(fill_valid_reg),
     .overrun   (evt_alloc_overrun)
+);
+
+bind kpu_resolve_brake kpu_cover_brake u_cover_brake (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tick          (tick),
+    .in_force      (in_force),
+    .brake         (brake),
+    .cfg_brake_en  (cfg_brake_en),
+    .busy          (busy_reg),
+    .ramping       (ramping),
+    .ramp          (ramp_reg),
+    .at_rest       (at_rest),
+    .boundary      (boundary),
+    .ratio_carry   (ratio_sum[RATIO_W]),
+    .duty_saturates(duty_sum > {1'b0, DUTY_FULL}),
+    .gate          (gate_reg),
+    .gate_open     (gate_open),
+    .ratio_lowered (ratio_lowered),
+    .duty_lowered  (duty_lowered),
+    .ramp_end      (ramp_end_reg)
 );
 
 bind kpu_telem_log kpu_cover_log u_cover_log (
