@@ -161,10 +161,10 @@ Results
 -------
 
 The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
-``.ci/run`` on a clean clone of the present tree, with the power brake,
-with the small build's runs (the entries of ``left_out.txt`` left out).
-Every unit is at 90% or more of its lines and of its branches and every
-cover point row was hit.
+``.ci/run`` on a clean clone of the release 1.1 tree, with the small
+build's runs (the entries of ``left_out.txt`` left out). Every unit is at
+90% or more of its lines and of its branches and every cover point row was
+hit, the brake's three rows included.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
@@ -174,15 +174,15 @@ common    16 / 16          100.0   0         8 / 8            100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      193 / 196        98.5    0         61 / 64          95.3    0
-loop      465 / 470        98.9    30        245 / 248        98.8    2
+loop      466 / 470        99.1    30        246 / 248        99.2    2
 macros    0 / 0            100.0   9         0 / 0            100.0   6
 pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
 reg       344 / 345        99.7    17        77 / 78          98.7    6
-resolve   211 / 213        99.1    0         96 / 98          98.0    0
+resolve   213 / 213        100.0   0         98 / 98          100.0   0
 sensor    91 / 92          98.9    8         29 / 30          96.7    0
 telem     250 / 252        99.2    0         62 / 62          100.0   0
-total     2090 / 2106      99.2    64        716 / 728        98.4    14
+total     2093 / 2106      99.4    64        719 / 728        98.8    14
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``make coverage-full`` on the release 1.0 tree, before the brake (268 runs, both builds, every entry,

@@ -30,31 +30,32 @@ CI time
 -------
 
 ``.ci/run`` must take at most 30 minutes on eight cores and at most 90
-minutes on two. We ran it on clean clones:
+minutes on two. It was run on clean clones:
 
 =========================================  ==========
 Run                                        Wall
 =========================================  ==========
-eight cores, tree with the power brake     24.6 min
-two cores (``taskset -c 0,1``), release    42.0 min
-1.0 tree
+eight cores, release 1.1 tree              29.2 min
+two cores (``taskset -c 0,1``), tree       71.6 min
+before the last brake tests
 =========================================  ==========
 
 The total CPU time of these runs was not taken.
 
-On eight cores ``make test`` took 690 s (3,544 CPU s, 300 runs) and
-``make coverage`` 328 s (1,987 CPU s, the small build's runs), and the
-mutation table, the proofs (the brake's bounded proof takes about 5.5
-minutes), the elaboration check and lint took the rest. For its first 8
-minutes the eight-core run shared the machine with a run of three test
-lists on five jobs, which can only have slowed it. That run ended with
-``make mutants`` failing on row M022, whose line the sequencer's tick
-change had moved, and every other target passing. The row now names its
-new line, and ``make mutants`` then passed (26 killed, 4 equivalent), but
-``.ci/run`` was not run again after that one-line change to the table.
-On two cores ``make test`` took 1,369 s and ``make coverage`` 982 s; that
-run was pinned to CPUs 0 and 1 while ``make coverage-full`` and other work
-ran on every CPU.
+On eight cores, with nothing else on the machine, ``make test`` took 661 s
+(5,099 CPU s, 328 runs), ``make coverage`` 463 s (2,995 CPU s, the small
+build's runs) and ``make formal`` about 540 s, almost all of it the
+brake's bounded proof (523 s) after the other eleven proofs had ended. The
+mutation table, the elaboration check and lint took the rest. The margin
+to 30 minutes is under one minute, so a slower machine can miss it. The
+brake proof running alone at the end is the first place to cut.
+
+The two-core run was made on the tree before ``reg_brake``,
+``brake_corners``, ``brake_rules``, the brake's cover points and the
+runner's stricter checks were added, pinned to CPUs 0 and 1 while
+``make release`` and several other test runs used the other six CPUs. Its
+``make test`` took 2,200 s (4,347 CPU s, 322 runs) and ``make coverage``
+1,394 s.
 
 This is the third attempt at the CI time. The first cut the test lists'
 time from about 40 minutes to under 10 (one compile per build, the large
@@ -293,9 +294,9 @@ Weaknesses
 * The large build runs at about 1,700 cycles a second on an idle machine,
   so its burst conditions at ``SHORT_SHIFT`` 5 to 7 take 2 to 13 minutes
   each and sit in the release list ``release/burst_large``, which
-  ``make ci`` does not run. Every entry of it passed on the present design
-  (``make test LIST=release/burst_large``), but a change to the loops is
-  checked at those windows only when someone runs it.
+  ``make ci`` does not run. Every entry of it passed on the RTL with the
+  brake (``make release``), but a change to the loops is checked at those
+  windows only when someone runs it.
 * With ``LOOP_MARGIN`` 0 the burst loop alone can settle up to about 1%
   under ``PL_BURST``. In the small build at a budget near 1,400 the budget
   alternates between two adjacent values: the applied sum at the tick is
