@@ -185,12 +185,12 @@ telem     250 / 252        99.2    0         62 / 62          100.0   0
 total     2093 / 2106      99.4    64        719 / 728        98.8    14
 ========  ===============  ======  ========  ===============  ======  ========
 
-``make coverage-full`` on the release 1.0 tree, before the brake (268 runs, both builds, every entry,
-2,332 s of wall time and 11,237 CPU s on eight cores shared with other work)
-gave 1982 of 2001 lines (99.1%) and 672 of 680 branches (98.8%), with every
-unit at 95.2% or more and every cover point row hit. The waiver of the
-128-word RAM model is not judged stale when only the small build is
-measured.
+``make coverage-full`` on the release 1.1 tree (328 runs, both builds,
+every entry, 3,739 s of wall time and 19,883 CPU s on six cores, with a
+two-core ``.ci/run`` on the other two) gave 2,103 of 2,120 lines (99.2%)
+and 724 of 732 branches (98.9%), with every unit at 95.3% or more and every
+cover point row hit, the brake's included. The waiver of the 128-word RAM
+model is not judged stale when only the small build is measured.
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.

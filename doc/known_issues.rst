@@ -12,14 +12,7 @@ None.
 Missing features
 ----------------
 
-The power brake (``pwrbrk_n_i``) is built, with its registers, present
-caps, gated release ramp, cause bit, residency slot, events, the hold's event
-set and the DVFS need, and release 1.1 is not marked. These parts of its
-test plan are not done yet:
-
-* ``make release`` (its lists and ``make coverage-full``) on the RTL with
-  the brake (``make synth``, ``make pnr`` and ``make gatesim`` were run, see
-  the README).
+None.
 
 Missed targets
 --------------
@@ -36,13 +29,15 @@ minutes on two. It was run on clean clones:
 Run                                        Wall
 =========================================  ==========
 eight cores, release 1.1 tree              29.2 min
-two cores (``taskset -c 0,1``), tree       71.6 min
-before the last brake tests
+two cores (``taskset -c 0,1``), release    72.8 min
+1.1 tree
 =========================================  ==========
 
 The total CPU time of these runs was not taken.
 
-On eight cores, with nothing else on the machine, ``make test`` took 661 s
+On eight cores, with no other run on the machine after the first minute
+(in which an earlier start that had been stopped was ending), ``make test``
+took 661 s
 (5,099 CPU s, 328 runs), ``make coverage`` 463 s (2,995 CPU s, the small
 build's runs) and ``make formal`` about 540 s, almost all of it the
 brake's bounded proof (523 s) after the other eleven proofs had ended. The
@@ -50,12 +45,11 @@ mutation table, the elaboration check and lint took the rest. The margin
 to 30 minutes is under one minute, so a slower machine can miss it. The
 brake proof running alone at the end is the first place to cut.
 
-The two-core run was made on the tree before ``reg_brake``,
-``brake_corners``, ``brake_rules``, the brake's cover points and the
-runner's stricter checks were added, pinned to CPUs 0 and 1 while
-``make release`` and several other test runs used the other six CPUs. Its
-``make test`` took 2,200 s (4,347 CPU s, 322 runs) and ``make coverage``
-1,394 s.
+The two-core run was pinned to CPUs 0 and 1 while ``make coverage-full``
+used the other six. Its ``make test`` took 2,408 s (4,777 CPU s, 328 runs)
+and ``make coverage`` 1,376 s. An earlier two-core run, on the tree before
+``reg_brake``, ``brake_corners`` and ``brake_rules``, took 71.6 min beside
+``make release`` and several other test runs.
 
 This is the third attempt at the CI time. The first cut the test lists'
 time from about 40 minutes to under 10 (one compile per build, the large
