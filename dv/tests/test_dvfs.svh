@@ -1783,6 +1783,7 @@
       "dvfs_ack_limit_setup": dvfs_ack_limit_setup();
       "dvfs_ack_limit_abandon": dvfs_ack_limit_abandon();
       "dvfs_ack_limit_clear": dvfs_ack_limit_clear();
+      "dvfs_ack_limit_clear_last": dvfs_ack_limit_clear_last();
       default: found = 1'b0;
     endcase
   endtask
@@ -3178,4 +3179,232 @@
       for (int z = 0; z < 2; z++) dv_check_plane(z, $sformatf("%s: raise", why));
     end
     sb_finish("dvfs_ack_limit_clear");
+  endtask
+
+  // DVFS_ACK_LIMIT_CLEAR_LAST
+  // Plane 0's clamp runs out in cycle c while it is the only plane that
+  // counts, and the clear of STATUS.VR_TIMEOUT is written in c + 1, the
+  // cycle of its own set, and in c + 2. A third trial faults every other
+  // plane first and writes the clear in c + 1, so plane 0 is the last plane
+  // of the build to fault. Plane 0 and the last plane are read around the
+  // clear.
+  localparam int DV_LAST_LAG = 8;  // ticks from the other planes' commit to plane 0's
+
+  function automatic bit dv_last_status(input longint unsigned n, input longint unsigned clear,
+                                        input longint unsigned limit, input bit others);
+    return (others && n <= clear) || (n >= limit + 2 && (n <= clear || clear <= limit + 1));
+  endfunction
+
+  function automatic bit dv_last_fault_ok(input int z, input bit others, input bit seen, input longint unsigned n,
+                                          input longint unsigned clear, input longint unsigned limit);
+    bit faulted, leaves;
+    if (z != 0 && !others) return !seen;
+    faulted = (z != 0) || n >= limit + 1;
+    leaves = (clear != limit + 1) && (z != 0 || clear >= limit + 2);
+    if (!leaves || n <= clear) return seen == faulted;
+    return n == clear + 1 || !seen;
+  endfunction
+
+  task automatic dv_last_stream(input longint unsigned clear, output longint unsigned written,
+                                ref dv_read_record reads[$]);
+    bit [15:0] order[3];
+    order = '{reg_plane_state(0), reg_plane_state(NUM_PLANES - 1), REG_STATUS};
+    reads.delete();
+    do @(negedge clk); while (cycle + 1 + 2 * DV_CLEAR_BEFORE < clear);
+    for (int i = 0; i < DV_CLEAR_BEFORE + 1 + DV_CLEAR_AFTER; i++) begin
+      dv_read_record record;
+      if (i == DV_CLEAR_BEFORE) begin
+        reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+        written = apb_drv.last_access_edge;
+        continue;
+      end
+      record.addr = order[i % 3];
+      reg_read(record.addr, record.data);
+      record.at = apb_drv.last_access_edge;
+      reads.push_back(record);
+    end
+  endtask
+
+  task automatic dvfs_ack_limit_clear_last();
+    int offsets[3] = '{0, 1, 0};
+    bit with_others[3] = '{0, 0, 1};
+    int top_vid, low_vid, low_ratio;
+
+    dv_begin();
+    dv_raise_all();
+    top_vid = dv_vid[15];
+    low_vid = dv_need_of(DV_LOW_RATIO);
+    low_ratio = dv_ceiling_of(low_vid);
+
+    foreach (offsets[trial]) begin
+      longint unsigned at, commit_at, first_limit, limit, clear, written, stop, req_cycle, vid_cycle;
+      int limits_before, planes[$], last;
+      bit others, done, value;
+      bit [31:0] word;
+      dv_read_record reads[$];
+      bit irq_seen[longint unsigned];
+      bit model_status[longint unsigned];
+      bit [1:0] model_fault[longint unsigned][2];  // plane 0 and the last plane, main and latest timing
+      string why;
+      others = with_others[trial];
+      last = NUM_PLANES - 1;
+      why = others ? "every other plane faulted, clear in the cycle of plane 0's set" :
+            (offsets[trial] == 0) ? "plane 0 alone, clear in the cycle of its set" :
+                                    "plane 0 alone, clear one cycle after its set";
+
+      // clamps under a high acknowledge
+      for (int z = 0; z < NUM_PLANES; z++) if (z == 0 || others) u_vr.set_ack_stuck(z, 1);
+      wait_cycles(8);
+      dv_log_mark();
+      limits_before = dv_wait_limits();
+      if (others) dv_sw_caps(DV_CPP, NUM_CORES - DV_CPP, DV_LOW_RATIO);
+      at = dv_tick_from(cycle + 3 * DV_TICK, DV_TICK);
+      commit_at = at;
+      first_limit = at + longint'(DV_HOLD + DV_TIMEOUT) * DV_TICK;
+      if (others) begin
+        dv_plane_caps_at(DV_LOW_RATIO, at, why);
+        commit_at = at + DV_LAST_LAG * DV_TICK;
+      end
+      dv_sw_caps(0, DV_CPP, DV_LOW_RATIO);
+      dv_plane_caps_at(DV_LOW_RATIO, commit_at, why);
+      limit = commit_at + longint'(DV_HOLD + DV_TIMEOUT) * DV_TICK;
+      reg_write(REG_IRQ_EN, 32'h1 << STS_VR_TIMEOUT);
+
+      // the other planes fault first
+      if (others) begin
+        while (cycle < first_limit + 8) @(negedge clk);
+        tb_check(dv_wait_limits() == limits_before + NUM_PLANES - 1,
+                 $sformatf("%s: %0d wait limits, expected %0d", why, dv_wait_limits() - limits_before,
+                           NUM_PLANES - 1));
+        for (int z = 1; z < NUM_PLANES; z++)
+          tb_check(sb.model.low_wait_limit[z] == first_limit,
+                   $sformatf("%s: plane %0d limit in cycle %0d of the model, expected %0d", why, z,
+                             sb.model.low_wait_limit[z], first_limit));
+        dv_check_limit_fault(1, NUM_PLANES - 1, low_vid, low_ratio, why);
+        for (int z = 1; z < NUM_PLANES; z++) u_vr.set_ack_stuck(z, 0);
+      end
+
+      // clear placed from plane 0's count in the model
+      while (cycle < commit_at + longint'(DV_HOLD + 1) * DV_TICK) @(negedge clk);
+      tb_check(sb.model.low_wait_on[0] && sb.model.pl_state[0] == DV_CLAMP,
+               $sformatf("%s: plane 0 not counting in its clamp", why));
+      tb_check(dv_tick_from(sb.model.low_wait_start[0], DV_TICK) + longint'(DV_TIMEOUT - 1) * DV_TICK == limit,
+               $sformatf("%s: plane 0 count from cycle %0d, limit placed for %0d", why, sb.model.low_wait_start[0],
+                         limit));
+      clear = limit + 1 + longint'(offsets[trial]);
+      stop = clear + 2 * DV_CLEAR_AFTER + 8;
+      req_cycle = 0;
+      vid_cycle = 0;
+      fork
+        dv_last_stream(clear, written, reads);
+        while (cycle < stop) begin
+          @(negedge clk);
+          irq_seen[cycle] = irq;
+          model_status[sb.model.now] = sb.model.sts_vr_timeout;
+          model_fault[sb.model.now][0] = {sb.model.fault_hist_alt[0][0], sb.model.fault_hist[0][0]};
+          model_fault[sb.model.now][1] = {sb.model.fault_hist_alt[last][0], sb.model.fault_hist[last][0]};
+          if (m_vr_req !== '0 && req_cycle == 0) req_cycle = cycle;
+          if (vid_cycle == 0)
+            for (int z = 0; z < NUM_PLANES; z++) if (m_vr_vid[z*8+:8] != top_vid) vid_cycle = cycle;
+        end
+      join
+      u_vr.set_ack_stuck(0, 0);
+      wait_cycles(8);
+
+      // limit, clear and pins
+      tb_check(dv_wait_limits() == limits_before + (others ? NUM_PLANES : 1) && sb.model.low_wait_limit[0] == limit,
+               $sformatf("%s: plane 0 limit in cycle %0d of the model, placed for %0d", why,
+                         sb.model.low_wait_limit[0], limit));
+      tb_check(written == clear, $sformatf("%s: clear in cycle %0d, placed for %0d", why, written, clear));
+      tb_check(req_cycle == 0 && vid_cycle == 0,
+               $sformatf("%s: request in cycle %0d, m_vr_vid moved in %0d", why, req_cycle, vid_cycle));
+
+      // irq and the model by cycle
+      for (longint unsigned n = limit - 4; n < stop - 4; n++) begin
+        bit expected;
+        expected = dv_last_status(n - 1, clear, limit, others);
+        tb_check(irq_seen.exists(n) && irq_seen[n] === expected,
+                 $sformatf("%s: irq %0b in cycle %0d (limit + %0d), expected %0b", why, irq_seen[n], n, n - limit,
+                           expected));
+        tb_check(model_status.exists(n - 1) && model_status[n - 1] == dv_last_status(n, clear, limit, others),
+                 $sformatf("%s: model STATUS.VR_TIMEOUT %0b in cycle %0d (limit + %0d)", why, model_status[n - 1],
+                           n, n - limit));
+        for (int k = 0; k < 2; k++)
+          tb_check(model_fault.exists(n) &&
+                   dv_last_fault_ok(k ? last : 0, others, model_fault[n][k][0], n, clear, limit) &&
+                   dv_last_fault_ok(k ? last : 0, others, model_fault[n][k][1], n, clear, limit),
+                   $sformatf("%s: model fault state %b of plane %0d in cycle %0d (limit + %0d)", why,
+                             model_fault[n][k], k ? last : 0, n, n - limit));
+      end
+
+      // reads against the specification and the model
+      foreach (reads[i]) begin
+        longint unsigned r;
+        r = reads[i].at;
+        if (reads[i].addr == REG_STATUS) begin
+          value = reads[i].data[STS_VR_TIMEOUT];
+          tb_check(value == dv_last_status(r, clear, limit, others) ||
+                   value == dv_last_status(r - 1, clear, limit, others),
+                   $sformatf("%s: STATUS.VR_TIMEOUT read %0b in cycle %0d (limit + %0d)", why, value, r, r - limit));
+        end else begin
+          int k, z;
+          k = (reads[i].addr == reg_plane_state(0)) ? 0 : 1;
+          z = k ? last : 0;
+          value = reads[i].data[28];
+          tb_check(value == (reads[i].data[27:24] == DV_FAULT),
+                   $sformatf("%s: plane %0d PLANE_STATE 0x%08h in cycle %0d", why, z, reads[i].data, r));
+          tb_check(dv_last_fault_ok(z, others, value, r, clear, limit) ||
+                   dv_last_fault_ok(z, others, value, r - 1, clear, limit),
+                   $sformatf("%s: plane %0d PLANE_STATE 0x%08h in cycle %0d (limit + %0d, clear + %0d)", why, z,
+                             reads[i].data, r, r - limit, r - clear));
+          tb_check(value inside {model_fault[r][k][0], model_fault[r][k][1], model_fault[r - 1][k][0],
+                                 model_fault[r - 1][k][1]},
+                   $sformatf("%s: plane %0d fault flag %0b in cycle %0d, model %b", why, z, value, r,
+                             model_fault[r][k]));
+        end
+      end
+      dv_log_timeouts(planes);
+      tb_check(planes.size() == 1 && planes[0] == 0,
+               $sformatf("%s: %0d timeout events in the window, first for plane %0d", why, planes.size(),
+                         (planes.size() > 0) ? planes[0] : -1));
+
+      // planes after the window
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        bit faulted;
+        faulted = dv_last_fault_ok(z, others, 1'b1, stop, clear, limit);
+        dv_read_plane(z, word);
+        tb_check(word[28] == faulted && (!faulted || word[27:24] == DV_FAULT) &&
+                 (z != 0 || faulted || word[27:24] inside {DV_IDLE, DV_RELEASE}),
+                 $sformatf("%s: plane %0d PLANE_STATE 0x%08h after the clear, expected %0s", why, z, word,
+                           faulted ? "fault" : "no fault"));
+        dv_check_plane(z, $sformatf("%s: after the clear", why));
+      end
+      dv_status(STS_VR_TIMEOUT, 1'b0, value);
+      tb_check(value == dv_last_status(stop, clear, limit, others),
+               $sformatf("%s: VR_TIMEOUT %0b after the clear", why, value));
+      tb_check(irq === value, $sformatf("%s: irq %0b with VR_TIMEOUT %0b", why, irq, value));
+      $display("MEASURE %s: plane 0 limit in cycle %0d, clear at limit + %0d, VR_TIMEOUT %0b, plane 0 %0s after it",
+               why, limit, clear - limit, value, dv_last_fault_ok(0, others, 1'b1, stop, clear, limit) ?
+               "faulted" : "out of its fault");
+
+      // a second clear ends every fault
+      reg_write(REG_STATUS, 32'h1 << STS_VR_TIMEOUT);
+      wait_cycles(4);
+      tb_check(irq === 1'b0, $sformatf("%s: irq still high after the second clear", why));
+      reg_write(REG_IRQ_EN, 32'h1);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        dv_wait_state(z, DV_IDLE, 200, $sformatf("%s: second clear", why));
+        dv_check_plane(z, $sformatf("%s: second clear", why));
+      end
+      dv_status(STS_VR_TIMEOUT, 1'b0, value);
+      tb_check(!value, $sformatf("%s: VR_TIMEOUT set after the second clear", why));
+
+      // back to the top point
+      dv_sw_caps(0, NUM_CORES, 255);
+      dv_commit();
+      dv_wait_ratio(0, NUM_CORES, 255, 4000, $sformatf("%s: raise", why));
+      dv_wait_idle(4000, $sformatf("%s: raise", why));
+      for (int z = 0; z < NUM_PLANES; z++) dv_check_plane(z, $sformatf("%s: raise", why));
+    end
+    sb_finish("dvfs_ack_limit_clear_last");
   endtask
