@@ -41,6 +41,7 @@ typedef struct {
   int              usable_sum; // A*
   int              unheld;     // U
   longint          residual;   // d after the tick
+  longint          residual_ref;  // Lr after the tick
   int              run_floor;  // F and C of the latest loop run
   int              run_ceiling;
 } kpu_power_tick;
@@ -1119,6 +1120,7 @@ class kpu_power_model;
     ticks[$].usable_sum = h.usable;
     ticks[$].unheld = h.unheld;
     ticks[$].residual = residual;
+    ticks[$].residual_ref = residual_ref;
     if (loop_en != 0) hold_loop_ticks++;
     if (!h.uncertain) return;
     if (hold_ran && report_due && report_at == hold_cycle + BUDGET_LATENCY) report_unsure = 1'b1;
@@ -1268,6 +1270,7 @@ class kpu_power_model;
       t.usable_sum = usable_sum;
       t.unheld = unheld;
       t.residual = residual;
+      t.residual_ref = residual_ref;
       t.run_floor = int'(run_cfg.floor);
       t.run_ceiling = int'(run_cfg.ceiling);
       ticks.push_back(t);
