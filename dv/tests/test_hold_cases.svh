@@ -609,3 +609,191 @@
     throttle_check_settle(first, "step under PROCHOT");
     pwr_watch_report(1'b1);
   endtask
+
+  // SHORT TICKS
+  // At TICK_CYCLES 16 the loops take every third tick, so the residual
+  // moves at two dropped ticks between runs. The sustained loop runs alone
+  // with ALLOC_EN clear and every core held at SHORT_RATIO by its software
+  // cap, so it tracks to the usable sum and its budget is A* + LOOP_MARGIN
+  // + ((KI * e') >> 8), which moves with the d of its run. The limit lies
+  // above the long average by more than the event's dip, so e1 stays above
+  // 0. The design's d and Lr are taken in the cycle before the next tick,
+  // after this tick's update and before the next one's.
+  localparam int SHORT_TICK = 16;
+  localparam int SHORT_RATIO = 128;
+  localparam int SHORT_LIMIT = 16 * NUM_CORES;  // about 1.6 times the long average
+  localparam int SHORT_KI = 1024;
+  localparam int SHORT_SETTLE_RUNS = 30;
+  localparam int SHORT_EVENT_RUNS = 2;
+  localparam int SHORT_AFTER_RUNS = 24;
+  localparam int SHORT_COMMIT_RUN = 4;  // taken ticks after the release
+  localparam int SHORT_SHIFT_AFTER = 6;
+  localparam int SHORT_TEMP_CODE = 300;  // every sensor, below THERM_T0
+
+  typedef struct {
+    longint unsigned cycle;
+    bit     ran;
+    int     unheld;
+    int     long_avg;
+    int     budget;
+    longint residual, reference;            // model
+    longint seen_residual, seen_reference;  // design
+  } short_record;
+
+  short_record short_log[$];
+  int short_budget_seen[longint unsigned];
+  bit short_on;
+
+  task automatic short_sample();
+    longint unsigned seen;
+    seen = pwr_model.last_tick_cycle;
+    while (short_on) begin
+      short_record r;
+      kpu_power_tick k;
+      while (pwr_model.last_tick_cycle == seen) @(posedge clk);
+      seen = pwr_model.last_tick_cycle;
+      while (cycle < seen + SHORT_TICK - 1) @(posedge clk);
+      k = pwr_model.ticks[$];
+      r.cycle = k.cycle;
+      r.ran = k.ran;
+      r.unheld = k.unheld;
+      r.long_avg = k.long_avg;
+      r.budget = k.budget;
+      r.residual = k.residual;
+      r.reference = k.residual_ref;
+`ifdef KPU_NETLIST
+      r.seen_residual = -1;
+      r.seen_reference = -1;
+`else
+      r.seen_residual = longint'(dut.u_loop.u_hold.residual_reg);
+      r.seen_reference = longint'(dut.u_loop.u_hold.reference_reg);
+`endif
+      short_log.push_back(r);
+    end
+  endtask
+
+  // Reads CHIP_BUDGET after each of the next `runs` taken ticks. A commit
+  // written two cycles after taken tick `commit_run` lands on the dropped
+  // tick that follows it.
+  task automatic short_runs(input int runs, input int commit_run = -1);
+    for (int i = 0; i < runs; i++) begin
+      longint unsigned t, at;
+      int value;
+      t = pwr_model.last_run_cycle;
+      while (pwr_model.last_run_cycle == t) @(posedge clk);
+      t = pwr_model.last_run_cycle;
+      if (i == commit_run) begin
+        while (cycle < t + 2) @(posedge clk);
+        reg_write(REG_PWR_CTRL, pwr_ctrl(4, SHORT_SHIFT_AFTER, 1, 1'b0));
+        pwr_commit();
+      end
+      while (cycle < t + PWR_BUDGET_DELAY) @(posedge clk);
+      pwr_read_at(REG_CHIP_BUDGET, value, at);
+      short_budget_seen[t] = value;
+    end
+  endtask
+
+  // PWR_HOLD_SHORT_TICK
+  task automatic pwr_hold_short_tick();
+    longint unsigned on_at, off_at, commit_at;
+    int bad_residual, bad_budget, budgets, held_moves, free_moves, held_runs, acting_runs, commit_ran;
+
+`ifdef KPU_NETLIST
+    tb_fail("the hold's residual has no port in a netlist");
+    return;
+`endif
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_CAP_PROCHOT, HOLD_CAP);
+    pwr_base_config(SHORT_TICK, 1);
+    reg_write(REG_SENSOR_STALE, 32'd0);
+    reg_write(REG_PWR_WEIGHT, {4{8'(PWR_WEIGHT_EACH)}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, PWR_LONG_SHIFT, 1, 1'b0));
+    reg_write(REG_PL_SUSTAINED, SHORT_LIMIT);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(0, SHORT_KI));
+    reg_write(REG_LOOP_MARGIN, PWR_MARGIN);
+    for (int i = 0; i < 64; i++) reg_write(reg_leak_table(i), 32'd0);
+    for (int c = 0; c < NUM_CORES; c++) reg_write(reg_sw_cap(c), {18'd0, 6'd32, 8'(SHORT_RATIO)});
+    pwr_commit();
+    u_sensors.send_all(SHORT_TEMP_CODE);
+    pwr_scaled = 1'b1;
+    u_workload.set_scaling(1'b1);
+    pwr_demand(1.0);
+
+    short_on = 1'b1;
+    fork
+      short_sample();
+    join_none
+    short_runs(SHORT_SETTLE_RUNS);
+
+    // PROCHOT_N over two runs, then the release and a LONG_SHIFT commit
+    u_prochot.other_drive(1'b1);
+    @(posedge clk);
+    while (prochot_n_i !== 1'b0) @(posedge clk);
+    on_at = cycle;
+    short_runs(SHORT_EVENT_RUNS);
+    u_prochot.other_drive(1'b0);
+    @(posedge clk);
+    while (prochot_n_i !== 1'b1) @(posedge clk);
+    off_at = cycle;
+    short_runs(SHORT_AFTER_RUNS, SHORT_COMMIT_RUN);
+    commit_at = pwr_model.last_commit_cycle;
+    short_on = 1'b0;
+    wait_cycles(2 * SHORT_TICK);
+
+    // d and Lr at every tick, budgets at taken ticks
+    bad_residual = 0;
+    bad_budget = 0;
+    budgets = 0;
+    held_moves = 0;
+    free_moves = 0;
+    held_runs = 0;
+    acting_runs = 0;
+    commit_ran = -1;
+    foreach (short_log[i]) begin
+      short_record r;
+      r = short_log[i];
+      if (r.seen_residual != r.residual || r.seen_reference != r.reference) begin
+        bad_residual++;
+        if (bad_residual <= 8)
+          tb_fail($sformatf("tick at cycle %0d (%0s, U %0d): d %0d and Lr %0d, model %0d and %0d", r.cycle,
+                            r.ran ? "taken" : "dropped", r.unheld, r.seen_residual, r.seen_reference, r.residual,
+                            r.reference));
+      end
+      if (r.cycle == commit_at) commit_ran = r.ran;
+      if (r.cycle <= on_at) continue;
+      if (!r.ran && i > 0 && r.residual != short_log[i-1].residual) begin
+        if (r.unheld < NUM_CORES) held_moves++;
+        else free_moves++;
+      end
+      if (r.ran && r.unheld < NUM_CORES) held_runs++;
+      if (r.ran && r.cycle > off_at && r.residual >= 256 && SHORT_LIMIT - r.long_avg > (r.residual >>> 8))
+        acting_runs++;
+      if (r.ran && short_budget_seen.exists(r.cycle)) begin
+        budgets++;
+        tb_checks++;
+        if (short_budget_seen[r.cycle] != r.budget) begin
+          bad_budget++;
+          if (bad_budget <= 8)
+            tb_fail($sformatf("CHIP_BUDGET %0d after the taken tick at cycle %0d, model %0d (d %0d, U %0d)",
+                              short_budget_seen[r.cycle], r.cycle, r.budget, r.residual, r.unheld));
+        end
+      end
+    end
+    tb_checks += short_log.size();
+    tb_info($sformatf("PROCHOT_N from cycle %0d to %0d, LONG_SHIFT commit at cycle %0d, %0d ticks sampled, %0d budgets compared",
+                      on_at, off_at, commit_at, short_log.size(), budgets));
+    tb_info($sformatf("residual moved at %0d dropped ticks with a held core and %0d with none, %0d runs with a held core, %0d runs with d acting after the release",
+                      held_moves, free_moves, held_runs, acting_runs));
+
+    // Reached case
+    tb_check(pwr_model.dropped_ticks >= 2 * (SHORT_SETTLE_RUNS + SHORT_EVENT_RUNS + SHORT_AFTER_RUNS) - 4,
+             $sformatf("only %0d dropped ticks", pwr_model.dropped_ticks));
+    tb_check(budgets >= SHORT_EVENT_RUNS + SHORT_AFTER_RUNS, $sformatf("only %0d budgets compared", budgets));
+    tb_check(held_runs > 0 && held_moves >= 2, "the event held no run or moved d at no dropped tick");
+    tb_check(free_moves >= 8 && acting_runs >= 8, "d did not decay through the runs after the release");
+    tb_check(commit_ran == 0, $sformatf("the LONG_SHIFT commit at cycle %0d is not at a dropped tick", commit_at));
+    tb_check(bad_residual == 0, $sformatf("d or Lr differed from the model at %0d ticks", bad_residual));
+    tb_check(bad_budget == 0, $sformatf("CHIP_BUDGET differed from the model after %0d runs", bad_budget));
+    sb_finish("pwr_hold_short_tick");
+  endtask

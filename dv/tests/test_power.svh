@@ -2466,6 +2466,7 @@
       "pwr_hold_phase": pwr_hold_phase();
       "pwr_hold_step": pwr_hold_step();
       "pwr_hold_dropped": pwr_hold_dropped();
+      "pwr_hold_short_tick": pwr_hold_short_tick();
       "pwr_hold_settling": pwr_hold_settling();
       "pwr_floor": pwr_floor();
       "pwr_quantization": pwr_quantization();
