@@ -487,7 +487,8 @@ listed as failing in the known issues list is named there as well.
      - d and Lr are updated at every tick of the power estimate, with the
        LONG_SHIFT that formed the window's averages.
      - ``pwr_hold_phase`` (LONG_SHIFT commit), ``pwr_hold_dropped``
-       (TICK_CYCLES 40, sustained loop alone)
+       (TICK_CYCLES 40, sustained loop alone), ``pwr_hold_short_tick``
+       (TICK_CYCLES 16, LONG_SHIFT commit at a dropped tick)
    * - DR-47
      - medium
      - Third version. A chip-wide event makes U 0, so a sustained loop that
@@ -625,8 +626,8 @@ listed as failing in the known issues list is named there as well.
        during a run, and which d the run used was open.
      - A run uses the d of its own tick, after that tick's update. The
        design reads d in cycle 11 of the run, before any dropped tick.
-     - none directed. ``pwr_hold_dropped`` runs the residual at one dropped
-       tick a run (TICK_CYCLES 40), and no test at 16 (known issues)
+     - ``pwr_hold_short_tick`` (two dropped ticks a run, d and Lr of every
+       tick and the budget of every run), ``pwr_hold_dropped`` (one a run)
    * - DR-61
      - medium
      - Commits that clear and set a loop's ``LOOP_EN`` bit between two runs
@@ -668,7 +669,8 @@ listed as failing in the known issues list is named there as well.
      - The set wins (Requests that meet), so no plane leaves its fault
        state at that clear.
      - ``dvfs_ack_limit_clear`` (clear in the cycle of the set, one
-       cycle before and one after)
+       cycle before and one after), ``dvfs_ack_limit_clear_last`` (a
+       lone plane's own set, and the last plane of the build to fault)
    * - BR-01
      - high
      - Large build at reset values, so the PROCHOT and brake caps are both

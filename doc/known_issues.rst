@@ -113,14 +113,15 @@ Weaknesses
   in the register map, ``reg_random`` (small, seed 19) in Verilator reached
   runs at ``TICK_CYCLES`` 1 in which the design took a later short average
   and later limits than the checker.
-* ``pwr_hold_dropped`` runs the hold's residual at ``TICK_CYCLES`` 40,
-  where the loops drop every second tick, with the sustained loop alone and
-  ``LOOP_MARGIN`` above C (design review DR-46). No test runs the burst
-  loop, tracking by the usable sum or a tick of 16 to 20 cycles (two
-  dropped ticks a run, DR-60) with an event. In the small build, a residual
-  that moved only at taken ticks gave the same budgets, so only the large
-  build tells it from the rule there. ``pwr_hold_settling`` places a pulse
-  while the sustained loop settles (DR-47) at ``INTERVAL_TICKS`` 1 only.
+* ``pwr_hold_dropped`` runs the hold's residual at ``TICK_CYCLES`` 40 with
+  the loop closed, and ``pwr_hold_short_tick`` at 16 (two dropped ticks a
+  run) with ``ALLOC_EN`` clear, tracking by the usable sum, and a
+  ``LONG_SHIFT`` commit at a dropped tick (design review DR-46 and DR-60).
+  Both run the sustained loop alone, so no test runs the burst loop at
+  dropped ticks with an event. ``pwr_hold_short_tick`` compares the
+  design's d and Lr with the model by their register names, so it does not
+  run on a netlist. ``pwr_hold_settling`` places a pulse while the
+  sustained loop settles (DR-47) at ``INTERVAL_TICKS`` 1 only.
 * At ``TICK_CYCLES`` 40 an allocator run is longer than the 80 cycles
   between the ticks that the loops take, so the caps of a tick land 3 to 10
   ticks after it. With the hold tests' gains and window power, a first run

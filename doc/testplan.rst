@@ -153,7 +153,7 @@ acknowledge low in the cycle of its wait limit         ``dvfs_ack_limit_boot``
 need falling and rising under a high acknowledge       ``dvfs_ack_limit_chatter``
 setup cycle held back by the acknowledge               ``dvfs_ack_limit_setup``
 wait limit and clamp abandon in one cycle              ``dvfs_ack_limit_abandon``
-wait limit and a clear of ``VR_TIMEOUT`` in one cycle  ``dvfs_ack_limit_clear``
+wait limit and a clear of ``VR_TIMEOUT`` in one cycle  ``dvfs_ack_limit_clear``, ``dvfs_ack_limit_clear_last``
 wait limit at ``DVFS_TIMEOUT`` 0 and 65,535            ``dvfs_ack_limit_zero``, ``dvfs_ack_limit_top``
 boot handshake retried after its timeout               ``dvfs_stray_ack``
 single low sample in a QUIET count of 65,535           ``droop_quiet``
@@ -603,6 +603,28 @@ tick after the release (8,784 against 8,726). The small build's budgets did
 not differ, so that build does not tell the two apart, and only the test's
 own check on the model's residual failed there.
 
+``pwr_hold_short_tick`` runs at ``TICK_CYCLES`` 16, where the loops take
+every third tick, so the residual moves at two dropped ticks between runs.
+``ALLOC_EN`` is clear and every core is held at ratio 128 by its software
+cap, with the leakage table at 0 and ``PL_SUSTAINED`` 16 N. The sustained
+loop runs alone with KP 0 and KI 4.0 and tracks to the usable sum, so its
+budget is A* + ``LOOP_MARGIN`` + (KI e') >> 8 and moves with the d of its
+run, while the limit stays above the long average by more than d. After
+30 runs, PROCHOT_N holds every core for two runs. Two cycles after the
+fourth taken tick after the release, ``LONG_SHIFT`` is committed from 4 to
+6, so the commit lands at a dropped tick. The test compares the design's
+d and Lr with the power model in the cycle before every next tick, and
+``CHIP_BUDGET`` with the model after every taken tick, with the scoreboard
+running. It requires the commit at a dropped tick, a run with a held core,
+d to move at two or more dropped ticks with a held core and at eight or
+more with none, and eight runs after the release with d above one unit and
+below the error. Both builds pass, with the residual moving at 5 dropped
+ticks with a held core and 49 with none, and 26 budgets compared. With the
+design's residual taking its ``LONG_SHIFT`` at the loops' ticks in place of
+every tick (a copy of the design), d and Lr differed from the model at 58
+ticks from the first dropped tick after the commit, and 11 (small) and 18
+(large) budgets differed.
+
 Each test prints every figure on a ``MEASURE`` line, and the runs that the
 event spans with the lowest applied sum during it. A test fails when an
 event spans no loop run, does not lower the applied sum, or, in
@@ -653,6 +675,20 @@ Test                        Stimulus                                            
                             written in c + 1 (the cycle of the set, which reads   plane 0 leaves and plane 1
                             from c + 2), in c and in c + 2                        faults, in c + 2 both leave
 ==========================  ====================================================  ================================
+
+``dvfs_ack_limit_clear_last`` runs plane 0's clamp to its limit in cycle c
+while no other plane is faulted, with the clear written in c + 1 (its own
+set, so the bit stays set and the plane stays faulted) and in c + 2 (the
+plane leaves). A third trial faults every other plane at one limit first,
+8 ticks earlier, and writes the clear in c + 1, so in the small build both
+planes stay faulted with plane 0 as the later one. ``irq``, the model's
+STATUS and fault state of planes 0 and N - 1 are checked in every cycle
+around the clear, and reads of both ``PLANE_STATE`` registers and STATUS
+against the same rules. With the fault state of a copy of the design
+taking the first 0 of ``VR_TIMEOUT`` as the clear, without waiting to see
+the bit set, the test failed in its first trial on both builds, with plane 0 idle 6
+cycles after the clear. ``dvfs_ack_limit_clear`` failed on that copy as
+well, at plane 0's first fault.
 
 The last four tests place every need change with software caps committed
 at ticks (``TICK_CYCLES`` 32). A lower cap moves the need VID 6 or 7 cycles
