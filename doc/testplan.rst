@@ -1423,7 +1423,7 @@ allocation with every class fitting, and one water-filled     ``alloc_classes``
 allocator overrun                                             ``alloc_overrun``
 event dropped while pending, ring wrap                        ``telem_log``
 residency read during a fold                                  ``telem_read_race``
-brake from idle, again in a ramp, EN cleared in force        tests of ``brake.list``
+brake from idle, again in a ramp, EN cleared in force         tests of ``brake.list``
 ramp step, saturating step, closed and held-off ticks, end    tests of ``brake.list``
 brake cap lowered in force, in a ramp, at rest                tests of ``brake.list``
 ============================================================  ==========================================
