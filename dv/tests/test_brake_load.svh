@@ -142,6 +142,7 @@
       return;
     end
     what = $sformatf("3-tick brake, INTERVAL_TICKS %0d", interval);
+    sb_start();
     brake_load_setup(3);
 
     // Settle at an interval of 1
@@ -211,6 +212,7 @@
                                 HOLD_DIP_TICKS, after_ticks), worst, HOLD_BOUND);
     end
     pwr_watch_report(1'b1);
+    sb_finish("pwr_hold_brake");
   endtask
 
   // PWR_BRAKE_LOAD
@@ -222,6 +224,7 @@
     bit centre_run;
 
     what = "20-tick brake with every loop";
+    sb_start();
     brake_load_setup(7);
     pwr_watch(40);
     throttle_settle("before the brake");
@@ -251,6 +254,7 @@
     pwr_measure_pct($sformatf("%s, worst PWR_SHORT over PL_BURST in the %0d ticks after the ramp", what,
                               BRAKE_LOAD_WATCH), pwr_worst_overshoot(first_after), THROTTLE_BURST);
     pwr_watch_report(1'b1);
+    sb_finish("pwr_brake_load");
   endtask
 
   // PWR_BRAKE_BURST
