@@ -635,6 +635,58 @@
   endtask
 
   // BRAKE_COMMIT
+  // A commit in the ramp that keeps BRAKE_CAP (or writes it again with its
+  // active value) must leave P alone, so no core's ratio may fall from the
+  // first write to 40 cycles after the commit. P must be above the ratio
+  // field, or a wrong lowering would not move it.
+  task automatic brk_commit_in_ramp(input bit same_cap, input string why);
+    bit [7:0] floor_ratio[NUM_CORES];
+    bit done;
+    int falls, p_before, field;
+    brk_model_catch_up();
+    p_before = sb.model.present_ratio;
+    field = sb.model.brake_cap_ratio;
+    if (!sb.model.brake_ramp || p_before <= field) begin
+      tb_fail($sformatf("%s: no ramp with P above the field %0d to commit in, %s", why, field,
+                        brk_state_text()));
+      return;
+    end
+    for (int c = 0; c < NUM_CORES; c++) floor_ratio[c] = m_clk_ratio[c*8+:8];
+    done = 1'b0;
+    falls = 0;
+    fork
+      begin
+        bit [31:0] cap;
+        if (same_cap) begin
+          reg_read(REG_BRAKE_CAP, cap);
+          reg_write(REG_BRAKE_CAP, cap);
+        end else begin
+          reg_write(REG_CAP_THERMAL, {18'd0, 6'd32, 8'd8});
+        end
+        brk_commit();
+        wait_cycles(40);
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (m_clk_ratio[c*8+:8] < floor_ratio[c]) begin
+            if (falls == 0)
+              tb_info($sformatf("cycle %0d: %s: core %0d ratio fell from %0d to %0d", cycle, why, c,
+                                floor_ratio[c], m_clk_ratio[c*8+:8]));
+            falls++;
+          end
+          floor_ratio[c] = m_clk_ratio[c*8+:8];
+        end
+      end
+    join
+    brk_model_catch_up();
+    tb_check(falls == 0, $sformatf("%s: %0d core ratio falls after the commit, P was %0d", why, falls,
+                                   p_before));
+    tb_check(sb.model.present_ratio >= p_before,
+             $sformatf("%s: model lowered P from %0d, %s", why, p_before, brk_state_text()));
+  endtask
+
   task automatic brake_commit();
     int p_before, q_before;
     brk_begin(BRK_TICK, 1);
@@ -685,6 +737,11 @@
     brk_model_catch_up();
     tb_check(!sb.model.brake_ramp || sb.model.present_ratio <= 60,
              $sformatf("lowered cap during the ramp: %s", brk_state_text()));
+
+    // COMMITS THAT KEEP THE CAP WITH P ABOVE IT
+    while (sb.model.present_ratio <= 60 && sb.model.brake_ramp) @(negedge clk);
+    brk_commit_in_ramp(1'b0, "commit of other registers with P above BRAKE_CAP.RATIO");
+    brk_commit_in_ramp(1'b1, "commit of an unchanged BRAKE_CAP with P above its ratio");
     brk_wait_idle(BRK_TOP, BRK_SETTLE_LIMIT, "ramp after the commits");
 
     // CLEAR EN AND LOWER THE CAP WITH CAPS AT 255 AND 32
