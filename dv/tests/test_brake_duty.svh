@@ -209,6 +209,58 @@
                        duty_high_ratio_falls, duty_high_enable_falls));
   endtask
 
+  // A TIED DUTY FIELD WITH THE GATE OPEN
+  // At TICK_CYCLES 4 the gate's hold-off after a change of P or Q reaches
+  // the next tick. A commit of 63 to 33 changes neither, so the gate must
+  // stay open, and the cores must show the model's next step at edge
+  // DWELL + 2 of its boundary, checked with 3 cycles of slack at DWELL 1.
+  task automatic duty_high_open_gate();
+    string label;
+    int steps_before, ratio;
+    longint unsigned boundary;
+    bit seen;
+    label = "duty field 63 to 33 with the gate open at TICK_CYCLES 4";
+    reg_write(REG_TIMEBASE, {16'd1, 16'd4});
+    reg_write(REG_BRAKE_RAMP, brk_ramp(4, 8, 1));
+    duty_high_commit_cap(24, 63);
+    u_pwrbrk.hold_low();
+    brk_wait_ratio(24, DUTY_HIGH_WIDTH + 40, label);
+    reg_write(REG_BRAKE_CAP, brk_cap(24, 33));
+    u_pwrbrk.hold_high();
+
+    // Commit at the tick after the first period boundary
+    brk_model_catch_up();
+    repeat (100) if (!sb.model.brake_ramp) @(negedge clk);
+    steps_before = sb.model.ramp_steps;
+    while (sb.model.brake_ramp && !(sb.model.ramp_steps > steps_before && sb.model.gate_now &&
+                                    sb.model.ramp_count == 1))
+      @(negedge clk);
+    tb_check(sb.model.brake_ramp && sb.model.ramp_steps > steps_before,
+             $sformatf("%s: model %s before the commit, a ramp after its first step expected", label,
+                       duty_high_state()));
+    steps_before = sb.model.ramp_steps;
+    brk_commit();
+
+    // Next step at the ports
+    while (sb.model.ramp_steps == steps_before && sb.model.brake_ramp) @(negedge clk);
+    boundary = sb.model.now;
+    ratio = sb.model.present_ratio;
+    tb_check(sb.model.ramp_steps == steps_before + 1,
+             $sformatf("%s: model %s, a step after the commit expected", label, duty_high_state()));
+    seen = 1'b0;
+    while (!seen && cycle <= boundary + 6) begin
+      @(negedge clk);
+      seen = brk_ratios_are(ratio);
+    end
+    tb_check(seen, $sformatf("%s: cores not at the stepped ratio %0d by cycle %0d, boundary in cycle %0d",
+                             label, ratio, boundary + 6, boundary));
+    tb_info($sformatf("%s: boundary in cycle %0d, cores at ratio %0d in cycle %0d", label, boundary,
+                      ratio, cycle));
+    brk_wait_idle(DUTY_HIGH_TOP, DUTY_HIGH_LIMIT, label);
+    reg_write(REG_TIMEBASE, {16'd1, 16'(DUTY_HIGH_TICK)});
+    brk_commit();
+  endtask
+
   task automatic brake_duty_high();
     brk_begin(DUTY_HIGH_TICK, 1);
     // The planes must keep their voltage, so the hold never runs out.
@@ -226,5 +278,6 @@
     // lowering would reach the next tick and delay a step. The smaller steps
     // keep Q below 32 until the last ramp commit.
     duty_high_commits(4, 1, 8, 1);
+    duty_high_open_gate();
     sb_finish("brake_duty_high");
   endtask
