@@ -155,10 +155,10 @@ per-cycle compare with the reference model.
 
 Every test compares the ports with the reference model in every cycle
 through the scoreboard, except ``reg_brake``, which checks the register map
-and the C header, and ``pwr_hold_brake`` and ``pwr_brake_load``, which do
-not start it. Those two check the power readbacks against the
-power model and the bounds of the interface specification (Hold during
-throttle events). No test takes an expected value from the design. Two
+and the C header. ``pwr_hold_brake`` and ``pwr_brake_load`` also check the
+power readbacks against the power model and the bounds of the interface
+specification (Hold during throttle events). No test takes an expected
+value from the design. Two
 checks compare the design with its own earlier readings against a stated
 rule: the budget change across a brake in the ``pwr_*`` tests, and the
 logged and dropped brake events of ``brake_telemetry``, whose sum must be
@@ -227,13 +227,17 @@ ports, the design must be checked through a register as well, which
        HW_STATE.BRAKE 1 BRAKE_RAMP 0, expected 1 1" at 843
    * - brake_commit
      - cap lowered and raised in a brake and a ramp, commits of other
-       registers, dropped lowering at rest
-     - model, latency bound
+       registers, dropped lowering at rest, no core's ratio falls at a
+       commit that keeps ``BRAKE_CAP`` with P above its ratio
+     - model, latency bound, Present caps
      - ``kpu_reg_file.v:868`` ratio lowering flag ``<`` to ``<=``
-     - fails through the register checker alone ("BRAKE_CAP lowered flags
-       disagree with the commit", cycle 434). The test's checks and the
-       scoreboard pass, because its commits of other registers come while
-       P is below the cap.
+     - fails, register checker at 434, then test check "commit of other
+       registers with P above BRAKE_CAP.RATIO: 16 core ratio falls after
+       the commit, P was 92" and scoreboard (92 expected, 60 seen) at
+       1221, and the same test check for the rewritten ``BRAKE_CAP``
+       (124 to 60) at 1285. Before that check was added, only the
+       register checker failed, because the test's commits of other
+       registers came while P was below the cap.
    * - brake_thermtrip
      - trip with a Q of 0 and during a ramp, cause vector, trip hold, end
        of the ramp under the trip
@@ -305,21 +309,30 @@ ports, the design must be checked through a register as well, which
      - fails, resolve checker at 755, sequencer check at 174768, test check
        "clear alone: cores not idle at ratio 241"
    * - brake_duty_high
-     - a duty field above 32 acts as 32, duty frames, ramp steps, HW_STATE
-     - model
+     - a duty field above 32 acts as 32, duty frames, ramp steps, HW_STATE,
+       the step after a commit of 63 to 33 with the gate open at
+       ``TICK_CYCLES`` 4
+     - model, edge ``DWELL`` + 2 of Release ramp
      - ``kpu_reg_file.v:859`` clamp removed (the change of M042)
      - fails through the register checker alone, cycle 1010. The test's
-       checks and the scoreboard pass.
+       checks, the new one included, and the scoreboard pass. The fault
+       sets the duty flag only for a new field that acts as 32, and Q is
+       never above 32, so the lowering it applies changes nothing at the
+       ports or in the registers. A commit in the cycle before the step
+       that ends the ramp at ``TICK_CYCLES`` 1 was also tried, with the
+       same result, and is not in the test.
    * - pwr_hold_brake
      - budget change across the brake within 2% of C, PWR_LONG after the
-       ramp, power readbacks
+       ramp, power readbacks, scoreboard
      - power model, bounds of Hold during throttle events
      - ``kpu_resolve_slice.v:273`` usable ratio from
        ``hold_next ? own_cap_reg : m_clk_ratio_next`` to
        ``m_clk_ratio_next``
      - both lines fail, resolve checker, then CHIP_BUDGET readback against
        the power model (1,124 expected, 272 seen) at 31502 for
-       INTERVAL_TICKS 1 and at 454802 for 1,000
+       INTERVAL_TICKS 1 and at 454802 for 1,000. This trial and that of
+       pwr_brake_load were run before the tests started the scoreboard,
+       and were not repeated.
    * - pwr_brake_load
      - as pwr_hold_brake with every loop, burst overshoot after the ramp
      - power model, bounds
@@ -356,6 +369,5 @@ Not tried:
 * ``chip_random`` and ``chip_random_estimator``, which run the brake inside
   the chip lists but are not brake tests.
 
-The trials of ``brake_commit`` and ``brake_duty_high`` are kills of the
-register checker, not of the tests, whose own checks and scoreboard pass
-with either fault.
+The trial of ``brake_duty_high`` is a kill of the register checker, not
+of the test, whose own checks and scoreboard pass with the fault.
