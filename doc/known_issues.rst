@@ -357,10 +357,12 @@ Weaknesses
   ``kpu_resolve`` and again in ``kpu_resolve_slice`` rather than in the
   shared header, and repeats its ratio and duty minimum functions in three
   files. A mismatch would show in the resolver tests, not at elaboration.
-* ``brake_commit`` and ``brake_duty_high`` caught their fault trials only
-  through the register checker (mutation notes, Fault trials of the brake
-  tests), and ``pwr_hold_brake`` and ``pwr_brake_load`` do not start the
-  scoreboard, so they judge the power readbacks alone.
+* The fault trial of ``brake_duty_high`` (mutation notes, Fault trials of
+  the brake tests) is still caught only by the register checker. It sets
+  the duty's lowered flag for a field that acts as 32, which cannot lower
+  Q, and the test's own checks, the step timing at an open gate included,
+  match the model with it. On a netlist, where the register checker is not
+  bound, such a fault would go unseen.
 * ``make test`` starts ``kpu_top`` from the simulator's random two-state
   values, so a register without a reset cannot show as x there. Only
   ``make gatesim`` starts from x, and it runs twelve tests of the small

@@ -1030,9 +1030,11 @@ Test                       Stimulus                                            R
                            of a step, a lowering of ``RATIO`` at the step      at the first tick after the commit, the
                            that ends the ramp, a commit that clears ``EN``     gate's hold-off after a lowering is that
                            and lowers ``RATIO`` while P and Q are 255 and 32,  of the model, and the requests that meet
-                           ``PERIOD`` lowered from 10 to 2 with 5 ticks        follow the specification
-                           counted, and lowerings during the ramp at
-                           ``TICK_CYCLES`` 5 and 6
+                           ``PERIOD`` lowered from 10 to 2 with 5 ticks        follow the specification; with P above
+                           counted, and lowerings during the ramp at           ``RATIO``, no core's ratio falls from
+                           ``TICK_CYCLES`` 5 and 6; with P above ``RATIO`` in  the write to 40 cycles after either
+                           the ramp, a commit of other registers and one that  commit, and the model's P does not fall
+                           writes ``BRAKE_CAP`` again with its active value
 ``brake_lock``             pin group locked, then writes with every strobe     every write answers ``pslverr`` and
                            pattern to the four brake registers                 changes no shadow, and the writes before
                                                                                the lock land
@@ -1052,9 +1054,12 @@ Test                       Stimulus                                            R
                            the ramp that follows commits of 33, 32 and 33      raises leave Q at 16, the ramp commits
                            (``PERIOD`` 10, ``STEP`` 16, ``DUTY_STEP`` 2,       lower neither P nor any core's ratio or
                            ``DWELL`` 1), and once more at ``TICK_CYCLES`` 4    duty, and each ramp takes the steps of
-                           with ``PERIOD`` 1, ``STEP`` 8 and ``DUTY_STEP`` 1   its caps; ``HW_STATE``, the enabled
-                                                                               cycles of a frame and the model's P
-                                                                               and Q at every stage
+                           with ``PERIOD`` 1, ``STEP`` 8 and ``DUTY_STEP`` 1;  its caps; ``HW_STATE``, the enabled
+                           last, at ``TICK_CYCLES`` 4 and ``PERIOD`` 4, a      cycles of a frame and the model's P
+                           commit of 63 to 33 at the tick after a step with    and Q at every stage; after the commit
+                           the gate open                                       at the open gate every core shows the
+                                                                               model's next step within
+                                                                               ``DWELL`` + 5 cycles of its boundary
 ``brake_corners``          ``PERIOD`` 0 with ``STEP`` 255 and ``DUTY_STEP``    one step ends the first ramp, the
                            63; one commit that clears ``EN`` and lowers        lowering applies as the ramp starts
                            ``BRAKE_CAP`` to 4 and 8 during a brake; after the  (``HW_STATE`` 1 and 1), the first step
@@ -1161,12 +1166,16 @@ the hold tests allow for settling within 50 intervals.
   ``INTERVAL_TICKS`` 1, ``PWR_LONG`` must be within 2% of ``PL_SUSTAINED``
   at every interval from at most 50 intervals after the ramp's end, and at
   1,000 at every tick from 64 to 200 ticks after it, for the reason given
-  under Hold during throttle events.
+  under Hold during throttle events. The scoreboard compares every core's
+  ratio and duty with the reference model from the setup to the end, so
+  the brake, its ramp and the power caps before and after it are checked
+  in every cycle.
 * ``pwr_brake_load`` enables every loop and the allocator and brakes for 20
   ticks. Besides the two rules above at ``INTERVAL_TICKS`` 1, ``PWR_SHORT``
   must stay at most 5% over ``PL_BURST`` for the 60 ticks after the ramp's
   end. The temperature loop runs with a target of 420, above the die's
-  steady temperature, so it tracks without binding.
+  steady temperature, so it tracks without binding. The scoreboard runs as
+  in ``pwr_hold_brake``.
 * ``pwr_brake_burst`` runs the burst limit's conditions in place of the
   closed loop above: only the burst loop, KP 240 and KI 16, ``SHORT_SHIFT``
   4, ``LONG_SHIFT`` 7, ``ALLOC_EN`` set, ``LOOP_MARGIN`` 0, a leakage table
