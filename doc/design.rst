@@ -796,3 +796,63 @@ widths as they are. The event sources grow from 387 to 390 in the large
 build, and the three new ones sit after the VRHOT_N sources, in the order
 of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
 after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
+
+Current limiter
+---------------
+
+The limiter is one new unit, ``kpu_icc`` in ``rtl/icc/``, beside the sensor
+unit. It captures each plane's regulator current, keeps the peak state and
+the stale count per plane every cycle, and runs the sustained loops of all
+planes at a tick on one shared multiplier. The resolver takes its two
+plane-scope caps into the stage 0 merge, and the register, loop, allocator
+and telemetry units each take a small change.
+
+The capture of the sensor unit (the toggle through ``kpu_sync``, the code
+taken on the synchronized edge, and the priming that keeps a toggle level
+present at reset from being a sample) becomes one module, ``kpu_capture``
+in ``rtl/common/``, with the code width as a parameter. The sensor unit
+instantiates it per sensor and ``kpu_icc`` per plane.
+
+Ports of kpu_icc
+~~~~~~~~~~~~~~~~
+
+=====================  =====  ===================  ================================================
+Port                   Dir    Width                Meaning
+=====================  =====  ===================  ================================================
+clk, rst_n             in     1                    clock and synchronous reset
+tick                   in     1                    timebase tick
+vr_imon                in     NUM_PLANES*10        regulator current codes, from the pins
+vr_imon_toggle         in     NUM_PLANES           regulator toggles, from the pins
+cfg_icc_en             in     NUM_PLANES           active ``ICC_CTRL.EN``
+cfg_icc_shift          in     4                    active ``ICC_CTRL.SHIFT``, 2 to 4
+cfg_icc_loop_en        in     1                    active ``ICC_CTRL.LOOP_EN``
+cfg_icc_limit          in     10                   active ``ICC_PEAK.LIMIT``
+cfg_icc_hyst           in     10                   active ``ICC_PEAK.HYST``
+cfg_icc_sustained      in     10                   active ``ICC_SUSTAINED``
+cfg_icc_stale          in     16                   active ``ICC_STALE``
+cfg_icc_kp             in     16                   active ``GAIN_CURRENT.KP``
+cfg_icc_ki             in     16                   active ``GAIN_CURRENT.KI``
+cfg_icc_backoff        in     8                    active ``ICC_LOOP.BACKOFF``
+table_ratio_low        in     8                    R0, ratio of accepted point 0
+table_ratio_top        in     8                    R15, ratio of accepted point 15
+plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
+plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
+plane_applied_max      in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
+peak_active            out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
+current_active         out    NUM_PLANES           sustained source in force (u below R15)
+plane_peak             out    NUM_PLANES           peak state, whatever ``EN`` holds
+plane_stale            out    NUM_PLANES           stale flag
+plane_valid            out    NUM_PLANES           a sample since reset and not stale
+plane_sample           out    NUM_PLANES*10        held sample
+plane_average          out    NUM_PLANES*10        integer part of the average
+sts_icc_peak           out    1                    some plane's peak state rose
+sts_icc_stale          out    1                    some plane became stale
+sts_icc_floor          out    1                    a run's unclamped output fell below R0
+evt_peak_assert        out    NUM_PLANES           peak state rose
+evt_peak_release       out    NUM_PLANES           peak state fell
+evt_stale              out    NUM_PLANES           stale flag rose
+=====================  =====  ===================  ================================================
+
+Every output is a register. The status and event outputs are one-cycle
+pulses registered with the state they report.

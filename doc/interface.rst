@@ -64,6 +64,9 @@ m_vr_vid                out    NUM_PLANES*8         clk             boot VID (0x
 m_vr_req                out    NUM_PLANES           clk             0
 m_vr_ack                in     NUM_PLANES           asynchronous    regulator settled
 vrhot_n_i               in     NUM_PLANES           asynchronous    regulator hot, active low
+vr_imon                 in     NUM_PLANES*10        asynchronous    regulator output current, bundled with
+                                                                    ``vr_imon_toggle``
+vr_imon_toggle          in     NUM_PLANES           asynchronous    new current code on every change
 sensor_code             in     NUM_SENSORS*10       asynchronous    bundled with ``sensor_toggle``
 sensor_toggle           in     NUM_SENSORS          asynchronous    new code on every change
 droop_margin            in     NUM_CORES*6          clk             droop detector margin, lower is deeper
@@ -116,6 +119,21 @@ Regulator
    ``DVFS_TIMEOUT``, and so has a wait for the acknowledge to fall before a
    request.
 
+Regulator current telemetry
+   Each plane's regulator reports its output current as an unsigned 10-bit
+   code on ``vr_imon``, in the regulator's own units, and every current
+   limit of the PCU is programmed in the same units. The bundling is that of
+   the sensor channel: the regulator changes the code first, then changes
+   ``vr_imon_toggle``, and holds the code for at least 6 ``clk`` cycles
+   after the toggle, with toggles at least 8 cycles apart. The regulator
+   reports at its own period, which may lie anywhere from 64 to 1,024
+   ``clk`` cycles and runs at a phase asynchronous to ``clk``. The stale
+   limit must exceed that period: with P the longest time between two
+   toggles of a plane, rounded up to whole cycles, ``ICC_STALE`` must be at
+   least ``ceil(P / TICK_CYCLES) + 1`` ticks (``TICK_CYCLES`` of 0 taken as
+   1), or a plane that reports on time can be seen stale (Current limiter,
+   Capture and validity).
+
 PROCHOT_N
    PROCHOT_N is an open-drain line with a pull-up, shared with other
    sockets. ``prochot_n_oe`` high pulls it low. The pad receiver gives the
@@ -148,8 +166,8 @@ W1S   writing 1 sets a bit, writing 0 has no effect
 ``pstrb`` is honoured on every writable register: a byte whose strobe is low
 keeps its value, and for W1C and W1S registers its bits are written as 0.
 Bits not defined in a register read as 0 and ignore writes. Every defined field
-holds exactly the bits written, except ``PWR_CTRL.SHORT_SHIFT``, which is
-clamped on the write (see the field rules). The notes below give how the
+holds exactly the bits written, except ``PWR_CTRL.SHORT_SHIFT`` and
+``ICC_CTRL.SHIFT``, which are clamped on the write (see the field rules). The notes below give how the
 logic treats values outside every other field's range.
 
 ``pslverr`` is raised, and the access changes nothing, for an address that
@@ -190,9 +208,10 @@ Bit    Group         Registers
                      SENSOR_STALE, SENSOR_TRIM
 3      droop         DROOP_CTRL, DROOP_CAP, DROOP_EN
 4      resolver      CAP_PROCHOT, CAP_VRHOT, CAP_THERMAL, RESOLVE_CTRL,
-                     DUTY_CTRL, SW_CAP
+                     DUTY_CTRL, CAP_CURRENT, SW_CAP
 5      power         PWR_WEIGHT, PWR_CTRL, LEAK_GRID, PL_SUSTAINED, PL_BURST,
-                     TEMP_TARGET, GAIN_*, LOOP_MARGIN, LEAK_TABLE, CORE_ALLOC
+                     TEMP_TARGET, GAIN_*, LOOP_MARGIN, LEAK_TABLE, CORE_ALLOC,
+                     ICC_CTRL, ICC_PEAK, ICC_SUSTAINED, ICC_STALE, ICC_LOOP
 6      DVFS          VF_POINT, DVFS_HOLD, DVFS_TIMEOUT
 7      telemetry     TELEM_CTRL
 =====  ============  ==========================================================
@@ -206,13 +225,13 @@ plane, ``i`` a table index.
 ==================  ================  ======  ====  =====================================
 Offset              Name              Type    Lock  Fields (reset value)
 ==================  ================  ======  ====  =====================================
-0x0000              ID                RO      .     [31:0] 0x4B50_0002
+0x0000              ID                RO      .     [31:0] 0x4B50_0003
 0x0004              BUILD             RO      .     [15:0] NUM_CORES, [23:16] NUM_PLANES,
                                                     [31:24] NUM_SENSORS
 0x0008              COMMIT            W1S     .     [0] PENDING (0)
 0x000C              LOCK              W1S     .     [7:0] group lock bits (0)
-0x0010              STATUS            W1C     .     [16:0] status bits, below (0)
-0x0014              IRQ_EN            RW      .     [16:0] interrupt enables (0)
+0x0010              STATUS            W1C     .     [19:0] status bits, below (0)
+0x0014              IRQ_EN            RW      .     [19:0] interrupt enables (0)
 0x0018              TIMEBASE          RWS     0     [9:0] TICK_CYCLES (425),
                                                     [25:16] INTERVAL_TICKS (1)
 0x0020              USEC_LO           RO      .     [31:0] microsecond count, low
@@ -221,7 +240,7 @@ Offset              Name              Type    Lock  Fields (reset value)
                                                     [2] PROCHOT_EXT, [3] PROCHOT_DRIVE,
                                                     [4] PROCHOT_BLANK, [5] BRAKE,
                                                     [6] BRAKE_RAMP, [15:8] ZONE_WARM,
-                                                    [23:16] VRHOT
+                                                    [23:16] VRHOT, [31:24] ICC_PEAK
 0x0100              PIN_CTRL          RWS     1     [0] PROCHOT_IN_EN (1),
                                                     [1] PROCHOT_OUT_EN (0),
                                                     [2] PROCHOT_FORCE (0),
@@ -263,6 +282,7 @@ Offset              Name              Type    Lock  Fields (reset value)
 0x070C              RESOLVE_CTRL      RWS     4     [15:0] DWELL cycles (425),
                                                     [23:16] HYST ratio steps (1)
 0x0710              DUTY_CTRL         RWS     4     [5:0] SLOT_CYCLES (1)
+0x0714              CAP_CURRENT       RWS     4     [7:0] RATIO (8), [13:8] DUTY (16)
 0x0800 + 4i         VF_POINT[i]       RWS     6     [7:0] VID (0x40), [15:8] RATIO (8),
                                                     i from 0 to 15
 0x0840              DVFS_HOLD         RWS     6     [15:0] lowering hold in ticks (10)
@@ -291,6 +311,16 @@ Offset              Name              Type    Lock  Fields (reset value)
 0x0B00              TELEM_CTRL        RWS     7     [0] RESIDENCY_EN (1), [1] LOG_EN (1)
 0x0B04              LOG_STATUS        RO      .     event-log pointers
 0x0B08              LOG_DROPPED       RO      .     [15:0] dropped-event count
+0x0C00              ICC_CTRL          RWS     5     [7:0] EN per plane (0),
+                                                    [11:8] SHIFT (4), [16] LOOP_EN (0)
+0x0C04              ICC_PEAK          RWS     5     [9:0] LIMIT (1023), [25:16] HYST (16)
+0x0C08              ICC_SUSTAINED     RWS     5     [9:0] sustained limit (1023)
+0x0C0C              ICC_STALE         RWS     5     [15:0] STALE ticks (8)
+0x0C10              GAIN_CURRENT      RWS     5     [15:0] KP (0), [31:16] KI (0)
+0x0C14              ICC_LOOP          RWS     5     [7:0] BACKOFF ratio units (8)
+0x0C40 + 4z         ICC_STATE[z]      RO      .     [9:0] SAMPLE, [10] VALID, [11] PEAK,
+                                                    [12] STALE, [23:14] AVERAGE,
+                                                    [31:24] CAP
 0x1000 + 4n         SW_CAP[n]         RWS     4     [7:0] RATIO (255), [13:8] DUTY (32)
 0x1200 + 4n         CORE_ALLOC[n]     RWS     5     [7:0] MIN (0), [15:8] MAX (255),
                                                     [23:16] WEIGHT (1), [25:24] CLASS (0)
@@ -300,10 +330,13 @@ Offset              Name              Type    Lock  Fields (reset value)
 ==================  ================  ======  ====  =====================================
 
 The reset value of ``PIN_CTRL.VRHOT_EN`` has a 1 for every plane of the
-build. Its bits above the build's plane count, and the ``DROOP_EN`` bits of
-cores beyond the build's count, are not defined: they read 0 and ignore
-writes. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX`` and
-``PLANE_STATE`` show live hardware state and have no reset value of their own.
+build. Its bits above the build's plane count, the ``ICC_CTRL.EN`` bits
+above it, and the ``DROOP_EN`` bits of cores beyond the build's count, are
+not defined: they read 0 and ignore writes. The ``HW_STATE`` bits of
+``VRHOT``, ``ZONE_WARM`` and ``ICC_PEAK`` above the build's plane count read
+0. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``,
+``PLANE_STATE`` and ``ICC_STATE`` show live hardware state and have no reset
+value of their own.
 ``HW_STATE.PROCHOT_EXT`` is the external PROCHOT state as the resolver sees it
 (held asserted while driving and blanking), and ``PROCHOT_DRIVE`` is
 ``prochot_n_oe``. ``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
@@ -338,6 +371,12 @@ Bit  Name               Set when
 15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N
 16   BRAKE              the filtered PWRBRK_N state asserts, whatever
                         ``BRAKE_CTRL.EN`` holds
+17   ICC_PEAK           any plane's current peak state sets, whatever
+                        ``ICC_CTRL.EN`` holds
+18   ICC_STALE          any plane's current telemetry becomes stale, whatever
+                        ``ICC_CTRL.EN`` holds
+19   ICC_FLOOR          a current loop's run sits at the point 0 ratio and
+                        its error still asks for less
 ===  =================  ==========================================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
@@ -380,6 +419,22 @@ Field rules
   lowers ``PERIOD`` to the count or below therefore gives a period boundary
   at the first tick after the commit, if the ramp gate is open there
   (Power brake, Release ramp).
+* ``ICC_CTRL.SHIFT`` accepts 2 to 4, the windows for which the current
+  loop is worked out (Current limiter, Settling of the sustained loop). It
+  is clamped on the write as ``SHORT_SHIFT`` is: a write whose byte 1
+  strobe is high stores 2 for a written value below 2 and 4 for one above
+  4, and the active copy never holds a value outside the range.
+* ``ICC_PEAK.LIMIT`` and ``HYST`` take any value. The release level is
+  ``LIMIT - HYST``, saturating at 0, so a ``HYST`` at or above ``LIMIT``
+  releases the peak state only at a sample of 0 (never, with ``LIMIT`` of
+  0, because every sample is at or above it).
+* ``ICC_STALE`` of 0 disables the current stale check. Any other value is
+  a count of ticks, compared with greater-or-equal.
+* ``ICC_SUSTAINED``, ``KP``, ``KI`` and ``BACKOFF`` take any value. A ``KP``
+  and ``KI`` of 0 leave the loop's output at its integrator, which only the
+  peak back-off then moves, and with a ``BACKOFF`` of 0 the back-off
+  limits the integrator to the plane's highest applied ratio.
+* ``CAP_CURRENT.DUTY`` above 32 acts as 32, as for every duty cap.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

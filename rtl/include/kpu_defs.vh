@@ -36,6 +36,11 @@ localparam integer LOG_DEPTH = 64;
 localparam integer LOCK_GROUPS = 8;
 localparam integer STATUS_W = 17;
 localparam integer RAMP_PERIOD_W = 10;
+localparam integer IMON_W = 10;  // regulator current code
+localparam integer ICC_SHIFT_W = 4;
+localparam integer ICC_AVERAGE_W = 18;  // 8 fraction bits
+localparam integer ICC_ERROR_W = 11;
+localparam integer ICC_PLANES_W = 8;  // ICC_CTRL.EN, one bit per plane
 
 // FIXED VALUES
 localparam [RATIO_W-1:0] RATIO_MAX = 8'hFF;  // no cap
@@ -43,6 +48,7 @@ localparam [DUTY_W-1:0] DUTY_FULL = 6'd32;
 localparam [RATIO_W-1:0] BOOT_RATIO = 8'd8;
 localparam [VID_W-1:0] BOOT_VID = 8'h40;
 localparam [31:0] KPU_ID_VALUE = 32'h4B50_0002;
+localparam [31:0] KPU_ID_ICC_VALUE = 32'h4B50_0003;  // revision 3
 
 // PROCHOT_N MODE BITS
 localparam integer PIN_IN_EN_BIT = 0;
@@ -60,6 +66,9 @@ localparam integer CAUSE_SOFTWARE = 5;
 localparam integer CAUSE_THERMTRIP = 6;
 localparam integer CAUSE_CEILING = 7;
 localparam integer CAUSE_BRAKE = 8;
+localparam integer CAUSE_ICC_W = 11;
+localparam integer CAUSE_CURRENT_PEAK = 9;
+localparam integer CAUSE_CURRENT = 10;
 
 // RESIDENCY SLOTS
 // Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the
@@ -67,6 +76,9 @@ localparam integer CAUSE_BRAKE = 8;
 localparam integer RESIDENCY_SLOTS = 10;
 localparam integer SLOT_UNTHROTTLED = 8;
 localparam integer SLOT_BRAKE = 9;
+localparam integer RESIDENCY_ICC_SLOTS = 12;
+localparam integer SLOT_CURRENT_PEAK = 10;
+localparam integer SLOT_CURRENT = 11;
 
 // LOCK GROUPS
 localparam integer LOCK_TIMEBASE = 0;
@@ -96,6 +108,10 @@ localparam integer STS_VF_REJECT = 13;
 localparam integer STS_EVENT_DROP = 14;
 localparam integer STS_PROCHOT_DRIVE = 15;
 localparam integer STS_BRAKE = 16;
+localparam integer STATUS_ICC_W = 20;
+localparam integer STS_ICC_PEAK = 17;
+localparam integer STS_ICC_STALE = 18;
+localparam integer STS_ICC_FLOOR = 19;
 
 // EVENT CODES
 localparam [EVENT_W-1:0] EVT_PROCHOT_ASSERT = 8'h01;
@@ -123,6 +139,9 @@ localparam [EVENT_W-1:0] EVT_VF_REJECT = 8'h41;
 localparam [EVENT_W-1:0] EVT_DVFS_RAISED = 8'h42;
 localparam [EVENT_W-1:0] EVT_DVFS_LOWERED = 8'h43;
 localparam [EVENT_W-1:0] EVT_COMMIT = 8'h50;
+localparam [EVENT_W-1:0] EVT_ICC_PEAK_ASSERT = 8'h60;
+localparam [EVENT_W-1:0] EVT_ICC_PEAK_RELEASE = 8'h61;
+localparam [EVENT_W-1:0] EVT_ICC_STALE = 8'h62;
 
 // REGISTER MAP (byte addresses)
 localparam [15:0] ADDR_ID = 16'h0000;
@@ -171,6 +190,7 @@ localparam [15:0] ADDR_CAP_VRHOT = 16'h0704;
 localparam [15:0] ADDR_CAP_THERMAL = 16'h0708;
 localparam [15:0] ADDR_RESOLVE_CTRL = 16'h070C;
 localparam [15:0] ADDR_DUTY_CTRL = 16'h0710;
+localparam [15:0] ADDR_CAP_CURRENT = 16'h0714;
 
 localparam [15:0] ADDR_VF_POINT = 16'h0800;  // + 4 * point
 localparam [15:0] ADDR_DVFS_HOLD = 16'h0840;
@@ -196,6 +216,14 @@ localparam [15:0] ADDR_TELEM_CTRL = 16'h0B00;
 localparam [15:0] ADDR_LOG_STATUS = 16'h0B04;
 localparam [15:0] ADDR_LOG_DROPPED = 16'h0B08;
 
+localparam [15:0] ADDR_ICC_CTRL = 16'h0C00;
+localparam [15:0] ADDR_ICC_PEAK = 16'h0C04;
+localparam [15:0] ADDR_ICC_SUSTAINED = 16'h0C08;
+localparam [15:0] ADDR_ICC_STALE = 16'h0C0C;
+localparam [15:0] ADDR_GAIN_CURRENT = 16'h0C10;
+localparam [15:0] ADDR_ICC_LOOP = 16'h0C14;
+localparam [15:0] ADDR_ICC_STATE = 16'h0C40;  // + 4 * plane
+
 localparam [15:0] ADDR_SW_CAP = 16'h1000;  // + 4 * core
 localparam [15:0] ADDR_CORE_ALLOC = 16'h1200;  // + 4 * core
 localparam [15:0] ADDR_RESIDENCY = 16'h4000;  // + 128 * core + 8 * slot
@@ -219,6 +247,17 @@ localparam integer VALUE_HIGH_BIT = 19;
 localparam integer BRAKE_EN_BIT = 0;
 localparam integer RAMP_STEP_LSB = 16;
 localparam integer RAMP_DUTY_STEP_LSB = 24;
+localparam integer HW_STATE_ICC_PEAK_LSB = 24;
+localparam integer ICC_EN_LSB = 0;
+localparam integer ICC_SHIFT_LSB = 8;
+localparam integer ICC_LOOP_EN_BIT = 16;
+localparam integer ICC_HYST_LSB = 16;
+localparam integer ICC_KI_LSB = 16;
+localparam integer ICC_STATE_VALID_BIT = 10;
+localparam integer ICC_STATE_PEAK_BIT = 11;
+localparam integer ICC_STATE_STALE_BIT = 12;
+localparam integer ICC_STATE_AVERAGE_LSB = 14;
+localparam integer ICC_STATE_CAP_LSB = 24;
 
 // ACCEPTED SHORT_SHIFT
 // Writes outside the range store its nearest end, the windows of the burst
@@ -226,6 +265,12 @@ localparam integer RAMP_DUTY_STEP_LSB = 24;
 localparam integer SHORT_SHIFT_W = 4;
 localparam [SHORT_SHIFT_W-1:0] SHORT_SHIFT_MIN = 4'd4;
 localparam [SHORT_SHIFT_W-1:0] SHORT_SHIFT_MAX = 4'd7;
+
+// ACCEPTED ICC_CTRL.SHIFT
+// Writes outside the range store its nearest end, the windows for which the
+// current loop's settling is worked out.
+localparam [ICC_SHIFT_W-1:0] ICC_SHIFT_MIN = 4'd2;
+localparam [ICC_SHIFT_W-1:0] ICC_SHIFT_MAX = 4'd5;
 
 // REGISTER RESET VALUES
 localparam [TICK_W-1:0] RST_TICK_CYCLES = 10'd425;
@@ -257,5 +302,13 @@ localparam [DUTY_W-1:0] RST_BRAKE_DUTY = 6'd16;
 localparam [RAMP_PERIOD_W-1:0] RST_RAMP_PERIOD = 10'd10;
 localparam [RATIO_W-1:0] RST_RAMP_STEP = 8'd8;
 localparam [DUTY_W-1:0] RST_RAMP_DUTY_STEP = 6'd2;
+localparam [RATIO_W-1:0] RST_CURRENT_RATIO = BOOT_RATIO;
+localparam [DUTY_W-1:0] RST_CURRENT_DUTY = 6'd16;
+localparam [ICC_SHIFT_W-1:0] RST_ICC_SHIFT = 4'd4;
+localparam [IMON_W-1:0] RST_ICC_LIMIT = 10'd1023;
+localparam [IMON_W-1:0] RST_ICC_HYST = 10'd16;
+localparam [IMON_W-1:0] RST_ICC_SUSTAINED = 10'd1023;
+localparam [STALE_W-1:0] RST_ICC_STALE = 16'd8;
+localparam [RATIO_W-1:0] RST_ICC_BACKOFF = 8'd8;
 
 /* verilator lint_on UNUSEDPARAM */
