@@ -507,6 +507,10 @@ power       allocator output below 255                     allocated ratio      
 software    always                                         SW_CAP[n].RATIO        SW_CAP[n].DUTY      core
 THERMTRIP   thermal trip latched                           accepted point 0       0                   chip
 brake       brake in force or ramping (Power brake)        present ratio cap P    present duty cap Q  chip
+current     plane's ``EN`` set and its peak state set or   CAP_CURRENT.RATIO      CAP_CURRENT.DUTY    plane
+peak        its telemetry stale (Current limiter)
+current     plane's loop output u below R15 (Current       u                      none                plane
+            limiter)
 ceiling     always                                         plane ceiling          none                plane
 ==========  =============================================  =====================  ==================  ======
 
@@ -555,9 +559,9 @@ greater-or-equal rule.
 Cause vector
 ~~~~~~~~~~~~
 
-Each core has a 9-bit cause vector for telemetry, bit positions as in the
+Each core has an 11-bit cause vector for telemetry, bit positions as in the
 shared header: droop 0, PROCHOT 1, VRHOT 2, thermal 3, power 4, software 5,
-THERMTRIP 6, ceiling 7, brake 8. A source's bit is set when it is active and
+THERMTRIP 6, ceiling 7, brake 8, current peak 9, current 10. A source's bit is set when it is active and
 its ratio cap equals T with T below 255, or its duty cap equals the target duty
 with that duty below 32. The droop bit is also set while the core's skip
 request is high. The ceiling bit is set when the ceiling is below D. A core
@@ -1740,4 +1744,7 @@ Code    Event                 Index
 0x42    DVFS raise done       plane
 0x43    DVFS lowering done    plane
 0x50    commit                0
+0x60    current peak assert   plane
+0x61    current peak release  plane
+0x62    current stale         plane
 ======  ====================  =======================================
