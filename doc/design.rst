@@ -856,3 +856,126 @@ evt_stale              out    NUM_PLANES           stale flag rose
 
 Every output is a register. The status and event outputs are one-cycle
 pulses registered with the state they report.
+
+The held flag is the OR of the plane's slices' h, formed in the resolver
+beside the plane need, and the raise flag compares the registered plane
+need with the stage 0 copy of the ceiling and its top flag. Amax comes
+from a maximum tree over the plane's ``m_clk_ratio`` with the stages of
+the plane need tree (one in the small build, two in the large).
+
+Peak path
+~~~~~~~~~
+
+==========  ====================================================================
+Edge        Register
+==========  ====================================================================
+1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
+3           held sample, eligibility bit, stale count
+4           peak state, stale and valid flags, peak source active, event
+            and status pulses
+5           resolver stage 0, the per-plane minimum of seven caps
+6           stage 1 targets
+7           stage 2, ``m_clk_ratio`` and cause bit 9
+8           ``core_clk_en``
+==========  ====================================================================
+
+The peak source register is formed from the next peak state and stale
+flag with the active ``EN``, so a commit of ``EN`` reaches it at edge 2 and
+the path from the toggle has no extra stage. The compare against
+``LIMIT`` and against the release level are two 10-bit compares on the
+held sample, and the release level ``LIMIT - HYST`` is formed from the
+active copies with its borrow, so neither sits in series with the capture.
+
+Run schedule
+~~~~~~~~~~~~
+
+One multiplier serves both products of every plane, a 16 by 11 product
+taken as a 16 by 8 and a 16 by 3 partial product in one stage and added in
+the next. Plane z enters at cycle b = 1 + 2z, so the multiplier takes the
+KP product in cycle b + 3 and the KI product in cycle b + 4, and two planes
+never meet on it. The steps of plane z, counted from the tick cycle as
+cycle 0, are:
+
+=========  ==================================================================
+Cycle      Step
+=========  ==================================================================
+1          settings, samples, eligibility, valid, stale and held flags
+           copied; plane 0's difference ``(SAMPLE << 8) - AVG``
+2          R0 and R15 copied from the accepted table
+b          difference of plane z (19 bits)
+b + 1      average of plane z written
+b + 2      error e, 11 bits, and the row of the run's table
+b + 3      partial products of KP and e
+b + 4      ``p = KP * e``, partial products of KI and e
+b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
+           ``KI * e``
+b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
+b + 7      integrator clamped and written, lowered by a back-off of the
+           window b + 5 to b + 7
+2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded
+=========  ==================================================================
+
+P is ``NUM_PLANES``. The last plane enters at 2P - 1 and writes its
+integrator at 2P + 6, which is the output cycle, so RL = 2P + 6:
+
+=======  ======  ============  ==================  ==========
+Build    P       last entry    integrator written  RL
+=======  ======  ============  ==================  ==========
+large    8       15            22                  22
+small    2       3             10                  10
+=======  ======  ============  ==================  ==========
+
+The outputs change at the end of cycle RL and show from RL + 1, 17
+cycles before the power loops report in the large build. A taken tick
+starts its first difference at RL + 2 at the earliest, after every
+integrator and output of the run before is written, so runs never overlap
+and no plane needs a bypass.
+
+The integrator is read once, in cycle b + 5, and kept with the run for
+the second add. Each plane keeps a back-off flag and value, set by a peak
+rise, and the write in b + 7 takes the lower of the run's result and the
+back-off value when the flag is set. The flag is cleared by every write.
+A frozen or held plane's integrator is not written by the run, so a
+back-off lands on it directly.
+
+Resolver
+~~~~~~~~
+
+Both current caps join the stage 0 per-plane merge, which grows from five
+to seven ratio inputs (PROCHOT, VRHOT, thermal, THERMTRIP, brake, current
+peak, current) and from five to six duty inputs. Stage 1 keeps its four
+inputs: the shared minimum, the droop cap, the power cap and the software
+cap. Stage 0 also registers per plane the lower of R15 and the plane's
+current cap, which stage 1 takes into the own cap in place of R15 alone,
+so the own cap stays a three-input minimum. The event flag compares the
+seven-input minimum with the own cap as before. The current cap is never
+below the own cap, so it can never make the flag set, and the flag needs
+no separate minimum of the events. The three-input minimum of other
+events against the brake's caps takes the current peak as a fourth input.
+No resolver latency changes.
+
+Telemetry
+~~~~~~~~~
+
+The residency unit grows to twelve RAM banks and twelve pre-counters per
+core. The sweep folds every slot of one core per step, so its period does
+not grow with the slots: with a window read taking one fold slot in six
+cycles, every core is folded at least once in ``NUM_CORES + NUM_CORES / 4 +
+4`` cycles, 164 in the large build and 24 in the small. A pre-counter
+counts at most one a cycle, so 8 bits (large) and 5 bits (small) still
+hold a period, as before. Folding one counter per step would have needed
+1,536 steps in the large build, about 3,072 cycles with reads, and
+12-bit pre-counters. Each bank in the large build is 128 by 48 bits,
+above the flop limit, and uses the RAM macro like the other ten. The event
+log gains three sources per plane (24 in the large build) after those of
+the allocator, in the order of their codes.
+
+Register unit
+~~~~~~~~~~~~~
+
+``ICC_CTRL``, ``ICC_PEAK``, ``ICC_SUSTAINED``, ``ICC_STALE``,
+``GAIN_CURRENT`` and ``ICC_LOOP`` join the power group and
+``CAP_CURRENT`` the resolver group. ``ICC_CTRL.SHIFT`` is clamped on the
+write like ``SHORT_SHIFT``. ``STATUS`` and ``IRQ_EN`` grow to 20 bits,
+``HW_STATE`` takes the peak states in bits 31 to 24, and ``ID`` reads
+revision 3. ``ICC_STATE`` is read from the unit's live outputs.

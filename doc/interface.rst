@@ -480,7 +480,7 @@ Reset gives: every register at its reset value, ``COMMIT.PENDING`` and
 ``LOCK`` clear, ``STATUS`` clear, the timebase and microsecond counter at 0,
 ``m_clk_ratio`` at the boot ratio 8, ``core_clk_en`` high, ``core_skip`` low,
 ``prochot_n_oe`` low, ``thermtrip_n`` high, ``m_vr_req`` low with
-``m_vr_vid`` at the boot VID 0x40, every sensor invalid until its first
+``m_vr_vid`` at the boot VID 0x40, every sensor and every plane's current telemetry invalid until its first
 sample, the deglitch filters released, and the release-blanking window
 started (see below). The boot ratio is safe at the regulator's lowest VID.
 
@@ -570,7 +570,8 @@ dwell below every cap. The cause vector is registered with ``m_clk_ratio``.
 
 The per-plane need sent to the DVFS sequencer is the highest no-droop desired
 ratio D' of the plane's cores, one cycle after D' in the small build and two in
-the large build. A new ``DWELL`` or ``HYST`` applies from the cycle after the
+the large build. D' is formed by the raise rule from the target without the
+droop cap, so every other cap, both current caps included, lowers it. A new ``DWELL`` or ``HYST`` applies from the cycle after the
 commit. After reset, D, D' and DD hold for two cycles while the first targets
 pass stages 0 and 1. A core is settled at the earliest three cycles after its
 ratio changes.
@@ -618,8 +619,8 @@ when the socket must shed power at once, for example on a supply
 over-current warning. The brake is a chip-scope throttle source that enters
 the resolver beside PROCHOT, so it takes PROCHOT's path and latency. The PCU
 only reads the pin, and the brake never drives ``prochot_n_oe`` or any other
-output pin. Bits 15 to 0 of ``ID`` hold the revision, which is 2 from the
-brake on.
+output pin. Bits 15 to 0 of ``ID`` hold the revision, which the brake
+raised to 2.
 
 * The line passes its own two-flop synchronizer and a deglitch filter with
   ``BRAKE_FILTER.ASSERT_WIDTH`` and ``DEASSERT_WIDTH`` (1 to 65,535 cycles).
@@ -728,8 +729,8 @@ with the previous one.
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
-  VRHOT and thermal sources of the core's plane is below P, or the lowest
-  of their duty caps is below Q. These caps, P and Q are taken from the
+  VRHOT, thermal and current peak sources of the core's plane is below P,
+  or the lowest of their duty caps is below Q. These caps, P and Q are taken from the
   caps that formed T and TD of cycle c - 1. THERMTRIP and the droop cap
   are not part of this compare.
 * The gate of cycle k is open when every core's catch-up bit of cycle k - 2
@@ -742,7 +743,8 @@ with the previous one.
 A core whose ceiling cannot rise counts as caught up, so the ramp never
 waits on a plane at the top of the table or in its fault state. It does
 wait while any core counts a dwell, while any plane raises its voltage, and
-while PROCHOT, VRHOT or a thermal cap holds a plane below P or Q. Each wait
+while PROCHOT, VRHOT, a thermal cap or a current peak cap holds a plane
+below P or Q. Each wait
 of a raise for the regulator is limited by ``DVFS_TIMEOUT`` (Voltage
 sequencing). A wait on another source lasts until that source releases or
 no longer holds the plane below P and Q, and because P and Q do not rise
@@ -881,6 +883,397 @@ PROCHOT and brake caps tied                             both cause bits are set 
                                                         by that step
 ======================================================  ==============================================
 
+Current limiter
+~~~~~~~~~~~~~~~
+
+Each plane's regulator reports its output current (Interface contracts,
+Regulator current telemetry). The limiter keeps every plane under two
+limits of its regulator. The peak limit is what the supply can carry for
+microseconds, and it is answered in a fixed number of cycles by the source
+"current peak". The sustained limit is held on an averaged current by a PI
+loop per plane, whose output is the ratio cap of the source "current". Both
+sources are plane-scope and cap every core of the plane. Bits 15 to 0 of
+``ID`` read 3 from the current limiter on.
+
+R0 and R15 below are the ratios of accepted V-F points 0 and 15. A plane is
+enabled when its ``ICC_CTRL.EN`` bit is set, and its loop is enabled when
+that bit and ``ICC_CTRL.LOOP_EN`` are both set.
+
+Capture and validity
+^^^^^^^^^^^^^^^^^^^^
+
+Counting as edge 1 the first rising edge after ``vr_imon_toggle[z]``
+changes, the toggle passes two synchronizer flops (edges 1 and 2), and the
+code on ``vr_imon[z]`` is captured as the plane's held sample at edge 3.
+The peak state, the stale flag, the validity and the peak source's
+activity are registered at edge 4.
+
+* A toggle level already present when reset ends is not a sample, as for
+  the temperature sensors. The first sample is the first toggle change
+  after reset.
+* A plane is valid from its first sample until it becomes stale, and again
+  from its next sample. Before its first sample it is invalid, its peak
+  state is clear and ``ICC_STATE.SAMPLE`` reads 0.
+* Each plane has a stale count of ticks. It is 0 after reset, returns to 0
+  at the end of every cycle in which a sample is captured, and otherwise
+  adds one at the end of every tick cycle, saturating at 65,535. The stale
+  flag of cycle k + 1 is set when ``ICC_STALE`` (active in cycle k) is not
+  0 and the count in cycle k is at or above it. A capture therefore wins
+  over a tick in its own cycle, and a commit that lowers ``ICC_STALE`` to
+  the count or below sets the flag at edge 2.
+* The count runs from reset, so a plane whose regulator never reports
+  becomes stale after ``ICC_STALE`` ticks, whatever ``EN`` holds. A new
+  sample clears the flag at edge 4 after its toggle.
+* The rise of the stale flag sets ``STATUS.ICC_STALE`` one cycle later and
+  logs event 0x62 with the plane's index, whatever ``EN`` holds.
+* Each captured sample carries an eligibility bit, set when the plane is
+  not held (Sustained loop) in the cycle in which the sample is captured.
+  Only eligible samples enter the average.
+
+Peak limit
+^^^^^^^^^^
+
+The held sample of each valid plane is compared in every cycle with
+``ICC_PEAK.LIMIT`` and with the release level ``LIMIT - HYST``
+(saturating at 0), both active in that cycle. The peak state of cycle
+k + 1 is set when the sample of cycle k is at or above ``LIMIT``, clear
+when it is below the release level, and otherwise as in cycle k. An
+invalid plane's state is clear, and a stale plane keeps comparing its held
+sample. A commit of ``LIMIT`` or ``HYST`` therefore acts on the held sample
+without waiting for a new one, and changes the state at edge 2.
+
+* ``HW_STATE.ICC_PEAK`` bit z and ``ICC_STATE[z].PEAK`` show the state,
+  whatever ``EN`` holds. Its rise sets ``STATUS.ICC_PEAK`` one cycle later
+  and logs event 0x60, and its fall logs event 0x61, both with the plane's
+  index and whatever ``EN`` holds.
+* The source "current peak" of plane z is in force in cycle k + 1 when the
+  plane is enabled in cycle k and its peak state or its stale flag of
+  cycle k + 1 is set. It caps every core of the plane at
+  ``CAP_CURRENT.RATIO`` and ``CAP_CURRENT.DUTY``. An enabled plane that
+  cannot see its current therefore fails safe, and an invalid plane that
+  has not yet become stale is not capped.
+* Path: synchronizer (edges 1, 2), capture (3), compare and state (4),
+  resolver stage 0 (5), stage 1 (6), stage 2 and ``m_clk_ratio`` (7), duty
+  modulator and ``core_clk_en`` (8). The bound is 10 cycles from the
+  toggle of a sample at or above ``LIMIT`` to the ratio and enable of every
+  core of the plane (Latency bounds), in every configuration, during
+  register writes, commits, DVFS transitions, brake ramps and loop and
+  allocator runs, none of which the path passes through.
+* A release raises the target, so it follows the raise rule.
+
+Sustained loop
+^^^^^^^^^^^^^^
+
+The loops of all planes run at a tick, one after another on a shared
+datapath. Each run of plane z updates the plane's average, forms its error
+and updates its integrator and output. Every value below is exact, in
+integer arithmetic, with ``>>>`` an arithmetic shift that rounds towards
+minus infinity.
+
+* Average: ``AVG = AVG + (((SAMPLE << 8) - AVG) >>> SHIFT)``, an unsigned
+  18-bit value with 8 fraction bits, 0 after reset. The difference is
+  formed in 19 signed bits. ``ICC_STATE.AVERAGE`` shows ``AVG >> 8``.
+* Error: ``e = ICC_SUSTAINED - (AVG >> 8)``, from the average after this
+  run's update, signed 11 bits (-1,023 to 1,023), so it needs no
+  saturation.
+* Proportional term ``p = KP * e`` (signed, 27 bits). Output ``u =
+  clamp((I + p) >>> 8, R0, R15)``, with ``I + p`` formed in 28 signed bits.
+  Integrator ``I = clamp(I + KI * e, R0 << 8, R15 << 8)``, 16 bits with 8
+  fraction bits, using the integrator from before this run in both
+  formulas. ``KP`` and ``KI`` are unsigned with 8 fraction bits, so u is in
+  ratio units per code of error.
+* The source "current" of plane z is in force while u is below the R15 of
+  the run that wrote it, and then caps every core of the plane at u. At R15
+  it is not in force, so an unbound loop counts no residency.
+  ``ICC_STATE.CAP`` shows u.
+* Floor: when a run of a plane whose loop is enabled, and which the run
+  neither freezes nor holds, has an unclamped output ``(I + p) >>> 8``
+  below R0, ``STATUS.ICC_FLOOR`` is set (no event is logged).
+
+A run of plane z treats the plane by the first row that applies, with the
+flags and settings that the run takes (Runs and dropped ticks):
+
+================================  ===============================  ===============================
+Plane at the run                  Average                          Integrator and output
+================================  ===============================  ===============================
+loop not enabled                  updated when ``EN`` is set, the  ``I = R15 << 8`` and u = R15
+                                  plane valid and the sample
+                                  eligible
+enabled loop, invalid or stale    unchanged                        unchanged
+enabled loop, held                updated when the sample is       unchanged
+                                  eligible
+enabled loop, not held            updated when the sample is       the formulas above
+                                  eligible
+================================  ===============================  ===============================
+
+A plane whose average is not updated still forms its error from the
+average it holds. After reset I is ``8 << 8`` and u is 8, the R15 of the
+reset table, so the source is not in force.
+
+Held plane
+^^^^^^^^^^
+
+While an event holds any core of a plane, or a raise of its voltage is in
+flight, the plane's current does not show what the loop's cap allows. A
+loop that integrated an upward error then would leave the plane capped near
+an event's ratio after a PROCHOT pulse, or wind the cap up to R15 during a
+regulator handshake and trip the peak limit when the ceiling rises. A loop
+that took the samples of a peak trip would see an average below the limit
+while the plane trips again and again, and the back-off below could not
+walk the cap down.
+
+* Plane z is held in cycle k when the event hold bit h (Hold during
+  throttle events) of any of its cores is set in cycle k, or a raise is in
+  flight in cycle k: the plane's ceiling register is below its plane need
+  (the highest D' of its cores, as sent to the sequencer, Cause vector) and
+  the ceiling can still rise (it is below R15 and the plane is not in its
+  fault state, the top flag of the hold rule).
+* A held run leaves the integrator and the output as they are. Its average
+  still takes an eligible sample.
+* A sample captured while the plane is held is not eligible, so the
+  average holds through an event and through a raise and takes the first
+  sample captured after them. The sample that trips the peak limit was
+  captured before the trip and is eligible, so the average rises towards
+  the tripping current, while the samples under the peak cap and during
+  the dwell that follows are not.
+
+The current peak is one of the hold's events, so a trip holds the plane
+from the cycle in which ``m_clk_ratio`` shows ``CAP_CURRENT`` until its
+cores have caught up.
+
+Note that a held plane's loop does not act while a core of it is held,
+also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
+the current meanwhile, and the loop resumes from its state when the hold
+ends.
+
+Peak back-off
+^^^^^^^^^^^^^
+
+A plane whose load steps above the peak limit would otherwise cycle
+between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
+plane whose loop is enabled, the integrator is therefore lowered towards
+the plane's applied ratio, so repeated trips walk the cap down and the
+loop settles from below.
+
+* Let c be the first cycle in which the plane's peak state is set after a
+  cycle in which it was clear. When the plane's loop is enabled and the
+  plane is not stale in cycle c (``EN``, ``LOOP_EN`` and ``BACKOFF`` active
+  in cycle c), the integrator becomes, at the end of cycle c,
+  ``max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))``, with I its value
+  in cycle c and R0 that of the latest run (8, from the reset table,
+  before the first run).
+* Amax of cycle c is the highest ``m_clk_ratio`` among the plane's cores
+  in cycle c - 1 in the small build and c - 2 in the large build, taken
+  from a maximum tree of one and two stages.
+* The back-off changes the integrator only. The output follows at the
+  plane's next run that is not held.
+* A run reads plane z's integrator in cycle 6 + 2z after its tick and
+  writes it at the end of cycle 8 + 2z. A back-off in cycle 6 + 2z, 7 + 2z
+  or 8 + 2z acts on the integrator as above, and the run's write then
+  stores the lower of its own result and the value that the back-off left
+  (for a back-off in cycle 8 + 2z, the value it forms in that cycle). A run
+  that leaves the integrator unchanged writes nothing, so such a back-off
+  stands.
+
+Runs and dropped ticks
+^^^^^^^^^^^^^^^^^^^^^^
+
+A run starts at a tick that the limiter takes, counted from cycle 0, the
+tick cycle. It lasts RL cycles: RL is 22 in the large build and 10 in the
+small build (2 * NUM_PLANES + 6). The limiter takes the first tick after
+reset and drops every tick that comes RL or fewer cycles after the last
+tick it took, for the average and the loops together. It drops ticks on
+its own count, whatever the power loops do with the same tick, so at
+``TICK_CYCLES`` of 22 (large) or 10 (small) and below it takes every other
+tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
+
+* The run takes, as they are in cycle 1: ``EN``, ``LOOP_EN``, ``SHIFT``,
+  ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
+  run's tick included), and each plane's held sample with its eligibility
+  bit, its valid and stale flags and its held flag. R0 and R15 are those
+  of the table accepted in cycle 2, which is the table of a commit at the
+  run's tick when that table passed its check. A run keeps all of them to
+  its end, so a commit at a dropped tick acts from the next taken tick.
+* Plane z's average is written at the end of cycle 2 + 2z, and
+  ``ICC_STATE[z].AVERAGE`` shows it from cycle 3 + 2z.
+* Every plane's output u, the activity of the source "current" and
+  ``ICC_STATE.CAP`` change together at the end of cycle RL, so they show
+  their new values from cycle RL + 1 (23 in the large build, 11 in the
+  small), before the power loops' report of the same tick in cycle 40. A
+  lower cap shows on ``m_clk_ratio`` of the plane's cores in cycle RL + 4.
+  ``STATUS.ICC_FLOOR`` reads set from cycle RL + 2.
+* The power loops' usable sum A* of a tick is formed in the tick cycle, so
+  it uses the current caps of the limiter's previous run. The allocator
+  run that starts at the report reads the caps of this run (Budget
+  allocation).
+
+Disabled planes and reset
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A plane with ``EN`` clear has no peak source, and at every run its loop
+returns to ``I = R15 << 8`` with u at R15, so the source "current" is not
+in force. Its capture, peak state, stale flag, events and status bits work
+as for an enabled plane, and its average freezes. Clearing ``LOOP_EN`` alone
+returns every loop to R15 at the next run and leaves the averages and the
+peak limit working. A commit that sets ``EN`` or ``LOOP_EN`` starts the loop
+at the next taken tick from ``R15 << 8`` and the average it holds.
+
+Reset gives every plane no valid sample, a stale count of 0, the peak state
+and stale flag clear, an average of 0, an integrator of ``8 << 8`` and an
+output of 8 (not in force), and no run in progress. With ``EN`` clear at
+reset, a platform without current telemetry is never capped, while its
+stale flags rise ``ICC_STALE`` ticks after reset with their status bit and
+event. The first cycle after reset can start a transfer to any limiter
+register, as to any other.
+
+Settling of the sustained loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loop is worked out on a plant in which a plane's current at a fixed
+voltage is a constant leakage plus g codes for every ratio unit of its
+cores' mean applied ratio (the regulator model, below). With
+``TICK_CYCLES`` 425 and ``DWELL`` 425, a change of u reaches the samples 1
+to 4 runs later: a lowering reaches ``m_clk_ratio`` in RL + 4 cycles and a
+raise after the dwell, and the regulator reports up to 1,024 cycles later.
+The average adds a lag of about ``2^SHIFT`` runs. Per run, the integral
+path removes ``g * KI / 256`` of the error and the proportional path acts
+within the delay with ``g * KP / 256``. The zero of the PI, at
+``1 - KI / KP`` per run, is placed below the average's pole at
+``1 - 2^-SHIFT``, so that it takes most of the average's lag without
+cancelling it, and KI is as high as the longest delay (4 runs)
+at the highest g (6) allows. Each pair below is the one with the shortest
+worst settling on the linear model described after the table, over KP in
+steps of 32 and KI in steps of 4. In each, the PI's zero lies below the
+average's pole:
+
+=========  ====  ====  =====================
+``SHIFT``  KP    KI    worst runs to settle
+=========  ====  ====  =====================
+2          96    28    20
+3          160   32    20
+4          288   48    20
+=========  ====  ====  =====================
+
+The last column comes from the linear model above, stepped run by run
+with the delays and the sample phases of the regulator model, for g of 2
+to 6, settled ratios of 100 to 180 and the load steps below, with the
+noise of the regulator model. It is the worst number of runs from a step to
+the last run outside 2% of ``ICC_SUSTAINED``. At ``SHIFT`` of 5 the best
+pair found on the same model needs about 30 runs and at 6 about 50, with
+no margin for the plant, so the field accepts 2 to 4 and clamps a write
+outside them. At 1 and 0 the average passes the regulator's noise and its
+sample steps almost unfiltered.
+
+The target is specified under these conditions, on both builds:
+
+* ``TICK_CYCLES`` 425, ``DWELL`` 425, ``HYST`` 1, the gains of the table
+  for the ``SHIFT`` under test (2, 3 and 4), ``LOOP_EN`` and every plane's
+  ``EN`` set, ``ICC_PEAK.LIMIT`` 1023, and ``ICC_STALE`` by the rule of
+  Regulator current telemetry.
+* A V-F table with R15 of 240 and one VID for every point whose ratio is
+  80 or more, so the settled ratios never move a plane's voltage. No other
+  source throttles (power loops and allocator off, ``SW_CAP`` at 255).
+* The regulator model: each plane's current is a constant leakage of 0 to
+  100 codes plus g times the mean over its cores of ``m_clk_ratio`` times
+  the duty, with g from 2 to 6 codes per ratio unit, plus noise of -2 to +2
+  codes, uniform and independent per sample, sent every 64 to 1,024 cycles
+  at a phase asynchronous to ``clk``.
+* ``ICC_SUSTAINED`` from 400 to 800, with the workload chosen so that the
+  settled ratio lies from 100 to 180.
+* Load steps of g by factors of 1.25, 1.5, 0.8 and 0.67, each from a
+  settled loop.
+* Settling is counted in runs from the first run after the step, and the
+  average is ``AVG / 256`` with its fraction. It settles at the first run
+  after which it stays within 2% of ``ICC_SUSTAINED`` until the next step,
+  at least 100 runs later. The target is 50 runs.
+
+A plane whose settled ratio lies at a boundary between two V-F points with
+different VIDs can cycle through the voltage lowering after ``DVFS_HOLD``
+and the raise that follows, with an amplitude of that voltage step's share
+of the current. The settling target is not specified there.
+
+Back-off settling
+^^^^^^^^^^^^^^^^^
+
+Under the conditions above with ``SHIFT`` 3, ``ICC_PEAK.LIMIT`` at 1.25
+times ``ICC_SUSTAINED``, ``HYST`` 16, ``CAP_CURRENT`` ratio 60 and duty 16
+and ``BACKOFF`` 8, a load step that takes the plane's current at its
+applied ratio to 1.25 and to 1.5 times ``LIMIT`` trips the peak limit. Each
+trip lowers the integrator below the applied ratio, and the tripping sample
+enters the average while the samples under the cap do not, so the error
+turns negative and the loop lowers its cap below the ratio at which the
+current reaches ``LIMIT``. The average then settles within 2% of
+``ICC_SUSTAINED`` inside 50 runs of the step, by the measure above. The
+number of trips is measured and reported, and is not a target.
+
+Quantization
+^^^^^^^^^^^^
+
+The double-precision copy of the loop runs the same average, error and PI
+in real arithmetic, with no truncation and a real output, closing its own
+loop on the same plant, workload and noise sequence. Under the settling
+conditions, from 50 runs after each step, its average and that of the
+fixed-point loop differ by at most 1% of ``ICC_SUSTAINED``. The fixed-point
+error is taken from the integer part of the average, so its loop settles
+with the average up to one code above ``ICC_SUSTAINED``, and its integer
+output dithers between neighbouring ratios by g codes, which the average
+smooths by its window. Both stay below 1% at ``ICC_SUSTAINED`` of 400 or
+more.
+
+Limiter requests that meet
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+======================================================  ==============================================
+Case                                                    Outcome
+======================================================  ==============================================
+commit at a tick that the limiter takes                 the run uses the new settings and, for a
+                                                        table that passed its check, the new R0 and
+                                                        R15
+commit at a tick that the limiter drops                 the run in progress keeps its settings; the
+                                                        new ones act from the next taken tick, while
+                                                        ``LIMIT``, ``HYST``, ``ICC_STALE``, ``EN`` (for
+                                                        the peak source), ``BACKOFF`` and
+                                                        ``CAP_CURRENT`` act from edge 2 as always
+sample captured in a tick cycle                         the stale count returns to 0 and the tick is
+                                                        not counted
+sample captured in the cycle in which the count first   the flag is set for one cycle, from the edge
+shows ``ICC_STALE`` (its first cycle at the limit)      of the capture, with its status bit and
+                                                        event; an enabled plane's cores take
+                                                        ``CAP_CURRENT`` and return after the dwell
+commit that lowers ``ICC_STALE`` to the count or below  stale from edge 2
+peak state set and plane stale together                 one peak source, with one cap; each flag has
+                                                        its own event and status bit, and the source
+                                                        stays in force until both have cleared
+commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
+sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
+                                                        rise when the loop is enabled
+commit that raises the release level above the held     peak state clears at edge 2, and the cores
+sample                                                  follow the raise rule
+peak rise in the cycle in which a run writes the        the integrator takes the lower of the run's
+plane's integrator, or in the two cycles before         result and the back-off's value
+peak rise while the plane is stale or its loop is off   no back-off
+peak rise and a held run                                the back-off stands, and the output follows
+                                                        at the next run that is not held
+sample captured in the cycle of a run's cycle 1         the run takes the sample held in cycle 1,
+                                                        which is the one before the capture
+======================================================  ==============================================
+
+Other units
+^^^^^^^^^^^
+
+* Both current caps enter the resolver in stage 0, in the per-plane merge
+  with PROCHOT, VRHOT, thermal, THERMTRIP and the brake, so they reach the
+  cores with the latency of a committed source cap from the cycle in which
+  they change. No latency of another source changes.
+* Both are part of the no-droop target, so a plane held down by either
+  lowers D', its need and, after ``DVFS_HOLD``, its voltage, which lowers
+  its current further.
+* The current peak is a throttle event of the hold rule and of the brake's
+  ramp gate. The sustained cap is an own limit of every core of its plane,
+  like ``SW_CAP`` (Hold during throttle events, Budget allocation).
+* Cause bit 9 is the current peak and bit 10 the current source, each set
+  by the rule of Cause vector, and residency slots 10 and 11 count them.
+
 Temperature sensors
 ~~~~~~~~~~~~~~~~~~~
 
@@ -927,6 +1320,10 @@ Path                                               Output                      D
 ``vrhot_n_i[z]`` change                            plane z cores' enable       W + 6   W + 8
 ``pwrbrk_n_i`` fall with ``BRAKE_CTRL.EN`` set     every core's m_clk_ratio    W + 5   W + 8
 ``pwrbrk_n_i`` fall with ``BRAKE_CTRL.EN`` set     every core's core_clk_en    W + 6   W + 8
+``vr_imon_toggle[z]`` with a code at or above      plane z cores' ratio        7       10
+LIMIT, plane z enabled
+``vr_imon_toggle[z]`` with a code at or above      plane z cores' enable       8       10
+LIMIT, plane z enabled
 ``sensor_toggle`` with a code crossing T1          prochot_n_oe                6       8
 ``sensor_toggle`` with a code crossing TRIP        thermtrip_n                 6       8
 ``sensor_toggle`` with a code crossing T0/T1       affected cores' ratio       8       10
@@ -955,6 +1352,20 @@ commit cycle of a ``BRAKE_FILTER`` width that      every core's m_clk_ratio    5
 asserts the brake with ``EN`` set
 commit cycle of a ``BRAKE_FILTER`` width that      every core's core_clk_en    6       6
 asserts the brake with ``EN`` set
+commit cycle of a lower ``CAP_CURRENT.RATIO``      plane z cores' ratio        4       4
+with plane z's current peak in force
+commit cycle of a lower ``CAP_CURRENT.DUTY``       plane z cores' enable       5       5
+with plane z's current peak in force
+commit cycle of ``LIMIT`` or ``HYST`` that sets    plane z cores' ratio        5       5
+plane z's peak state, plane z enabled
+commit cycle of ``LIMIT`` or ``HYST`` that sets    plane z cores' enable       6       6
+plane z's peak state, plane z enabled
+commit cycle of ``EN`` that puts plane z's         plane z cores' ratio        5       5
+current peak in force (peak state or stale set)
+commit cycle of ``EN`` that puts plane z's         plane z cores' enable       6       6
+current peak in force (peak state or stale set)
+tick taken by the limiter with a lower             plane z cores' ratio        RL + 4  RL + 4
+sustained cap for plane z
 =================================================  ==========================  ======  =====
 
 The commit rows are exact. A commit loads every active copy at edge 1, and
@@ -982,6 +1393,15 @@ each unit reads its fields from there:
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
+* ``ICC_PEAK.LIMIT`` and ``HYST`` act on the held samples in the cycle
+  after the commit, so the peak state changes at edge 2 and the cores
+  follow one cycle later than a committed cap, as for ``PIN_CTRL``. So
+  does an ``ICC_CTRL.EN`` bit set while its plane's peak state or stale
+  flag is set. The ``CAP_CURRENT`` rows apply while the current peak is in
+  force, and the tick row counts from the tick cycle as cycle 0, with RL
+  22 in the large build and 10 in the small (Current limiter, Runs and
+  dropped ticks). A release, by a cleared state or ``EN``, follows the
+  raise rule.
 * ``BRAKE_CTRL.EN`` and ``BRAKE_CAP`` act on the brake's present caps in
   the cycle after the commit, and the resolver takes the new caps at edge
   2, as it takes a committed source cap. The ``EN`` rows apply whenever
@@ -1324,20 +1744,21 @@ Hold during throttle events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Tracking to the applied sum is meant for cores that cannot use their power
-caps because of their own limits: ``MAX``, the software caps and the top of
-the V-F table. A throttle event that holds cores down must neither pull the
+caps because of their own limits: ``MAX``, the software caps, the top of
+the V-F table and their plane's sustained current cap. A throttle event that holds cores down must neither pull the
 loops to the throttled sum nor let them wind up on the power that the held
 cores do not draw. Before this rule, a PROCHOT_N pulse of a few
 microseconds spanning the sustained loop's run at ``INTERVAL_TICKS`` 1,000
 pulled its integrator to the throttled sum, and the loop reported about F
 for the next interval with an error near 0.
 
-The throttle events are heavy droop, PROCHOT, VRHOT, thermal, THERMTRIP
-and the power brake, in force or ramping, the sources of Sources and caps
-other than the power cap, the software caps and the ceiling. A core's own
-cap is the lowest of its power
-cap (255 while the power source is not active), its ``SW_CAP`` ratio and the
-ratio of accepted point 15. Each core keeps an event hold bit h, registered
+The throttle events are heavy droop, PROCHOT, VRHOT, thermal, THERMTRIP,
+the power brake, in force or ramping, and the current peak, the sources of
+Sources and caps other than the power cap, the software caps, the
+sustained current cap and the ceiling. A core's own cap is the lowest of
+its power cap (255 while the power source is not active), its ``SW_CAP``
+ratio, the ratio of accepted point 15 and its plane's sustained current cap
+(255 while the source "current" is not in force). Each core keeps an event hold bit h, registered
 with ``m_clk_ratio`` and 0 after reset:
 
 * The core is held by an event in a cycle when the lowest ratio cap of its
@@ -1597,8 +2018,14 @@ Budget allocation
 While ``ALLOC_EN`` is clear every core's power cap is 255. When it is set,
 the allocator turns the chip budget B into a ratio per core.
 
-* Per core: ``floor = max(MIN, R0)``, ``cap = max(MAX, floor)`` and
-  ``head = cap - floor``. The remainder R is B less the sum of floors. With R at
+* Per core: ``floor = max(MIN, R0)``, ``cap = max(floor, min(max(MAX,
+  floor), SW_CAP ratio, R15, current cap))`` and ``head = cap - floor``.
+  R15 is the ratio of accepted point 15, taken from the table that gives
+  the run its R0, and the current cap is the sustained current cap of the
+  core's plane (255 while the source "current" is not in force), as the
+  run read it. Without the lower terms the allocator would give capped
+  cores a share that they cannot use, the loops would track the applied
+  sum down, and every other plane would follow the capped one. The remainder R is B less the sum of floors. With R at
   or below 0 every core gets its floor.
 * Classes are served from 3 down to 0. A class whose total headroom fits in R
   gives every core its cap, and R loses that headroom. The first class that
@@ -1613,9 +2040,11 @@ the allocator turns the chip budget B into a ratio per core.
 Runs start at the budget reports of the loops, which come 40 cycles after
 every tick that the loops take (Control loops). A report starts a run in its
 own cycle when the reported budget differs from that of the last run (or no
-run has been made since reset), or when a commit has come since the last
-report. The run takes the reported budget and reads the active
-configuration from the next cycle on. It is in progress for the 186 cycles
+run has been made since reset), when the current cap of some plane in the
+report cycle differs from the one that the last run read, or when a commit
+has come since the last report. The run takes the reported budget and
+reads the active configuration, and every plane's current cap, from the
+next cycle on, and it keeps the current caps it read to its end. It is in progress for the 186 cycles
 (large) or 88 cycles (small) after its start, and every core's power cap
 changes in the cycle after the last of them, 187 (large) or 89 (small)
 cycles after the start, all in the same cycle. The caps reach
@@ -1660,10 +2089,13 @@ starts no run of its own:
   run starts for it.
 
 A report that comes while a run is in progress, before its last cycle, and
-whose budget differs from that of the run, sets ``STATUS.ALLOC_OVERRUN``. It
+whose budget differs from that of the run, or in whose cycle a plane's
+current cap differs from the one that the run read, sets
+``STATUS.ALLOC_OVERRUN``. It
 is taken by a run that starts in the last cycle of the current one, with the
-budget of the latest report. A later report equal to the running budget
-cancels the waiting run. A report in the last cycle of a run starts the next
+budget of the latest report, and reads the current caps in its own next
+cycle. A later report equal to the running budget, with every current cap
+equal to the one that the run read, cancels the waiting run. A report in the last cycle of a run starts the next
 run in that cycle and sets no flag. ``ALLOC_OVERRUN`` can therefore only be
 set by a report that comes fewer than 186 (large) or 88 (small) cycles after
 the start of the run in progress. Taken ticks are at least 41 cycles apart,
@@ -1674,16 +2106,17 @@ boundaries at which commits come, and it can be set at every shorter tick.
 Telemetry
 ~~~~~~~~~
 
-Residency counters count cycles. Core n has ten 48-bit counters: slot k from
-0 to 7 counts the cycles in which cause bit k of the core is set, slot 8
-the cycles in which none of the nine bits is, and slot 9 the cycles in
-which the brake's bit 8 is set. They count while ``RESIDENCY_EN`` is set and
+Residency counters count cycles. Core n has twelve 48-bit counters: slot k
+from 0 to 7 counts the cycles in which cause bit k of the core is set, slot
+8 the cycles in which none of the eleven bits is, slot 9 the cycles in
+which the brake's bit 8 is set, and slots 10 and 11 the cycles in which
+bit 9 (current peak) and bit 10 (current) are set. They count while ``RESIDENCY_EN`` is set and
 clear only on reset.
 
 * A read of slot k's low word (``0x4000 + 128n + 8k``) returns bits 31 to 0
   and latches bits 47 to 32 for the next read of any high word (offset +4).
   The value is exact for one cycle of the access and never lower than a value
-  returned by an earlier read of the same counter. Slots 10 to 15 read 0.
+  returned by an earlier read of the same counter. Slots 12 to 15 read 0.
 * Events are logged in a 64-entry ring. Entry e is read at ``0x8000 + 16e``:
   +0 the low and +4 the high word of the microsecond count when the entry was
   written, +8 the event code in bits 7 to 0 and the index in bits 23 to 16, and
@@ -1697,7 +2130,7 @@ clear only on reset.
   bit 8, whether the ring has wrapped.
 * Window reads insert wait states and complete within 8 cycles.
 * One high-word latch serves every high-word read. A high-word read before any
-  low-word read returns 0, and slots 10 to 15 leave the latch unchanged.
+  low-word read returns 0, and slots 12 to 15 leave the latch unchanged.
 * ``LOG_EN`` gates the capture of events. Events already pending are still
   written after it clears. A source that fires in the cycle its pending event
   is written counts as dropped. Each source dropped in a cycle adds one to
