@@ -967,8 +967,8 @@ hold a period, as before. Folding one counter per step would have needed
 1,536 steps in the large build, about 3,072 cycles with reads, and
 12-bit pre-counters. Each bank in the large build is 128 by 48 bits,
 above the flop limit, and uses the RAM macro like the other ten. The event
-log gains three sources per plane (24 in the large build) after those of
-the allocator, in the order of their codes.
+log gains three sources per plane (24 in the large build) after
+every other source, in the order of their codes.
 
 Register unit
 ~~~~~~~~~~~~~

@@ -933,13 +933,14 @@ activity are registered at edge 4.
 Peak limit
 ^^^^^^^^^^
 
-The held sample of each valid plane is compared in every cycle with
+The held sample of each plane that has had a sample since reset is
+compared in every cycle with
 ``ICC_PEAK.LIMIT`` and with the release level ``LIMIT - HYST``
 (saturating at 0), both active in that cycle. The peak state of cycle
 k + 1 is set when the sample of cycle k is at or above ``LIMIT``, clear
-when it is below the release level, and otherwise as in cycle k. An
-invalid plane's state is clear, and a stale plane keeps comparing its held
-sample. A commit of ``LIMIT`` or ``HYST`` therefore acts on the held sample
+when it is below the release level, and otherwise as in cycle k. A plane
+with no sample since reset has its state clear, and a stale plane keeps
+comparing its held sample. A commit of ``LIMIT`` or ``HYST`` therefore acts on the held sample
 without waiting for a new one, and changes the state at edge 2.
 
 * ``HW_STATE.ICC_PEAK`` bit z and ``ICC_STATE[z].PEAK`` show the state,
@@ -980,15 +981,15 @@ minus infinity.
   clamp((I + p) >>> 8, R0, R15)``, with ``I + p`` formed in 28 signed bits.
   Integrator ``I = clamp(I + KI * e, R0 << 8, R15 << 8)``, 16 bits with 8
   fraction bits, using the integrator from before this run in both
-  formulas. ``KP`` and ``KI`` are unsigned with 8 fraction bits, so u is in
-  ratio units per code of error.
+  formulas. ``KP`` and ``KI`` are unsigned with 8 fraction bits, in ratio
+  units per code of error.
 * The source "current" of plane z is in force while u is below the R15 of
   the run that wrote it, and then caps every core of the plane at u. At R15
   it is not in force, so an unbound loop counts no residency.
   ``ICC_STATE.CAP`` shows u.
-* Floor: when a run of a plane whose loop is enabled, and which the run
-  neither freezes nor holds, has an unclamped output ``(I + p) >>> 8``
-  below R0, ``STATUS.ICC_FLOOR`` is set (no event is logged).
+* Floor: when a run that applies these formulas (the last row of the
+  table below) has an unclamped output ``(I + p) >>> 8`` below R0,
+  ``STATUS.ICC_FLOOR`` is set (no event is logged).
 
 A run of plane z treats the plane by the first row that applies, with the
 flags and settings that the run takes (Runs and dropped ticks):
@@ -1137,14 +1138,14 @@ to 4 runs later: a lowering reaches ``m_clk_ratio`` in RL + 4 cycles and a
 raise after the dwell, and the regulator reports up to 1,024 cycles later.
 The average adds a lag of about ``2^SHIFT`` runs. Per run, the integral
 path removes ``g * KI / 256`` of the error and the proportional path acts
-within the delay with ``g * KP / 256``. The zero of the PI, at
-``1 - KI / KP`` per run, is placed below the average's pole at
-``1 - 2^-SHIFT``, so that it takes most of the average's lag without
-cancelling it, and KI is as high as the longest delay (4 runs)
-at the highest g (6) allows. Each pair below is the one with the shortest
-worst settling on the linear model described after the table, over KP in
-steps of 32 and KI in steps of 4. In each, the PI's zero lies below the
-average's pole:
+within the delay with ``g * KP / 256``. A gain pair must therefore settle
+at g of 2 within 50 runs and stay well damped at g of 6 with a delay of 4
+runs. We stepped this loop run by run as a linear model, with the
+delays above and the sample phases of the regulator model, and took for
+each window the pair with the shortest worst settling over KP in steps of
+32 and KI in steps of 4. In each pair the PI's zero, at ``1 - KI / KP``
+per run, lies just below the average's pole at ``1 - 2^-SHIFT``, so the
+proportional term takes most of the average's lag:
 
 =========  ====  ====  =====================
 ``SHIFT``  KP    KI    worst runs to settle
@@ -1154,10 +1155,9 @@ average's pole:
 4          288   48    20
 =========  ====  ====  =====================
 
-The last column comes from the linear model above, stepped run by run
-with the delays and the sample phases of the regulator model, for g of 2
-to 6, settled ratios of 100 to 180 and the load steps below, with the
-noise of the regulator model. It is the worst number of runs from a step to
+The last column is the same model's result for g of 2 to 6, settled
+ratios of 100 to 180, sample periods of 64 to 1,024 cycles and the load
+steps below, with the noise of the regulator model. It is the worst number of runs from a step to
 the last run outside 2% of ``ICC_SUSTAINED``. At ``SHIFT`` of 5 the best
 pair found on the same model needs about 30 runs and at 6 about 50, with
 no margin for the plant, so the field accepts 2 to 4 and clamps a write
