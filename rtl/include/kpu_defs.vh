@@ -270,7 +270,7 @@ localparam [SHORT_SHIFT_W-1:0] SHORT_SHIFT_MAX = 4'd7;
 // Writes outside the range store its nearest end, the windows for which the
 // current loop's settling is worked out.
 localparam [ICC_SHIFT_W-1:0] ICC_SHIFT_MIN = 4'd2;
-localparam [ICC_SHIFT_W-1:0] ICC_SHIFT_MAX = 4'd5;
+localparam [ICC_SHIFT_W-1:0] ICC_SHIFT_MAX = 4'd4;
 
 // REGISTER RESET VALUES
 localparam [TICK_W-1:0] RST_TICK_CYCLES = 10'd425;
