@@ -33,8 +33,26 @@ SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
 .PHONY: ci lint test release elab synth mutants formal pnr gatesim coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-# The longest target runs first, and each one starts its longest jobs first.
-ci: test coverage mutants formal elab lint
+# CI
+# Two lanes run side by side, each target of a lane after the other. The
+# proofs start beside the tests, so the brake proof ends while they run.
+# The simulations run at a lower priority to keep each proof inside its own
+# time-out when the cores are shared. Each line of the second lane begins
+# with its target's name in brackets. That lane starts in a subshell,
+# because a plain background command would ignore an interrupt.
+CI_SIMULATION := test coverage mutants
+CI_BESIDE := formal elab lint
+
+ci:
+	@($(MAKE) --no-print-directory $(addprefix ci-beside-,$(CI_BESIDE))) & beside=$$!; \
+	trap 'kill $$beside 2>/dev/null' INT TERM; \
+	status=0; \
+	nice -n 10 $(MAKE) --no-print-directory $(CI_SIMULATION) || status=1; \
+	wait $$beside || status=1; \
+	exit $$status
+
+ci-beside-%:
+	@$(MAKE) --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /'
 
 lint: $(addprefix lint-,$(BUILDS))
 

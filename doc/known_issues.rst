@@ -42,8 +42,7 @@ took 661 s
 build's runs) and ``make formal`` about 540 s, almost all of it the
 brake's bounded proof (523 s) after the other eleven proofs had ended. The
 mutation table, the elaboration check and lint took the rest. The margin
-to 30 minutes is under one minute, so a slower machine can miss it. The
-brake proof running alone at the end is the first place to cut.
+to 30 minutes is under one minute, so a slower machine can miss it.
 
 The two-core run was pinned to CPUs 0 and 1 while ``make coverage-full``
 used the other six. Its ``make test`` took 2,408 s (4,777 CPU s, 328 runs)
@@ -59,6 +58,29 @@ cores, two thirds in coverage. The third runs CI's coverage on the small
 build only and leaves its three longest runs out (the coverage notes, Runs), which took coverage from 9,370 to 2,426 CPU seconds. ``make
 release`` runs the full coverage of both builds. The bound checkers, about
 60% of the simulator's time in the large build, were not changed.
+
+The runs above ran the six targets one after the other. ``make ci`` now runs
+them in two lanes side by side, each target of a lane after the other:
+
+* ``make test``, ``make coverage`` and ``make mutants``, at nice 10;
+* ``make formal``, ``make elab`` and ``make lint``, each line marked with
+  its target's name.
+
+The proofs start at once, longest first, and the lower priority of the
+simulations leaves each running proof a core of its own. The brake proof
+therefore ends about nine minutes into the run, and every proof stays
+inside its 900 s time-out on two cores as well. The tests take the cores that the proofs
+leave. From the figures above we expect about 22 minutes on eight cores.
+The tests and the second lane hold about 6,200 CPU s, some 13 minutes of
+eight cores, and coverage and the mutation table follow as before. On two
+cores the proofs filled both cores for their nine minutes before as well,
+so we expect about the same 73 minutes there. Neither figure has been
+measured yet.
+
+Coverage's C++ compile still runs alone. Beside the simulator's runs (up
+to 0.9 GB each, at most eight at a time) run only the proofs (the brake
+proof held under 0.1 GB in its first three minutes) and lint (0.7 GB), so
+the lanes stay far below the machine's 23 GB.
 
 Weaknesses
 ----------
