@@ -219,7 +219,25 @@ def read_durations(path):
     return durations
 
 
-def row_result(entry, record, settings, out, row):
+# A batch that runs past its wall-clock limit is stopped, and every row
+# without a record fails. The limit is 1.5 times the longer of its longest
+# row and its rows' sum shared over its lanes, plus two minutes for the
+# compiles. A row without a figure counts as the longest figure there is, or
+# as its own time-out when there is none. The figures were taken under full
+# load, so their sum over the lanes is already an eighth (eight lanes) to a
+# quarter (two) longer than make test takes on as many cores of its own.
+BATCH_FACTOR = 1.5
+BATCH_COMPILE_SECONDS = 120
+
+
+def batch_limit(entries, durations, lanes, timeout):
+    longest = max(durations.values(), default=timeout)
+    seconds = [durations.get(entry["id"], longest) for entry in entries]
+    expected = max(max(seconds), sum(seconds) / max(1, lanes))
+    return round(BATCH_FACTOR * expected + BATCH_COMPILE_SECONDS)
+
+
+def row_result(entry, record, settings, out, row, stopped=None):
     files = [out / name.replace("{row}", str(row)) for name in settings["row_logs"]]
     files = [path for path in files if path.exists()]
     text = "".join(path.read_text(errors="replace") for path in files)
@@ -232,7 +250,10 @@ def row_result(entry, record, settings, out, row):
     if files:
         seconds = max(path.stat().st_mtime for path in files) - files[0].parent.stat().st_mtime
 
-    if record is None:
+    if record is None and stopped:
+        status, reason = "timeout", f"unfinished when the batch was stopped at its " \
+                                    f"wall-clock limit of {stopped} s"
+    elif record is None:
         status, reason = "fail", "the batch gave no result for this test"
     elif record.group("timeout"):
         status, reason = "timeout", "wall-clock limit per test"
@@ -242,7 +263,7 @@ def row_result(entry, record, settings, out, row):
                 seconds=round(seconds, 1), log=str(log_path))
 
 
-def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):
+def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout, limit):
     work = log_dir / "batch"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -266,8 +287,13 @@ def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):
         batch_log.flush()
         process = subprocess.Popen(words, stdout=batch_log, stderr=subprocess.STDOUT,
                                    cwd=ROOT, start_new_session=True)
+        stopped = None
         try:
+            returncode = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
             returncode = process.wait()
+            stopped = limit
         except BaseException:
             os.killpg(process.pid, signal.SIGKILL)
             raise
@@ -283,11 +309,11 @@ def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout):
     # A row that the batch gave no record for fails.
     results = []
     for row, entry in enumerate(entries):
-        result = row_result(entry, records.get(row), settings, out, row)
-        if row not in records:
+        result = row_result(entry, records.get(row), settings, out, row, stopped)
+        if row not in records and not stopped:
             result["reason"] += f" (batch exit code {returncode}, {work / 'batch.log'})"
         results.append(result)
-    return results
+    return results, stopped
 
 
 # MAIN
@@ -305,6 +331,9 @@ def main():
     parser.add_argument("--timeout", type=int,
                         default=int(os.environ.get("TEST_TIMEOUT", "2400")),
                         help="wall-clock limit per test in seconds")
+    parser.add_argument("--batch-limit", type=int,
+                        help="wall-clock limit of the batch in seconds, in place of the "
+                             "one drawn from the durations")
     parser.add_argument("--rtl", default="rtl", help="RTL folder holding kpu.f")
     parser.add_argument("--dv", default="dv", help="testbench folder")
     parser.add_argument("--out", default="build/tests", help="log folder")
@@ -369,8 +398,11 @@ def main():
                                      entry["build"] != "large"))
 
     start = time.monotonic()
-    results = run_batch(selected, settings, rtl_dir, dv_dir, log_dir, args.jobs,
-                        args.timeout)
+    lanes = min(args.jobs, len(os.sched_getaffinity(0)))
+    limit = args.batch_limit or batch_limit(selected, durations, lanes, args.timeout)
+    print(f"{len(selected)} tests, batch limit {limit} s", flush=True)
+    results, stopped = run_batch(selected, settings, rtl_dir, dv_dir, log_dir, args.jobs,
+                                 args.timeout, limit)
     wall = time.monotonic() - start
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = usage.ru_utime + usage.ru_stime
@@ -401,13 +433,15 @@ def main():
         print(f"  error: {name} ({build}) passes but is listed as a known issue")
     for name, build in stale_known:
         print(f"  error: known issue {name} ({build}) is in no test list")
+    if stopped:
+        print(f"  error: the batch was stopped at its wall-clock limit of {stopped} s")
 
     if args.json:
         Path(args.json).write_text(json.dumps(results, indent=2) + "\n")
     times = "".join(f"{result['id']} {result['seconds']}\n" for result in results)
     (log_dir / "durations.txt").write_text(times)
 
-    return 1 if new_failures or stale_known or fixed_known else 0
+    return 1 if new_failures or stale_known or fixed_known or stopped else 0
 
 
 if __name__ == "__main__":
