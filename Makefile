@@ -21,13 +21,17 @@ PARAMS_large := NUM_CORES=128 NUM_PLANES=8 NUM_SENSORS=64
 PARAMS_small := NUM_CORES=16 NUM_PLANES=2 NUM_SENSORS=8
 
 # LINT
-# A clean run leaves Verilator's closing report and nothing from slang, so
-# any other line, or a missing report, fails the step even on exit 0.
+# A clean run leaves only each tool's closing report (and slang's list of
+# top units), so any other line, or a missing report, fails the step even
+# on exit 0.
 LINT_EXTRA = grep -q -v -E '^- (V e r i l a t i o n   R e p o r t|Verilator): ' $(1)
 LINT_REPORT = grep -q '^- V e r i l a t i o n   R e p o r t' $(1)
+SLANG_CLEAN = Build succeeded: 0 errors, 0 warnings
+SLANG_EXTRA = grep -q -v -x -E 'Top level design units:|    kpu_top|$(SLANG_CLEAN)|' $(1)
+SLANG_REPORT = grep -q -x '$(SLANG_CLEAN)' $(1)
 VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
   $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
-SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
+SLANG_LINT = slang --top kpu_top -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
 .PHONY: ci lint test release elab synth mutants formal pnr gatesim coverage clean
@@ -65,7 +69,8 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	  || { cat $(BUILD)/lint/$*-verilator.log; echo "lint $*: Verilator FAILED (log $(BUILD)/lint/$*-verilator.log)"; exit 1; }
 	@echo "lint $*: slang"
 	@$(call SLANG_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-slang.log 2>&1 \
-	  && ! $(call LINT_EXTRA,$(BUILD)/lint/$*-slang.log) \
+	  && $(call SLANG_REPORT,$(BUILD)/lint/$*-slang.log) \
+	  && ! $(call SLANG_EXTRA,$(BUILD)/lint/$*-slang.log) \
 	  || { cat $(BUILD)/lint/$*-slang.log; echo "lint $*: slang FAILED (log $(BUILD)/lint/$*-slang.log)"; exit 1; }
 
 # SIMULATION
