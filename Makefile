@@ -15,6 +15,21 @@ include mk/coverage.mk
 include mk/pnr.mk
 include mk/gatesim.mk
 
+# VERILATOR VERSION
+# An older Verilator further down PATH would lint and measure coverage
+# differently, so tools-check refuses one below the tools notes' version.
+VERILATOR_VERSION := 5.052
+
+.PHONY: verilator-version-check
+tools-check: verilator-version-check
+
+verilator-version-check:
+	@for tool in verilator verilator_coverage; do \
+	  found=$$($$tool --version 2>/dev/null | awk '$$1 == "Verilator" { print $$2 }'); \
+	  printf '%s\n' $(VERILATOR_VERSION) "$${found:-0}" | sort -V -C \
+	    || { echo "error: $$tool is version $${found:-unknown} ($$(command -v $$tool || echo not on PATH)), $(VERILATOR_VERSION) or later is needed" >&2; exit 1; }; \
+	done
+
 # SHIPPED BUILDS
 BUILDS := large small
 PARAMS_large := NUM_CORES=128 NUM_PLANES=8 NUM_SENSORS=64
