@@ -175,7 +175,7 @@ droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      193 / 196        98.5    0         61 / 64          95.3    0
 loop      466 / 470        99.1    30        246 / 248        99.2    2
-macros    0 / 0            100.0   9         0 / 0            100.0   6
+macros    0 / 0            n/a     9         0 / 0            n/a     6
 pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
 reg       344 / 345        99.7    17        77 / 78          98.7    6
@@ -191,6 +191,13 @@ two-core ``.ci/run`` on the other two) gave 2,103 of 2,120 lines (99.2%)
 and 724 of 732 branches (98.9%), with every unit at 95.3% or more and every
 cover point row hit, the brake's included. The waiver of the 128-word RAM
 model is not judged stale when only the small build is measured.
+
+The macros unit holds only the behavioural models of the RAM macros, which
+are not part of the design that synthesis reads (``rtl/kpu.f``), so every
+point of it is excluded and it has no figure. The script prints such a unit
+as n/a with its reason and judges no goal on it (the run of the table
+printed 100.0 for this row, before that change). A unit of ``rtl/kpu.f``
+with no measured line or branch fails the target.
 
 ``kpu_top`` holds only connections and continuous assignments, which
 Verilator does not count as lines, so it has no row.

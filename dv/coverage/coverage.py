@@ -403,7 +403,7 @@ def read_waivers(path, rtl_dir):
         fields = [field.strip() for field in raw.split("|")]
         if len(fields) != 4 or fields[1] not in ("line", "branch", "all") or not fields[3]:
             fail(f"{where}: expected 'place | line, branch or all | text | reason'")
-        place, kind, text, _ = fields
+        place, kind, text, reason = fields
         file_name, _, span = place.partition(":")
         source = rtl_dir.parent / file_name
         if not source.is_file():
@@ -419,7 +419,7 @@ def read_waivers(path, rtl_dir):
                 fail(f"{where}: stale waiver, line {first} of {file_name} no longer "
                      f"holds '{text}'")
         waivers.append(dict(file=file_name, first=first, last=last, kind=kind,
-                            where=where, used=0))
+                            reason=reason, where=where, used=0))
     return waivers
 
 
@@ -455,9 +455,12 @@ def tally(lines, arms, waivers):
             file_name, line = key[0], key[1]
             parts = Path(file_name).parts
             unit = parts[1] if len(parts) > 2 else "top"
-            row = units.setdefault(unit, {"line": [0, 0, 0], "branch": [0, 0, 0]})
-            if waiver_for(waivers, file_name, line, kind, count):
+            row = units.setdefault(unit, {"line": [0, 0, 0], "branch": [0, 0, 0],
+                                          "waived": set()})
+            waiver = waiver_for(waivers, file_name, line, kind, count)
+            if waiver:
                 row[kind][2] += 1
+                row["waived"].add(waiver["reason"])
                 continue
             row[kind][1] += 1
             row[kind][0] += count > 0
@@ -476,18 +479,34 @@ def cpu_seconds():
 
 
 def percent(hit, found):
-    return 100.0 * hit / found if found else 100.0
+    return 100.0 * hit / found if found else None
 
 
-def report(units, total, rows, version, left_out):
+def shown(value):
+    return "n/a" if value is None else f"{value:.1f}"
+
+
+def unmeasured(units, design):
+    """{unit: reason} of the units outside the design that synthesis reads
+    whose every point is waived. They have no figure, so no goal either."""
+    return {unit: "outside the design that synthesis reads (kpu.f), every point "
+                  "waived: " + "; ".join(sorted(row["waived"]))
+            for unit, row in units.items()
+            if unit not in design and not row["line"][1] and not row["branch"][1]}
+
+
+def report(units, total, rows, version, left_out, excluded):
     text = [f"coverage with {version}", "",
             f"{'unit':<10} {'lines':>15} {'%':>6} {'excl':>5}   "
             f"{'branches':>15} {'%':>6} {'excl':>5}"]
     for unit, row in sorted(units.items()) + [("total", total)]:
         line, branch = row["line"], row["branch"]
-        text.append(f"{unit:<10} {line[0]:>7}/{line[1]:<7} {percent(*line[:2]):6.1f} "
+        text.append(f"{unit:<10} {line[0]:>7}/{line[1]:<7} {shown(percent(*line[:2])):>6} "
                     f"{line[2]:>5}   {branch[0]:>7}/{branch[1]:<7} "
-                    f"{percent(*branch[:2]):6.1f} {branch[2]:>5}")
+                    f"{shown(percent(*branch[:2])):>6} {branch[2]:>5}")
+    if excluded:
+        text += ["", "units not measured"]
+        text += [f"  {unit}: {reason}" for unit, reason in sorted(excluded.items())]
     text += ["", "cover points"]
     for row, labels in rows:
         text.append(f"  {'hit' if all(labels.values()) else 'MISSED':<6} {row}")
@@ -497,6 +516,28 @@ def report(units, total, rows, version, left_out):
         text += [f"  {' '.join(str(word) for word in key)}: {reason}"
                  for key, reason in sorted(left_out.items())]
     return "\n".join(text) + "\n"
+
+
+def goal_problems(units, total, design, excluded):
+    problems = []
+
+    # Every unit of the design must be measured.
+    for unit in sorted(design):
+        for kind in ("line", "branch"):
+            if unit not in units or not units[unit][kind][1]:
+                problems.append(f"{unit}: no {kind} of the unit in the coverage data")
+
+    for unit, row in sorted(units.items()) + [("total", total)]:
+        if unit in excluded:
+            continue
+        for kind in ("line", "branch"):
+            value = percent(*row[kind][:2])
+            if value is None:
+                if unit not in design:
+                    problems.append(f"{unit}: no {kind} measured")
+            elif value < GOAL:
+                problems.append(f"{unit}: {kind} coverage {value:.1f}% is below {GOAL:.0f}%")
+    return problems
 
 
 # MAIN
@@ -604,14 +645,20 @@ def main():
     arms, covers = read_points(merged, rtl_dir)
     lines = read_lines(annotated, rtl_dir)
     units, total, missed = tally(lines, arms, waivers)
+    design = expected_units(rtl_dir)
+    excluded = unmeasured(units, design)
     rows = cover_rows(covers)
     scope = "subset" if args.subset else "both builds" if args.full else "small build"
-    text = report(units, total, rows, f"{version}, {scope}", {} if args.subset else left_out)
+    text = report(units, total, rows, f"{version}, {scope}", {} if args.subset else left_out,
+                  excluded)
     print(text, end="")
     (out_dir / "report.txt").write_text(text)
     (out_dir / "missed.txt").write_text("".join(entry + "\n" for entry in missed))
     (out_dir / "summary.json").write_text(json.dumps({
-        "tool": version, "scope": scope, "goal": GOAL, "units": units, "total": total,
+        "tool": version, "scope": scope, "goal": GOAL,
+        "units": {unit: {kind: row[kind] for kind in ("line", "branch")}
+                  for unit, row in units.items()},
+        "total": total, "not_measured": excluded,
         "cover": dict(rows),
         "left_out": [] if args.subset else [" ".join(str(word) for word in key)
                                             for key in sorted(left_out)],
@@ -619,16 +666,7 @@ def main():
                  for result in results]}, indent=2) + "\n")
 
     problems = [f"{len(new_failures)} runs failed"] if new_failures else []
-    # A unit with nothing measured would show 100%.
-    for unit in sorted(expected_units(rtl_dir)):
-        for kind in ("line", "branch"):
-            if unit not in units or not units[unit][kind][1]:
-                problems.append(f"{unit}: no {kind} of the unit in the coverage data")
-    for unit, row in sorted(units.items()) + [("total", total)]:
-        for kind in ("line", "branch"):
-            value = percent(*row[kind][:2])
-            if value < GOAL:
-                problems.append(f"{unit}: {kind} coverage {value:.1f}% is below {GOAL:.0f}%")
+    problems += goal_problems(units, total, design, excluded)
     # A file that no measured build elaborates (the 128-word RAM model in the
     # small build) cannot show whether its waiver is stale.
     measured = {key[0] for key in arms} | {key[0] for key in lines}
