@@ -15,26 +15,63 @@ include mk/coverage.mk
 include mk/pnr.mk
 include mk/gatesim.mk
 
+# VERILATOR VERSION
+# An older Verilator further down PATH would lint and measure coverage
+# differently, so tools-check refuses one below the tools notes' version.
+VERILATOR_VERSION := 5.052
+
+.PHONY: verilator-version-check
+tools-check: verilator-version-check
+
+verilator-version-check:
+	@for tool in verilator verilator_coverage; do \
+	  found=$$($$tool --version 2>/dev/null | awk '$$1 == "Verilator" { print $$2 }'); \
+	  printf '%s\n' $(VERILATOR_VERSION) "$${found:-0}" | sort -V -C \
+	    || { echo "error: $$tool is version $${found:-unknown} ($$(command -v $$tool || echo not on PATH)), $(VERILATOR_VERSION) or later is needed" >&2; exit 1; }; \
+	done
+
 # SHIPPED BUILDS
 BUILDS := large small
 PARAMS_large := NUM_CORES=128 NUM_PLANES=8 NUM_SENSORS=64
 PARAMS_small := NUM_CORES=16 NUM_PLANES=2 NUM_SENSORS=8
 
 # LINT
-# A clean run leaves Verilator's closing report and nothing from slang, so
-# any other line, or a missing report, fails the step even on exit 0.
+# A clean run leaves only each tool's closing report (and slang's list of
+# top units), so any other line, or a missing report, fails the step even
+# on exit 0.
 LINT_EXTRA = grep -q -v -E '^- (V e r i l a t i o n   R e p o r t|Verilator): ' $(1)
 LINT_REPORT = grep -q '^- V e r i l a t i o n   R e p o r t' $(1)
+SLANG_CLEAN = Build succeeded: 0 errors, 0 warnings
+SLANG_EXTRA = grep -q -v -x -E 'Top level design units:|    kpu_top|$(SLANG_CLEAN)|' $(1)
+SLANG_REPORT = grep -q -x '$(SLANG_CLEAN)' $(1)
 VERILATOR_LINT = verilator --lint-only -Wall --top-module kpu_top \
   $(addprefix -G,$(1)) $(RTL)/lint/verilator.vlt -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
-SLANG_LINT = slang --top kpu_top --quiet -Wextra -Wunused -Werror \
+SLANG_LINT = slang --top kpu_top -Wextra -Wunused -Werror \
   $(addprefix -G ,$(1)) -F $(RTL)/lint/slang.f -F $(RTL)/macros/macros_sim.f -F $(RTL)/kpu.f
 
 .PHONY: ci lint test release elab synth mutants formal pnr gatesim coverage clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-# The longest target runs first, and each one starts its longest jobs first.
-ci: test coverage mutants formal elab lint
+# CI
+# Two lanes run side by side, each target of a lane after the other. The
+# proofs start beside the tests, so the brake proof ends while they run.
+# The simulations run at a lower priority to keep each proof inside its own
+# time-out when the cores are shared. Each line of the second lane begins
+# with its target's name in brackets. That lane starts in a subshell,
+# because a plain background command would ignore an interrupt.
+CI_SIMULATION := test coverage mutants
+CI_BESIDE := formal elab lint
+
+ci:
+	@($(MAKE) --no-print-directory $(addprefix ci-beside-,$(CI_BESIDE))) & beside=$$!; \
+	trap 'kill $$beside 2>/dev/null' INT TERM; \
+	status=0; \
+	nice -n 10 $(MAKE) --no-print-directory $(CI_SIMULATION) || status=1; \
+	wait $$beside || status=1; \
+	exit $$status
+
+ci-beside-%:
+	@$(MAKE) --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /'
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -47,7 +84,8 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools-check
 	  || { cat $(BUILD)/lint/$*-verilator.log; echo "lint $*: Verilator FAILED (log $(BUILD)/lint/$*-verilator.log)"; exit 1; }
 	@echo "lint $*: slang"
 	@$(call SLANG_LINT,$(PARAMS_$*)) > $(BUILD)/lint/$*-slang.log 2>&1 \
-	  && ! $(call LINT_EXTRA,$(BUILD)/lint/$*-slang.log) \
+	  && $(call SLANG_REPORT,$(BUILD)/lint/$*-slang.log) \
+	  && ! $(call SLANG_EXTRA,$(BUILD)/lint/$*-slang.log) \
 	  || { cat $(BUILD)/lint/$*-slang.log; echo "lint $*: slang FAILED (log $(BUILD)/lint/$*-slang.log)"; exit 1; }
 
 # SIMULATION
