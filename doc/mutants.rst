@@ -101,9 +101,9 @@ M005  pin            rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] w
 M006  pin            rtl/pin/kpu_pin.v:98                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          sensor_range         killed
 M007  pin            rtl/pin/kpu_filter.v:40              ``if (reached) begin``                                                                              ``if (!(reached)) begin``                                                                           sensor_range         killed
 M008  sensor         rtl/sensor/kpu_sensor_max.v:46       ``for (node = 1; node < LEAVES; node = node + 1) begin : g_node``                                   ``for (node = 2; node < LEAVES; node = node + 1) begin : g_node``                                   sensor_rc_random     killed
-M009  sensor         rtl/sensor/kpu_sensor_channel.v:178  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis    killed
-M010  sensor         rtl/sensor/kpu_sensor.v:249          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range         killed
-M011  sensor         rtl/sensor/kpu_sensor_channel.v:106  ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot    killed
+M009  sensor         rtl/sensor/kpu_sensor_channel.v:159  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis    killed
+M010  sensor         rtl/sensor/kpu_sensor.v:230          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range         killed
+M011  sensor         rtl/sensor/kpu_sensor_channel.v:87   ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot    killed
 M012  resolve        rtl/resolve/kpu_resolve_raise.v:50   ``if (dwell_done) begin``                                                                           ``if (!(dwell_done)) begin``                                                                        res_dwell            killed
 M013  resolve        rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > right) ? left : right;``                                                      ``max_ratio = right;``                                                                              dvfs_abandon         killed
 M016  duty           rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       res_thermtrip        killed

@@ -482,7 +482,7 @@ bind kpu_resolve_raise kpu_cover_raise #(
 bind kpu_sensor_channel kpu_cover_sensor u_cover_sensor (
     .clk      (clk),
     .rst_n    (rst_n),
-    .sampled  (sampled_reg),
+    .sampled  (sampled),
     .evt_low  (evt_low),
     .evt_high (evt_high),
     .evt_stale(evt_stale)

@@ -45,8 +45,6 @@ module kpu_sensor #(
   `include "kpu_defs.vh"
 
   localparam integer SENSORS_PER_ZONE = NUM_SENSORS / NUM_PLANES;
-  localparam integer PRIME_W = 2;
-  localparam [PRIME_W-1:0] PRIME_DONE = 2'd3;  // synchronizers hold the pin level
 
   input wire clk;
   input wire rst_n;
@@ -99,22 +97,6 @@ module kpu_sensor #(
   genvar sensor;
   genvar zone;
 
-  // CAPTURE PRIMING
-  // The first synchronized toggle level after reset only loads the edge
-  // detectors, so a level already on the pins at reset is not a sample.
-  reg [PRIME_W-1:0] prime_count_reg;
-  wire capture_en;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prime_count_reg <= {PRIME_W{1'b0}};
-    end else if (prime_count_reg != PRIME_DONE) begin
-      prime_count_reg <= prime_count_reg + 1'b1;
-    end
-  end
-
-  assign capture_en = (prime_count_reg == PRIME_DONE);
-
   // RELEASE THRESHOLDS
   wire [TEMP_W-1:0] t0_release;
   wire [TEMP_W-1:0] t1_release;
@@ -134,7 +116,6 @@ module kpu_sensor #(
       kpu_sensor_channel u_channel (
           .clk            (clk),
           .rst_n          (rst_n),
-          .capture_en     (capture_en),
           .tick           (tick),
           .sensor_code    (sensor_code[sensor*TEMP_W+:TEMP_W]),
           .sensor_toggle  (sensor_toggle[sensor]),

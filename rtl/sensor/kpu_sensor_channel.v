@@ -2,7 +2,6 @@
 module kpu_sensor_channel (
     clk,
     rst_n,
-    capture_en,
     tick,
     sensor_code,
     sensor_toggle,
@@ -38,7 +37,6 @@ module kpu_sensor_channel (
 
   input wire clk;
   input wire rst_n;
-  input wire capture_en;
   input wire tick;
   input wire [TEMP_W-1:0] sensor_code;
   input wire sensor_toggle;
@@ -65,39 +63,22 @@ module kpu_sensor_channel (
   output wire evt_low;
   output wire evt_high;
 
-  // TOGGLE SYNCHRONIZER
-  wire toggle_sync;
-
-  kpu_sync u_toggle_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (sensor_toggle),
-      .q    (toggle_sync)
-  );
-
-  // EDGE DETECT AND CAPTURE
-  reg toggle_seen_reg;
-  reg sampled_reg;
-  reg [TEMP_W-1:0] code_reg;
+  // CAPTURE
   wire sample;
+  wire sampled;
+  wire [TEMP_W-1:0] code;
 
-  assign sample = capture_en && (toggle_sync != toggle_seen_reg);
-
-  // The code is sampled straight from the pins. The sensor holds it for six
-  // cycles after the toggle, and the synchronized edge arrives in the third.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      toggle_seen_reg <= 1'b0;
-      sampled_reg <= 1'b0;
-      code_reg <= {TEMP_W{1'b0}};
-    end else begin
-      toggle_seen_reg <= toggle_sync;
-      if (sample) begin
-        sampled_reg <= 1'b1;
-        code_reg <= sensor_code;
-      end
-    end
-  end
+  kpu_capture #(
+      .CODE_W(TEMP_W)
+  ) u_capture (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .code     (sensor_code),
+      .toggle   (sensor_toggle),
+      .sample   (sample),
+      .sampled  (sampled),
+      .code_held(code)
+  );
 
   // TICKS SINCE LAST SAMPLE
   reg [STALE_W-1:0] stale_count_reg;
@@ -125,17 +106,17 @@ module kpu_sensor_channel (
   wire valid_next;
 
   assign trim_offset = {{(SUM_W - TRIM_W) {cfg_trim[TRIM_W-1]}}, cfg_trim};
-  assign trim_sum = {2'b00, code_reg} + trim_offset;
+  assign trim_sum = {2'b00, code} + trim_offset;
   assign trim_under = trim_sum[SUM_W-1];
   assign trim_over = !trim_under && trim_sum[TEMP_W];
   assign trimmed = trim_under ? {TEMP_W{1'b0}} : trim_over ? TEMP_FULL_SCALE : trim_sum[TEMP_W-1:0];
 
-  assign below_range = sampled_reg && (trimmed < cfg_range_low);
-  assign above_range = sampled_reg && (trimmed > cfg_range_high);
+  assign below_range = sampled && (trimmed < cfg_range_low);
+  assign above_range = sampled && (trimmed > cfg_range_high);
   assign clamped = above_range ? TEMP_FULL_SCALE : trimmed;
 
   assign stale_next = (cfg_stale_ticks != {STALE_W{1'b0}}) && (stale_count_reg >= cfg_stale_ticks);
-  assign valid_next = sampled_reg && !stale_next && !below_range;
+  assign valid_next = sampled && !stale_next && !below_range;
 
   // TRIM STAGE REGISTERS
   reg [TEMP_W-1:0] value_reg;
