@@ -36,6 +36,11 @@ localparam integer LOG_DEPTH = 64;
 localparam integer LOCK_GROUPS = 8;
 localparam integer STATUS_W = 17;
 localparam integer RAMP_PERIOD_W = 10;
+localparam integer IMON_W = 10;  // regulator current code
+localparam integer ICC_SHIFT_W = 4;
+localparam integer ICC_AVERAGE_W = 18;  // 8 fraction bits
+localparam integer ICC_ERROR_W = 11;
+localparam integer ICC_PLANES_W = 8;  // ICC_CTRL.EN, one bit per plane
 
 // FIXED VALUES
 localparam [RATIO_W-1:0] RATIO_MAX = 8'hFF;  // no cap
