@@ -1,0 +1,1 @@
+kpu_icc_plane.v

@@ -1,0 +1,154 @@
+// Current telemetry of one voltage plane: capture, stale count, peak state and back-off request.
+module kpu_icc_plane (
+    clk,
+    rst_n,
+    tick,
+    imon_code,
+    imon_toggle,
+    plane_en,
+    loop_en,
+    cfg_limit,
+    cfg_hyst,
+    cfg_stale_ticks,
+    cfg_backoff,
+    ratio_max,
+    sample,
+    valid,
+    stale,
+    peak,
+    peak_cap_active,
+    evt_peak_assert,
+    evt_peak_release,
+    evt_stale,
+    peak_rise,
+    stale_rise,
+    backoff,
+    backoff_ceiling
+);
+
+  `include "kpu_defs.vh"
+
+  localparam [STALE_W-1:0] STALE_COUNT_MAX = {STALE_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire tick;
+  input wire [IMON_W-1:0] imon_code;
+  input wire imon_toggle;
+  input wire plane_en;
+  input wire loop_en;
+  input wire [IMON_W-1:0] cfg_limit;
+  input wire [IMON_W-1:0] cfg_hyst;
+  input wire [STALE_W-1:0] cfg_stale_ticks;
+  input wire [RATIO_W-1:0] cfg_backoff;
+  input wire [RATIO_W-1:0] ratio_max;  // highest ratio of the plane's cores
+  output wire [IMON_W-1:0] sample;
+  output wire valid;
+  output wire stale;
+  output wire peak;
+  output wire peak_cap_active;
+  output wire evt_peak_assert;
+  output wire evt_peak_release;
+  output wire evt_stale;
+  output wire peak_rise;  // peak state sets at this edge
+  output wire stale_rise;  // stale flag sets at this edge
+  output wire backoff;
+  output wire [RATIO_W-1:0] backoff_ceiling;
+
+  // CAPTURE
+  wire sample_strobe;
+  wire sampled;
+  wire [IMON_W-1:0] code;
+
+  kpu_capture #(
+      .CODE_W(IMON_W)
+  ) u_capture (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .code     (imon_code),
+      .toggle   (imon_toggle),
+      .sample   (sample_strobe),
+      .sampled  (sampled),
+      .code_held(code)
+  );
+
+  // TICKS SINCE LAST SAMPLE
+  reg [STALE_W-1:0] stale_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_count_reg <= {STALE_W{1'b0}};
+    end else if (sample_strobe) begin
+      stale_count_reg <= {STALE_W{1'b0}};
+    end else if (tick && (stale_count_reg != STALE_COUNT_MAX)) begin
+      stale_count_reg <= stale_count_reg + 1'b1;
+    end
+  end
+
+  // PEAK COMPARE
+  // Both thresholds are compared in every cycle, so a committed LIMIT or
+  // HYST acts on the held sample without waiting for a new one.
+  reg peak_reg;
+  reg stale_reg;
+  wire [IMON_W:0] release_diff;
+  wire [IMON_W-1:0] release_level;
+  wire peak_next;
+  wire stale_next;
+
+  assign release_diff = {1'b0, cfg_limit} - {1'b0, cfg_hyst};
+  assign release_level = release_diff[IMON_W] ? {IMON_W{1'b0}} : release_diff[IMON_W-1:0];
+  assign peak_next = sampled && (peak_reg ? (code >= release_level) : (code >= cfg_limit));
+  assign stale_next = (cfg_stale_ticks != {STALE_W{1'b0}}) && (stale_count_reg >= cfg_stale_ticks);
+
+  assign peak_rise = peak_next && !peak_reg;
+  assign stale_rise = stale_next && !stale_reg;
+
+  // BACK-OFF CEILING
+  wire [  RATIO_W:0] ceiling_diff;
+  wire [RATIO_W-1:0] ceiling_next;
+
+  assign ceiling_diff = {1'b0, ratio_max} - {1'b0, cfg_backoff};
+  assign ceiling_next = ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
+
+  // STATE REGISTERS
+  reg peak_cap_active_reg;
+  reg evt_peak_assert_reg;
+  reg evt_peak_release_reg;
+  reg evt_stale_reg;
+  reg backoff_reg;
+  reg [RATIO_W-1:0] backoff_ceiling_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_reg <= 1'b0;
+      stale_reg <= 1'b0;
+      peak_cap_active_reg <= 1'b0;
+      evt_peak_assert_reg <= 1'b0;
+      evt_peak_release_reg <= 1'b0;
+      evt_stale_reg <= 1'b0;
+      backoff_reg <= 1'b0;
+      backoff_ceiling_reg <= {RATIO_W{1'b0}};
+    end else begin
+      peak_reg <= peak_next;
+      stale_reg <= stale_next;
+      peak_cap_active_reg <= plane_en && (peak_next || stale_next);
+      evt_peak_assert_reg <= peak_rise;
+      evt_peak_release_reg <= !peak_next && peak_reg;
+      evt_stale_reg <= stale_rise;
+      backoff_reg <= peak_rise && plane_en && loop_en;
+      backoff_ceiling_reg <= ceiling_next;
+    end
+  end
+
+  assign sample = code;
+  assign valid = sampled;
+  assign stale = stale_reg;
+  assign peak = peak_reg;
+  assign peak_cap_active = peak_cap_active_reg;
+  assign evt_peak_assert = evt_peak_assert_reg;
+  assign evt_peak_release = evt_peak_release_reg;
+  assign evt_stale = evt_stale_reg;
+  assign backoff = backoff_reg;
+  assign backoff_ceiling = backoff_ceiling_reg;
+
+endmodule
