@@ -1,1 +1,2 @@
 kpu_icc_plane.v
+kpu_icc_loop.v

@@ -1,0 +1,526 @@
+// Current averages and sustained PI loops of every plane on one shared, pipelined datapath.
+module kpu_icc_loop #(
+    parameter integer NUM_PLANES = 8
+) (
+    clk,
+    rst_n,
+    tick,
+    plane_en,
+    loop_en,
+    cfg_shift,
+    cfg_sustained,
+    cfg_kp,
+    cfg_ki,
+    point0_ratio,
+    point15_ratio,
+    plane_held,
+    plane_raising,
+    sample,
+    valid,
+    stale,
+    backoff,
+    backoff_ceiling,
+    average,
+    cap,
+    cap_active,
+    floor_set,
+    run_busy
+);
+
+  `include "kpu_defs.vh"
+
+  localparam integer FRAC_W = 8;
+  localparam integer DIFF_W = ICC_AVERAGE_W + 1;  // signed sample less average
+  localparam integer HALF_W = 8;  // gain bits of one partial product
+  localparam integer PART_W = ICC_ERROR_W + HALF_W + 1;
+  localparam integer INTEG_W = RATIO_W + FRAC_W;
+  localparam integer SUM_W = 28;  // integrator plus product, signed
+  localparam integer WHOLE_W = SUM_W - FRAC_W;
+  localparam integer PLANE_INDEX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+
+  // RUN SCHEDULE
+  // Settings are copied in cycle 1. Plane z enters the datapath in cycle
+  // 2 + 2z, and its KI and KP products follow each other through the
+  // multiplier. The last plane's integrator and every cap are written in
+  // the final cycle.
+  localparam integer LAST_ISSUE = 2 * NUM_PLANES;
+  localparam integer RUN_LENGTH = LAST_ISSUE + 6;
+  localparam integer CYCLE_W = $clog2(RUN_LENGTH + 1);
+  localparam [CYCLE_W-1:0] CYCLE_COPY = 1;
+  localparam [CYCLE_W-1:0] CYCLE_FIRST = 2;
+  localparam [CYCLE_W-1:0] CYCLE_LAST_ISSUE = LAST_ISSUE[CYCLE_W-1:0];
+  localparam [CYCLE_W-1:0] CYCLE_LAST = RUN_LENGTH[CYCLE_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire tick;
+
+  // active settings
+  input wire [NUM_PLANES-1:0] plane_en;
+  input wire loop_en;
+  input wire [ICC_SHIFT_W-1:0] cfg_shift;
+  input wire [IMON_W-1:0] cfg_sustained;
+  input wire [GAIN_W-1:0] cfg_kp;
+  input wire [GAIN_W-1:0] cfg_ki;
+  input wire [RATIO_W-1:0] point0_ratio;
+  input wire [RATIO_W-1:0] point15_ratio;
+
+  // planes
+  input wire [NUM_PLANES-1:0] plane_held;
+  input wire [NUM_PLANES-1:0] plane_raising;
+  input wire [NUM_PLANES*IMON_W-1:0] sample;
+  input wire [NUM_PLANES-1:0] valid;
+  input wire [NUM_PLANES-1:0] stale;
+  input wire [NUM_PLANES-1:0] backoff;
+  input wire [NUM_PLANES*RATIO_W-1:0] backoff_ceiling;
+
+  output wire [NUM_PLANES*IMON_W-1:0] average;
+  output wire [NUM_PLANES*RATIO_W-1:0] cap;
+  output wire [NUM_PLANES-1:0] cap_active;
+  output wire floor_set;
+  output wire run_busy;
+
+  genvar plane;
+
+  // RUN SEQUENCE
+  // A tick that comes while a run is under way is not taken, for the
+  // averages as well as the loops.
+  reg [CYCLE_W-1:0] run_cycle_reg;
+  wire run_start;
+  wire run_last;
+
+  assign run_start = tick && (run_cycle_reg == {CYCLE_W{1'b0}});
+  assign run_last  = (run_cycle_reg == CYCLE_LAST);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_cycle_reg <= {CYCLE_W{1'b0}};
+    end else if (run_start) begin
+      run_cycle_reg <= CYCLE_COPY;
+    end else if (run_last) begin
+      run_cycle_reg <= {CYCLE_W{1'b0}};
+    end else if (run_cycle_reg != {CYCLE_W{1'b0}}) begin
+      run_cycle_reg <= run_cycle_reg + 1'b1;
+    end
+  end
+
+  // SETTINGS OF THE RUN
+  reg [NUM_PLANES-1:0] run_en_reg;
+  reg run_loop_en_reg;
+  reg [NUM_PLANES-1:0] run_held_reg;
+  reg [NUM_PLANES-1:0] run_valid_reg;
+  reg [NUM_PLANES-1:0] run_stale_reg;
+  reg [NUM_PLANES*IMON_W-1:0] run_sample_reg;
+  reg [ICC_SHIFT_W-1:0] run_shift_reg;
+  reg [IMON_W-1:0] run_sustained_reg;
+  reg [GAIN_W-1:0] run_kp_reg;
+  reg [GAIN_W-1:0] run_ki_reg;
+  reg [RATIO_W-1:0] run_floor_reg;  // R0
+  reg [RATIO_W-1:0] run_ceiling_reg;  // R15
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_en_reg <= {NUM_PLANES{1'b0}};
+      run_loop_en_reg <= 1'b0;
+      run_held_reg <= {NUM_PLANES{1'b0}};
+      run_valid_reg <= {NUM_PLANES{1'b0}};
+      run_stale_reg <= {NUM_PLANES{1'b0}};
+    end else if (run_cycle_reg == CYCLE_COPY) begin
+      run_en_reg <= plane_en;
+      run_loop_en_reg <= loop_en;
+      run_held_reg <= plane_held | plane_raising;
+      run_valid_reg <= valid;
+      run_stale_reg <= stale;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_cycle_reg == CYCLE_COPY) begin
+      run_sample_reg <= sample;
+      run_shift_reg <= cfg_shift;
+      run_sustained_reg <= cfg_sustained;
+      run_kp_reg <= cfg_kp;
+      run_ki_reg <= cfg_ki;
+      run_floor_reg <= point0_ratio;
+      run_ceiling_reg <= point15_ratio;
+    end
+  end
+
+  // A plane's average moves when it is enabled with a fresh sample, and its
+  // loop runs when the loop is enabled as well. A disabled loop is reset to
+  // R15 by the run.
+  wire [NUM_PLANES-1:0] run_average;
+  wire [NUM_PLANES-1:0] run_loop;
+  wire [NUM_PLANES-1:0] run_disabled;
+
+  assign run_average = run_en_reg & run_valid_reg & ~run_stale_reg;
+  assign run_loop = run_average & {NUM_PLANES{run_loop_en_reg}};
+  assign run_disabled = ~(run_en_reg &{NUM_PLANES{run_loop_en_reg}});
+
+  // PLANE STATE BUSES
+  wire [NUM_PLANES*ICC_AVERAGE_W-1:0] average_bus;
+  wire [NUM_PLANES*INTEG_W-1:0] integ_bus;
+  wire [NUM_PLANES*GAIN_W-1:0] held_gain_bus;
+  wire [NUM_PLANES*ICC_ERROR_W-1:0] held_error_bus;
+
+  // STAGE A: SAMPLE LESS AVERAGE
+  wire issue_valid;
+  wire [PLANE_INDEX_W-1:0] issue_plane;
+  wire [ICC_AVERAGE_W-1:0] issue_average;
+  wire [IMON_W-1:0] issue_sample;
+
+  assign issue_valid = !run_cycle_reg[0] && (run_cycle_reg >= CYCLE_FIRST) &&
+      (run_cycle_reg <= CYCLE_LAST_ISSUE);
+  assign issue_plane = run_cycle_reg[PLANE_INDEX_W:1] - 1'b1;
+  assign issue_average = average_bus[issue_plane*ICC_AVERAGE_W+:ICC_AVERAGE_W];
+  assign issue_sample = run_sample_reg[issue_plane*IMON_W+:IMON_W];
+
+  reg step_valid_reg;
+  reg [PLANE_INDEX_W-1:0] step_plane_reg;
+  reg [ICC_AVERAGE_W-1:0] step_average_reg;
+  reg signed [DIFF_W-1:0] step_diff_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid_reg <= 1'b0;
+      step_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      step_valid_reg <= issue_valid;
+      step_plane_reg <= issue_plane;
+    end
+  end
+
+  always @(posedge clk) begin
+    step_average_reg <= issue_average;
+    step_diff_reg <= {1'b0, issue_sample, {FRAC_W{1'b0}}} - {1'b0, issue_average};
+  end
+
+  // STAGE B: AVERAGE STEP
+  // The step moves the average towards the sample, so the sum always fits
+  // the average's own width and the sign bit of the step is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] step_shifted = step_diff_reg >>> run_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire step_update = step_valid_reg && run_average[step_plane_reg];
+  wire [ICC_AVERAGE_W-1:0] step_next = step_update ? step_average_reg + step_shifted[ICC_AVERAGE_W-1:0] :
+      step_average_reg;
+
+  reg error_valid_reg;
+  reg [PLANE_INDEX_W-1:0] error_plane_reg;
+  reg [IMON_W-1:0] error_average_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_valid_reg <= 1'b0;
+      error_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      error_valid_reg <= step_valid_reg;
+      error_plane_reg <= step_plane_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    error_average_reg <= step_next[FRAC_W+:IMON_W];
+  end
+
+  // STAGE C: ERROR AND KI OPERANDS
+  // An upward error of a held plane issues no KI term, and its KP operands
+  // are those of the plane's last run that was not held.
+  wire signed [ICC_ERROR_W-1:0] error = {1'b0, run_sustained_reg} - {1'b0, error_average_reg};
+  wire error_up = !error[ICC_ERROR_W-1] && (error != {ICC_ERROR_W{1'b0}});
+  wire error_held = run_held_reg[error_plane_reg] && error_up;
+
+  reg signed [ICC_ERROR_W-1:0] kp_error_reg;
+  reg kp_held_reg;
+
+  always @(posedge clk) begin
+    kp_error_reg <= error;
+    kp_held_reg  <= error_held;
+  end
+
+  // MULTIPLIER OPERANDS
+  // The KI slot of a plane is loaded in stage C and its KP slot in the next
+  // cycle. Planes come every second cycle, so the two never meet.
+  reg mult_valid_reg;
+  reg mult_kp_reg;  // slot holds the KP product
+  reg [PLANE_INDEX_W-1:0] mult_plane_reg;
+  reg [GAIN_W-1:0] mult_gain_reg;
+  reg signed [ICC_ERROR_W-1:0] mult_error_reg;
+  wire kp_issue = mult_valid_reg && !mult_kp_reg;
+  wire [GAIN_W-1:0] held_gain = held_gain_bus[mult_plane_reg*GAIN_W+:GAIN_W];
+  wire [ICC_ERROR_W-1:0] held_error = held_error_bus[mult_plane_reg*ICC_ERROR_W+:ICC_ERROR_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mult_valid_reg <= 1'b0;
+      mult_kp_reg <= 1'b0;
+      mult_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      mult_valid_reg <= error_valid_reg || kp_issue;
+      mult_kp_reg <= kp_issue;
+      if (error_valid_reg) begin
+        mult_plane_reg <= error_plane_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (error_valid_reg) begin
+      mult_gain_reg  <= error_held ? {GAIN_W{1'b0}} : run_ki_reg;
+      mult_error_reg <= error;
+    end else if (kp_issue) begin
+      mult_gain_reg  <= kp_held_reg ? held_gain : run_kp_reg;
+      mult_error_reg <= kp_held_reg ? held_error : kp_error_reg;
+    end
+  end
+
+  // MULTIPLIER: PARTIAL PRODUCTS
+  wire signed [HALF_W:0] gain_low = {1'b0, mult_gain_reg[0+:HALF_W]};
+  wire signed [HALF_W:0] gain_high = {1'b0, mult_gain_reg[HALF_W+:HALF_W]};
+
+  reg sum_valid_reg;
+  reg sum_kp_reg;
+  reg [PLANE_INDEX_W-1:0] sum_plane_reg;
+  reg signed [PART_W-1:0] part_low_reg;
+  reg signed [PART_W-1:0] part_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid_reg <= 1'b0;
+      sum_kp_reg <= 1'b0;
+      sum_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      sum_valid_reg <= mult_valid_reg;
+      sum_kp_reg <= mult_kp_reg;
+      sum_plane_reg <= mult_plane_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    part_low_reg  <= mult_error_reg * gain_low;
+    part_high_reg <= mult_error_reg * gain_high;
+  end
+
+  // INTEGRATOR PLUS PRODUCT
+  // The integrator and both partial products are added in carry-save form,
+  // so the stage holds a single carry chain.
+  wire [INTEG_W-1:0] sum_integ = integ_bus[sum_plane_reg*INTEG_W+:INTEG_W];
+  wire [SUM_W-1:0] addend_integ = {{(SUM_W - INTEG_W) {1'b0}}, sum_integ};
+  wire [SUM_W-1:0] addend_low = {{(SUM_W - PART_W) {part_low_reg[PART_W-1]}}, part_low_reg};
+  wire [SUM_W-1:0] addend_high = {part_high_reg, {HALF_W{1'b0}}};
+  wire [SUM_W-1:0] save_sum = addend_integ ^ addend_low ^ addend_high;
+  wire [SUM_W-2:0] save_carry = (addend_integ[SUM_W-2:0] & addend_low[SUM_W-2:0]) |
+      (addend_integ[SUM_W-2:0] & addend_high[SUM_W-2:0]) |
+      (addend_low[SUM_W-2:0] & addend_high[SUM_W-2:0]);
+
+  reg clamp_valid_reg;
+  reg clamp_kp_reg;
+  reg [PLANE_INDEX_W-1:0] clamp_plane_reg;
+  reg signed [SUM_W-1:0] clamp_sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clamp_valid_reg <= 1'b0;
+      clamp_kp_reg <= 1'b0;
+      clamp_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      clamp_valid_reg <= sum_valid_reg;
+      clamp_kp_reg <= sum_kp_reg;
+      clamp_plane_reg <= sum_plane_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    clamp_sum_reg <= save_sum + {save_carry, 1'b0};
+  end
+
+  // CLAMP
+  // The KI slot gives the integrator, clamped to R0 << 8 and R15 << 8, and
+  // the KP slot the output (I + p) >>> 8, clamped to R0 and R15.
+  wire signed [SUM_W-1:0] floor_fixed = {{(SUM_W - INTEG_W) {1'b0}}, run_floor_reg, {FRAC_W{1'b0}}};
+  wire signed [SUM_W-1:0] ceiling_fixed = {
+    {(SUM_W - INTEG_W) {1'b0}}, run_ceiling_reg, {FRAC_W{1'b0}}
+  };
+  wire signed [WHOLE_W-1:0] ceiling_whole = {{(WHOLE_W - RATIO_W) {1'b0}}, run_ceiling_reg};
+  wire signed [WHOLE_W-1:0] clamp_whole = clamp_sum_reg[SUM_W-1:FRAC_W];
+  wire clamp_below = clamp_sum_reg < floor_fixed;
+  wire integ_above = clamp_sum_reg > ceiling_fixed;
+  wire output_above = clamp_whole > ceiling_whole;
+  wire [INTEG_W-1:0] integ_clamped = clamp_below ? floor_fixed[INTEG_W-1:0] :
+      integ_above ? ceiling_fixed[INTEG_W-1:0] : clamp_sum_reg[INTEG_W-1:0];
+  wire [RATIO_W-1:0] output_clamped = clamp_below ? run_floor_reg :
+      output_above ? run_ceiling_reg : clamp_sum_reg[FRAC_W+:RATIO_W];
+
+  // The output is below R15 when it lies under the ceiling, and the floor is
+  // compared with R15 beside the clamp, so the flag needs no compare after
+  // the select.
+  wire floor_under_ceiling = run_floor_reg < run_ceiling_reg;
+  wire output_under = clamp_below ? floor_under_ceiling : (clamp_whole < ceiling_whole);
+
+  wire output_valid = clamp_valid_reg && clamp_kp_reg;
+  wire output_floor = output_valid && run_loop[clamp_plane_reg] && clamp_below;
+
+  reg write_valid_reg;
+  reg [PLANE_INDEX_W-1:0] write_plane_reg;
+  reg [INTEG_W-1:0] write_integ_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+      write_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      write_valid_reg <= clamp_valid_reg && !clamp_kp_reg;
+      write_plane_reg <= clamp_plane_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_integ_reg <= run_disabled[clamp_plane_reg] ? ceiling_fixed[INTEG_W-1:0] : integ_clamped;
+  end
+
+  // FLOOR FLAG
+  reg floor_seen_reg;
+  reg floor_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      floor_seen_reg <= 1'b0;
+    end else if (output_floor) begin
+      floor_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floor_set_reg <= 1'b0;
+    end else begin
+      floor_set_reg <= run_last && (floor_seen_reg || output_floor);
+    end
+  end
+
+  // PLANE STATE
+  generate
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
+      reg [ICC_AVERAGE_W-1:0] average_reg;
+      reg [INTEG_W-1:0] integ_reg;
+      reg backed_off_reg;  // back-off written since the run read the integrator
+      reg [GAIN_W-1:0] held_gain_reg;
+      reg [ICC_ERROR_W-1:0] held_error_reg;
+      reg [RATIO_W-1:0] pending_reg;
+      reg [RATIO_W-1:0] cap_reg;
+      reg cap_active_reg;
+
+      wire live_loop = plane_en[plane] && loop_en;
+      wire step_write = step_update && (step_plane_reg == plane);
+      wire kp_write = kp_issue && (mult_plane_reg == plane);
+      wire integ_read = sum_valid_reg && !sum_kp_reg && (sum_plane_reg == plane);
+      wire integ_write = write_valid_reg && (write_plane_reg == plane) &&
+          (run_loop[plane] || run_disabled[plane]);
+      wire output_write = output_valid && (clamp_plane_reg == plane) &&
+          (run_loop[plane] || run_disabled[plane]);
+
+      // Average
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          average_reg <= {ICC_AVERAGE_W{1'b0}};
+        end else if (step_write) begin
+          average_reg <= step_next;
+        end
+      end
+
+      // Back-off target
+      // max(R0 << 8, min(I, ceiling << 8)), with the ceiling from the cycle
+      // in which the peak state rose.
+      wire [RATIO_W-1:0] ceiling = backoff_ceiling[plane*RATIO_W+:RATIO_W];
+      wire [INTEG_W-1:0] ceiling_fixed_plane = {ceiling, {FRAC_W{1'b0}}};
+      wire [INTEG_W-1:0] floor_fixed_plane = {point0_ratio, {FRAC_W{1'b0}}};
+      wire ceiling_low = ceiling < point0_ratio;
+      wire integ_over = integ_reg[FRAC_W+:RATIO_W] >= ceiling;
+      wire integ_low = integ_reg[FRAC_W+:RATIO_W] < point0_ratio;
+      wire [INTEG_W-1:0] backoff_integ = ceiling_low ? floor_fixed_plane :
+          integ_over ? ceiling_fixed_plane : integ_low ? floor_fixed_plane : integ_reg;
+
+      // Integrator
+      // A back-off that meets the run's write, or comes between the run's
+      // read and write, keeps the lower of the two results.
+      wire [INTEG_W-1:0] bound = backoff[plane] ? backoff_integ : integ_reg;
+      wire bounded = backoff[plane] || backed_off_reg;
+      wire [INTEG_W-1:0] run_integ = (bounded && (bound < write_integ_reg)) ? bound :
+          write_integ_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          integ_reg <= {RATIO_MAX, {FRAC_W{1'b0}}};
+        end else if (!live_loop) begin
+          integ_reg <= {point15_ratio, {FRAC_W{1'b0}}};
+        end else if (integ_write) begin
+          integ_reg <= run_integ;
+        end else if (backoff[plane]) begin
+          integ_reg <= backoff_integ;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || !live_loop) begin
+          backed_off_reg <= 1'b0;
+        end else if (backoff[plane]) begin
+          backed_off_reg <= 1'b1;
+        end else if (integ_read || integ_write) begin
+          backed_off_reg <= 1'b0;
+        end
+      end
+
+      // Last proportional operands of a run that was not held
+      always @(posedge clk) begin
+        if (!rst_n || !live_loop) begin
+          held_gain_reg  <= {GAIN_W{1'b0}};
+          held_error_reg <= {ICC_ERROR_W{1'b0}};
+        end else if (kp_write && run_disabled[plane]) begin
+          held_gain_reg  <= {GAIN_W{1'b0}};
+          held_error_reg <= {ICC_ERROR_W{1'b0}};
+        end else if (kp_write && run_loop[plane] && !run_held_reg[plane]) begin
+          held_gain_reg  <= run_kp_reg;
+          held_error_reg <= kp_error_reg;
+        end
+      end
+
+      // Output and cap
+      // Outputs wait in the pending register until the last plane's is
+      // ready, so that every cap changes in the run's last cycle.
+      wire [RATIO_W-1:0] output_next = run_disabled[plane] ? run_ceiling_reg : output_clamped;
+      wire [RATIO_W-1:0] cap_next = output_write ? output_next : pending_reg;
+      wire active_next = output_write ? (!run_disabled[plane] && output_under) :
+          (pending_reg < run_ceiling_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pending_reg <= RATIO_MAX;
+        end else if (output_write) begin
+          pending_reg <= output_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cap_reg <= RATIO_MAX;
+          cap_active_reg <= 1'b0;
+        end else if (run_last) begin
+          cap_reg <= cap_next;
+          cap_active_reg <= active_next;
+        end
+      end
+
+      assign average_bus[plane*ICC_AVERAGE_W+:ICC_AVERAGE_W] = average_reg;
+      assign integ_bus[plane*INTEG_W+:INTEG_W] = integ_reg;
+      assign held_gain_bus[plane*GAIN_W+:GAIN_W] = held_gain_reg;
+      assign held_error_bus[plane*ICC_ERROR_W+:ICC_ERROR_W] = held_error_reg;
+      assign average[plane*IMON_W+:IMON_W] = average_reg[FRAC_W+:IMON_W];
+      assign cap[plane*RATIO_W+:RATIO_W] = cap_reg;
+      assign cap_active[plane] = cap_active_reg;
+    end
+  endgenerate
+
+  assign floor_set = floor_set_reg;
+  assign run_busy  = (run_cycle_reg != {CYCLE_W{1'b0}});
+
+endmodule
