@@ -1,0 +1,206 @@
+// Assertions of the current limiter unit, bound into kpu_icc.
+module kpu_icc_checker #(
+    parameter int NUM_PLANES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tick,
+
+    input logic [NUM_PLANES-1:0] icc_en,
+    input logic                  icc_loop_en,
+    input logic [           7:0] point0_ratio,
+    input logic [           7:0] point15_ratio,
+
+    input logic [  NUM_PLANES-1:0] peak_cap_active,
+    input logic [NUM_PLANES*8-1:0] current_cap,
+    input logic [  NUM_PLANES-1:0] current_cap_active,
+    input logic [  NUM_PLANES-1:0] peak_state,
+    input logic [  NUM_PLANES-1:0] imon_valid,
+    input logic [  NUM_PLANES-1:0] imon_stale,
+    input logic                    status_peak_set,
+    input logic                    status_stale_set,
+    input logic                    status_floor_set,
+    input logic [  NUM_PLANES-1:0] event_peak_assert,
+    input logic [  NUM_PLANES-1:0] event_peak_release,
+    input logic [  NUM_PLANES-1:0] event_stale,
+    input logic                    run_busy,
+
+    // sequencer
+    input logic run_start
+);
+
+  localparam int RunLength = 2 * NUM_PLANES + 6;
+  localparam int Idle = RunLength + 1;  // a tick this far after the last taken one is taken
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // CYCLES SINCE RESET
+  logic [1:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled <= '0;
+    else if (settled != '1) settled <= settled + 1'b1;
+  end
+
+  // TICKS TAKEN
+  // Cycles since the last taken tick, from the ports alone.
+  int since_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_taken <= Idle;
+    else if (tick && since_taken >= Idle) since_taken <= 1;
+    else if (since_taken < Idle) since_taken <= since_taken + 1;
+  end
+
+  a_busy_window :
+  assert property (run_busy == (since_taken < Idle))
+  else $error("run_busy %b, %0d cycles after the last taken tick", run_busy, since_taken);
+
+  a_start_idle :
+  assert property (run_start |-> !run_busy)
+  else $error("a run started while one was in progress");
+
+  a_start_taken :
+  assert property (run_start == (tick && since_taken >= Idle))
+  else $error("run start %b at a tick %0d cycles after the last taken one", run_start, since_taken);
+
+  a_busy_length :
+  assert property (run_start |=> run_busy [* RunLength] ##1 !run_busy)
+  else $error("run_busy not high for exactly %0d cycles after a start", RunLength);
+
+  a_busy_has_start :
+  assert property (settled == '1 && $rose(run_busy) |-> $past(run_start))
+  else $error("run_busy rose without a taken tick");
+
+  // SETTINGS OF THE RUN
+  // The run copies its settings in the cycle after its tick. A loop that is
+  // enabled with a fresh sample runs, a disabled one goes to R15, and the
+  // output of a stale or invalid plane is frozen.
+  logic [NUM_PLANES-1:0] loop_on;
+  logic [NUM_PLANES-1:0] run_loop;
+  logic [NUM_PLANES-1:0] run_disabled;
+  logic [7:0] run_floor;
+  logic [7:0] run_ceiling;
+  logic run_seen;
+
+  assign loop_on = icc_en & {NUM_PLANES{icc_loop_en}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_seen <= 1'b0;
+    end else if (since_taken == 1) begin
+      run_seen     <= 1'b1;
+      run_loop     <= loop_on & imon_valid & ~imon_stale;
+      run_disabled <= ~loop_on;
+      run_floor    <= point0_ratio;
+      run_ceiling  <= point15_ratio;
+    end
+  end
+
+  // CAPS
+  // Every cap is written in the last cycle of the run and shows in the next.
+  logic commit;
+  logic [NUM_PLANES*8-1:0] cap_prev;
+  logic [NUM_PLANES-1:0] active_prev;
+  logic [NUM_PLANES-1:0] en_prev;
+  logic caps_changed;
+
+  always_ff @(posedge clk) begin
+    commit      <= rst_n && run_seen && since_taken == RunLength;
+    cap_prev    <= current_cap;
+    active_prev <= current_cap_active;
+    en_prev     <= icc_en;
+  end
+
+  assign caps_changed = (current_cap != cap_prev) || (current_cap_active != active_prev);
+
+  a_caps_common_cycle :
+  assert property (settled == '1 && caps_changed |-> commit)
+  else $error("a current cap changed outside the last cycle of a run");
+
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
+    wire [7:0] cap = current_cap[8*plane+:8];
+    wire [7:0] cap_before = cap_prev[8*plane+:8];
+
+    a_cap_range :
+    assert property (commit && run_loop[plane] && run_floor <= run_ceiling
+                     |-> cap >= run_floor && cap <= run_ceiling)
+    else $error("plane %0d cap %0d outside the run's R0 and R15", plane, cap);
+
+    a_cap_disabled :
+    assert property (commit && run_disabled[plane] |-> cap == run_ceiling)
+    else $error("plane %0d loop disabled, cap %0d is not R15", plane, cap);
+
+    a_cap_frozen :
+    assert property (commit && !run_loop[plane] && !run_disabled[plane] |-> cap == cap_before)
+    else $error("plane %0d cap moved with stale or invalid telemetry", plane);
+
+    a_cap_active :
+    assert property (commit |-> current_cap_active[plane] == (cap < run_ceiling))
+    else $error("plane %0d cap %0d active flag against R15 wrong", plane, cap);
+  end
+
+  a_floor_at_commit :
+  assert property (status_floor_set |-> commit)
+  else $error("status_floor_set outside the last cycle of a run");
+
+  // PEAK SOURCE
+  a_peak_source :
+  assert property (settled == '1 |-> peak_cap_active == (en_prev & (peak_state | imon_stale)))
+  else $error("peak_cap_active %b with peak %b, stale %b", peak_cap_active, peak_state, imon_stale);
+
+  a_peak_valid :
+  assert property ((peak_state & ~imon_valid) == '0)
+  else $error("peak state set on a plane with no sample since reset");
+
+  // EVENTS AND STATUS
+  a_peak_assert :
+  assert property (settled == '1 |-> event_peak_assert == (peak_state & ~$past(peak_state)))
+  else $error("peak assert events %b do not follow the peak state", event_peak_assert);
+
+  a_peak_release :
+  assert property (settled == '1 |-> event_peak_release == (~peak_state & $past(peak_state)))
+  else $error("peak release events %b do not follow the peak state", event_peak_release);
+
+  a_stale_event :
+  assert property (settled == '1 |-> event_stale == (imon_stale & ~$past(imon_stale)))
+  else $error("stale events %b do not follow the stale flags", event_stale);
+
+  a_status_peak :
+  assert property (status_peak_set == (|event_peak_assert))
+  else $error("status_peak_set %b with peak assert events %b", status_peak_set, event_peak_assert);
+
+  a_status_stale :
+  assert property (status_stale_set == (|event_stale))
+  else $error("status_stale_set %b with stale events %b", status_stale_set, event_stale);
+
+endmodule
+
+bind kpu_icc kpu_icc_checker #(
+    .NUM_PLANES(NUM_PLANES)
+) u_icc_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tick              (tick),
+    .icc_en            (icc_en),
+    .icc_loop_en       (icc_loop_en),
+    .point0_ratio      (point0_ratio),
+    .point15_ratio     (point15_ratio),
+    .peak_cap_active   (peak_cap_active),
+    .current_cap       (current_cap),
+    .current_cap_active(current_cap_active),
+    .peak_state        (peak_state),
+    .imon_valid        (imon_valid),
+    .imon_stale        (imon_stale),
+    .status_peak_set   (status_peak_set),
+    .status_stale_set  (status_stale_set),
+    .status_floor_set  (status_floor_set),
+    .event_peak_assert (event_peak_assert),
+    .event_peak_release(event_peak_release),
+    .event_stale       (event_stale),
+    .run_busy          (run_busy),
+    .run_start         (u_loop.run_start)
+);
