@@ -76,9 +76,10 @@ module kpu_icc_checker #(
   else $error("run_busy rose without a taken tick");
 
   // SETTINGS OF THE RUN
-  // The run copies its settings in the cycle after its tick. A loop that is
-  // enabled with a fresh sample runs, a disabled one goes to R15, and the
-  // output of a stale or invalid plane is frozen.
+  // The run copies its settings in the cycle after its tick, and R0 and R15
+  // one cycle later, as the accepted table lags the active registers. A
+  // loop that is enabled with a fresh sample runs, a disabled one goes to
+  // R15, and the output of a stale or invalid plane is frozen.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
   logic [NUM_PLANES-1:0] run_disabled;
@@ -95,8 +96,10 @@ module kpu_icc_checker #(
       run_seen     <= 1'b1;
       run_loop     <= loop_on & imon_valid & ~imon_stale;
       run_disabled <= ~loop_on;
-      run_floor    <= point0_ratio;
-      run_ceiling  <= point15_ratio;
+    end
+    if (since_taken == 2) begin
+      run_floor   <= point0_ratio;
+      run_ceiling <= point15_ratio;
     end
   end
 

@@ -39,14 +39,16 @@ module kpu_icc_loop #(
   localparam integer PLANE_INDEX_W = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
 
   // RUN SCHEDULE
-  // Settings are copied in cycle 1. Plane z enters the datapath in cycle
-  // 2 + 2z, and its KI and KP products follow each other through the
-  // multiplier. The last plane's integrator and every cap are written in
-  // the final cycle.
+  // Settings are copied in cycle 1, and R0 and R15 in cycle 2, because the
+  // accepted table takes a commit one cycle after the active registers.
+  // Plane z enters the datapath in cycle 2 + 2z, and its KI and KP products
+  // follow each other through the multiplier. The last plane's integrator
+  // and every cap are written in the final cycle.
   localparam integer LAST_ISSUE = 2 * NUM_PLANES;
   localparam integer RUN_LENGTH = LAST_ISSUE + 6;
   localparam integer CYCLE_W = $clog2(RUN_LENGTH + 1);
   localparam [CYCLE_W-1:0] CYCLE_COPY = 1;
+  localparam [CYCLE_W-1:0] CYCLE_TABLE = 2;
   localparam [CYCLE_W-1:0] CYCLE_FIRST = 2;
   localparam [CYCLE_W-1:0] CYCLE_LAST_ISSUE = LAST_ISSUE[CYCLE_W-1:0];
   localparam [CYCLE_W-1:0] CYCLE_LAST = RUN_LENGTH[CYCLE_W-1:0];
@@ -141,7 +143,12 @@ module kpu_icc_loop #(
       run_sustained_reg <= cfg_sustained;
       run_kp_reg <= cfg_kp;
       run_ki_reg <= cfg_ki;
-      run_floor_reg <= point0_ratio;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_cycle_reg == CYCLE_TABLE) begin
+      run_floor_reg   <= point0_ratio;
       run_ceiling_reg <= point15_ratio;
     end
   end
