@@ -91,6 +91,7 @@ module kpu_icc #(
   genvar plane;
 
   // PLANES
+  wire [NUM_PLANES-1:0] plane_eligible;
   wire [NUM_PLANES-1:0] peak_rise;
   wire [NUM_PLANES-1:0] stale_rise;
   wire [NUM_PLANES-1:0] backoff;
@@ -106,6 +107,7 @@ module kpu_icc #(
           .imon_toggle     (vr_imon_toggle[plane]),
           .plane_en        (icc_en[plane]),
           .loop_en         (icc_loop_en),
+          .held            (plane_held[plane] || plane_raising[plane]),
           .cfg_limit       (icc_limit),
           .cfg_hyst        (icc_hyst),
           .cfg_stale_ticks (icc_stale_ticks),
@@ -113,6 +115,7 @@ module kpu_icc #(
           .ratio_max       (plane_ratio_max[plane*RATIO_W+:RATIO_W]),
           .sample          (imon_sample[plane*IMON_W+:IMON_W]),
           .valid           (imon_valid[plane]),
+          .eligible        (plane_eligible[plane]),
           .stale           (imon_stale[plane]),
           .peak            (peak_state[plane]),
           .peak_cap_active (peak_cap_active[plane]),
@@ -146,7 +149,7 @@ module kpu_icc #(
       .plane_raising  (plane_raising),
       .sample         (imon_sample),
       .valid          (imon_valid),
-      .stale          (imon_stale),
+      .eligible       (plane_eligible),
       .backoff        (backoff),
       .backoff_ceiling(backoff_ceiling),
       .average        (imon_average),

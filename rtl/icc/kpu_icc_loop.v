@@ -17,7 +17,7 @@ module kpu_icc_loop #(
     plane_raising,
     sample,
     valid,
-    stale,
+    eligible,
     backoff,
     backoff_ceiling,
     average,
@@ -41,15 +41,16 @@ module kpu_icc_loop #(
   // RUN SCHEDULE
   // Settings are copied in cycle 1, and R0 and R15 in cycle 2, because the
   // accepted table takes a commit one cycle after the active registers.
-  // Plane z enters the datapath in cycle 2 + 2z, and its KI and KP products
-  // follow each other through the multiplier. The last plane's integrator
-  // and every cap are written in the final cycle.
-  localparam integer LAST_ISSUE = 2 * NUM_PLANES;
-  localparam integer RUN_LENGTH = LAST_ISSUE + 6;
+  // Plane z enters the datapath in cycle 1 + 2z, plane 0 straight from the
+  // held samples, and its average is written in cycle 2 + 2z. Its KI and
+  // KP products follow each other through the multiplier, the integrator
+  // is read in cycle 6 + 2z and written in cycle 8 + 2z, and every cap is
+  // written in the last plane's cycle 8 + 2z.
+  localparam integer LAST_ISSUE = 2 * NUM_PLANES - 1;
+  localparam integer RUN_LENGTH = LAST_ISSUE + 7;
   localparam integer CYCLE_W = $clog2(RUN_LENGTH + 1);
   localparam [CYCLE_W-1:0] CYCLE_COPY = 1;
   localparam [CYCLE_W-1:0] CYCLE_TABLE = 2;
-  localparam [CYCLE_W-1:0] CYCLE_FIRST = 2;
   localparam [CYCLE_W-1:0] CYCLE_LAST_ISSUE = LAST_ISSUE[CYCLE_W-1:0];
   localparam [CYCLE_W-1:0] CYCLE_LAST = RUN_LENGTH[CYCLE_W-1:0];
 
@@ -72,7 +73,7 @@ module kpu_icc_loop #(
   input wire [NUM_PLANES-1:0] plane_raising;
   input wire [NUM_PLANES*IMON_W-1:0] sample;
   input wire [NUM_PLANES-1:0] valid;
-  input wire [NUM_PLANES-1:0] stale;
+  input wire [NUM_PLANES-1:0] eligible;
   input wire [NUM_PLANES-1:0] backoff;
   input wire [NUM_PLANES*RATIO_W-1:0] backoff_ceiling;
 
@@ -111,7 +112,7 @@ module kpu_icc_loop #(
   reg run_loop_en_reg;
   reg [NUM_PLANES-1:0] run_held_reg;
   reg [NUM_PLANES-1:0] run_valid_reg;
-  reg [NUM_PLANES-1:0] run_stale_reg;
+  reg [NUM_PLANES-1:0] run_eligible_reg;
   reg [NUM_PLANES*IMON_W-1:0] run_sample_reg;
   reg [ICC_SHIFT_W-1:0] run_shift_reg;
   reg [IMON_W-1:0] run_sustained_reg;
@@ -126,13 +127,13 @@ module kpu_icc_loop #(
       run_loop_en_reg <= 1'b0;
       run_held_reg <= {NUM_PLANES{1'b0}};
       run_valid_reg <= {NUM_PLANES{1'b0}};
-      run_stale_reg <= {NUM_PLANES{1'b0}};
+      run_eligible_reg <= {NUM_PLANES{1'b0}};
     end else if (run_cycle_reg == CYCLE_COPY) begin
       run_en_reg <= plane_en;
       run_loop_en_reg <= loop_en;
       run_held_reg <= plane_held | plane_raising;
       run_valid_reg <= valid;
-      run_stale_reg <= stale;
+      run_eligible_reg <= eligible;
     end
   end
 
@@ -146,41 +147,46 @@ module kpu_icc_loop #(
     end
   end
 
+  // The back-off takes R0 of the latest run, and the reset table's R0 and
+  // R15 stand until the first run.
   always @(posedge clk) begin
-    if (run_cycle_reg == CYCLE_TABLE) begin
+    if (!rst_n) begin
+      run_floor_reg   <= BOOT_RATIO;
+      run_ceiling_reg <= BOOT_RATIO;
+    end else if (run_cycle_reg == CYCLE_TABLE) begin
       run_floor_reg   <= point0_ratio;
       run_ceiling_reg <= point15_ratio;
     end
   end
 
-  // A plane's average moves when it is enabled with a fresh sample, and its
-  // loop runs when the loop is enabled as well. A disabled loop is reset to
-  // R15 by the run.
+  // A plane's average takes an eligible sample when the plane is enabled
+  // and valid. Its loop runs when the loop is enabled as well and the plane
+  // is not held, and a disabled loop is returned to R15. Any other plane
+  // keeps its integrator and output.
   wire [NUM_PLANES-1:0] run_average;
   wire [NUM_PLANES-1:0] run_loop;
   wire [NUM_PLANES-1:0] run_disabled;
 
-  assign run_average = run_en_reg & run_valid_reg & ~run_stale_reg;
-  assign run_loop = run_average & {NUM_PLANES{run_loop_en_reg}};
+  assign run_average = run_en_reg & run_valid_reg & run_eligible_reg;
+  assign run_loop = run_en_reg & {NUM_PLANES{run_loop_en_reg}} & run_valid_reg & ~run_held_reg;
   assign run_disabled = ~(run_en_reg &{NUM_PLANES{run_loop_en_reg}});
 
   // PLANE STATE BUSES
   wire [NUM_PLANES*ICC_AVERAGE_W-1:0] average_bus;
   wire [NUM_PLANES*INTEG_W-1:0] integ_bus;
-  wire [NUM_PLANES*GAIN_W-1:0] held_gain_bus;
-  wire [NUM_PLANES*ICC_ERROR_W-1:0] held_error_bus;
 
   // STAGE A: SAMPLE LESS AVERAGE
   wire issue_valid;
   wire [PLANE_INDEX_W-1:0] issue_plane;
+  wire [NUM_PLANES*IMON_W-1:0] issue_samples;
   wire [ICC_AVERAGE_W-1:0] issue_average;
   wire [IMON_W-1:0] issue_sample;
 
-  assign issue_valid = !run_cycle_reg[0] && (run_cycle_reg >= CYCLE_FIRST) &&
-      (run_cycle_reg <= CYCLE_LAST_ISSUE);
-  assign issue_plane = run_cycle_reg[PLANE_INDEX_W:1] - 1'b1;
+  assign issue_valid   = run_cycle_reg[0] && (run_cycle_reg <= CYCLE_LAST_ISSUE);
+  assign issue_plane   = run_cycle_reg[PLANE_INDEX_W:1];
+  assign issue_samples = (run_cycle_reg == CYCLE_COPY) ? sample : run_sample_reg;
   assign issue_average = average_bus[issue_plane*ICC_AVERAGE_W+:ICC_AVERAGE_W];
-  assign issue_sample = run_sample_reg[issue_plane*IMON_W+:IMON_W];
+  assign issue_sample  = issue_samples[issue_plane*IMON_W+:IMON_W];
 
   reg step_valid_reg;
   reg [PLANE_INDEX_W-1:0] step_plane_reg;
@@ -230,23 +236,29 @@ module kpu_icc_loop #(
     error_average_reg <= step_next[FRAC_W+:IMON_W];
   end
 
-  // STAGE C: ERROR AND KI OPERANDS
-  // An upward error of a held plane issues no KI term, and its KP operands
-  // are those of the plane's last run that was not held.
+  // STAGE C: ERROR
   wire signed [ICC_ERROR_W-1:0] error = {1'b0, run_sustained_reg} - {1'b0, error_average_reg};
-  wire error_up = !error[ICC_ERROR_W-1] && (error != {ICC_ERROR_W{1'b0}});
-  wire error_held = run_held_reg[error_plane_reg] && error_up;
 
-  reg signed [ICC_ERROR_W-1:0] kp_error_reg;
-  reg kp_held_reg;
+  reg operand_valid_reg;
+  reg [PLANE_INDEX_W-1:0] operand_plane_reg;
+  reg signed [ICC_ERROR_W-1:0] operand_error_reg;
 
   always @(posedge clk) begin
-    kp_error_reg <= error;
-    kp_held_reg  <= error_held;
+    if (!rst_n) begin
+      operand_valid_reg <= 1'b0;
+      operand_plane_reg <= {PLANE_INDEX_W{1'b0}};
+    end else begin
+      operand_valid_reg <= error_valid_reg;
+      operand_plane_reg <= error_plane_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    operand_error_reg <= error;
   end
 
   // MULTIPLIER OPERANDS
-  // The KI slot of a plane is loaded in stage C and its KP slot in the next
+  // The KI slot of a plane is loaded in stage D and its KP slot in the next
   // cycle. Planes come every second cycle, so the two never meet.
   reg mult_valid_reg;
   reg mult_kp_reg;  // slot holds the KP product
@@ -254,8 +266,6 @@ module kpu_icc_loop #(
   reg [GAIN_W-1:0] mult_gain_reg;
   reg signed [ICC_ERROR_W-1:0] mult_error_reg;
   wire kp_issue = mult_valid_reg && !mult_kp_reg;
-  wire [GAIN_W-1:0] held_gain = held_gain_bus[mult_plane_reg*GAIN_W+:GAIN_W];
-  wire [ICC_ERROR_W-1:0] held_error = held_error_bus[mult_plane_reg*ICC_ERROR_W+:ICC_ERROR_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -263,21 +273,22 @@ module kpu_icc_loop #(
       mult_kp_reg <= 1'b0;
       mult_plane_reg <= {PLANE_INDEX_W{1'b0}};
     end else begin
-      mult_valid_reg <= error_valid_reg || kp_issue;
+      mult_valid_reg <= operand_valid_reg || kp_issue;
       mult_kp_reg <= kp_issue;
-      if (error_valid_reg) begin
-        mult_plane_reg <= error_plane_reg;
+      if (operand_valid_reg) begin
+        mult_plane_reg <= operand_plane_reg;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (error_valid_reg) begin
-      mult_gain_reg  <= error_held ? {GAIN_W{1'b0}} : run_ki_reg;
-      mult_error_reg <= error;
+    if (operand_valid_reg) begin
+      mult_gain_reg <= run_ki_reg;
     end else if (kp_issue) begin
-      mult_gain_reg  <= kp_held_reg ? held_gain : run_kp_reg;
-      mult_error_reg <= kp_held_reg ? held_error : kp_error_reg;
+      mult_gain_reg <= run_kp_reg;
+    end
+    if (operand_valid_reg) begin
+      mult_error_reg <= operand_error_reg;
     end
   end
 
@@ -311,7 +322,16 @@ module kpu_icc_loop #(
   // INTEGRATOR PLUS PRODUCT
   // The integrator and both partial products are added in carry-save form,
   // so the stage holds a single carry chain.
-  wire [INTEG_W-1:0] sum_integ = integ_bus[sum_plane_reg*INTEG_W+:INTEG_W];
+  // The KP slot adds the integrator that the KI slot read in the cycle
+  // before, so a back-off in between reaches neither result.
+  reg  [INTEG_W-1:0] read_integ_reg;
+  wire [INTEG_W-1:0] plane_integ = integ_bus[sum_plane_reg*INTEG_W+:INTEG_W];
+  wire [INTEG_W-1:0] sum_integ = sum_kp_reg ? read_integ_reg : plane_integ;
+
+  always @(posedge clk) begin
+    read_integ_reg <= plane_integ;
+  end
+
   wire [SUM_W-1:0] addend_integ = {{(SUM_W - INTEG_W) {1'b0}}, sum_integ};
   wire [SUM_W-1:0] addend_low = {{(SUM_W - PART_W) {part_low_reg[PART_W-1]}}, part_low_reg};
   wire [SUM_W-1:0] addend_high = {part_high_reg, {HALF_W{1'b0}}};
@@ -411,15 +431,12 @@ module kpu_icc_loop #(
       reg [ICC_AVERAGE_W-1:0] average_reg;
       reg [INTEG_W-1:0] integ_reg;
       reg backed_off_reg;  // back-off written since the run read the integrator
-      reg [GAIN_W-1:0] held_gain_reg;
-      reg [ICC_ERROR_W-1:0] held_error_reg;
       reg [RATIO_W-1:0] pending_reg;
+      reg pending_active_reg;
       reg [RATIO_W-1:0] cap_reg;
       reg cap_active_reg;
 
-      wire live_loop = plane_en[plane] && loop_en;
       wire step_write = step_update && (step_plane_reg == plane);
-      wire kp_write = kp_issue && (mult_plane_reg == plane);
       wire integ_read = sum_valid_reg && !sum_kp_reg && (sum_plane_reg == plane);
       wire integ_write = write_valid_reg && (write_plane_reg == plane) &&
           (run_loop[plane] || run_disabled[plane]);
@@ -436,30 +453,36 @@ module kpu_icc_loop #(
       end
 
       // Back-off target
-      // max(R0 << 8, min(I, ceiling << 8)), with the ceiling from the cycle
-      // in which the peak state rose.
+      // max(R0 << 8, min(I, ceiling << 8)), with R0 of the latest run
       wire [RATIO_W-1:0] ceiling = backoff_ceiling[plane*RATIO_W+:RATIO_W];
       wire [INTEG_W-1:0] ceiling_fixed_plane = {ceiling, {FRAC_W{1'b0}}};
-      wire [INTEG_W-1:0] floor_fixed_plane = {point0_ratio, {FRAC_W{1'b0}}};
-      wire ceiling_low = ceiling < point0_ratio;
+      wire [INTEG_W-1:0] floor_fixed_plane = {run_floor_reg, {FRAC_W{1'b0}}};
+      wire ceiling_low = ceiling < run_floor_reg;
       wire integ_over = integ_reg[FRAC_W+:RATIO_W] >= ceiling;
-      wire integ_low = integ_reg[FRAC_W+:RATIO_W] < point0_ratio;
+      wire integ_low = integ_reg[FRAC_W+:RATIO_W] < run_floor_reg;
       wire [INTEG_W-1:0] backoff_integ = ceiling_low ? floor_fixed_plane :
           integ_over ? ceiling_fixed_plane : integ_low ? floor_fixed_plane : integ_reg;
 
       // Integrator
       // A back-off that meets the run's write, or comes between the run's
-      // read and write, keeps the lower of the two results.
-      wire [INTEG_W-1:0] bound = backoff[plane] ? backoff_integ : integ_reg;
-      wire bounded = backoff[plane] || backed_off_reg;
-      wire [INTEG_W-1:0] run_integ = (bounded && (bound < write_integ_reg)) ? bound :
-          write_integ_reg;
+      // read and write, keeps the lower of the two results. The run's result
+      // is compared with each candidate of the back-off beside its select,
+      // so no wide compare follows the ceiling's subtract.
+      wire write_below_floor = write_integ_reg[FRAC_W+:RATIO_W] < run_floor_reg;
+      wire write_below_ceiling = write_integ_reg[FRAC_W+:RATIO_W] < ceiling;
+      wire write_below_integ = write_integ_reg < integ_reg;
+      wire [INTEG_W-1:0] lower_floor = write_below_floor ? write_integ_reg : floor_fixed_plane;
+      wire [INTEG_W-1:0] lower_ceiling = write_below_ceiling ? write_integ_reg :
+          ceiling_fixed_plane;
+      wire [INTEG_W-1:0] lower_integ = write_below_integ ? write_integ_reg : integ_reg;
+      wire [INTEG_W-1:0] lower_backoff = ceiling_low ? lower_floor : integ_over ? lower_ceiling :
+          integ_low ? lower_floor : lower_integ;
+      wire [INTEG_W-1:0] run_integ = backoff[plane] ? lower_backoff :
+          backed_off_reg ? lower_integ : write_integ_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          integ_reg <= {RATIO_MAX, {FRAC_W{1'b0}}};
-        end else if (!live_loop) begin
-          integ_reg <= {point15_ratio, {FRAC_W{1'b0}}};
+          integ_reg <= {BOOT_RATIO, {FRAC_W{1'b0}}};
         end else if (integ_write) begin
           integ_reg <= run_integ;
         end else if (backoff[plane]) begin
@@ -468,7 +491,7 @@ module kpu_icc_loop #(
       end
 
       always @(posedge clk) begin
-        if (!rst_n || !live_loop) begin
+        if (!rst_n) begin
           backed_off_reg <= 1'b0;
         end else if (backoff[plane]) begin
           backed_off_reg <= 1'b1;
@@ -477,39 +500,28 @@ module kpu_icc_loop #(
         end
       end
 
-      // Last proportional operands of a run that was not held
-      always @(posedge clk) begin
-        if (!rst_n || !live_loop) begin
-          held_gain_reg  <= {GAIN_W{1'b0}};
-          held_error_reg <= {ICC_ERROR_W{1'b0}};
-        end else if (kp_write && run_disabled[plane]) begin
-          held_gain_reg  <= {GAIN_W{1'b0}};
-          held_error_reg <= {ICC_ERROR_W{1'b0}};
-        end else if (kp_write && run_loop[plane] && !run_held_reg[plane]) begin
-          held_gain_reg  <= run_kp_reg;
-          held_error_reg <= kp_error_reg;
-        end
-      end
-
       // Output and cap
-      // Outputs wait in the pending register until the last plane's is
-      // ready, so that every cap changes in the run's last cycle.
+      // Outputs wait in the pending registers until the last plane's is
+      // ready, so that every cap changes in the run's last cycle. A plane
+      // that the run leaves alone keeps its cap and its flag.
       wire [RATIO_W-1:0] output_next = run_disabled[plane] ? run_ceiling_reg : output_clamped;
+      wire output_active = !run_disabled[plane] && output_under;
       wire [RATIO_W-1:0] cap_next = output_write ? output_next : pending_reg;
-      wire active_next = output_write ? (!run_disabled[plane] && output_under) :
-          (pending_reg < run_ceiling_reg);
+      wire active_next = output_write ? output_active : pending_active_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          pending_reg <= RATIO_MAX;
+          pending_reg <= BOOT_RATIO;
+          pending_active_reg <= 1'b0;
         end else if (output_write) begin
           pending_reg <= output_next;
+          pending_active_reg <= output_active;
         end
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          cap_reg <= RATIO_MAX;
+          cap_reg <= BOOT_RATIO;
           cap_active_reg <= 1'b0;
         end else if (run_last) begin
           cap_reg <= cap_next;
@@ -519,8 +531,6 @@ module kpu_icc_loop #(
 
       assign average_bus[plane*ICC_AVERAGE_W+:ICC_AVERAGE_W] = average_reg;
       assign integ_bus[plane*INTEG_W+:INTEG_W] = integ_reg;
-      assign held_gain_bus[plane*GAIN_W+:GAIN_W] = held_gain_reg;
-      assign held_error_bus[plane*ICC_ERROR_W+:ICC_ERROR_W] = held_error_reg;
       assign average[plane*IMON_W+:IMON_W] = average_reg[FRAC_W+:IMON_W];
       assign cap[plane*RATIO_W+:RATIO_W] = cap_reg;
       assign cap_active[plane] = cap_active_reg;

@@ -7,6 +7,7 @@ module kpu_icc_plane (
     imon_toggle,
     plane_en,
     loop_en,
+    held,
     cfg_limit,
     cfg_hyst,
     cfg_stale_ticks,
@@ -14,6 +15,7 @@ module kpu_icc_plane (
     ratio_max,
     sample,
     valid,
+    eligible,
     stale,
     peak,
     peak_cap_active,
@@ -37,6 +39,7 @@ module kpu_icc_plane (
   input wire imon_toggle;
   input wire plane_en;
   input wire loop_en;
+  input wire held;  // an event hold or a raise in flight
   input wire [IMON_W-1:0] cfg_limit;
   input wire [IMON_W-1:0] cfg_hyst;
   input wire [STALE_W-1:0] cfg_stale_ticks;
@@ -44,6 +47,7 @@ module kpu_icc_plane (
   input wire [RATIO_W-1:0] ratio_max;  // highest ratio of the plane's cores
   output wire [IMON_W-1:0] sample;
   output wire valid;
+  output wire eligible;  // held sample captured while the plane was not held
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
@@ -71,6 +75,17 @@ module kpu_icc_plane (
       .sampled  (sampled),
       .code_held(code)
   );
+
+  // A sample captured while the plane is held does not enter the average.
+  reg eligible_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_reg <= 1'b0;
+    end else if (sample_strobe) begin
+      eligible_reg <= !held;
+    end
+  end
 
   // TICKS SINCE LAST SAMPLE
   reg [STALE_W-1:0] stale_count_reg;
@@ -103,20 +118,12 @@ module kpu_icc_plane (
   assign peak_rise = peak_next && !peak_reg;
   assign stale_rise = stale_next && !stale_reg;
 
-  // BACK-OFF CEILING
-  wire [  RATIO_W:0] ceiling_diff;
-  wire [RATIO_W-1:0] ceiling_next;
-
-  assign ceiling_diff = {1'b0, ratio_max} - {1'b0, cfg_backoff};
-  assign ceiling_next = ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
-
   // STATE REGISTERS
   reg peak_cap_active_reg;
   reg evt_peak_assert_reg;
   reg evt_peak_release_reg;
   reg evt_stale_reg;
-  reg backoff_reg;
-  reg [RATIO_W-1:0] backoff_ceiling_reg;
+  reg valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,8 +133,7 @@ module kpu_icc_plane (
       evt_peak_assert_reg <= 1'b0;
       evt_peak_release_reg <= 1'b0;
       evt_stale_reg <= 1'b0;
-      backoff_reg <= 1'b0;
-      backoff_ceiling_reg <= {RATIO_W{1'b0}};
+      valid_reg <= 1'b0;
     end else begin
       peak_reg <= peak_next;
       stale_reg <= stale_next;
@@ -135,20 +141,27 @@ module kpu_icc_plane (
       evt_peak_assert_reg <= peak_rise;
       evt_peak_release_reg <= !peak_next && peak_reg;
       evt_stale_reg <= stale_rise;
-      backoff_reg <= peak_rise && plane_en && loop_en;
-      backoff_ceiling_reg <= ceiling_next;
+      valid_reg <= sampled && !stale_next;
     end
   end
 
   assign sample = code;
-  assign valid = sampled;
+  assign valid = valid_reg;
+  assign eligible = eligible_reg;
   assign stale = stale_reg;
   assign peak = peak_reg;
   assign peak_cap_active = peak_cap_active_reg;
   assign evt_peak_assert = evt_peak_assert_reg;
   assign evt_peak_release = evt_peak_release_reg;
   assign evt_stale = evt_stale_reg;
-  assign backoff = backoff_reg;
-  assign backoff_ceiling = backoff_ceiling_reg;
+  // BACK-OFF
+  // In the first cycle of a peak state, on a plane whose loop is enabled
+  // and which is not stale, the loop lowers its integrator to the plane's
+  // highest applied ratio less BACKOFF.
+  wire [RATIO_W:0] ceiling_diff;
+
+  assign ceiling_diff = {1'b0, ratio_max} - {1'b0, cfg_backoff};
+  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg;
+  assign backoff_ceiling = ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
 
 endmodule
