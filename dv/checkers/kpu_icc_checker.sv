@@ -10,6 +10,8 @@ module kpu_icc_checker #(
     input logic                  icc_loop_en,
     input logic [           7:0] point0_ratio,
     input logic [           7:0] point15_ratio,
+    input logic [NUM_PLANES-1:0] plane_held,
+    input logic [NUM_PLANES-1:0] plane_raising,
 
     input logic [  NUM_PLANES-1:0] peak_cap_active,
     input logic [NUM_PLANES*8-1:0] current_cap,
@@ -77,9 +79,9 @@ module kpu_icc_checker #(
 
   // SETTINGS OF THE RUN
   // The run copies its settings in the cycle after its tick, and R0 and R15
-  // one cycle later, as the accepted table lags the active registers. A
-  // loop that is enabled with a fresh sample runs, a disabled one goes to
-  // R15, and the output of a stale or invalid plane is frozen.
+  // one cycle later, as the accepted table lags the active registers. An
+  // enabled loop of a valid plane that is not held runs, a disabled one
+  // goes to R15, and every other output is frozen.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
   logic [NUM_PLANES-1:0] run_disabled;
@@ -94,7 +96,7 @@ module kpu_icc_checker #(
       run_seen <= 1'b0;
     end else if (since_taken == 1) begin
       run_seen     <= 1'b1;
-      run_loop     <= loop_on & imon_valid & ~imon_stale;
+      run_loop     <= loop_on & imon_valid & ~(plane_held | plane_raising);
       run_disabled <= ~loop_on;
     end
     if (since_taken == 2) begin
@@ -139,10 +141,16 @@ module kpu_icc_checker #(
 
     a_cap_frozen :
     assert property (commit && !run_loop[plane] && !run_disabled[plane] |-> cap == cap_before)
-    else $error("plane %0d cap moved with stale or invalid telemetry", plane);
+    else $error("plane %0d cap moved on an invalid or held plane", plane);
+
+    a_active_frozen :
+    assert property (commit && !run_loop[plane] && !run_disabled[plane]
+                     |-> current_cap_active[plane] == active_prev[plane])
+    else $error("plane %0d source flag moved on an invalid or held plane", plane);
 
     a_cap_active :
-    assert property (commit |-> current_cap_active[plane] == (cap < run_ceiling))
+    assert property (commit && (run_loop[plane] || run_disabled[plane])
+                     |-> current_cap_active[plane] == (cap < run_ceiling))
     else $error("plane %0d cap %0d active flag against R15 wrong", plane, cap);
   end
 
@@ -155,9 +163,21 @@ module kpu_icc_checker #(
   assert property (settled == '1 |-> peak_cap_active == (en_prev & (peak_state | imon_stale)))
   else $error("peak_cap_active %b with peak %b, stale %b", peak_cap_active, peak_state, imon_stale);
 
-  a_peak_valid :
-  assert property ((peak_state & ~imon_valid) == '0)
+  // A plane has had a sample once it has been valid.
+  logic [NUM_PLANES-1:0] sampled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sampled <= '0;
+    else sampled <= sampled | imon_valid;
+  end
+
+  a_peak_sampled :
+  assert property ((peak_state & ~(sampled | imon_valid)) == '0)
   else $error("peak state set on a plane with no sample since reset");
+
+  a_valid_stale :
+  assert property ((imon_valid & imon_stale) == '0)
+  else $error("plane valid and stale together");
 
   // EVENTS AND STATUS
   a_peak_assert :
@@ -192,6 +212,8 @@ bind kpu_icc kpu_icc_checker #(
     .icc_loop_en       (icc_loop_en),
     .point0_ratio      (point0_ratio),
     .point15_ratio     (point15_ratio),
+    .plane_held        (plane_held),
+    .plane_raising     (plane_raising),
     .peak_cap_active   (peak_cap_active),
     .current_cap       (current_cap),
     .current_cap_active(current_cap_active),
