@@ -257,8 +257,8 @@ module kpu_icc_loop #(
     operand_error_reg <= error;
   end
 
-  // MULTIPLIER OPERANDS
-  // The KI slot of a plane is loaded in stage D and its KP slot in the next
+  // STAGE D: MULTIPLIER OPERANDS
+  // The KI slot of a plane is loaded here and its KP slot in the next
   // cycle. Planes come every second cycle, so the two never meet.
   reg mult_valid_reg;
   reg mult_kp_reg;  // slot holds the KP product
@@ -323,7 +323,7 @@ module kpu_icc_loop #(
   // The integrator and both partial products are added in carry-save form,
   // so the stage holds a single carry chain.
   // The KP slot adds the integrator that the KI slot read in the cycle
-  // before, so a back-off in between reaches neither result.
+  // before, so both formulas start from the same integrator.
   reg  [INTEG_W-1:0] read_integ_reg;
   wire [INTEG_W-1:0] plane_integ = integ_bus[sum_plane_reg*INTEG_W+:INTEG_W];
   wire [INTEG_W-1:0] sum_integ = sum_kp_reg ? read_integ_reg : plane_integ;
