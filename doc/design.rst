@@ -823,35 +823,36 @@ clk, rst_n             in     1                    clock and synchronous reset
 tick                   in     1                    timebase tick
 vr_imon                in     NUM_PLANES*10        regulator current codes, from the pins
 vr_imon_toggle         in     NUM_PLANES           regulator toggles, from the pins
-cfg_icc_en             in     NUM_PLANES           active ``ICC_CTRL.EN``
-cfg_icc_shift          in     4                    active ``ICC_CTRL.SHIFT``, 2 to 4
-cfg_icc_loop_en        in     1                    active ``ICC_CTRL.LOOP_EN``
-cfg_icc_limit          in     10                   active ``ICC_PEAK.LIMIT``
-cfg_icc_hyst           in     10                   active ``ICC_PEAK.HYST``
-cfg_icc_sustained      in     10                   active ``ICC_SUSTAINED``
-cfg_icc_stale          in     16                   active ``ICC_STALE``
-cfg_icc_kp             in     16                   active ``GAIN_CURRENT.KP``
-cfg_icc_ki             in     16                   active ``GAIN_CURRENT.KI``
-cfg_icc_backoff        in     8                    active ``ICC_LOOP.BACKOFF``
-table_ratio_low        in     8                    R0, ratio of accepted point 0
-table_ratio_top        in     8                    R15, ratio of accepted point 15
+icc_en                 in     NUM_PLANES           active ``ICC_CTRL.EN``
+icc_shift              in     4                    active ``ICC_CTRL.SHIFT``, 2 to 4
+icc_loop_en            in     1                    active ``ICC_CTRL.LOOP_EN``
+icc_limit              in     10                   active ``ICC_PEAK.LIMIT``
+icc_hyst               in     10                   active ``ICC_PEAK.HYST``
+icc_sustained          in     10                   active ``ICC_SUSTAINED``
+icc_stale_ticks        in     16                   active ``ICC_STALE``
+icc_kp                 in     16                   active ``GAIN_CURRENT.KP``
+icc_ki                 in     16                   active ``GAIN_CURRENT.KI``
+icc_backoff            in     8                    active ``ICC_LOOP.BACKOFF``
+point0_ratio           in     8                    R0, ratio of accepted point 0
+point15_ratio          in     8                    R15, ratio of accepted point 15
 plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
-plane_applied_max      in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
-peak_active            out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
+peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
-current_active         out    NUM_PLANES           sustained source in force (u below R15)
-plane_peak             out    NUM_PLANES           peak state, whatever ``EN`` holds
-plane_stale            out    NUM_PLANES           stale flag
-plane_valid            out    NUM_PLANES           a sample since reset and not stale
-plane_sample           out    NUM_PLANES*10        held sample
-plane_average          out    NUM_PLANES*10        integer part of the average
-sts_icc_peak           out    1                    some plane's peak state rose
-sts_icc_stale          out    1                    some plane became stale
-sts_icc_floor          out    1                    a run's unclamped output fell below R0
-evt_peak_assert        out    NUM_PLANES           peak state rose
-evt_peak_release       out    NUM_PLANES           peak state fell
-evt_stale              out    NUM_PLANES           stale flag rose
+current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
+peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
+imon_stale             out    NUM_PLANES           stale flag
+imon_valid             out    NUM_PLANES           a sample since reset and not stale
+imon_sample            out    NUM_PLANES*10        held sample
+imon_average           out    NUM_PLANES*10        integer part of the average
+status_peak_set        out    1                    some plane's peak state rose
+status_stale_set       out    1                    some plane became stale
+status_floor_set       out    1                    a run's unclamped output fell below R0
+event_peak_assert      out    NUM_PLANES           peak state rose
+event_peak_release     out    NUM_PLANES           peak state fell
+event_stale            out    NUM_PLANES           stale flag rose
+run_busy               out    1                    a loop run is in progress, cycles 1 to RL
 =====================  =====  ===================  ================================================
 
 Every output is a register. The status and event outputs are one-cycle
