@@ -61,6 +61,16 @@ localparam integer CAUSE_THERMTRIP = 6;
 localparam integer CAUSE_CEILING = 7;
 localparam integer CAUSE_BRAKE = 8;
 
+// RESOLVER SHARED SOURCES
+// Stage 0 merges these chip and plane caps per plane, in index order. A new
+// source takes the next free index and moves the count up.
+localparam integer SHARED_PROCHOT = 0;
+localparam integer SHARED_VRHOT = 1;
+localparam integer SHARED_THERMAL = 2;
+localparam integer SHARED_THERMTRIP = 3;
+localparam integer SHARED_BRAKE = 4;
+localparam integer SHARED_SOURCES = SHARED_BRAKE + 1;
+
 // RESIDENCY SLOTS
 // Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the
 // unthrottled slot.

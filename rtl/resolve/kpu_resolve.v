@@ -70,15 +70,6 @@ module kpu_resolve #(
   localparam integer GROUP_CORES = (CORES_PER_PLANE + NEED_GROUPS - 1) / NEED_GROUPS;
   localparam integer GATE_DEPTH = (NEED_GROUPS == 1) ? 2 : 3;  // AND stages after the core bits
 
-  // SHARED SOURCES
-  // The chip and plane sources are merged per plane in stage 0, in this order.
-  localparam integer SHARED = 5;
-  localparam integer SHARED_PROCHOT = 0;
-  localparam integer SHARED_VRHOT = 1;
-  localparam integer SHARED_THERMAL = 2;
-  localparam integer SHARED_THERMTRIP = 3;
-  localparam integer SHARED_BRAKE = 4;
-
   genvar plane;
   genvar group;
   genvar member;
@@ -174,15 +165,15 @@ module kpu_resolve #(
       // The lowest of the chip and plane caps, and which of them set it, are
       // registered per plane. A slice then compares four ratios in stage 1
       // in place of eight, and each copy drives only the slices of its plane.
-      wire                      thermal_on = zone_warm[plane] || therm_hot;
-      wire [SHARED*RATIO_W-1:0] shared_caps;
-      wire [ SHARED*DUTY_W-1:0] shared_duty_caps;
-      wire [        SHARED-1:0] ratio_low;
-      wire [        SHARED-1:0] duty_low;
-      wire [       RATIO_W-1:0] ratio_min;
-      wire [        DUTY_W-1:0] duty_min;
-      wire [        SHARED-1:0] ratio_capped;
-      wire [        SHARED-1:0] duty_capped;
+      wire                              thermal_on = zone_warm[plane] || therm_hot;
+      wire [SHARED_SOURCES*RATIO_W-1:0] shared_caps;
+      wire [ SHARED_SOURCES*DUTY_W-1:0] shared_duty_caps;
+      wire [        SHARED_SOURCES-1:0] ratio_low;
+      wire [        SHARED_SOURCES-1:0] duty_low;
+      wire [               RATIO_W-1:0] ratio_min;
+      wire [                DUTY_W-1:0] duty_min;
+      wire [        SHARED_SOURCES-1:0] ratio_capped;
+      wire [        SHARED_SOURCES-1:0] duty_capped;
 
       assign shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W] = prochot_cap;
       assign shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W] =
@@ -200,7 +191,7 @@ module kpu_resolve #(
       assign shared_duty_caps[SHARED_BRAKE*DUTY_W+:DUTY_W] = brake_duty_next;
 
       kpu_resolve_lowest #(
-          .INPUTS (SHARED),
+          .INPUTS (SHARED_SOURCES),
           .VALUE_W(RATIO_W)
       ) u_shared_ratio (
           .values (shared_caps),
@@ -209,7 +200,7 @@ module kpu_resolve #(
       );
 
       kpu_resolve_lowest #(
-          .INPUTS (SHARED),
+          .INPUTS (SHARED_SOURCES),
           .VALUE_W(DUTY_W)
       ) u_shared_duty (
           .values (shared_duty_caps),
@@ -217,17 +208,17 @@ module kpu_resolve #(
           .minimum(duty_min)
       );
 
-      for (member = 0; member < SHARED; member = member + 1) begin : g_shared
+      for (member = 0; member < SHARED_SOURCES; member = member + 1) begin : g_shared
         assign ratio_capped[member] = shared_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
         assign duty_capped[member]  = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
       end
 
       reg [RATIO_W-1:0] shared_ratio_reg;
-      reg [ SHARED-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255
-      reg [ DUTY_W-1:0] shared_duty_reg;
-      reg [ SHARED-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
+      reg [SHARED_SOURCES-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255
+      reg [DUTY_W-1:0] shared_duty_reg;
+      reg [SHARED_SOURCES-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
-      reg               ceiling_top_reg;
+      reg ceiling_top_reg;
       reg [RATIO_W-1:0] top_ratio_reg;
       reg [RATIO_W-1:0] droop_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
@@ -267,9 +258,9 @@ module kpu_resolve #(
       always @(posedge clk) begin
         if (!rst_n) begin
           shared_ratio_reg       <= RATIO_MAX;
-          shared_ratio_cause_reg <= {SHARED{1'b0}};
+          shared_ratio_cause_reg <= {SHARED_SOURCES{1'b0}};
           shared_duty_reg        <= DUTY_FULL;
-          shared_duty_cause_reg  <= {SHARED{1'b0}};
+          shared_duty_cause_reg  <= {SHARED_SOURCES{1'b0}};
           ceiling_reg            <= RATIO_MAX;
           ceiling_top_reg        <= 1'b1;
           top_ratio_reg          <= BOOT_RATIO;

@@ -49,13 +49,6 @@ module kpu_resolve_slice (
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;
   localparam integer SOURCES = 7;  // every cause below the ceiling
 
-  // shared source order of the stage 0 flags
-  localparam integer SHARED_PROCHOT = 0;
-  localparam integer SHARED_VRHOT = 1;
-  localparam integer SHARED_THERMAL = 2;
-  localparam integer SHARED_THERMTRIP = 3;
-  localparam integer SHARED_BRAKE = 4;
-
   // stage 1 ratio inputs
   localparam integer RATIO_INPUTS = 4;
   localparam integer INPUT_SHARED = 0;
