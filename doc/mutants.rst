@@ -119,14 +119,14 @@ M027  loop           rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin`` 
 M029  alloc          rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
 M030  telem          rtl/telem/kpu_telem.v:212            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
 M031  telem          rtl/telem/kpu_telem_log.v:75         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
-M032  resolve        rtl/resolve/kpu_resolve.v:345        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
+M032  resolve        rtl/resolve/kpu_resolve.v:321        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop          rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
 M034  loop           rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
 M035  alloc          rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
-M036  brake          rtl/resolve/kpu_resolve_brake.v:70   ``wire ramping = busy_reg && !in_force;``                                                           ``wire ramping = busy_reg || !in_force;``                                                           brake_droop          killed
-M037  brake          rtl/resolve/kpu_resolve_brake.v:72   ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``         ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? cfg_brake_duty : DUTY_FULL;``         brake_droop          killed
-M038  brake          rtl/resolve/kpu_resolve_brake.v:113  ``brake_duty_next  = duty_lower ? duty_capped : duty_reg;``                                         ``brake_duty_next  = duty_lower ? duty_reg : duty_capped;``                                         brake_reset          killed
-M040  brake_resolve  rtl/resolve/kpu_resolve.v:263        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
+M036  brake          rtl/resolve/kpu_resolve_brake.v:55   ``wire ramping = busy_reg && !in_force;``                                                           ``wire ramping = busy_reg || !in_force;``                                                           brake_droop          killed
+M037  brake          rtl/resolve/kpu_resolve_brake.v:57   ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``         ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? cfg_brake_duty : DUTY_FULL;``         brake_droop          killed
+M038  brake          rtl/resolve/kpu_resolve_brake.v:98   ``brake_duty_next  = duty_lower ? duty_capped : duty_reg;``                                         ``brake_duty_next  = duty_lower ? duty_reg : duty_capped;``                                         brake_reset          killed
+M040  brake_resolve  rtl/resolve/kpu_resolve.v:239        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:92         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
@@ -189,7 +189,7 @@ ports, the design must be checked through a register as well, which
      - caps 8 and 16 within W + 8 cycles for W of 1, 1,000 and 65,535
        beside writes, commits, DVFS and the allocator, HW_STATE
      - model, latency bound
-     - ``kpu_resolve.v:193`` brake ratio cap from ``brake_ratio_next`` to
+     - ``kpu_resolve.v:169`` brake ratio cap from ``brake_ratio_next`` to
        ``brake_ratio`` (one cycle late)
      - fails, resolve checker and scoreboard (ratio 241 where 8 is
        expected), cycle 849. The test's own bound did not report it.
@@ -205,7 +205,7 @@ ports, the design must be checked through a register as well, which
      - number, values and tick spacing of the steps for seven field sets,
        ramp end, HW_STATE
      - step formula of Release ramp, model
-     - ``kpu_resolve_brake.v:83`` a ``DUTY_STEP`` of 0 acts as ``6'd2``
+     - ``kpu_resolve_brake.v:68`` a ``DUTY_STEP`` of 0 acts as ``6'd2``
        instead of ``6'd1``
      - fails, brake checker "Q rose from 16 to 18 beyond the step to 17"
        at 7730, scoreboard at 7733
@@ -213,7 +213,7 @@ ports, the design must be checked through a register as well, which
      - reassertion before, at and after a boundary, P never rises under
        an assertion, a raised cap never raises P
      - model
-     - ``kpu_resolve_brake.v:94`` ``ratio_capped`` from
+     - ``kpu_resolve_brake.v:79`` ``ratio_capped`` from
        ``min_ratio(ratio_reg, cfg_brake_ratio)`` to ``cfg_brake_ratio``
      - fails, brake checker "P 200 after a cycle in force" at 18751,
        scoreboard (72 expected, 200 seen) at 18753
@@ -221,7 +221,7 @@ ports, the design must be checked through a register as well, which
      - clearing EN in a brake starts the ramp, the line is ignored with EN
        clear, EN commit to ratio in 4 cycles
      - model, latency bound
-     - ``kpu_resolve_brake.v:69`` ``in_force`` from
+     - ``kpu_resolve_brake.v:54`` ``in_force`` from
        ``brake && cfg_brake_en`` to ``brake``
      - fails, brake checker at 835, test check "EN cleared during a brake:
        HW_STATE.BRAKE 1 BRAKE_RAMP 0, expected 1 1" at 843
@@ -238,7 +238,7 @@ ports, the design must be checked through a register as well, which
      - trip with a Q of 0 and during a ramp, cause vector, trip hold, end
        of the ramp under the trip
      - model
-     - ``kpu_resolve.v:240`` gate compare takes the THERMTRIP cap in place
+     - ``kpu_resolve.v:216`` gate compare takes the THERMTRIP cap in place
        of PROCHOT's
      - survived, because the end of the ramp was checked in the model
        alone and the trip hides the ramp at the ports. With HW_STATE now
@@ -249,7 +249,7 @@ ports, the design must be checked through a register as well, which
      - brake during a raise and a lowering within W + 8 cycles, ramp
        behind the gate, table commits
      - model, latency bound
-     - ``kpu_resolve_slice.v:270`` catch-up term
+     - ``kpu_resolve_slice.v:256`` catch-up term
        ``(!ceiling_below || ceiling_top)`` removed
      - fails, resolve checker at 504, scoreboard at 5373, sequencer check
        at 6792
@@ -264,7 +264,7 @@ ports, the design must be checked through a register as well, which
      - no step while a core counts a dwell, rise bound STEP + H - 1,
        largest rise 96 after a HYST commit
      - model, rise bound
-     - ``kpu_resolve_slice.v:278`` gate bit from
+     - ``kpu_resolve_slice.v:264`` gate bit from
        ``caught_up && !event_below_brake`` to ``!event_below_brake``
      - fails, ramp monitor "core 0 ratio rose from 12 to 241" and
        scoreboard, cycle 10967
@@ -272,7 +272,7 @@ ports, the design must be checked through a register as well, which
      - rises of one core at least PERIOD - 1 ticks apart, steps on ticks,
        gate closed at a tick
      - model, spacing bound
-     - ``kpu_resolve_brake.v:128`` count restart from
+     - ``kpu_resolve_brake.v:113`` count restart from
        ``!gate_open || period_done`` to ``period_done``
      - fails, brake checker at 11066, ramp monitor "rose 143 cycles after
        its previous rise, at least 3825" and scoreboard at 11068
@@ -280,7 +280,7 @@ ports, the design must be checked through a register as well, which
      - one step and then a closed gate while core 5 never acknowledges,
        PLANE_STATE
      - model
-     - ``kpu_resolve_brake.v:159`` gate from ``&plane_caught_up`` to
+     - ``kpu_resolve_brake.v:144`` gate from ``&plane_caught_up`` to
        ``|plane_caught_up``
      - fails, brake checker at 1659, scoreboard at 2085, test check
        "after the first step: plane 0 not at 8" at 5365
@@ -294,7 +294,7 @@ ports, the design must be checked through a register as well, which
      - a faulted plane counts as caught up, the ramp ends, rises at the
        clear
      - model
-     - ``kpu_resolve_slice.v:270`` ``(!ceiling_below || ceiling_top)`` to
+     - ``kpu_resolve_slice.v:256`` ``(!ceiling_below || ceiling_top)`` to
        ``!ceiling_below``
      - fails, resolve checker at 755, scoreboard at 13068, test check
        "ramp still running after 400000 cycles"
@@ -314,7 +314,7 @@ ports, the design must be checked through a register as well, which
      - budget change across the brake within 2% of C, PWR_LONG after the
        ramp, power readbacks
      - power model, bounds of Hold during throttle events
-     - ``kpu_resolve_slice.v:273`` usable ratio from
+     - ``kpu_resolve_slice.v:259`` usable ratio from
        ``hold_next ? own_cap_reg : m_clk_ratio_next`` to
        ``m_clk_ratio_next``
      - both lines fail, resolve checker, then CHIP_BUDGET readback against
@@ -334,7 +334,7 @@ ports, the design must be checked through a register as well, which
      - a saturating step at a PERIOD of 0, EN cleared with a lowered cap,
        EN set with a raised cap in a ramp, a locked write in a ramp
      - model, the test's own writes
-     - ``kpu_resolve_brake.v:86`` saturation of the stepped ratio removed
+     - ``kpu_resolve_brake.v:71`` saturation of the stepped ratio removed
      - fails, brake checker "P fell from 8 to 7 out of force" at 802,
        scoreboard (241 expected, 7 seen) at 804. The test's step count
        is taken from the model, so it did not report the extra steps.

@@ -11,5 +11,6 @@ prep -top kpu_brake_formal
 
 [files]
 ../rtl/include/kpu_defs.vh
+../rtl/resolve/kpu_resolve_min.vh
 ../rtl/resolve/kpu_resolve_brake.v
 kpu_brake_formal.sv

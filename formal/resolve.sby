@@ -11,6 +11,7 @@ prep -top kpu_resolve_formal
 
 [files]
 ../rtl/include/kpu_defs.vh
+../rtl/resolve/kpu_resolve_min.vh
 ../rtl/resolve/kpu_resolve_lowest.v
 ../rtl/resolve/kpu_resolve_max.v
 ../rtl/resolve/kpu_resolve_raise.v

@@ -1,4 +1,5 @@
 +incdir+include
++incdir+resolve
 -F common/common.f
 -F reg/reg.f
 -F pin/pin.f

@@ -64,6 +64,7 @@ module kpu_resolve #(
 );
 
   `include "kpu_defs.vh"
+  `include "kpu_resolve_min.vh"
 
   localparam integer CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
   localparam integer NEED_GROUPS = (CORES_PER_PLANE + 7) / 8;  // first-stage trees per plane
@@ -73,22 +74,6 @@ module kpu_resolve #(
   genvar plane;
   genvar group;
   genvar member;
-
-  function [RATIO_W-1:0] min_ratio;
-    input [RATIO_W-1:0] left;
-    input [RATIO_W-1:0] right;
-    begin
-      min_ratio = (left < right) ? left : right;
-    end
-  endfunction
-
-  function [DUTY_W-1:0] min_duty;
-    input [DUTY_W-1:0] left;
-    input [DUTY_W-1:0] right;
-    begin
-      min_duty = (left < right) ? left : right;
-    end
-  endfunction
 
   function [DUTY_W-1:0] clamp_duty;
     input [DUTY_W-1:0] duty;

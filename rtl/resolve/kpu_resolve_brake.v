@@ -32,28 +32,13 @@ module kpu_resolve_brake #(
 );
 
   `include "kpu_defs.vh"
+  `include "kpu_resolve_min.vh"
 
   localparam integer HOLD_OFF_W = 3;
   // A gate bit is formed from the caps two cycles behind it, and the AND of
   // the planes takes GATE_DEPTH more.
   localparam integer HOLD_OFF_CYCLES = GATE_DEPTH + 2;
   localparam [HOLD_OFF_W-1:0] HOLD_OFF = HOLD_OFF_CYCLES[HOLD_OFF_W-1:0];
-
-  function [RATIO_W-1:0] min_ratio;
-    input [RATIO_W-1:0] left;
-    input [RATIO_W-1:0] right;
-    begin
-      min_ratio = (left < right) ? left : right;
-    end
-  endfunction
-
-  function [DUTY_W-1:0] min_duty;
-    input [DUTY_W-1:0] left;
-    input [DUTY_W-1:0] right;
-    begin
-      min_duty = (left < right) ? left : right;
-    end
-  endfunction
 
   reg [RATIO_W-1:0] ratio_reg;
   reg [DUTY_W-1:0] duty_reg;

@@ -44,6 +44,7 @@ module kpu_resolve_slice (
 );
 
   `include "kpu_defs.vh"
+  `include "kpu_resolve_min.vh"
 
   localparam integer IGNORE_W = 2;
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;
@@ -60,14 +61,6 @@ module kpu_resolve_slice (
   localparam integer DUTY_INPUTS = 2;
   localparam integer DUTY_SHARED = 0;
   localparam integer DUTY_SOFTWARE = 1;
-
-  function [RATIO_W-1:0] min_ratio;
-    input [RATIO_W-1:0] left;
-    input [RATIO_W-1:0] right;
-    begin
-      min_ratio = (left < right) ? left : right;
-    end
-  endfunction
 
   // STAGE 0: CORE SOURCES
   reg               heavy_reg;
