@@ -79,6 +79,9 @@ How points are counted
   of a conditional operator, as Verilator instruments it. Arms of one source
   location are summed over instances and builds, so an arm of a per-core
   module counts once. Case items are line points.
+* Lines are counted in the ``.v`` files only, so the shared header and the
+  resolver's function file (``kpu_resolve_min.vh``) add no line points. The
+  function file's branch arms are counted, under the resolve unit.
 * Runs that fail add nothing, because Verilator writes no data for a run
   that stops on an error.
 * Every run starts from a zero state. Verilator would also randomize the

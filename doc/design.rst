@@ -62,6 +62,20 @@ The C header for software (``sw/kpu_regs.h``) and the testbench's register
 model are written from the interface specification, and a test compares them
 with each other and with the RTL through APB.
 
+The header also gives the resolver's shared sources their indices
+(``SHARED_PROCHOT`` to ``SHARED_BRAKE``), which set the order of the per-plane
+stage 0 merge, and their count ``SHARED_SOURCES``. A new chip or plane source
+takes the next index and raises the count. The slice's shared cause ports are
+sized by number, because a port list cannot see the header, so they must be
+widened with the count. Lint reports a width mismatch at the slice instances.
+
+The resolver's ratio and duty minimum functions (``min_ratio``, ``min_duty``)
+are in ``rtl/resolve/kpu_resolve_min.vh``, which ``kpu_resolve``,
+``kpu_resolve_slice`` and ``kpu_resolve_brake`` include after the header. The
+file list adds ``rtl/resolve`` to the include path for it. The slice uses
+only ``min_ratio``, so slang's unused-function warning is suppressed for this
+file in the lint settings.
+
 Pipelines
 ---------
 

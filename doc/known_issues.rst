@@ -353,10 +353,6 @@ Weaknesses
 * At ``INTERVAL_TICKS`` 1,000, 50 intervals are about 21 million cycles, so
   the hold tests and ``pwr_hold_brake`` check ``PWR_LONG`` within 2% from 64
   to 200 ticks after the release in place of the 50-interval rule.
-* The resolver defines the shared sources' indices (``SHARED_*``) in
-  ``kpu_resolve`` and again in ``kpu_resolve_slice`` rather than in the
-  shared header, and repeats its ratio and duty minimum functions in three
-  files. A mismatch would show in the resolver tests, not at elaboration.
 * ``brake_commit`` and ``brake_duty_high`` caught their fault trials only
   through the register checker (mutation notes, Fault trials of the brake
   tests), and ``pwr_hold_brake`` and ``pwr_brake_load`` do not start the
