@@ -44,17 +44,11 @@ module kpu_resolve_slice (
 );
 
   `include "kpu_defs.vh"
+  `include "kpu_resolve_min.vh"
 
   localparam integer IGNORE_W = 2;
   localparam [IGNORE_W-1:0] IGNORE_CYCLES = 2'd2;
   localparam integer SOURCES = 7;  // every cause below the ceiling
-
-  // shared source order of the stage 0 flags
-  localparam integer SHARED_PROCHOT = 0;
-  localparam integer SHARED_VRHOT = 1;
-  localparam integer SHARED_THERMAL = 2;
-  localparam integer SHARED_THERMTRIP = 3;
-  localparam integer SHARED_BRAKE = 4;
 
   // stage 1 ratio inputs
   localparam integer RATIO_INPUTS = 4;
@@ -67,14 +61,6 @@ module kpu_resolve_slice (
   localparam integer DUTY_INPUTS = 2;
   localparam integer DUTY_SHARED = 0;
   localparam integer DUTY_SOFTWARE = 1;
-
-  function [RATIO_W-1:0] min_ratio;
-    input [RATIO_W-1:0] left;
-    input [RATIO_W-1:0] right;
-    begin
-      min_ratio = (left < right) ? left : right;
-    end
-  endfunction
 
   // STAGE 0: CORE SOURCES
   reg               heavy_reg;
