@@ -178,6 +178,7 @@ module kpu_top #(
 
   wire [NUM_CORES*DUTY_W-1:0] core_duty;
   wire [NUM_CORES*CAUSE_W-1:0] core_cause;
+  wire [NUM_CORES*CAUSE_ICC_W-1:0] telem_cause;
   wire [NUM_PLANES*RATIO_W-1:0] plane_need_ratio;
   wire [NUM_CORES-1:0] core_settled;
 
@@ -518,6 +519,17 @@ module kpu_top #(
     end
   endgenerate
 
+  // CAUSES FOR TELEMETRY
+  // Bits 9 and 10 come from the current limiter, which the resolver does not
+  // drive yet, so they are held at 0.
+  generate
+    for (core = 0; core < NUM_CORES; core = core + 1) begin : g_cause
+      assign telem_cause[core*CAUSE_ICC_W+:CAUSE_ICC_W] = {
+        {(CAUSE_ICC_W - CAUSE_W) {1'b0}}, core_cause[core*CAUSE_W+:CAUSE_W]
+      };
+    end
+  endgenerate
+
   // DROOP UNIT
   kpu_droop #(
       .NUM_CORES(NUM_CORES)
@@ -597,13 +609,14 @@ module kpu_top #(
   kpu_telem #(
       .NUM_CORES  (NUM_CORES),
       .NUM_PLANES (NUM_PLANES),
-      .NUM_SENSORS(NUM_SENSORS)
+      .NUM_SENSORS(NUM_SENSORS),
+      .CAUSE_WIDTH(CAUSE_ICC_W)
   ) u_telem (
       .clk                (clk),
       .rst_n              (rst_n),
       .commit             (commit),
       .usec               (usec),
-      .core_cause         (core_cause),
+      .core_cause         (telem_cause),
       .cfg_residency_en   (cfg_residency_en),
       .cfg_log_en         (cfg_log_en),
       .evt_prochot_assert (evt_prochot_assert),

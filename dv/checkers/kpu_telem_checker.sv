@@ -2,13 +2,14 @@
 module kpu_telem_checker #(
     parameter int NUM_CORES   = 128,
     parameter int NUM_PLANES  = 8,
-    parameter int NUM_SENSORS = 64
+    parameter int NUM_SENSORS = 64,
+    parameter int CAUSE_WIDTH = 11
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [NUM_CORES*9-1:0] core_cause,
-    input logic                   cfg_residency_en,
-    input logic                   cfg_log_en,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [NUM_CORES*CAUSE_WIDTH-1:0] core_cause,
+    input logic                             cfg_residency_en,
+    input logic                             cfg_log_en,
 
     // window
     input logic        win_req,
@@ -22,7 +23,7 @@ module kpu_telem_checker #(
     input logic [$clog2(NUM_CORES)-1:0] fold_core,
     input logic                         fold_wr_en,
     input logic [$clog2(NUM_CORES)-1:0] fold_wr_core,
-    input logic [            10*48-1:0] fold_wr_data,
+    input logic [            12*48-1:0] fold_wr_data,
 
     // event log
     input logic                                               pick_valid,
@@ -40,7 +41,7 @@ module kpu_telem_checker #(
     input logic [14+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] pending
 );
 
-  localparam int Slots = 10;
+  localparam int Slots = 12;
   localparam int CoreW = $clog2(NUM_CORES);
   localparam int Sources = 14 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
   localparam int SweepBound = NUM_CORES + NUM_CORES / 4 + 4;
@@ -115,12 +116,14 @@ module kpu_telem_checker #(
     end else begin
       age_count <= age_count + 16'd1;
       for (int c = 0; c < NUM_CORES; c++) begin
-        logic [8:0] cause;
-        cause = core_cause[c*9+:9];
+        logic [CAUSE_WIDTH-1:0] cause;
+        cause = core_cause[c*CAUSE_WIDTH+:CAUSE_WIDTH];
         if (cfg_residency_en) begin
           for (int k = 0; k < 8; k++) if (cause[k]) shadow[c][k] <= shadow[c][k] + 48'd1;
-          if (cause == 9'h000) shadow[c][8] <= shadow[c][8] + 48'd1;
+          if (cause == '0) shadow[c][8] <= shadow[c][8] + 48'd1;
           if (cause[8]) shadow[c][9] <= shadow[c][9] + 48'd1;
+          if (cause[9]) shadow[c][10] <= shadow[c][10] + 48'd1;
+          if (cause[10]) shadow[c][11] <= shadow[c][11] + 48'd1;
         end
       end
       if (fold_go) age_stamp[fold_core] <= age_count;
@@ -364,7 +367,8 @@ endmodule
 bind kpu_telem kpu_telem_checker #(
     .NUM_CORES  (NUM_CORES),
     .NUM_PLANES (NUM_PLANES),
-    .NUM_SENSORS(NUM_SENSORS)
+    .NUM_SENSORS(NUM_SENSORS),
+    .CAUSE_WIDTH(CAUSE_WIDTH)
 ) u_telem_checker (
     .clk             (clk),
     .rst_n           (rst_n),

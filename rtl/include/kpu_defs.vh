@@ -60,13 +60,18 @@ localparam integer CAUSE_SOFTWARE = 5;
 localparam integer CAUSE_THERMTRIP = 6;
 localparam integer CAUSE_CEILING = 7;
 localparam integer CAUSE_BRAKE = 8;
+localparam integer CAUSE_CURRENT_PEAK = 9;
+localparam integer CAUSE_CURRENT = 10;
+localparam integer CAUSE_ICC_W = 11;  // with the current limiter's bits
 
 // RESIDENCY SLOTS
-// Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the
-// unthrottled slot.
-localparam integer RESIDENCY_SLOTS = 10;
+// Slots 0 to 7 follow cause bits 0 to 7, and the bits above them come after
+// the unthrottled slot.
+localparam integer RESIDENCY_SLOTS = 12;
 localparam integer SLOT_UNTHROTTLED = 8;
 localparam integer SLOT_BRAKE = 9;
+localparam integer SLOT_CURRENT_PEAK = 10;
+localparam integer SLOT_CURRENT = 11;
 
 // LOCK GROUPS
 localparam integer LOCK_TIMEBASE = 0;

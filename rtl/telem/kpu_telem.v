@@ -2,15 +2,16 @@
 module kpu_telem #(
     parameter integer NUM_CORES   = 128,
     parameter integer NUM_PLANES  = 8,
-    parameter integer NUM_SENSORS = 64
+    parameter integer NUM_SENSORS = 64,
+    parameter integer CAUSE_WIDTH = 11
 ) (
     input wire clk,
     input wire rst_n,
     input wire commit,
 
     // timebase and causes
-    input wire [           63:0] usec,
-    input wire [NUM_CORES*9-1:0] core_cause,
+    input wire [                     63:0] usec,
+    input wire [NUM_CORES*CAUSE_WIDTH-1:0] core_cause,
 
     // active configuration
     input wire cfg_residency_en,
@@ -104,7 +105,8 @@ module kpu_telem #(
   wire [31:0] log_data;
 
   kpu_telem_residency #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES  (NUM_CORES),
+      .CAUSE_WIDTH(CAUSE_WIDTH)
   ) u_residency (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -164,7 +166,7 @@ module kpu_telem #(
   );
 
   // RESPONSE
-  // Slots 10 to 15 read 0 in both words and leave the high-word latch alone.
+  // Slots 12 to 15 read 0 in both words and leave the high-word latch alone.
   reg        respond;
   reg [31:0] respond_data;
   reg        respond_err;

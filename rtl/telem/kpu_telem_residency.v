@@ -1,12 +1,13 @@
 // Residency counters: per-core pre-counters in flops folded into RAM by a sweep.
 module kpu_telem_residency #(
-    parameter integer NUM_CORES = 128
+    parameter integer NUM_CORES   = 128,
+    parameter integer CAUSE_WIDTH = 11
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [NUM_CORES*9-1:0] core_cause,
-    input wire                   cfg_residency_en,
+    input wire [NUM_CORES*CAUSE_WIDTH-1:0] core_cause,
+    input wire                             cfg_residency_en,
 
     // counter read from the window, announced in its capture cycle and then
     // held until read_done
@@ -29,11 +30,10 @@ module kpu_telem_residency #(
   localparam [CORE_W-1:0] LAST_CORE = LAST_CORE_INDEX[CORE_W-1:0];
 
   // PRE-COUNTER SIZE
-  // A window read issues at most one fold in six cycles, so the sweep goes
-  // round in at most NUM_CORES + NUM_CORES / 4 + 1 cycles, and a core that
-  // it passes over is folded by a read within three cycles. Every core is
-  // therefore folded at least once in SWEEP_BOUND cycles (164 for 128 cores,
-  // 24 for 16), which an 8-bit and a 5-bit pre-counter hold.
+  // Window reads take a fold slot at most once in seven cycles, so the sweep
+  // returns to a core within 150 cycles (19 for 16 cores), and a read folds a
+  // core it passes over within two cycles of the pass. SWEEP_BOUND covers the
+  // resulting 154 (23) with margin, as 164 (24), within 8 (5) bits.
   localparam integer SWEEP_BOUND = NUM_CORES + NUM_CORES / 4 + 4;
   localparam integer PRE_W = $clog2(SWEEP_BOUND + 1);
   localparam integer SNAP_W = SLOTS * PRE_W;
@@ -110,14 +110,16 @@ module kpu_telem_residency #(
   // PRE-COUNTERS
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
-      wire [CAUSE_W-1:0] cause = core_cause[core*CAUSE_W+:CAUSE_W];
-      wire [  SLOTS-1:0] slot_hit;
-      wire [  SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
-      wire               clear = f0_valid_reg && f0_core_reg == core;
+      wire [CAUSE_WIDTH-1:0] cause = core_cause[core*CAUSE_WIDTH+:CAUSE_WIDTH];
+      wire [      SLOTS-1:0] slot_hit;
+      wire [      SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
+      wire                   clear = f0_valid_reg && f0_core_reg == core;
 
       assign slot_hit[CAUSE_CEILING:0] = cause[CAUSE_CEILING:0];
       assign slot_hit[SLOT_UNTHROTTLED] = ~|cause;
       assign slot_hit[SLOT_BRAKE] = cause[CAUSE_BRAKE];
+      assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];
+      assign slot_hit[SLOT_CURRENT] = cause[CAUSE_CURRENT];
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         reg [PRE_W-1:0] count_reg;
