@@ -30,6 +30,9 @@ module kpu_telem_log_formal (
     input wire       evt_vf_reject,
     input wire [1:0] evt_dvfs_raised,
     input wire [1:0] evt_dvfs_lowered,
+    input wire [1:0] evt_peak_assert,
+    input wire [1:0] evt_peak_release,
+    input wire [1:0] evt_imon_stale,
 
     input wire       read_req,
     input wire [5:0] read_entry,
@@ -38,8 +41,8 @@ module kpu_telem_log_formal (
     input wire [5:0] watch_reset
 );
 
-  localparam integer SOURCES = 36;
-  localparam integer SEGMENTS = 25;
+  localparam integer SOURCES = 42;
+  localparam integer SEGMENTS = 28;
 
   wire [15:0] log_dropped;
 
@@ -77,6 +80,9 @@ module kpu_telem_log_formal (
       .evt_vf_reject      (evt_vf_reject),
       .evt_dvfs_raised    (evt_dvfs_raised),
       .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .evt_peak_assert    (evt_peak_assert),
+      .evt_peak_release   (evt_peak_release),
+      .evt_imon_stale     (evt_imon_stale),
       .read_req           (read_req),
       .read_entry         (read_entry),
       .read_word          (read_word),
@@ -101,6 +107,9 @@ module kpu_telem_log_formal (
   // SOURCES IN EVENT TABLE ORDER
   // Ascending event code, then ascending index.
   wire [SOURCES-1:0] fire = {
+    evt_imon_stale,
+    evt_peak_release,
+    evt_peak_assert,
     commit,
     evt_dvfs_lowered,
     evt_dvfs_raised,
@@ -164,10 +173,13 @@ module kpu_telem_log_formal (
           21: code = 8'h41;
           22: code = 8'h42;
           23: code = 8'h43;
-          default: code = 8'h50;
+          24: code = 8'h50;
+          25: code = 8'h60;
+          26: code = 8'h61;
+          default: code = 8'h62;
         endcase
         case (segment)
-          4, 5, 9, 10, 14, 15, 16, 17, 20, 22, 23: size = 2;
+          4, 5, 9, 10, 14, 15, 16, 17, 20, 22, 23, 25, 26, 27: size = 2;
           default: size = 1;
         endcase
         if (source >= base && source < base + size) source_event = {source - base[7:0], code};
@@ -187,7 +199,7 @@ module kpu_telem_log_formal (
   wire               arrive = fire[watch] && !pending[watch];
   wire               picked = dut.pick_valid_reg && dut.pick_source_reg == watch;
   wire               written = dut.u_ram.wr_en && dut.u_ram.wr_data[79:64] == source_event(watch);
-  wire [SOURCES-1:0] below = (36'd1 << watch) - 36'd1;
+  wire [SOURCES-1:0] below = (42'd1 << watch) - 42'd1;
 
   // EVERY ARRIVAL WRITTEN ONCE
   // held counts arrivals not yet written. Each one sits in exactly one

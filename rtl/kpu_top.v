@@ -643,6 +643,9 @@ module kpu_top #(
       .evt_vf_reject      (evt_vf_reject),
       .evt_dvfs_raised    (evt_dvfs_raised),
       .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .evt_peak_assert    ({NUM_PLANES{1'b0}}),   // current limiter, not yet present
+      .evt_peak_release   ({NUM_PLANES{1'b0}}),   // current limiter, not yet present
+      .evt_imon_stale     ({NUM_PLANES{1'b0}}),   // current limiter, not yet present
       .win_req            (win_req),
       .win_addr           (win_addr),
       .win_rdata          (win_rdata),

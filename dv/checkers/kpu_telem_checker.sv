@@ -26,24 +26,24 @@ module kpu_telem_checker #(
     input logic [            12*48-1:0] fold_wr_data,
 
     // event log
-    input logic                                               pick_valid,
-    input logic [                                       15:0] pick_source,
-    input logic                                               entry_valid,
-    input logic [                                        7:0] entry_code,
-    input logic [                                        7:0] entry_index,
-    input logic [                                        5:0] log_wr_addr,
-    input logic                                               log_rd_en,
-    input logic [                                        5:0] log_rd_addr,
-    input logic [                                       31:0] log_status,
-    input logic [                                       15:0] log_dropped,
-    input logic                                               evt_drop,
-    input logic [14+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] source_fire,
-    input logic [14+7*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] pending
+    input logic                                                pick_valid,
+    input logic [                                        15:0] pick_source,
+    input logic                                                entry_valid,
+    input logic [                                         7:0] entry_code,
+    input logic [                                         7:0] entry_index,
+    input logic [                                         5:0] log_wr_addr,
+    input logic                                                log_rd_en,
+    input logic [                                         5:0] log_rd_addr,
+    input logic [                                        31:0] log_status,
+    input logic [                                        15:0] log_dropped,
+    input logic                                                evt_drop,
+    input logic [14+10*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] source_fire,
+    input logic [14+10*NUM_PLANES+3*NUM_SENSORS+NUM_CORES-1:0] pending
 );
 
   localparam int Slots = 12;
   localparam int CoreW = $clog2(NUM_CORES);
-  localparam int Sources = 14 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
+  localparam int Sources = 14 + 10 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
   localparam int SweepBound = NUM_CORES + NUM_CORES / 4 + 4;
   localparam int PreLimit = (1 << $clog2(SweepBound + 1)) - 1;
   localparam int WindowLimit = 8;
@@ -184,8 +184,8 @@ module kpu_telem_checker #(
 
   function automatic logic [15:0] source_event(input int source);
     int base;
-    int sizes[25];
-    logic [7:0] codes[25];
+    int sizes[28];
+    logic [7:0] codes[28];
     codes = '{
         8'h01,
         8'h02,
@@ -211,7 +211,10 @@ module kpu_telem_checker #(
         8'h41,
         8'h42,
         8'h43,
-        8'h50
+        8'h50,
+        8'h60,
+        8'h61,
+        8'h62
     };
     sizes = '{
         1,
@@ -238,10 +241,13 @@ module kpu_telem_checker #(
         1,
         NUM_PLANES,
         NUM_PLANES,
-        1
+        1,
+        NUM_PLANES,
+        NUM_PLANES,
+        NUM_PLANES
     };
     base = 0;
-    for (int i = 0; i < 25; i++) begin
+    for (int i = 0; i < 28; i++) begin
       if (source < base + sizes[i]) return {8'(source - base), codes[i]};
       base += sizes[i];
     end

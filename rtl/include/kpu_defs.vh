@@ -128,6 +128,9 @@ localparam [EVENT_W-1:0] EVT_VF_REJECT = 8'h41;
 localparam [EVENT_W-1:0] EVT_DVFS_RAISED = 8'h42;
 localparam [EVENT_W-1:0] EVT_DVFS_LOWERED = 8'h43;
 localparam [EVENT_W-1:0] EVT_COMMIT = 8'h50;
+localparam [EVENT_W-1:0] EVT_ICC_PEAK_ASSERT = 8'h60;
+localparam [EVENT_W-1:0] EVT_ICC_PEAK_RELEASE = 8'h61;
+localparam [EVENT_W-1:0] EVT_ICC_STALE = 8'h62;
 
 // REGISTER MAP (byte addresses)
 localparam [15:0] ADDR_ID = 16'h0000;

@@ -42,6 +42,9 @@ module kpu_telem #(
     input wire                   evt_vf_reject,
     input wire [ NUM_PLANES-1:0] evt_dvfs_raised,
     input wire [ NUM_PLANES-1:0] evt_dvfs_lowered,
+    input wire [ NUM_PLANES-1:0] evt_peak_assert,
+    input wire [ NUM_PLANES-1:0] evt_peak_release,
+    input wire [ NUM_PLANES-1:0] evt_imon_stale,
 
     // window reads from the register unit (bits 1:0 of the byte address are ignored)
     input  wire        win_req,
@@ -155,6 +158,9 @@ module kpu_telem #(
       .evt_vf_reject      (evt_vf_reject),
       .evt_dvfs_raised    (evt_dvfs_raised),
       .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .evt_peak_assert    (evt_peak_assert),
+      .evt_peak_release   (evt_peak_release),
+      .evt_imon_stale     (evt_imon_stale),
       .read_req           (log_open),
       .read_entry         (addr_reg[9:4]),
       .read_word          (addr_reg[3:2]),

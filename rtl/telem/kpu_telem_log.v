@@ -35,6 +35,9 @@ module kpu_telem_log #(
     input wire                   evt_vf_reject,
     input wire [ NUM_PLANES-1:0] evt_dvfs_raised,
     input wire [ NUM_PLANES-1:0] evt_dvfs_lowered,
+    input wire [ NUM_PLANES-1:0] evt_peak_assert,
+    input wire [ NUM_PLANES-1:0] evt_peak_release,
+    input wire [ NUM_PLANES-1:0] evt_imon_stale,
 
     // entry read from the window, held until read_done
     input  wire        read_req,
@@ -53,8 +56,8 @@ module kpu_telem_log #(
   // SOURCE ORDER
   // Sources sit in ascending order of event code and then of index, so the
   // lowest set pending bit is the next event to write.
-  localparam integer SEGMENTS = 25;
-  localparam integer SOURCES = 14 + 7 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
+  localparam integer SEGMENTS = 28;
+  localparam integer SOURCES = 14 + 10 * NUM_PLANES + 3 * NUM_SENSORS + NUM_CORES;
   localparam integer SOURCE_W = $clog2(SOURCES);
   localparam integer GROUP_W = 32;
   localparam integer OFFSET_W = 5;
@@ -106,7 +109,10 @@ module kpu_telem_log #(
         21: segment_code = EVT_VF_REJECT;
         22: segment_code = EVT_DVFS_RAISED;
         23: segment_code = EVT_DVFS_LOWERED;
-        default: segment_code = EVT_COMMIT;
+        24: segment_code = EVT_COMMIT;
+        25: segment_code = EVT_ICC_PEAK_ASSERT;
+        26: segment_code = EVT_ICC_PEAK_RELEASE;
+        default: segment_code = EVT_ICC_STALE;
       endcase
     end
   endfunction
@@ -129,7 +135,7 @@ module kpu_telem_log #(
     input integer segment;
     begin
       case (segment)
-        4, 5, 9, 10, 20, 22, 23: segment_size = NUM_PLANES;
+        4, 5, 9, 10, 20, 22, 23, 25, 26, 27: segment_size = NUM_PLANES;
         14, 15, 16: segment_size = NUM_SENSORS;
         17: segment_size = NUM_CORES;
         default: segment_size = 1;
@@ -155,6 +161,9 @@ module kpu_telem_log #(
   genvar bundle;
 
   wire [SOURCES-1:0] source_fire = {
+    evt_imon_stale,
+    evt_peak_release,
+    evt_peak_assert,
     commit,
     evt_dvfs_lowered,
     evt_dvfs_raised,
