@@ -59,7 +59,7 @@ above the accepted table's ratio at the
 regulator's lowest possible VID, with table
 commits in any cycle
 every event that arrives is written exactly    kpu_telem_log       2 cores, 2 planes, 2 sensors       abc pdr          unbounded          pass
-once, lowest pending source first                                  (33 sources in two groups)
+once, lowest pending source first                                  (42 sources in two groups)
 ``LOG_DROPPED`` is the saturating count of     kpu_telem_log       2 cores, 2 planes, 2 sensors       smtbmc yices     k-induction, k=6   pass
 every dropped event, four cycles late
 active copies change only in the cycle after   kpu_reg             small build                        smtbmc yices     k-induction, k=2   pass
