@@ -81,12 +81,11 @@ localparam integer SHARED_BRAKE = 4;
 localparam integer SHARED_SOURCES = SHARED_BRAKE + 1;
 
 // RESIDENCY SLOTS
-// Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the
-// unthrottled slot.
-localparam integer RESIDENCY_SLOTS = 10;
+// Slots 0 to 7 follow cause bits 0 to 7, and the bits above them come after
+// the unthrottled slot.
+localparam integer RESIDENCY_SLOTS = 12;
 localparam integer SLOT_UNTHROTTLED = 8;
 localparam integer SLOT_BRAKE = 9;
-localparam integer RESIDENCY_ICC_SLOTS = 12;
 localparam integer SLOT_CURRENT_PEAK = 10;
 localparam integer SLOT_CURRENT = 11;
 
