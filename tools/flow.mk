@@ -33,6 +33,13 @@ SIM_BATCH_RECORDS = records.txt
 SIM_BATCH_ROW_LOGS = rows/{row}/stdout rows/{row}/stderr
 SIM_BATCH_RECORD_RE = ^(?P<row>\d+) V (EXIT status=(?P<status>\d+)|(?P<timeout>NONE timeout))
 
+# A row of the current limiter's unit bench, with the same redrawn start
+# on kpu_icc.
+ICC_SIM_ROW = --top tb_icc --top kpu_sim_start {tools}/sim_start.sv \
+  +incdir+{rtl}/include -F {rtl}/common/common.f -F {rtl}/icc/icc.f -F {dv}/icc/tb_icc.f \
+  {defines} +TEST={test} --seed {seed} +START_SEED={seed} \
+  --two-state=random:1 --two-state-module kpu_icc --redraw-fast {plusargs}
+
 SIM_SMALL_DEFINE = +define+KPU_SMALL
 SIM_ERROR_RE = ^(ERROR|FATAL):|\[ProcAssertFail\]|^\S+:\d+: error:|^poppy: error:
 SIM_BUILD_ERROR_RE = ^\S+:\d+: error:|^poppy: error:
@@ -43,6 +50,7 @@ export KPU_SIM_BATCH := $(SIM_BATCH)
 export KPU_SIM_BATCH_RECORDS := $(SIM_BATCH_RECORDS)
 export KPU_SIM_BATCH_ROW_LOGS := $(SIM_BATCH_ROW_LOGS)
 export KPU_SIM_BATCH_RECORD_RE := $(SIM_BATCH_RECORD_RE)
+export KPU_ICC_SIM_ROW := $(ICC_SIM_ROW)
 export KPU_SIM_SMALL_DEFINE := $(SIM_SMALL_DEFINE)
 export KPU_SIM_ERROR_RE := $(SIM_ERROR_RE)
 export KPU_SIM_BUILD_ERROR_RE := $(SIM_BUILD_ERROR_RE)
