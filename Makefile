@@ -14,6 +14,7 @@ include mk/formal.mk
 include mk/coverage.mk
 include mk/pnr.mk
 include mk/gatesim.mk
+include mk/icc.mk
 
 # SHIPPED BUILDS
 BUILDS := large small
