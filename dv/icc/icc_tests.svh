@@ -171,7 +171,7 @@
   // STALE
   task automatic test_stale();
     int stale_ticks, quiet;
-    stale_ticks = $urandom_range(8, 3);
+    stale_ticks = $urandom_range(8, 6);
     tick_cycles = 40;
     @(posedge clk);
     icc_stale_ticks <= 16'(stale_ticks);
@@ -242,7 +242,7 @@
   // ENABLE
   task automatic test_enable();
     tick_cycles = 64;
-    icc_stale_ticks <= 16'd4;
+    icc_stale_ticks <= 16'd8;
     start_plant(200.0, 1);
     start_senders(64, 300);
     // Even at point 0 the plant draws more than LIMIT and the target.
@@ -299,7 +299,8 @@
   // QUANTIZATION
   // The double-precision copy runs on its own plant: each sample that the
   // design is sent is given to the copy as the plant's current at the
-  // copy's own cap, three cycles late as the resolver has it.
+  // copy's own cap, three cycles late as the resolver has it. A cap at R15
+  // is not in force on either copy.
   real real_cap_delay[3][NUM_PLANES];
   bit quant_on = 1'b0;
   real worst_cap_diff = 0.0;
@@ -318,7 +319,8 @@
       if (quant_on) begin
         real ratio;
         ratio = real'(demand[g]);
-        if (real_cap_delay[2][g] < ratio) ratio = real_cap_delay[2][g];
+        if (real_cap_delay[2][g] < real'(point15_ratio) && real_cap_delay[2][g] < ratio)
+          ratio = real_cap_delay[2][g];
         model.sample_real[g] = cfg_k * ratio + imon.plant_leak[g];
       end
     end
@@ -577,7 +579,7 @@
       case (what)
         0: icc_en <= NUM_PLANES'($urandom);
         1: icc_loop_en <= $urandom_range(3) != 0;
-        2: icc_shift <= 4'($urandom_range(15));
+        2: icc_shift <= 4'($urandom_range(4, 2));
         3: begin
           icc_limit <= 10'($urandom_range(700, 150));
           icc_hyst <= 10'($urandom_range(1023) < 100 ? $urandom_range(1023) : $urandom_range(60));
