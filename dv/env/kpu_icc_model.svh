@@ -43,7 +43,8 @@ typedef struct {
   bit        run_busy;
 } kpu_icc_out;
 
-// Settings and plane inputs that a run keeps from its first cycle to its end.
+// Settings and plane flags that a run copies in its cycle 1, and the table
+// ratios that it copies in cycle 2.
 typedef struct {
   int       shift;
   bit       loop_en;
@@ -52,7 +53,9 @@ typedef struct {
   int       kp, ki;
   int       r0, r15;
   bit [7:0] held;
-  bit [7:0] usable;  // valid and not stale
+  bit [7:0] valid;
+  bit [7:0] stale;
+  bit [7:0] eligible;
   int       sample[8];
   real      sample_real[8];
 } kpu_icc_run;
@@ -62,18 +65,16 @@ class kpu_icc_model;
   localparam int MAX_PLANES = 8;
   localparam int STALE_MAX = 65535;
   localparam longint AVG_MAX = (64'd1 << 18) - 1;
+  localparam int RESET_RATIO = 8;  // R15 of the reset table
+
+  // Rows of the run table
+  localparam int ROW_OFF = 0;     // loop not enabled
+  localparam int ROW_FROZEN = 1;  // enabled loop, invalid or stale
+  localparam int ROW_HELD = 2;
+  localparam int ROW_RUN = 3;
 
   int num_planes;
-
-  // RUN SCHEDULE
-  // A tick taken at edge E latches the run's settings at edge E + 1. Plane z
-  // has its read-modify-write of the average and integrator at edge
-  // E + slot_first + z * slot_stride, and every cap changes at edge
-  // E + cap_lag. A tick at E + 1 to E + run_len is dropped.
-  int run_len;
-  int slot_first;
-  int slot_stride;
-  int cap_lag;
+  int run_len;  // RL, 2 * NUM_PLANES + 6
 
   // CAPTURE AND STALE STATE
   bit t_sync1[MAX_PLANES];
@@ -81,29 +82,34 @@ class kpu_icc_model;
   bit t_prev[MAX_PLANES];
   int t_fill;
   int sample_q[MAX_PLANES];
-  bit valid_q[MAX_PLANES];
+  bit sampled_q[MAX_PLANES];
+  bit eligible_q[MAX_PLANES];
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
   bit peak_q[MAX_PLANES];
   bit stale_q[MAX_PLANES];
+  bit rise_q[MAX_PLANES];  // the peak state was clear in the cycle before
 
   // SUSTAINED LOOP STATE
-  longint avg[MAX_PLANES];       // 10.8
-  longint integ[MAX_PLANES];     // 8.8
-  longint p_last[MAX_PLANES];
-  int out_next[MAX_PLANES];      // result of the run in progress
-  bit floor_next;
+  longint avg[MAX_PLANES];     // 10.8
+  longint integ[MAX_PLANES];   // 8.8
+  int r0_latest;
   bit run_on;
-  int run_age;                   // edges since the taken tick
+  int run_age;                 // cycle of the run, the tick cycle being 0
   kpu_icc_run run;
+  int row[MAX_PLANES];
+  longint result[MAX_PLANES];  // integrator that the run writes
+  int u_next[MAX_PLANES];
+  bit backoff_seen[MAX_PLANES];
+  bit floor_next;
 
   // DOUBLE-PRECISION COPY
   real avg_real[MAX_PLANES];
   real integ_real[MAX_PLANES];
-  real p_last_real[MAX_PLANES];
+  real result_real[MAX_PLANES];
   real out_real[MAX_PLANES];
-  real out_real_next[MAX_PLANES];
+  real u_real_next[MAX_PLANES];
   real sample_real[MAX_PLANES];  // what the copy's own plant reports
   bit use_real_samples;
 
@@ -113,18 +119,16 @@ class kpu_icc_model;
   int unsigned peak_rises[MAX_PLANES];
   int unsigned floor_hits;
   int unsigned backoffs[MAX_PLANES];
-  longint unsigned edges;
+  int unsigned runs_done;
 
   kpu_icc_out out;
 
-  function new(int num_planes, int run_len, int slot_first = 2, int slot_stride = 2,
-               int cap_lag = -1);
+  function new(int num_planes);
     this.num_planes = num_planes;
-    this.run_len = run_len;
-    this.slot_first = slot_first;
-    this.slot_stride = slot_stride;
-    this.cap_lag = (cap_lag < 0) ? run_len : cap_lag;
+    run_len = 2 * num_planes + 6;
     use_real_samples = 1'b0;
+    for (int z = 0; z < MAX_PLANES; z++) sample_real[z] = 0.0;
+    clear_counts();
     reset();
   endfunction
 
@@ -135,27 +139,32 @@ class kpu_icc_model;
       t_sync2[z] = 1'b0;
       t_prev[z] = 1'b0;
       sample_q[z] = 0;
-      valid_q[z] = 1'b0;
+      sampled_q[z] = 1'b0;
+      eligible_q[z] = 1'b0;
       stale_count[z] = 0;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
+      rise_q[z] = 1'b0;
       avg[z] = 0;
-      integ[z] = 0;
-      p_last[z] = 0;
-      out_next[z] = 0;
+      integ[z] = longint'(RESET_RATIO) << 8;
+      row[z] = ROW_FROZEN;
+      result[z] = 0;
+      u_next[z] = RESET_RATIO;
+      backoff_seen[z] = 1'b0;
       avg_real[z] = 0.0;
-      integ_real[z] = 0.0;
-      p_last_real[z] = 0.0;
-      out_real[z] = 0.0;
-      out_real_next[z] = 0.0;
-      out.cap[z] = 0;
+      integ_real[z] = real'(RESET_RATIO);
+      result_real[z] = 0.0;
+      out_real[z] = real'(RESET_RATIO);
+      u_real_next[z] = real'(RESET_RATIO);
+      out.cap[z] = RESET_RATIO;
       out.sample[z] = 0;
       out.average[z] = 0;
     end
     t_fill = 0;
-    floor_next = 1'b0;
+    r0_latest = RESET_RATIO;
     run_on = 1'b0;
     run_age = 0;
+    floor_next = 1'b0;
     out.peak_cap_active = '0;
     out.cap_active = '0;
     out.peak = '0;
@@ -174,6 +183,7 @@ class kpu_icc_model;
     ticks_taken = 0;
     ticks_dropped = 0;
     floor_hits = 0;
+    runs_done = 0;
     for (int z = 0; z < MAX_PLANES; z++) begin
       peak_rises[z] = 0;
       backoffs[z] = 0;
@@ -193,44 +203,30 @@ class kpu_icc_model;
     return value;
   endfunction
 
-  // Arithmetic shift right of a signed value, rounding toward minus infinity.
-  static function longint asr(longint value, int amount);
-    return value >>> amount;
-  endfunction
-
-  function bit loop_on(const ref kpu_icc_in in, input int z);
-    return in.loop_en && in.en[z];
-  endfunction
-
   // ONE EDGE
+  // Takes the inputs of cycle k with the registers of cycle k, and leaves
+  // the registers and outputs of cycle k + 1.
   function void step(const ref kpu_icc_in in);
-    bit [7:0] peak_new, stale_new, rise, fall, stale_rise, backoff_due;
+    bit [7:0] peak_new, stale_new, rise, fall, stale_rise;
     bit take_tick;
-    bit floor_now;
-    edges++;
 
     if (!in.rst_n) begin
       reset();
       return;
     end
 
-    out.status_floor_set = 1'b0;
-
     // STATE STAGE
-    // Compares the held sample of the capture stage with the active fields,
-    // so a committed LIMIT or HYST acts without a new sample.
+    peak_new = '0;
+    stale_new = '0;
     for (int z = 0; z < num_planes; z++) begin
       int release_level;
       release_level = in.limit - in.hyst;
       if (release_level < 0) release_level = 0;
-      if (!valid_q[z]) peak_new[z] = 1'b0;
-      else if (peak_q[z]) peak_new[z] = sample_q[z] >= release_level;
-      else peak_new[z] = sample_q[z] >= in.limit;
+      if (!sampled_q[z]) peak_new[z] = 1'b0;
+      else if (sample_q[z] >= in.limit) peak_new[z] = 1'b1;
+      else if (sample_q[z] < release_level) peak_new[z] = 1'b0;
+      else peak_new[z] = peak_q[z];
       stale_new[z] = (in.stale_ticks != 0) && (stale_count[z] >= in.stale_ticks);
-    end
-    for (int z = num_planes; z < MAX_PLANES; z++) begin
-      peak_new[z] = 1'b0;
-      stale_new[z] = 1'b0;
     end
     rise = '0;
     fall = '0;
@@ -242,60 +238,48 @@ class kpu_icc_model;
       if (rise[z]) peak_rises[z]++;
     end
 
-    // RUN START AND DROPPED TICKS
+    // RUN STEPS
     take_tick = in.tick && !run_on;
     if (in.tick && run_on) ticks_dropped++;
-
-    // SUSTAINED LOOP
-    // Disabled planes follow R15 in every cycle, enabled ones move only in
-    // their run's slot and at a peak rise.
-    for (int z = 0; z < num_planes; z++) begin
-      if (!loop_on(in, z)) begin
-        integ[z] = longint'(in.r15) << 8;
-        p_last[z] = 0;
-        integ_real[z] = real'(in.r15);
-        p_last_real[z] = 0.0;
-      end
-    end
-
-    floor_now = 1'b0;
-    backoff_due = '0;
-    for (int z = 0; z < num_planes; z++) backoff_due[z] = rise[z] && loop_on(in, z);
     if (run_on) begin
       run_age++;
-      if (run_age == 1) latch_run(in);
-      for (int z = 0; z < num_planes; z++) begin
-        if (run_age == slot_first + z * slot_stride) begin
-          if (run_plane(z, backoff_due[z], in)) floor_now = 1'b1;
-          backoff_due[z] = 1'b0;
-        end
-      end
+      run_cycle(in);
     end
 
-    // Back-off outside the plane's slot
+    // PEAK BACK-OFF
+    // In the first cycle with the peak state set, on the integrator of
+    // that cycle.
     for (int z = 0; z < num_planes; z++)
-      if (backoff_due[z]) back_off(z, in);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z]) back_off(z, in);
 
-    if (floor_now) floor_next = 1'b1;
-    if (run_on && run_age == cap_lag) begin
+    // INTEGRATOR WRITE AND OUTPUTS OF THE RUN
+    if (run_on) begin
       for (int z = 0; z < num_planes; z++) begin
-        if (run.loop_en && run.en[z]) begin
-          out.cap[z] = out_next[z];
-          out_real[z] = out_real_next[z];
+        if (run_age == 8 + 2 * z && row[z] != ROW_FROZEN && row[z] != ROW_HELD) begin
+          if (!(backoff_seen[z] && integ[z] < result[z])) integ[z] = result[z];
+          if (!(backoff_seen[z] && integ_real[z] < result_real[z])) integ_real[z] = result_real[z];
         end
+        if (run_age == 8 + 2 * z) backoff_seen[z] = 1'b0;
       end
-      out.status_floor_set = floor_next;
-      if (floor_next) floor_hits++;
-      floor_next = 1'b0;
-    end
-    for (int z = 0; z < num_planes; z++) begin
-      if (!loop_on(in, z)) begin
-        out.cap[z] = in.r15;
-        out_real[z] = real'(in.r15);
+      if (run_age == run_len) begin
+        for (int z = 0; z < num_planes; z++) begin
+          if (row[z] == ROW_OFF || row[z] == ROW_RUN) begin
+            out.cap[z] = u_next[z];
+            out.cap_active[z] = u_next[z] < run.r15;
+            out_real[z] = u_real_next[z];
+          end
+        end
+        out.status_floor_set = floor_next;
+        if (floor_next) floor_hits++;
+        floor_next = 1'b0;
+        run_on = 1'b0;
+        runs_done++;
+      end else begin
+        out.status_floor_set = 1'b0;
       end
-      out.cap_active[z] = out.cap[z] < in.r15;
+    end else begin
+      out.status_floor_set = 1'b0;
     end
-    if (run_on && run_age >= run_len) run_on = 1'b0;
     if (take_tick) begin
       run_on = 1'b1;
       run_age = 0;
@@ -307,9 +291,12 @@ class kpu_icc_model;
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
     for (int z = 0; z < num_planes; z++) begin
+      bit sampled_before;
+      sampled_before = sampled_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
-        valid_q[z] = 1'b1;
+        sampled_q[z] = 1'b1;
+        eligible_q[z] = !(in.held[z] || in.raising[z]);
         stale_count[z] = 0;
       end else if (in.tick && stale_count[z] < STALE_MAX) begin
         stale_count[z]++;
@@ -317,42 +304,101 @@ class kpu_icc_model;
       t_prev[z] = t_sync2[z];
       t_sync2[z] = t_sync1[z];
       t_sync1[z] = in.imon_toggle[z];
+      out.valid[z] = sampled_before && !stale_new[z];
+      out.sample[z] = sample_q[z];
     end
     if (t_fill < 3) t_fill++;
 
-    // REGISTERED OUTPUTS
+    // REGISTERED STATE AND PULSES
     for (int z = 0; z < num_planes; z++) begin
       peak_q[z] = peak_new[z];
       stale_q[z] = stale_new[z];
+      rise_q[z] = rise[z];
       out.peak[z] = peak_new[z];
       out.stale[z] = stale_new[z];
       out.peak_cap_active[z] = in.en[z] && (peak_new[z] || stale_new[z]);
-      out.valid[z] = valid_q[z];
-      out.sample[z] = sample_q[z];
-      out.average[z] = int'(avg[z] >> 8);
     end
     out.event_peak_assert = rise;
     out.event_peak_release = fall;
     out.event_stale = stale_rise;
-    out.status_peak_set = |out.event_peak_assert;
+    out.status_peak_set = |rise;
     out.status_stale_set = |stale_rise;
   endfunction
 
-  function void latch_run(const ref kpu_icc_in in);
-    run.shift = in.shift;
-    run.loop_en = in.loop_en;
-    run.en = in.en;
-    run.sustained = in.sustained;
-    run.kp = in.kp;
-    run.ki = in.ki;
-    run.r0 = in.r0;
-    run.r15 = in.r15;
-    for (int z = 0; z < MAX_PLANES; z++) begin
-      run.held[z] = in.held[z] || in.raising[z];
-      run.usable[z] = valid_q[z] && !stale_q[z];
-      run.sample[z] = sample_q[z];
-      run.sample_real[z] = use_real_samples ? sample_real[z] : real'(sample_q[z]);
+  // ONE CYCLE OF A RUN
+  function void run_cycle(const ref kpu_icc_in in);
+    if (run_age == 1) begin
+      run.shift = in.shift;
+      run.loop_en = in.loop_en;
+      run.en = in.en;
+      run.sustained = in.sustained;
+      run.kp = in.kp;
+      run.ki = in.ki;
+      for (int z = 0; z < MAX_PLANES; z++) begin
+        run.held[z] = in.held[z] || in.raising[z];
+        run.valid[z] = out.valid[z];
+        run.stale[z] = stale_q[z];
+        run.eligible[z] = eligible_q[z];
+        run.sample[z] = sample_q[z];
+        run.sample_real[z] = use_real_samples ? sample_real[z] : real'(sample_q[z]);
+      end
+      for (int z = 0; z < num_planes; z++) begin
+        if (!(run.loop_en && run.en[z])) row[z] = ROW_OFF;
+        else if (!run.valid[z]) row[z] = ROW_FROZEN;
+        else if (run.held[z]) row[z] = ROW_HELD;
+        else row[z] = ROW_RUN;
+      end
     end
+    if (run_age == 2) begin
+      run.r0 = in.r0;
+      run.r15 = in.r15;
+      r0_latest = in.r0;
+    end
+    for (int z = 0; z < num_planes; z++) begin
+      if (run_age == 2 + 2 * z) average_write(z);
+      if (run_age == 6 + 2 * z) integrator_read(z);
+    end
+  endfunction
+
+  // Average of plane z, written at the end of cycle 2 + 2z.
+  function void average_write(int z);
+    bit take;
+    take = run.eligible[z] && ((row[z] == ROW_OFF && run.en[z] && run.valid[z]) ||
+                               row[z] == ROW_HELD || row[z] == ROW_RUN);
+    if (!take) return;
+    avg[z] = clampl(avg[z] + (((longint'(run.sample[z]) << 8) - avg[z]) >>> run.shift),
+                    0, AVG_MAX);
+    avg_real[z] = avg_real[z] + (run.sample_real[z] - avg_real[z]) / real'(1 << run.shift);
+    out.average[z] = int'(avg[z] >> 8);
+  endfunction
+
+  // PI of plane z on the integrator of cycle 6 + 2z.
+  function void integrator_read(int z);
+    longint err, p, raw;
+    real err_r, raw_r;
+    if (row[z] == ROW_OFF) begin
+      result[z] = longint'(run.r15) << 8;
+      u_next[z] = run.r15;
+      result_real[z] = real'(run.r15);
+      u_real_next[z] = real'(run.r15);
+      return;
+    end
+    if (row[z] != ROW_RUN) return;
+
+    err = longint'(run.sustained) - (avg[z] >> 8);
+    p = longint'(run.kp) * err;
+    raw = (integ[z] + p) >>> 8;
+    if (raw < run.r0) floor_next = 1'b1;
+    u_next[z] = int'(clampl(raw, run.r0, run.r15));
+    result[z] = clampl(integ[z] + longint'(run.ki) * err, longint'(run.r0) << 8,
+                       longint'(run.r15) << 8);
+
+    // Same loop in double precision
+    err_r = real'(run.sustained) - avg_real[z];
+    raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
+    u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
+    result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
+                            real'(run.r15));
   endfunction
 
   // PEAK BACK-OFF
@@ -362,63 +408,12 @@ class kpu_icc_model;
     if (top < 0) top = 0;
     lowered = integ[z];
     if ((top << 8) < lowered) lowered = top << 8;
-    if (lowered < (longint'(in.r0) << 8)) lowered = longint'(in.r0) << 8;
+    if (lowered < (longint'(r0_latest) << 8)) lowered = longint'(r0_latest) << 8;
     integ[z] = lowered;
     if (real'(top) < integ_real[z]) integ_real[z] = real'(top);
-    if (integ_real[z] < real'(in.r0)) integ_real[z] = real'(in.r0);
+    if (integ_real[z] < real'(r0_latest)) integ_real[z] = real'(r0_latest);
+    if (run_on && run_age >= 6 + 2 * z && run_age <= 8 + 2 * z) backoff_seen[z] = 1'b1;
     backoffs[z]++;
-  endfunction
-
-  // ONE PLANE'S RUN
-  // Returns whether the plane sits at the floor. A peak rise in the same
-  // cycle leaves the lower of the run's integrator and the backed-off one.
-  function bit run_plane(int z, bit rise, const ref kpu_icc_in in);
-    longint err, p, raw, lo, hi;
-    real err_r, p_r, raw_r;
-    bit at_floor;
-    bit loop;
-    loop = run.loop_en && run.en[z];
-    if (!run.en[z] || !run.usable[z]) begin
-      if (loop) begin
-        out_next[z] = out.cap[z];
-        out_real_next[z] = out_real[z];
-      end
-      if (rise) back_off(z, in);
-      return 1'b0;
-    end
-
-    // Average of every enabled plane with a fresh sample
-    avg[z] = clampl(avg[z] + asr((longint'(run.sample[z]) << 8) - avg[z], run.shift), 0, AVG_MAX);
-    avg_real[z] = avg_real[z] + (run.sample_real[z] - avg_real[z]) / real'(1 << run.shift);
-    if (!loop) begin
-      if (rise) back_off(z, in);
-      return 1'b0;
-    end
-
-    // PI with the held rule
-    err = longint'(run.sustained) - (avg[z] >> 8);
-    p = longint'(run.kp) * err;
-    if (run.held[z] && err > 0) p = p_last[z];
-    else if (!run.held[z]) p_last[z] = p;
-    raw = asr(integ[z] + p, 8);
-    at_floor = raw < run.r0;
-    out_next[z] = int'(clampl(raw, run.r0, run.r15));
-    lo = longint'(run.r0) << 8;
-    hi = longint'(run.r15) << 8;
-    if (!(run.held[z] && err > 0)) integ[z] = clampl(integ[z] + longint'(run.ki) * err, lo, hi);
-    if (rise) back_off(z, in);
-
-    // Same loop in double precision
-    err_r = real'(run.sustained) - avg_real[z];
-    p_r = real'(run.kp) / 256.0 * err_r;
-    if (run.held[z] && err_r > 0.0) p_r = p_last_real[z];
-    else if (!run.held[z]) p_last_real[z] = p_r;
-    raw_r = integ_real[z] + p_r;
-    out_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
-    if (!(run.held[z] && err_r > 0.0))
-      integ_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r,
-                             real'(run.r0), real'(run.r15));
-    return at_floor;
   endfunction
 
 endclass
