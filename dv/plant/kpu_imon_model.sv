@@ -15,12 +15,15 @@ module kpu_imon_model #(
 
   // CURRENT SOURCE
   // A plane reports either the current that the test sets, or, with the
-  // plant on, k * ratio + leakage from the ratio that its cores run at.
+  // plant on, k * ratio * duty + leakage from the ratio and duty that its
+  // cores run at.
   real current[NUM_PLANES];
   bit plant_on[NUM_PLANES];
   real plant_k[NUM_PLANES];     // codes per ratio unit
   real plant_leak[NUM_PLANES];  // codes
+  real duty[NUM_PLANES];        // applied duty, 0 to 1
   int noise[NUM_PLANES];        // largest code error, either way
+  int noise_last[NUM_PLANES];   // error drawn for the latest sample
 
   // SENDER STATE
   int period[NUM_PLANES];  // cycles, 0 for a sender that only sends on request
@@ -78,7 +81,9 @@ module kpu_imon_model #(
       plant_on[z] = 1'b0;
       plant_k[z] = 2.0;
       plant_leak[z] = 40.0;
+      duty[z] = 1.0;
       noise[z] = 0;
+      noise_last[z] = 0;
       period[z] = 0;
       phase[z] = 0.0;
       code_sent[z] = 0;
@@ -120,9 +125,10 @@ module kpu_imon_model #(
   function automatic int code_now(input int z);
     real level;
     int code;
-    level = plant_on[z] ? plant_k[z] * real'(plane_ratio[z*8+:8]) + plant_leak[z] : current[z];
-    code = $rtoi(level + 0.5);
-    if (noise[z] > 0) code += $urandom_range(2 * noise[z]) - noise[z];
+    level = plant_on[z] ? plant_k[z] * real'(plane_ratio[z*8+:8]) * duty[z] + plant_leak[z]
+                        : current[z];
+    noise_last[z] = (noise[z] > 0) ? int'($urandom_range(2 * noise[z])) - noise[z] : 0;
+    code = $rtoi(level + 0.5) + noise_last[z];
     return clamp_code(code);
   endfunction
 
@@ -152,6 +158,10 @@ module kpu_imon_model #(
     plant_on[z] = on;
     plant_k[z] = k;
     plant_leak[z] = leak;
+  endtask
+
+  task automatic set_duty(input int z, input real fraction);
+    duty[z] = fraction;
   endtask
 
   task automatic set_noise(input int z, input int codes);
