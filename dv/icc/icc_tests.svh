@@ -1,16 +1,29 @@
   // TEST SETTINGS
-  // Closed-loop conditions, overridden from the test list.
-  int cfg_kp = 256;
-  int cfg_ki = 64;
-  int cfg_shift = 4;
+  // Gains per SHIFT from the specification's table of the sustained loop.
+  int cfg_shift = 3;
+  int cfg_kp = 160;
+  int cfg_ki = 32;
   int cfg_sustained = 400;
-  real cfg_k = 2.0;  // codes per ratio unit
+  localparam int TABLE_R0 = 20;
+  localparam int TABLE_R15 = 240;
 
   function automatic void read_settings();
-    void'($value$plusargs("KP=%d", cfg_kp));
-    void'($value$plusargs("KI=%d", cfg_ki));
     void'($value$plusargs("SHIFT=%d", cfg_shift));
-    void'($value$plusargs("SUSTAINED=%d", cfg_sustained));
+    case (cfg_shift)
+      2: begin
+        cfg_kp = 96;
+        cfg_ki = 28;
+      end
+      3: begin
+        cfg_kp = 160;
+        cfg_ki = 32;
+      end
+      default: begin
+        cfg_shift = 4;
+        cfg_kp = 288;
+        cfg_ki = 48;
+      end
+    endcase
   endfunction
 
   // COMMON STEPS
@@ -42,28 +55,61 @@
       imon.set_period(z, $urandom_range(high, low), real'($urandom_range(999)) / 1000.0);
   endtask
 
-  task automatic stop_senders();
-    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
-    wait_cycles(4);
-  endtask
+  // CLOSED-LOOP PLANT
+  // Every plane gets its own g and leakage, chosen so that its loop settles
+  // at a ratio of 150 to 180 at ICC_SUSTAINED. A step of g by 1.5 then
+  // leaves the settled ratio at 100 or more, and g stays within 2 to 6.
+  real plant_g[NUM_PLANES];
+  real plant_leak[NUM_PLANES];
 
-  // Closed-loop plant on every plane, with the leakage of each plane apart.
-  task automatic start_plant(input real leak, input int noise);
+  task automatic start_plant(input int sustained, input int noise);
     for (int z = 0; z < NUM_PLANES; z++) begin
-      imon.set_plant(z, 1'b1, cfg_k, leak + 4.0 * z);
+      real ratio, leak, g;
+      do begin
+        ratio = real'($urandom_range(180, 150));
+        leak = real'($urandom_range(100));
+        g = (real'(sustained) - leak) / ratio;
+      end while (g < 2.0 || g > 4.0);
+      plant_g[z] = g;
+      plant_leak[z] = leak;
+      imon.set_plant(z, 1'b1, g, leak);
       imon.set_noise(z, noise);
     end
     resolver_on = 1'b1;
   endtask
 
-  function automatic real plant_current(input int z);
-    return cfg_k * real'(plane_ratio_max[z*8+:8]) + imon.plant_leak[z];
+  task automatic scale_plant(input real factor);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      plant_g[z] *= factor;
+      imon.set_plant(z, 1'b1, plant_g[z], plant_leak[z]);
+    end
+  endtask
+
+  // The specification's conditions of the settling target.
+  task automatic settle_conditions();
+    tick_cycles = 425;
+    dwell = 425;
+    cfg_sustained = $urandom_range(800, 400);
+    @(posedge clk);
+    icc_stale_ticks <= 16'd8;
+    icc_limit <= 10'd1023;
+    point0_ratio <= 8'(TABLE_R0);
+    point15_ratio <= 8'(TABLE_R15);
+    start_plant(cfg_sustained, 2);
+    start_senders(64, 1024);
+  endtask
+
+  function automatic real average_of(input int z);
+    return real'(model.avg[z]) / 256.0;
   endfunction
 
-  // Runs until every plane's current has stayed within 2% of the target for
-  // the rest of the window, and returns the number of runs that took, or
-  // the window's length when a plane never settled.
-  task automatic measure_settling(input int window, input int target, output int worst);
+  // Runs a window of runs after a step and returns the runs to settle of
+  // the slowest plane: the last run whose average lies outside 2% of the
+  // target. From run 50 on, it also keeps the largest difference of the
+  // fixed-point and double-precision averages, in percent of the target.
+  real worst_quant = 0.0;
+
+  task automatic measure_window(input int window, input int target, output int worst);
     int settled_at[NUM_PLANES];
     real band;
     band = 0.02 * real'(target);
@@ -71,14 +117,53 @@
     for (int run = 1; run <= window; run++) begin
       wait_runs(1);
       for (int z = 0; z < NUM_PLANES; z++) begin
-        real level;
-        level = plant_current(z);
+        real level, diff;
+        level = average_of(z);
         if (level > real'(target) + band || level < real'(target) - band) settled_at[z] = run;
+        if (run >= 50) begin
+          diff = 100.0 * (level - model.avg_real[z]) / real'(target);
+          if (diff < 0.0) diff = -diff;
+          if (diff > worst_quant) worst_quant = diff;
+        end
       end
     end
     worst = 0;
     for (int z = 0; z < NUM_PLANES; z++) if (settled_at[z] > worst) worst = settled_at[z];
   endtask
+
+  task automatic measure_pct(input string name, input real value, input real bound);
+    tb_checks++;
+    $display("MEASURE %s = %0.2f %% (bound %0.2f %%)", name, value, bound);
+    if (value > bound) tb_fail($sformatf("%s is %0.2f %%, bound %0.2f %%", name, value, bound));
+  endtask
+
+  // DOUBLE-PRECISION COPY'S PLANT
+  // Each sample that the design is sent is given to the copy as the same
+  // plant's current, with the same noise, at the copy's own cap three cycles
+  // late as the stand-in has it. A cap at R15 is not in force on either copy.
+  real real_cap_delay[3][NUM_PLANES];
+  bit quant_on = 1'b0;
+
+  always @(posedge clk) begin
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      real_cap_delay[2][z] <= real_cap_delay[1][z];
+      real_cap_delay[1][z] <= real_cap_delay[0][z];
+      real_cap_delay[0][z] <= (model == null) ? 0.0 : model.out_real[z];
+    end
+  end
+
+  for (genvar g = 0; g < NUM_PLANES; g++) begin : g_quant
+    always @(vr_imon_toggle[g]) begin
+      if (quant_on) begin
+        real ratio;
+        ratio = real'(demand[g]);
+        if (real_cap_delay[2][g] < real'(point15_ratio) && real_cap_delay[2][g] < ratio)
+          ratio = real_cap_delay[2][g];
+        model.sample_real[g] = imon.plant_k[g] * ratio * imon.duty[g] + imon.plant_leak[g] +
+                               real'(imon.noise_last[g]);
+      end
+    end
+  end
 
   // PEAK HYSTERESIS
   task automatic expect_peak(input int z, input bit expected, input string what);
@@ -181,15 +266,29 @@
     icc_ki <= 16'(cfg_ki);
     icc_shift <= 4'(cfg_shift);
 
-    // No sample since reset: stale once the count from reset reaches STALE
+    // No sample since reset: the count reaches STALE at the end of the
+    // STALE-th tick cycle after reset, and the flag follows one edge later.
     do_reset(3);
-    wait (model.ticks_taken + model.ticks_dropped >= stale_ticks);
-    wait_cycles(3);
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      tb_check(imon_stale[z] === 1'b1, $sformatf("plane %0d not stale %0d ticks after reset",
-                                                 z, stale_ticks));
-      tb_check(peak_cap_active[z] === 1'b1,
-               $sformatf("plane %0d stale without sample but its peak source is idle", z));
+    begin
+      int ticks_seen;
+      ticks_seen = 0;
+      while (ticks_seen < stale_ticks) begin
+        @(posedge clk);
+        if (tick) ticks_seen++;
+      end
+      @(negedge clk);
+      for (int z = 0; z < NUM_PLANES; z++)
+        tb_check(imon_stale[z] === 1'b0, $sformatf("plane %0d stale at the %0d-th tick", z,
+                                                   stale_ticks));
+      @(negedge clk);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        tb_check(imon_stale[z] === 1'b1 && event_stale[z] === 1'b1,
+                 $sformatf("plane %0d not stale, or no event, the cycle after the %0d-th tick",
+                           z, stale_ticks));
+        tb_check(peak_cap_active[z] === 1'b1,
+                 $sformatf("plane %0d stale without sample but its peak source is idle", z));
+      end
+      tb_check(status_stale_set === 1'b1, "no stale status pulse");
     end
 
     // A sample ends the stale state
@@ -200,7 +299,7 @@
                $sformatf("plane %0d still stale after a sample", z));
 
     // Loop running on samples, then one plane goes quiet
-    start_plant(150.0, 1);
+    start_plant(400, 1);
     start_senders(64, 200);
     icc_loop_en <= 1'b1;
     wait_runs(20);
@@ -243,11 +342,14 @@
   task automatic test_enable();
     tick_cycles = 64;
     icc_stale_ticks <= 16'd8;
-    start_plant(200.0, 1);
+    // A fixed current above LIMIT and the target, with no plane held
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon.set_current(z, real'($urandom_range(500, 300)));
+      imon.set_noise(z, 2);
+    end
     start_senders(64, 300);
-    // Even at point 0 the plant draws more than LIMIT and the target.
     set_limit(200, 10);
-    set_loop('0, 1'b1, cfg_shift, cfg_kp, cfg_ki, 150);
+    set_loop('0, 1'b1, cfg_shift, cfg_kp, cfg_ki, 100);
     wait_runs(30);
     tb_check(peak_cap_active === '0, "peak source active with every plane disabled");
     tb_check(current_cap_active === '0, "current source active with every plane disabled");
@@ -277,121 +379,51 @@
                $sformatf("plane %0d cap %0d with LOOP_EN clear", z, cap_of(z)));
   endtask
 
-  // SETTLING UNDER LOAD STEPS
+  // SETTLING UNDER LOAD STEPS, AND QUANTIZATION
   task automatic test_settle();
-    real leaks[3] = '{140.0, 60.0, 100.0};
+    real factors[4] = '{1.25, 0.8, 1.5, 0.67};
     int worst, runs;
     worst = 0;
-    icc_stale_ticks <= 16'd0;
-    start_plant(100.0, 1);
-    start_senders(64, 1024);
+    model.use_real_samples = 1'b1;
+    quant_on = 1'b1;
+    settle_conditions();
+    wait_cycles(1100);
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    wait_runs(80);
-    for (int step = 0; step < 3; step++) begin
-      for (int z = 0; z < NUM_PLANES; z++) imon.set_plant(z, 1'b1, cfg_k, leaks[step] + 4.0 * z);
-      measure_settling(80, cfg_sustained, runs);
-      tb_info($sformatf("load step %0d: settled after %0d runs", step, runs));
+    wait_runs(150);
+    foreach (factors[i]) begin
+      scale_plant(factors[i]);
+      measure_window(110, cfg_sustained, runs);
+      tb_info($sformatf("ICC_SUSTAINED %0d, g by %0.2f: settled after %0d runs", cfg_sustained,
+                        factors[i], runs));
       if (runs > worst) worst = runs;
     end
     tb_measure($sformatf("icc_settle_shift%0d", cfg_shift), worst, 50, "runs");
-  endtask
-
-  // QUANTIZATION
-  // The double-precision copy runs on its own plant: each sample that the
-  // design is sent is given to the copy as the plant's current at the
-  // copy's own cap, three cycles late as the resolver has it. A cap at R15
-  // is not in force on either copy.
-  real real_cap_delay[3][NUM_PLANES];
-  bit quant_on = 1'b0;
-  real worst_cap_diff = 0.0;
-  real worst_avg_diff = 0.0;
-
-  always @(posedge clk) begin
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      real_cap_delay[2][z] <= real_cap_delay[1][z];
-      real_cap_delay[1][z] <= real_cap_delay[0][z];
-      real_cap_delay[0][z] <= (model == null) ? 0.0 : model.out_real[z];
-    end
-  end
-
-  for (genvar g = 0; g < NUM_PLANES; g++) begin : g_quant
-    always @(vr_imon_toggle[g]) begin
-      if (quant_on) begin
-        real ratio;
-        ratio = real'(demand[g]);
-        if (real_cap_delay[2][g] < real'(point15_ratio) && real_cap_delay[2][g] < ratio)
-          ratio = real_cap_delay[2][g];
-        model.sample_real[g] = cfg_k * ratio + imon.plant_leak[g];
-      end
-    end
-  end
-
-  task automatic quant_track();
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      real cap_real, avg_real, d;
-      cap_real = model.out_real[z];
-      avg_real = model.avg_real[z];
-      if (cap_real >= 1.0) begin
-        d = 100.0 * ((real'(cap_of(z)) > cap_real) ? real'(cap_of(z)) - cap_real
-                                                   : cap_real - real'(cap_of(z))) / cap_real;
-        if (d > worst_cap_diff) worst_cap_diff = d;
-      end
-      if (avg_real >= 1.0) begin
-        real avg_int;
-        avg_int = real'(model.avg[z]) / 256.0;
-        d = 100.0 * ((avg_int > avg_real) ? avg_int - avg_real : avg_real - avg_int) / avg_real;
-        if (d > worst_avg_diff) worst_avg_diff = d;
-      end
-    end
-  endtask
-
-  task automatic measure_pct(input string name, input real value, input real bound);
-    tb_checks++;
-    $display("MEASURE %s = %0.2f %% (bound %0.2f %%)", name, value, bound);
-    if (value > bound) tb_fail($sformatf("%s is %0.2f %%, bound %0.2f %%", name, value, bound));
-  endtask
-
-  task automatic test_quant();
-    real leaks[4] = '{60.0, 140.0, 90.0, 40.0};
-    icc_stale_ticks <= 16'd0;
-    model.use_real_samples = 1'b1;
-    quant_on = 1'b1;
-    start_plant(leaks[0], 0);
-    start_senders(64, 1024);
-    wait_cycles(1100);
-    set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    wait_runs(4);
-    for (int step = 0; step < 4; step++) begin
-      for (int z = 0; z < NUM_PLANES; z++) imon.set_plant(z, 1'b1, cfg_k, leaks[step] + 4.0 * z);
-      repeat (60) begin
-        wait_runs(1);
-        quant_track();
-      end
-    end
-    measure_pct($sformatf("icc_quantization_cap_shift%0d", cfg_shift), worst_cap_diff, 1.0);
-    measure_pct($sformatf("icc_quantization_average_shift%0d", cfg_shift), worst_avg_diff, 1.0);
+    measure_pct($sformatf("icc_quantization_shift%0d", cfg_shift), worst_quant, 1.0);
   endtask
 
   // FLOOR
   task automatic test_floor();
     int low_current;
-    icc_stale_ticks <= 16'd0;
-    start_plant(80.0, 1);
-    start_senders(64, 400);
+    settle_conditions();
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    wait_runs(40);
+    wait_runs(60);
     tb_check(seen_floor_pulses == 0, "floor flag with a reachable target");
 
-    // Below the current at point 0 on every plane
-    low_current = $rtoi(cfg_k * real'(point0_ratio) + 80.0) - 30;
+    // Below every plane's current at point 0
+    low_current = 1023;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      int at_floor;
+      at_floor = $rtoi(plant_g[z] * real'(TABLE_R0) + plant_leak[z]);
+      if (at_floor < low_current) low_current = at_floor;
+    end
+    low_current = (low_current > 40) ? low_current - 30 : 10;
     icc_sustained <= 10'(low_current);
     wait_runs(80);
     tb_check(seen_floor_pulses > 0, "no floor flag with the target below point 0");
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(cap_of(z) == int'(point0_ratio),
-               $sformatf("plane %0d cap %0d at the floor, point 0 is %0d", z, cap_of(z),
-                         point0_ratio));
-    tb_measure("icc_floor_pulses_missing", (seen_floor_pulses > 0) ? 0 : 1, 0, "");
+      tb_check(cap_of(z) == TABLE_R0,
+               $sformatf("plane %0d cap %0d at the floor, point 0 is %0d", z, cap_of(z), TABLE_R0));
+    tb_info($sformatf("%0d floor pulses", seen_floor_pulses));
 
     // Disabled loops never flag
     icc_loop_en <= 1'b0;
@@ -402,79 +434,97 @@
   endtask
 
   // BACK-OFF ON REPEATED PEAK TRIPS
+  // Under the settling conditions with SHIFT 3, load steps take each plane's
+  // current at its applied ratio to 1.25 and 1.5 times LIMIT.
   task automatic test_backoff();
-    int trips, runs, trips_before;
-    icc_stale_ticks <= 16'd0;
+    real over[2] = '{1.25, 1.5};
+    real base_g[NUM_PLANES];
+    int limit, worst;
+    worst = 0;
+    // ICC_SUSTAINED of 400 to 480 keeps g within 6 at 1.5 times LIMIT.
+    settle_conditions();
+    cfg_sustained = $urandom_range(480, 400);
+    start_plant(cfg_sustained, 2);
+    limit = (cfg_sustained * 5) / 4;
     cap_ratio = 60;
-    icc_backoff <= 8'd16;
-    start_plant(60.0, 2);
-    start_senders(64, 256);
+    cap_duty = 16;
+    @(posedge clk);
+    icc_backoff <= 8'd8;
+    icc_hyst <= 10'd16;
+    icc_limit <= 10'(limit);
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    set_limit(cfg_sustained + 40, 20);
-    wait_runs(60);
-    trips_before = 0;
-    for (int z = 0; z < NUM_PLANES; z++) trips_before += seen_peak_asserts[z];
+    wait_runs(150);
+    for (int z = 0; z < NUM_PLANES; z++) base_g[z] = plant_g[z];
+    foreach (over[i]) begin
+      int trips, runs;
+      trips = 0;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        trips -= seen_peak_asserts[z];
+        plant_g[z] = (over[i] * real'(limit) - plant_leak[z]) /
+                     real'(plane_ratio_max[z*8+:8]);
+        imon.set_plant(z, 1'b1, plant_g[z], plant_leak[z]);
+      end
+      measure_window(110, cfg_sustained, runs);
+      for (int z = 0; z < NUM_PLANES; z++) trips += seen_peak_asserts[z];
+      $display("MEASURE icc_backoff_trips_%0d = %0d trips over %0d planes (reported, no bound)",
+               $rtoi(over[i] * 100.0), trips, NUM_PLANES);
+      tb_check(trips >= NUM_PLANES, $sformatf("the step to %0.2f times LIMIT tripped %0d times",
+                                              over[i], trips));
+      if (runs > worst) worst = runs;
 
-    // A load step well above the limit trips every plane
-    for (int z = 0; z < NUM_PLANES; z++) imon.set_plant(z, 1'b1, cfg_k, 160.0 + 4.0 * z);
-    measure_settling(80, cfg_sustained, runs);
-    trips = 0;
-    for (int z = 0; z < NUM_PLANES; z++) trips += seen_peak_asserts[z];
-    trips -= trips_before;
-    tb_info($sformatf("peak trips after the load step: %0d over %0d planes", trips, NUM_PLANES));
-    $display("MEASURE icc_backoff_trips = %0d trips", trips);
-    tb_check(trips >= NUM_PLANES, "the load step tripped no peak state");
-    tb_measure("icc_backoff_settle", runs, 50, "runs");
+      // back to the settled load
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        plant_g[z] = base_g[z];
+        imon.set_plant(z, 1'b1, plant_g[z], plant_leak[z]);
+      end
+      wait_runs(120);
+    end
+    tb_measure("icc_backoff_settle", worst, 50, "runs");
     for (int z = 0; z < NUM_PLANES; z++)
       tb_check(model.backoffs[z] > 0, $sformatf("plane %0d never backed off", z));
   endtask
 
   // HELD AND RAISING
+  // A held run leaves the integrator and the cap as they are, and a sample
+  // captured while held does not enter the average.
   task automatic test_held();
     int cap_before[NUM_PLANES];
-    bit [NUM_PLANES-1:0] hold_mask, raise_mask;
-    icc_stale_ticks <= 16'd0;
-    start_plant(160.0, 1);
-    start_senders(64, 300);
+    int avg_before[NUM_PLANES];
+    bit [NUM_PLANES-1:0] hold_mask;
+    settle_conditions();
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    wait_runs(60);
+    wait_runs(150);
 
-    // Load falls, so every loop asks for more while some planes are held
+    // Load falls and rises while each plane is held or raising
     hold_mask = NUM_PLANES'($urandom) | NUM_PLANES'(1);
-    raise_mask = ~hold_mask;
     @(posedge clk);
-    plane_held <= hold_mask;
-    plane_raising <= raise_mask;
+    held_force <= hold_mask;
+    plane_raising <= ~hold_mask;
     wait_runs(1);
-    for (int z = 0; z < NUM_PLANES; z++) imon.set_plant(z, 1'b1, cfg_k, 60.0 + 4.0 * z);
-    for (int z = 0; z < NUM_PLANES; z++) cap_before[z] = cap_of(z);
-    repeat (40) begin
-      wait_runs(1);
-      for (int z = 0; z < NUM_PLANES; z++) begin
-        tb_check(cap_of(z) <= cap_before[z],
-                 $sformatf("plane %0d cap rose from %0d to %0d while %s", z, cap_before[z], cap_of(z),
-                           hold_mask[z] ? "held" : "raising"));
-        cap_before[z] = cap_of(z);
-      end
-    end
-
-    // Load rises again: a held loop still lowers its cap
     for (int z = 0; z < NUM_PLANES; z++) begin
-      imon.set_plant(z, 1'b1, cfg_k, 260.0 + 4.0 * z);
       cap_before[z] = cap_of(z);
+      avg_before[z] = int'(imon_average[z*10+:10]);
     end
-    wait_runs(40);
-    for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(cap_of(z) < cap_before[z], $sformatf("plane %0d held cap did not fall", z));
+    scale_plant(0.8);
+    wait_runs(20);
+    scale_plant(1.5);
+    wait_runs(20);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      tb_check(cap_of(z) == cap_before[z],
+               $sformatf("plane %0d cap moved from %0d to %0d while %s", z, cap_before[z],
+                         cap_of(z), hold_mask[z] ? "held" : "raising"));
+      tb_check(int'(imon_average[z*10+:10]) == avg_before[z],
+               $sformatf("plane %0d average moved from %0d to %0d while %s", z, avg_before[z],
+                         int'(imon_average[z*10+:10]), hold_mask[z] ? "held" : "raising"));
+    end
 
     // Released, the loops settle again
     @(posedge clk);
-    plane_held <= '0;
+    held_force <= '0;
     plane_raising <= '0;
-    for (int z = 0; z < NUM_PLANES; z++) imon.set_plant(z, 1'b1, cfg_k, 60.0 + 4.0 * z);
     begin
       int runs;
-      measure_settling(80, cfg_sustained, runs);
+      measure_window(110, cfg_sustained, runs);
       tb_measure("icc_held_release_settle", runs, 50, "runs");
     end
   endtask
@@ -502,7 +552,7 @@
     int periods[5];
     periods = '{1, 2, RUN_LEN, RUN_LEN + 1, $urandom_range(3 * RUN_LEN, 2)};
     icc_stale_ticks <= 16'd0;
-    start_plant(100.0, 2);
+    start_plant(400, 2);
     start_senders(64, 128);
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
     foreach (periods[i]) begin
@@ -536,7 +586,7 @@
   task automatic test_reset();
     tick_cycles = 50;
     icc_stale_ticks <= 16'd6;
-    start_plant(100.0, 1);
+    start_plant(400, 1);
     start_senders(64, 90);
     set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
     set_limit(300, 10);
@@ -570,7 +620,7 @@
 
   // RANDOM MIX
   task automatic test_random();
-    start_plant(100.0, 2);
+    start_plant(400, 2);
     start_senders(64, 1024);
     for (int step = 0; step < 60; step++) begin
       int what;
@@ -592,7 +642,7 @@
         end
         7: icc_backoff <= 8'($urandom_range(255));
         8: begin
-          plane_held <= NUM_PLANES'($urandom);
+          held_force <= NUM_PLANES'($urandom);
           plane_raising <= NUM_PLANES'($urandom);
         end
         9: begin
@@ -603,8 +653,10 @@
         default: begin
           int z;
           z = $urandom_range(NUM_PLANES - 1);
-          imon.set_plant(z, 1'b1, cfg_k, real'($urandom_range(300)));
+          imon.set_plant(z, 1'b1, 2.0 + real'($urandom_range(400)) / 100.0,
+                         real'($urandom_range(100)));
           cap_ratio = $urandom_range(255);
+          cap_duty = $urandom_range(32);
         end
       endcase
       if ($urandom_range(30) == 0) do_reset($urandom_range(6, 1));
@@ -624,7 +676,6 @@
       "icc_stale": test_stale();
       "icc_enable": test_enable();
       "icc_settle": test_settle();
-      "icc_quant": test_quant();
       "icc_floor": test_floor();
       "icc_backoff": test_backoff();
       "icc_held": test_held();

@@ -7,11 +7,10 @@ module tb_icc;
   // BUILD
 `ifdef KPU_SMALL
   localparam integer NUM_PLANES = 2;
-  localparam integer RUN_LEN = 10;
 `else
   localparam integer NUM_PLANES = 8;
-  localparam integer RUN_LEN = 22;
 `endif
+  localparam integer RUN_LEN = 2 * NUM_PLANES + 6;
   localparam real CLK_HALF_NS = 1.176;  // 425 MHz
   localparam int PEAK_EDGE = 4;         // toggle change to peak_cap_active
   localparam int COMMIT_EDGE = 2;       // field change to peak state
@@ -135,35 +134,106 @@ module tb_icc;
   end
 
   // RESOLVER STAND-IN
-  // With the stand-in on, a plane runs at the lowest of its demand and the
-  // caps in force, three cycles after the caps, as behind the resolver's
-  // stages. Otherwise the test drives the plane's highest ratio.
+  // With the stand-in on, each plane runs as one core behind the resolver's
+  // three stages: the target is the lowest of the demand and the caps in
+  // force, a lower target applies at once and a higher one after DWELL
+  // cycles (raise rule, HYST 1), and the duty follows CAP_CURRENT.DUTY by
+  // the same rule without hysteresis. The plane is held from a binding peak
+  // cap until its ratio has caught up with the target without it. Otherwise
+  // the test drives the plane's highest ratio and its flags.
   bit resolver_on = 1'b0;
+  int dwell = 425;
   int demand[NUM_PLANES];
   int cap_ratio = 8;  // CAP_CURRENT.RATIO
+  int cap_duty = 16;  // CAP_CURRENT.DUTY
   int ratio_drive[NUM_PLANES];
-  int stage0[NUM_PLANES];
-  int stage1[NUM_PLANES];
+  int target[NUM_PLANES];
+  int target_duty[NUM_PLANES];
+  int own[NUM_PLANES];
+  int desired[NUM_PLANES];
+  int desired_duty[NUM_PLANES];
+  int dwell_count[NUM_PLANES];
+  int dwell_low[NUM_PLANES];
+  int duty_count[NUM_PLANES];
+  int duty_low[NUM_PLANES];
+  bit event_hold[NUM_PLANES];
+  bit [NUM_PLANES-1:0] held_force = '0;
 
   initial begin
     for (int z = 0; z < NUM_PLANES; z++) begin
       demand[z] = 255;
       ratio_drive[z] = 200;
-      stage0[z] = 200;
-      stage1[z] = 200;
+      target[z] = 255;
+      target_duty[z] = 32;
+      own[z] = 255;
+      desired[z] = 200;
+      desired_duty[z] = 32;
+      dwell_count[z] = 0;
+      dwell_low[z] = 255;
+      duty_count[z] = 0;
+      duty_low[z] = 32;
+      event_hold[z] = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     for (int z = 0; z < NUM_PLANES; z++) begin
-      int applied;
-      applied = demand[z];
-      if (peak_cap_active[z] && cap_ratio < applied) applied = cap_ratio;
-      if (current_cap_active[z] && int'(current_cap[z*8+:8]) < applied)
-        applied = int'(current_cap[z*8+:8]);
-      stage0[z] <= applied;
-      stage1[z] <= stage0[z];
-      plane_ratio_max[z*8+:8] <= 8'(resolver_on ? stage1[z] : ratio_drive[z]);
+      int t, o, d;
+      // stage 0: caps of the cycle
+      o = demand[z];
+      if (current_cap_active[z] && int'(current_cap[z*8+:8]) < o) o = int'(current_cap[z*8+:8]);
+      t = o;
+      if (peak_cap_active[z] && cap_ratio < t) t = cap_ratio;
+      d = (peak_cap_active[z] && cap_duty < 32) ? cap_duty : 32;
+
+      // stage 1: raise rule on the targets of stage 0
+      if (target[z] < desired[z]) begin
+        desired[z] = target[z];
+        dwell_count[z] = 0;
+        dwell_low[z] = 255;
+      end else if (target[z] > desired[z]) begin
+        dwell_count[z]++;
+        if (target[z] < dwell_low[z]) dwell_low[z] = target[z];
+        if (dwell_count[z] >= dwell) begin
+          desired[z] = dwell_low[z];
+          dwell_count[z] = 0;
+          dwell_low[z] = 255;
+        end
+      end else begin
+        dwell_count[z] = 0;
+        dwell_low[z] = 255;
+      end
+      if (target_duty[z] < desired_duty[z]) begin
+        desired_duty[z] = target_duty[z];
+        duty_count[z] = 0;
+        duty_low[z] = 32;
+      end else if (target_duty[z] > desired_duty[z]) begin
+        duty_count[z]++;
+        if (target_duty[z] < duty_low[z]) duty_low[z] = target_duty[z];
+        if (duty_count[z] >= dwell) begin
+          desired_duty[z] = duty_low[z];
+          duty_count[z] = 0;
+          duty_low[z] = 32;
+        end
+      end else begin
+        duty_count[z] = 0;
+        duty_low[z] = 32;
+      end
+      if (target[z] < own[z]) event_hold[z] = 1'b1;
+      else if (desired[z] >= own[z] && desired_duty[z] >= target_duty[z]) event_hold[z] = 1'b0;
+      target[z] = t;
+      target_duty[z] = d;
+      own[z] = o;
+
+      // stage 2: the applied ratio and the plane's flags
+      if (resolver_on) begin
+        plane_ratio_max[z*8+:8] <= 8'(desired[z]);
+        plane_held[z] <= event_hold[z] || held_force[z];
+        imon.set_duty(z, real'(desired_duty[z]) / 32.0);
+      end else begin
+        plane_ratio_max[z*8+:8] <= 8'(ratio_drive[z]);
+        plane_held[z] <= held_force[z];
+      end
     end
   end
 
@@ -326,7 +396,7 @@ module tb_icc;
       $finish;
     end
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    model = new(NUM_PLANES, RUN_LEN);
+    model = new(NUM_PLANES);
     model.clear_counts();
     do_reset(4);
     dispatch(test_name, found);
