@@ -484,6 +484,50 @@
       tb_check(model.backoffs[z] > 0, $sformatf("plane %0d never backed off", z));
   endtask
 
+  // BACK-OFF AGAINST THE RUN'S INTEGRATOR WRITE
+  // KP 0 leaves the cap at the integrator. A peak rise on every plane is
+  // placed at each cycle of a run in turn, so the back-off falls before,
+  // inside and after each plane's read-to-write window.
+  task automatic test_backoff_window();
+    tick_cycles = 200;
+    icc_stale_ticks <= 16'd0;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon.set_current(z, 300.0);
+      ratio_drive[z] = 200;
+    end
+    start_senders(64, 100);
+    set_limit(1023, 16);
+    icc_backoff <= 8'd8;
+    point0_ratio <= 8'(TABLE_R0);
+    point15_ratio <= 8'(TABLE_R15);
+    set_loop('1, 1'b1, 3, 0, 256, 310);
+    wait_runs(12);
+    for (int offset = 0; offset <= RUN_LEN + 2; offset++) begin
+      @(posedge clk iff tick);
+      wait_cycles(offset);
+      icc_limit <= 10'd250;
+      wait_runs(2);
+      tb_check(peak_state === '1, $sformatf("offset %0d: no peak state", offset));
+      icc_limit <= 10'd1023;
+      wait_runs(8);
+    end
+    tb_check(model.backoffs[0] >= RUN_LEN + 3, "a peak rise without its back-off");
+
+    // A rise while the plane is stale leaves the integrator alone
+    icc_kp <= 16'd0;
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    icc_stale_ticks <= 16'd2;
+    wait (imon_stale === '1);
+    wait_runs(2);
+    icc_limit <= 10'd250;
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
+    icc_limit <= 10'd1023;
+    wait_runs(3);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) == TABLE_R15, $sformatf("plane %0d backed off while stale", z));
+  endtask
+
   // HELD AND RAISING
   // A held run leaves the integrator and the cap as they are, and a sample
   // captured while held does not enter the average.
@@ -622,9 +666,9 @@
   task automatic test_random();
     start_plant(400, 2);
     start_senders(64, 1024);
-    for (int step = 0; step < 60; step++) begin
+    for (int step = 0; step < 200; step++) begin
       int what;
-      what = $urandom_range(11);
+      what = $urandom_range(12);
       @(posedge clk);
       case (what)
         0: icc_en <= NUM_PLANES'($urandom);
@@ -632,38 +676,42 @@
         2: icc_shift <= 4'($urandom_range(4, 2));
         3: begin
           icc_limit <= 10'($urandom_range(700, 150));
-          icc_hyst <= 10'($urandom_range(1023) < 100 ? $urandom_range(1023) : $urandom_range(60));
+          icc_hyst <= 10'($urandom_range(9) == 0 ? $urandom_range(1023) : $urandom_range(60));
         end
         4: icc_sustained <= 10'($urandom_range(600, 100));
         5: icc_stale_ticks <= 16'($urandom_range(12));
         6: begin
-          icc_kp <= 16'($urandom_range(1024));
-          icc_ki <= 16'($urandom_range(256));
+          icc_kp <= 16'($urandom_range(9) == 0 ? $urandom : $urandom_range(1024));
+          icc_ki <= 16'($urandom_range(9) == 0 ? $urandom : $urandom_range(256));
         end
         7: icc_backoff <= 8'($urandom_range(255));
         8: begin
-          held_force <= NUM_PLANES'($urandom);
-          plane_raising <= NUM_PLANES'($urandom);
+          held_force <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
+          plane_raising <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
         end
         9: begin
           point0_ratio <= 8'($urandom_range(60, 8));
           point15_ratio <= 8'($urandom_range(255, 120));
         end
-        10: tick_cycles = $urandom_range(3 * RUN_LEN, 1);
+        10: tick_cycles = $urandom_range(3) == 0 ? $urandom_range(RUN_LEN + 2, 1)
+                                                 : $urandom_range(500, 20);
+        11: dwell = $urandom_range(500, 1);
         default: begin
           int z;
           z = $urandom_range(NUM_PLANES - 1);
           imon.set_plant(z, 1'b1, 2.0 + real'($urandom_range(400)) / 100.0,
                          real'($urandom_range(100)));
+          imon.set_period(z, $urandom_range(1024, 64), real'($urandom_range(999)) / 1000.0);
           cap_ratio = $urandom_range(255);
           cap_duty = $urandom_range(32);
         end
       endcase
-      if ($urandom_range(30) == 0) do_reset($urandom_range(6, 1));
-      wait_cycles($urandom_range(3000, 20));
+      if ($urandom_range(60) == 0) do_reset($urandom_range(6, 1));
+      wait_cycles($urandom_range(1500, 1));
     end
-    tb_info($sformatf("%0d ticks taken, %0d dropped, %0d floor pulses", model.ticks_taken,
-                      model.ticks_dropped, model.floor_hits));
+    tb_info($sformatf("%0d ticks taken, %0d dropped, %0d floor pulses, %0d peak rises on plane 0",
+                      model.ticks_taken, model.ticks_dropped, model.floor_hits,
+                      model.peak_rises[0]));
   endtask
 
   // DISPATCH
@@ -678,6 +726,7 @@
       "icc_settle": test_settle();
       "icc_floor": test_floor();
       "icc_backoff": test_backoff();
+      "icc_backoff_window": test_backoff_window();
       "icc_held": test_held();
       "icc_tick_min": test_tick_min();
       "icc_reset": test_reset();
