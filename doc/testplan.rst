@@ -1351,6 +1351,95 @@ alone with two planes, to 40 cycles (the formal notes). The rules that
 hold the cores at or below P and Q are not proved and are checked in
 simulation only.
 
+Current limiter unit
+--------------------
+
+We verify ``kpu_icc`` on its own in a unit testbench, ``dv/icc/tb_icc.sv``,
+against a bit-exact model written from the Current limiter section of the
+interface specification (``dv/env/kpu_icc_model.svh``). The model steps at
+every rising edge on the inputs as they stand there and predicts every
+output of the unit: peak source, current cap and its source flag, peak
+state, valid, stale, held sample, average, the three status pulses, the
+three event pulses per plane and ``run_busy``. The testbench compares all of
+them in every cycle and stops at the first mismatch with its cycle, plane,
+expected and seen value. A cycle watchdog ends a hung run. The same class
+carries a double-precision copy of the loop for the quantization bound, and
+can be taken into the top-level reference model.
+
+The regulator current plant (``dv/plant/kpu_imon_model.sv``) sends each
+plane's code by the contract of the sensor channel, at its own period of 64
+to 1,024 cycles and a phase that drifts against ``clk``, with every pin
+change kept clear of the clock edges. A test sets the current directly, or
+turns on the plant, whose current is g times the applied ratio and duty plus
+a leakage, with a uniform noise of up to 2 codes per sample. In closed loop
+a resolver stand-in gives each plane the lowest of its demand and the caps
+in force behind three stages, applies a higher target only after
+``DWELL`` cycles (the raise rule with ``HYST`` 1), and drives the plane's
+held flag from a binding peak cap until the plane has caught up. Ticks come
+from a counter with the timebase's phase.
+
+``make test-icc`` compiles the bench once for each build (8 and 2 planes),
+runs every row of ``dv/icc/icc.list`` and prints ``N passed, N failed``. A
+row passes only with its pass line and no error line. The runner does not
+read the known issues list, so any failing row fails the target. With
+``ICC_RTL`` it runs on another RTL folder.
+
+=======================  ===================================================  ==========================================
+Test                     Stimulus                                             Checks beyond the per-cycle comparison
+=======================  ===================================================  ==========================================
+``icc_peak_hyst``        per plane, samples at LIMIT - 1, LIMIT, LIMIT -      the peak state after each sample and at
+                         HYST, one below it, LIMIT + 1, then 0 with HYST      edge 2 after each LIMIT or HYST change
+                         above LIMIT, and LIMIT lowered below and raised
+                         above the held sample
+``icc_peak_latency``     toggles at random points of the cycle, setting and   ``peak_cap_active`` at edge 4 (MEASURE)
+                         clearing the state, three times per plane
+``icc_stale``            no sample after reset, one sample, a plane that      stale and its event and status at the
+                         stops reporting during loop runs, then STALE 0       edge after the STALE-th tick, the peak
+                                                                              source of a stale enabled plane, the
+                                                                              end of stale at the next sample, frozen
+                                                                              sample, average and cap
+``icc_enable``           currents above LIMIT and the target with every       no source active while disabled, only the
+                         plane disabled, each plane enabled alone, then       enabled plane's sources, caps at R15
+                         ``LOOP_EN`` cleared                                  with ``LOOP_EN`` clear
+``icc_settle``           the settling conditions of the specification at     runs to settle after each step within 50,
+                         ``SHIFT`` 2, 3 and 4 with the table's gains, g       and the worst difference of the fixed-
+                         stepped by 1.25, 0.8, 1.5 and 0.67 from a settled    point and double-precision averages
+                         loop, 110 runs per step                              from run 50 of each step within 1% of
+                                                                              ``ICC_SUSTAINED`` (MEASURE)
+``icc_floor``            ``ICC_SUSTAINED`` below every plane's current at     floor pulses and every cap at R0, none
+                         point 0                                              with a reachable target or ``LOOP_EN``
+                                                                              clear
+``icc_backoff``          the back-off conditions of the specification         runs to settle within 50 after steps to
+                         (``SHIFT`` 3, LIMIT 1.25 times the target,           1.25 and 1.5 times LIMIT, and the trips
+                         ``CAP_CURRENT`` 60 and 16, ``BACKOFF`` 8)            (reported, no bound)
+``icc_backoff_window``   KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise, and none on a
+                         run in turn, then a rise on stale planes             stale plane
+``icc_held``             load steps while each plane is held or raising,      cap and average unchanged while held,
+                         then released                                        settling after the release
+``icc_tick_min``         ``TICK_CYCLES`` 1, 2, RL, RL + 1 and random          ticks taken and dropped by the model
+                                                                              against a count from the tick line, and
+                                                                              the design's runs
+``icc_reset``            reset in a peak state, in a run and at random, and   every state cleared
+                         resets under senders with a 64-cycle period
+``icc_random``           200 random changes of every field, tick period,      the per-cycle comparison only
+                         dwell, held and raising flags, table ratios, plant
+                         and period, with resets
+=======================  ===================================================  ==========================================
+
+Two choices of the testbench go beyond the specification. ``run_busy`` is
+modelled high from the cycle after a taken tick to cycle RL, and the
+back-off test keeps ``ICC_SUSTAINED`` within 400 to 480, so that g stays
+within 2 to 6 at 1.5 times LIMIT.
+
+On the RTL at the time of writing, every row matched the model in every
+cycle. The settling took 10 to 45 runs and the quantization difference was
+0.20% to 0.35%. ``icc_backoff`` on the large build (seed 171) missed the
+50-run target on a plane whose regulator reports about every 500 cycles.
+After each trip the plane stays held through the cap, the release and the
+dwell, and the next sample trips it again before a run finds it unheld, so
+its output is never lowered. This is a property of the held rule under
+these conditions, not a difference from the model.
+
 Design review findings
 ----------------------
 
