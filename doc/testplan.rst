@@ -1433,12 +1433,14 @@ within 2 to 6 at 1.5 times LIMIT.
 
 On the RTL at the time of writing, every row matched the model in every
 cycle. The settling took 10 to 45 runs and the quantization difference was
-0.20% to 0.35%. ``icc_backoff`` on the large build (seed 171) missed the
-50-run target on a plane whose regulator reports about every 500 cycles.
-After each trip the plane stays held through the cap, the release and the
-dwell, and the next sample trips it again before a run finds it unheld, so
-its output is never lowered. This is a property of the held rule under
-these conditions, not a difference from the model.
+0.20% to 0.35%. ``icc_backoff`` on the large build (seed 171) misses the
+50-run target: one plane has not settled after 110 runs. After a trip the
+plane stays held through the cap, the release and the dwell, and when its
+next sample trips it again before a tick finds it unheld, its runs are all
+held and its output is never lowered. The same happens to a plane whose
+current is already above LIMIT when its loop is enabled, so the test lets
+the loops settle before it lowers LIMIT. This is a property of the held
+rule under these conditions, not a difference from the model.
 
 Design review findings
 ----------------------

@@ -448,12 +448,15 @@
     limit = (cfg_sustained * 5) / 4;
     cap_ratio = 60;
     cap_duty = 16;
+    // The loop settles before LIMIT comes down, as a plane that already
+    // trips when its loop is enabled can stay held at every run.
+    set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
+    wait_runs(150);
     @(posedge clk);
     icc_backoff <= 8'd8;
     icc_hyst <= 10'd16;
     icc_limit <= 10'(limit);
-    set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
-    wait_runs(150);
+    wait_runs(10);
     for (int z = 0; z < NUM_PLANES; z++) base_g[z] = plant_g[z];
     foreach (over[i]) begin
       int trips, runs;
