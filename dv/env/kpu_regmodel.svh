@@ -281,10 +281,12 @@ class kpu_regmodel;
   function void build();
     bit [31:0] build_id;
     bit [31:0] vrhot_en;
+    bit [31:0] plane_bits;
     int droop_words;
 
     build_id = {8'(num_sensors), 8'(num_planes), 16'(num_cores)};
-    vrhot_en = 32'(((1 << num_planes) - 1) & 8'hFF) << 8;
+    plane_bits = 32'(((1 << num_planes) - 1) & 8'hFF);
+    vrhot_en = plane_bits << 8;
     droop_words = (num_cores + 31) / 32;
 
     add("ID", -1, REG_ID, ACC_RO, LOCK_NONE, 32'h4B50_0002, 32'hFFFF_FFFF);
@@ -297,7 +299,9 @@ class kpu_regmodel;
         32'h03FF_03FF);
     add("USEC_LO", -1, REG_USEC_LO, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
     add("USEC_HI", -1, REG_USEC_HI, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
-    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0, 32'h00FF_FF7F, 1'b1);
+    // ZONE_WARM and VRHOT name zones and planes of the build only
+    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0,
+        32'h0000_007F | (plane_bits << 8) | (plane_bits << 16), 1'b1);
 
     add("PIN_CTRL", -1, REG_PIN_CTRL, ACC_RWS, LOCK_PIN, vrhot_en | 32'h1, vrhot_en | 32'h7);
     add("PROCHOT_FILTER", -1, REG_PROCHOT_FILTER, ACC_RWS, LOCK_PIN, 32'h0004_0004, 32'hFFFF_FFFF);
@@ -373,7 +377,7 @@ class kpu_regmodel;
       add("LEAK_TABLE", i, reg_leak_table(i), ACC_RWS, LOCK_POWER, 32'h0, 32'h0000_FFFF);
 
     add("TELEM_CTRL", -1, REG_TELEM_CTRL, ACC_RWS, LOCK_TELEMETRY, 32'h3, 32'h0000_0003);
-    add("LOG_STATUS", -1, REG_LOG_STATUS, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF, 1'b1);
+    add("LOG_STATUS", -1, REG_LOG_STATUS, ACC_RO, LOCK_NONE, 32'h0, 32'h0000_013F, 1'b1);
     add("LOG_DROPPED", -1, REG_LOG_DROPPED, ACC_RO, LOCK_NONE, 32'h0, 32'h0000_FFFF, 1'b1);
 
     for (int n = 0; n < num_cores; n++)
@@ -408,6 +412,13 @@ class kpu_regmodel;
   function kpu_reg_desc find_name(input string name, input int index = -1);
     foreach (regs[i]) if (regs[i].name == name && regs[i].index == index) return regs[i];
     return null;
+  endfunction
+
+  function string reg_name(input bit [15:0] addr);
+    kpu_reg_desc desc;
+    desc = find(addr);
+    if (desc == null) return $sformatf("0x%04h", addr);
+    return $sformatf("%s (0x%04h)", desc.full_name(), addr);
   endfunction
 
   function bit in_window(input bit [15:0] addr);
@@ -597,14 +608,14 @@ class kpu_regmodel;
 
     advance_to(edge_index);
     desc = find(addr);
-    if (desc == null) where = $sformatf("0x%04h", addr);
-    else where = $sformatf("%s (0x%04h)", desc.full_name(), addr);
-    where = $sformatf("%s at edge %0d", where, edge_index);
+    where = $sformatf("%s at edge %0d", reg_name(addr), edge_index);
     if (context_name != "") where = {context_name, ": ", where};
 
     tb_check(err == expect_error(addr, 1'b0),
              $sformatf("%s read pslverr %0b, expected %0b", where, err, !err));
-    if (err || desc == null || desc.live) return;
+    if (err) return;
+    check_undefined(addr, data, where);
+    if (desc == null || desc.live) return;
 
     check_mask = desc.mask & ~desc.hw_bits;
     expect1 = desc.value;
@@ -623,11 +634,6 @@ class kpu_regmodel;
       expect1 = usec_hi_latch;
       expect2 = usec_hi_latch;
     end
-
-    // Bits outside the defined fields read 0 whatever the check mask.
-    tb_check((data & ~desc.mask) == 0,
-             $sformatf("%s read 0x%08h with undefined bits set (mask 0x%08h)", where, data,
-                       desc.mask));
 
     if ((expect1 & check_mask) == (expect2 & check_mask) || read_lag == 1) begin
       tb_check((data & check_mask) == (expect1 & check_mask),
@@ -655,6 +661,38 @@ class kpu_regmodel;
       seen = value_at(edge_index, (read_lag == 0) ? 1 : read_lag, "usec");
       usec_hi_latch = seen[63:32];
     end
+  endfunction
+
+  // UNDEFINED BITS
+  // Bits that a read may return as 1: the defined fields of a register, or
+  // of a window word.
+  function bit [31:0] defined_bits(input bit [15:0] addr);
+    kpu_reg_desc desc;
+    desc = find(addr);
+    if (desc != null) return desc.mask;
+    if (addr >= REG_EVENT_LOG_BASE && addr <= REG_EVENT_LOG_LAST)
+      case (addr[3:2])
+        2'd2: return 32'h00FF_00FF;  // code and index
+        2'd3: return 32'h0;
+        default: return 32'hFFFF_FFFF;
+      endcase
+    if (addr >= REG_RESIDENCY_BASE && addr <= REG_RESIDENCY_LAST) begin
+      if (addr[6:3] >= 10) return 32'h0;  // slots 10 to 15
+      return addr[2] ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+    end
+    return 32'h0;
+  endfunction
+
+  // Runs on every read that completed without pslverr. Live registers are
+  // checked here as well, although their fields are compared elsewhere.
+  function void check_undefined(input bit [15:0] addr, input bit [31:0] data,
+                                input string where = "");
+    bit [31:0] defined;
+    defined = defined_bits(addr);
+    if (where == "") where = reg_name(addr);
+    tb_check((data & ~defined) == 0,
+             $sformatf("%s read 0x%08h with undefined bits set (defined 0x%08h)", where, data,
+                       defined));
   endfunction
 
   // Model state after edge (edge_index - lag).

@@ -160,6 +160,8 @@ module tb_top;
     bit err;
     apb_drv.read(addr, data, err);
     tb_check(!err, $sformatf("read 0x%04h answered pslverr", addr));
+    if (!err) regs.check_undefined(addr, data, $sformatf("cycle %0d: %s", cycle,
+                                                         regs.reg_name(addr)));
   endtask
 
   // Request a commit and return in the cycle after PENDING reads clear.
