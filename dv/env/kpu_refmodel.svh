@@ -122,6 +122,13 @@ class kpu_refmodel;
   bit [16:0] irq_en;
   int unsigned commits;
 
+  // LOCK GROUPS
+  bit [7:0] lock_bits;
+  int lock_group[bit [15:0]];  // every RWS register of the build
+  bit write_refused;  // the write completing in this step must answer pslverr
+  longint unsigned lock_compares;
+  int unsigned lock_mismatches;
+
   // DECODED ACTIVE FIELDS
   int tick_cycles;
   bit prochot_in_en, prochot_out_en, prochot_force;
@@ -435,6 +442,7 @@ class kpu_refmodel;
     need_lag = 3;
     for (int z = 0; z < num_planes; z++) settled_vid[z] = 255;
     build_map();
+    build_lock_groups();
     synced = 1'b0;
   endfunction
 
@@ -484,10 +492,80 @@ class kpu_refmodel;
     for (int n = 0; n < num_cores; n++) add_reg(reg_sw_cap(n), 32'h0000_3FFF, {18'd0, 6'd32, 8'd255});
   endfunction
 
+  // LOCK GROUP TABLE
+  function void add_group(int group, bit [15:0] addr);
+    lock_group[addr] = group;
+  endfunction
+
+  // Indexed registers are entered for the build's cores and sensors only,
+  // because those beyond answer pslverr as unmapped whatever LOCK holds.
+  function void build_lock_groups();
+    lock_group.delete();
+
+    // TIMEBASE
+    add_group(0, REG_TIMEBASE);
+
+    // PIN, THE BRAKE INCLUDED
+    add_group(1, REG_PIN_CTRL);
+    add_group(1, REG_PROCHOT_FILTER);
+    add_group(1, REG_VRHOT_FILTER);
+    add_group(1, REG_PROCHOT_SETTLE);
+    add_group(1, REG_BRAKE_CTRL);
+    add_group(1, REG_BRAKE_FILTER);
+    add_group(1, REG_BRAKE_CAP);
+    add_group(1, REG_BRAKE_RAMP);
+
+    // SENSOR
+    add_group(2, REG_THERM_CTRL);
+    add_group(2, REG_THERM_T0);
+    add_group(2, REG_THERM_T1);
+    add_group(2, REG_THERM_TRIP);
+    add_group(2, REG_SENSOR_RANGE);
+    add_group(2, REG_SENSOR_STALE);
+    for (int i = 0; i < num_sensors; i++) add_group(2, 16'h0300 + 16'(4 * i));
+
+    // DROOP
+    add_group(3, REG_DROOP_CTRL);
+    add_group(3, REG_DROOP_CAP);
+    for (int w = 0; w * 32 < num_cores; w++) add_group(3, 16'h0610 + 16'(4 * w));
+
+    // RESOLVER
+    add_group(4, REG_CAP_PROCHOT);
+    add_group(4, REG_CAP_VRHOT);
+    add_group(4, REG_CAP_THERMAL);
+    add_group(4, REG_RESOLVE_CTRL);
+    add_group(4, REG_DUTY_CTRL);
+    for (int i = 0; i < num_cores; i++) add_group(4, 16'h1000 + 16'(4 * i));
+
+    // POWER
+    add_group(5, REG_PWR_WEIGHT);
+    add_group(5, REG_PWR_CTRL);
+    add_group(5, REG_LEAK_GRID);
+    add_group(5, REG_PL_SUSTAINED);
+    add_group(5, REG_PL_BURST);
+    add_group(5, REG_TEMP_TARGET);
+    add_group(5, REG_GAIN_SUSTAINED);
+    add_group(5, REG_GAIN_BURST);
+    add_group(5, REG_GAIN_TEMP);
+    add_group(5, REG_LOOP_MARGIN);
+    for (int i = 0; i < 64; i++) add_group(5, 16'h0A00 + 16'(4 * i));
+    for (int i = 0; i < num_cores; i++) add_group(5, 16'h1200 + 16'(4 * i));
+
+    // DVFS
+    for (int i = 0; i < 16; i++) add_group(6, 16'h0800 + 16'(4 * i));
+    add_group(6, REG_DVFS_HOLD);
+    add_group(6, REG_DVFS_TIMEOUT);
+
+    // TELEMETRY
+    add_group(7, REG_TELEM_CTRL);
+  endfunction
+
   function void reset_config();
     build_map();
     active = shadow;
     decode_active(1'b1);
+    lock_bits = '0;
+    write_refused = 1'b0;
     pending = 1'b0;
     status_commit = 1'b0;
     irq_en = '0;
@@ -787,9 +865,40 @@ class kpu_refmodel;
   endfunction
 
   // APB WRITES
+  // A write lands as the model predicts, whatever pslverr the design gave,
+  // so a locked write that the design lets through leaves the shadow as it
+  // was and later commits are still predicted from the specified state.
+  function bit apb_write_seen(input kpu_port_sample s);
+    return s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 && s.pwrite === 1'b1;
+  endfunction
+
   function bit apb_write_done(input kpu_port_sample s);
-    return s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 &&
-           s.pwrite === 1'b1 && s.pslverr === 1'b0;
+    return apb_write_seen(s) && !write_refused;
+  endfunction
+
+  // Compares pslverr of a completed write to LOCK or to a grouped register
+  // with the lock model, and takes a LOCK write after the compare, because
+  // it holds from the next transfer on.
+  function void lock_step(input kpu_port_sample s);
+    bit [15:0] addr;
+    bit expected;
+    write_refused = 1'b0;
+    if (!apb_write_seen(s)) return;
+    addr = {s.paddr[15:2], 2'b00};
+    if (addr == REG_LOCK) expected = 1'b0;
+    else if (lock_group.exists(addr)) expected = lock_bits[lock_group[addr]];
+    else return;
+
+    lock_compares++;
+    tb_checks++;
+    if (s.pslverr !== expected) begin
+      lock_mismatches++;
+      if (lock_mismatches <= 20)
+        tb_fail($sformatf("cycle %0d: write 0x%08h strobes %04b to 0x%04h answered pslverr %b, lock model expects %0b (LOCK 0x%02h)",
+                          now, s.pwdata, s.pstrb, addr, s.pslverr, expected, lock_bits));
+    end
+    write_refused = expected;
+    if (addr == REG_LOCK && s.pstrb[0]) lock_bits |= s.pwdata[7:0];
   endfunction
 
   static function bit [31:0] strobe_mask(bit [3:0] strb);
@@ -826,6 +935,7 @@ class kpu_refmodel;
       return;
     end
     if (!synced) return;
+    lock_step(s);
 
     // STATUS CLEARS BY SOFTWARE
     // Applied ahead of this cycle's hardware sets, so a set in the same cycle wins.

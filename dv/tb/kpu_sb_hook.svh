@@ -25,6 +25,8 @@
   end
 
   final begin
+    tb_info($sformatf("lock model: %0d writes to LOCK and grouped registers compared, %0d mismatches",
+                      sb.model.lock_compares, sb.model.lock_mismatches));
     if (tb_top.pwr_model.hold_loop_ticks != 0)
       tb_info($sformatf("hold state: %0d of %0d ticks with a loop enabled left uncertain",
                         tb_top.pwr_model.hold_unsure_ticks, tb_top.pwr_model.hold_loop_ticks));
