@@ -359,3 +359,38 @@ Not tried:
 The trials of ``brake_commit`` and ``brake_duty_high`` are kills of the
 register checker, not of the tests, whose own checks and scoreboard pass
 with either fault.
+
+Fault trials of the model checks
+--------------------------------
+
+The register model's check of undefined bits on live registers and the
+reference model's lock check were each given a fault trial. As above, each
+trial is a deliberate bug, a one-line change applied to a copy of ``rtl/``
+in the build folder, never to ``rtl/`` itself. The named tests were run on
+both builds with ``make test TEST=TEST RTL=BUILD/rtl_FAULT``, and both pass
+on ``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 22 30
+
+   * - Check
+     - Fault
+     - Tests
+     - Result
+   * - undefined bits of a live register, with the build's plane count
+     - ``kpu_reg_apb.v:200`` ``HW_STATE.ZONE_WARM`` bits of zones beyond
+       the build from ``1'b0`` to ``1'b1``
+     - ``reg_reset_values``, ``pin_prochot_off``
+     - small build fails through this check alone, "after reset: HW_STATE
+       (0x0028) at edge 29 read 0x0000fc14 with undefined bits set (defined
+       0x0003037f)" in ``reg_reset_values``, and the same message from the
+       shared read task at cycle 568 in ``pin_prochot_off``. The large
+       build has no zone beyond its count and passes.
+   * - the reference model's lock check
+     - ``kpu_reg_apb.v:304`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]`` to
+       ``1'b0``, so a locked write to the pin group lands
+     - ``reg_lock``
+     - both builds fail, "write ... to 0x0110 answered pslverr 0, lock model
+       expects 1" at cycle 1881 (small) and 3871 (large), beside the
+       register model's own pslverr check of the same write
