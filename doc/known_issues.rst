@@ -368,3 +368,8 @@ Weaknesses
 * The release and fault tests hold the brake for 400 ticks, not 1 ms (test
   plan, Power brake). Every plane has lowered or faulted well before the
   release, so a longer brake changes nothing that the model shows.
+* The power model takes a write to its registers when the design answers
+  it without ``pslverr``, so a locked write that the design takes moves the
+  power model with it. The reference model's lock check reports such a
+  write (test plan, Environment). Window reads that a test makes with the
+  APB driver directly are not checked for undefined bits.

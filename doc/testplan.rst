@@ -26,7 +26,8 @@ Environment
 Part                          Role
 ============================  =================================================
 APB driver, register model    transfers with random idle cycles and strobes,
-                              predicted reads, locks and commits
+                              predicted reads, locks and commits, undefined
+                              bits of every read
 second socket model           wired-AND PROCHOT_N with a pull-up rise time and
                               its own drive
 sensor channels, RC die       contract-respecting samples, thermal RC zones
@@ -35,11 +36,44 @@ clock generator model         settle time, acknowledge rules, enabled and
                               skipped cycle counts
 droop source, workload        margin codes, activity per core and class that
                               follows each core's ratio and enable
-reference model, scoreboard   per-cycle prediction and comparison, rail check
+reference model, scoreboard   per-cycle prediction and comparison, rail
+                              check, lock groups and ``pslverr`` of grouped
+                              writes
 power model                   bit-exact estimator, headroom limit, loops and
                               allocator, and a double-precision copy
 bound checkers                unit invariants, APB protocol, PROCHOT_N safety
 ============================  =================================================
+
+The register model checks that every bit which the register map leaves
+undefined reads 0, on every read that completes without ``pslverr``. It does
+so in the register tests' own reads and in the read task that the other
+tests share, and it covers the live registers (``HW_STATE``,
+``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``, ``PLANE_STATE``, the power
+readbacks, ``LOG_STATUS`` and ``LOG_DROPPED``), whose fields it does not
+predict, as well as the window words. The defined bits are those of the
+register map, read with its notes and those of Telemetry:
+
+* The ``ZONE_WARM`` and ``VRHOT`` bits of ``HW_STATE`` above the build's
+  plane count are undefined, as the register map says of ``VRHOT_EN``,
+  because no zone or plane stands behind them.
+* ``LOG_STATUS`` defines bits 5 to 0 and bit 8.
+* An event-log entry's word at +8 defines bits 7 to 0 and 23 to 16, and its
+  word at +12 none. A residency high word defines bits 15 to 0, and slots
+  10 to 15 define none.
+
+Window reads that a test makes with the APB driver directly, outside these
+two paths, are not checked for undefined bits.
+
+The reference model keeps its own table of the lock groups, with the
+build's per-core and per-sensor registers, and its own ``LOCK`` bits. In
+every test from the first reset, whether or not the scoreboard compares
+the ports, it compares ``pslverr`` of each completed write to ``LOCK`` (never
+refused) and to a grouped register (refused while the group's bit is set)
+with the design's answer. A ``LOCK`` write holds from the next transfer,
+and only reset clears the bits. A write reaches the model's shadow copies
+as the model predicts, not as the design answered, so a locked write that
+the design takes leaves the model's later commits as specified. The power
+model still follows the design's ``pslverr``.
 
 Features
 --------
@@ -135,7 +169,7 @@ that ``STATUS.BRAKE`` is set either way, that a clear without the byte 2
 strobe keeps it, that ``irq`` follows ``IRQ_EN`` bit 16, and that
 ``HW_STATE.BRAKE`` and ``HW_STATE.BRAKE_RAMP`` show the filtered state and
 the ramp. The undefined bits of ``HW_STATE`` must read 0, which the register
-model does not check because the register is live.
+model checks on every read.
 
 Corner cases of the requirements
 --------------------------------
