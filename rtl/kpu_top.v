@@ -196,7 +196,7 @@ module kpu_top #(
   wire [NUM_PLANES-1:0] evt_vr_timeout;
   wire [NUM_PLANES-1:0] evt_dvfs_raised;
   wire [NUM_PLANES-1:0] evt_dvfs_lowered;
-  wire [STATUS_W-1:0] sts_value;
+  wire [STATUS_ICC_W-1:0] sts_value;
   wire [POWER_W-1:0] pwr_short;
   wire [POWER_W-1:0] pwr_long;
   wire [POWER_W-1:0] pwr_dynamic;
@@ -218,7 +218,7 @@ module kpu_top #(
   wire evt_alloc_overrun;
 
   // STATUS SET PULSES
-  wire [STATUS_W-1:0] sts_set;
+  wire [STATUS_ICC_W-1:0] sts_set;
 
   assign sts_set[STS_COMMIT_DONE]   = 1'b0;
   assign sts_set[STS_PROCHOT_EXT]   = evt_prochot_assert;
@@ -237,6 +237,11 @@ module kpu_top #(
   assign sts_set[STS_EVENT_DROP]    = evt_drop;
   assign sts_set[STS_PROCHOT_DRIVE] = evt_drive_on;
   assign sts_set[STS_BRAKE]         = evt_brake_assert;
+
+  // The current limiter sets these once it is wired.
+  assign sts_set[STS_ICC_PEAK]      = 1'b0;
+  assign sts_set[STS_ICC_STALE]     = 1'b0;
+  assign sts_set[STS_ICC_FLOOR]     = 1'b0;
 
   // REGISTER UNIT
   kpu_reg #(
@@ -308,6 +313,11 @@ module kpu_top #(
       .cfg_slot_cycles           (cfg_slot_cycles),
       .cfg_sw_ratio              (cfg_sw_ratio),
       .cfg_sw_duty               (cfg_sw_duty),
+      // read by the resolver once its current sources are wired
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cfg_current_ratio         (),
+      .cfg_current_duty          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cfg_vf_vid                (cfg_vf_vid),
       .cfg_vf_ratio              (cfg_vf_ratio),
       .cfg_dvfs_hold             (cfg_dvfs_hold),
@@ -332,6 +342,19 @@ module kpu_top #(
       .cfg_core_max              (cfg_core_max),
       .cfg_core_weight           (cfg_core_weight),
       .cfg_core_class            (cfg_core_class),
+      // read by the current limiter once it is wired
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cfg_icc_en                (),
+      .cfg_icc_shift             (),
+      .cfg_icc_loop_en           (),
+      .cfg_icc_limit             (),
+      .cfg_icc_hyst              (),
+      .cfg_icc_sustained         (),
+      .cfg_icc_stale             (),
+      .cfg_icc_kp                (),
+      .cfg_icc_ki                (),
+      .cfg_icc_backoff           (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cfg_residency_en          (cfg_residency_en),
       .cfg_log_en                (cfg_log_en),
       .sts_set                   (sts_set),
@@ -362,6 +385,13 @@ module kpu_top #(
       .chip_budget               ({16'h0, chip_budget}),
       .log_status                (log_status),
       .log_dropped               (log_dropped),
+      // idle until the current limiter drives them
+      .icc_sample                ({NUM_PLANES * IMON_W{1'b0}}),
+      .icc_valid                 ({NUM_PLANES{1'b0}}),
+      .icc_peak                  ({NUM_PLANES{1'b0}}),
+      .icc_stale                 ({NUM_PLANES{1'b0}}),
+      .icc_average               ({NUM_PLANES * IMON_W{1'b0}}),
+      .icc_cap                   ({NUM_PLANES * RATIO_W{1'b0}}),
       .win_req                   (win_req),
       .win_addr                  (win_addr),
       .win_rdata                 (win_rdata),

@@ -26,7 +26,7 @@ module kpu_reg #(
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
     output wire        irq,
-    output wire [16:0] sts_value,
+    output wire [19:0] sts_value,
 
     // timebase
     output wire        tick,
@@ -89,6 +89,8 @@ module kpu_reg #(
     output wire [5:0] cfg_slot_cycles,
     output wire [NUM_CORES*8-1:0] cfg_sw_ratio,
     output wire [NUM_CORES*6-1:0] cfg_sw_duty,
+    output wire [7:0] cfg_current_ratio,
+    output wire [5:0] cfg_current_duty,
 
     // DVFS
     output wire [127:0] cfg_vf_vid,
@@ -118,12 +120,24 @@ module kpu_reg #(
     output wire [NUM_CORES*8-1:0] cfg_core_weight,
     output wire [NUM_CORES*2-1:0] cfg_core_class,
 
+    // current limiter
+    output wire [NUM_PLANES-1:0] cfg_icc_en,
+    output wire [           3:0] cfg_icc_shift,
+    output wire                  cfg_icc_loop_en,
+    output wire [           9:0] cfg_icc_limit,
+    output wire [           9:0] cfg_icc_hyst,
+    output wire [           9:0] cfg_icc_sustained,
+    output wire [          15:0] cfg_icc_stale,
+    output wire [          15:0] cfg_icc_kp,
+    output wire [          15:0] cfg_icc_ki,
+    output wire [           7:0] cfg_icc_backoff,
+
     // telemetry
     output wire cfg_residency_en,
     output wire cfg_log_en,
 
     // status set pulses
-    input wire [16:0] sts_set,
+    input wire [19:0] sts_set,
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
@@ -153,6 +167,12 @@ module kpu_reg #(
     input wire [              31:0] chip_budget,
     input wire [              31:0] log_status,
     input wire [              15:0] log_dropped,
+    input wire [ NUM_PLANES*10-1:0] icc_sample,
+    input wire [    NUM_PLANES-1:0] icc_valid,
+    input wire [    NUM_PLANES-1:0] icc_peak,
+    input wire [    NUM_PLANES-1:0] icc_stale,
+    input wire [ NUM_PLANES*10-1:0] icc_average,
+    input wire [  NUM_PLANES*8-1:0] icc_cap,
 
     // residency and event-log windows
     output wire        win_req,
@@ -176,10 +196,10 @@ module kpu_reg #(
   // CONTROL AND STATUS
   wire pending;
   wire [LOCK_GROUPS-1:0] lock;
-  wire [STATUS_W-1:0] status;
+  wire [STATUS_ICC_W-1:0] status;
 
   assign sts_value = status;
-  wire [STATUS_W-1:0] irq_en;
+  wire [STATUS_ICC_W-1:0] irq_en;
   wire [63:0] stale_sts;
   wire [63:0] low_sts;
   wire [63:0] high_sts;
@@ -223,6 +243,13 @@ module kpu_reg #(
   wire [31:0] gain_temp_shadow;
   wire [31:0] loop_margin_shadow;
   wire [31:0] telem_ctrl_shadow;
+  wire [31:0] cap_current_shadow;
+  wire [31:0] icc_ctrl_shadow;
+  wire [31:0] icc_peak_shadow;
+  wire [31:0] icc_sustained_shadow;
+  wire [31:0] icc_stale_shadow;
+  wire [31:0] gain_current_shadow;
+  wire [31:0] icc_loop_shadow;
   wire [NUM_SENSORS*32-1:0] trim_shadow;
   wire [DROOP_WORDS*32-1:0] droop_en_shadow;
   wire [VF_POINTS*32-1:0] vf_point_shadow;
@@ -301,6 +328,13 @@ module kpu_reg #(
       .gain_temp_shadow     (gain_temp_shadow),
       .loop_margin_shadow   (loop_margin_shadow),
       .telem_ctrl_shadow    (telem_ctrl_shadow),
+      .cap_current_shadow   (cap_current_shadow),
+      .icc_ctrl_shadow      (icc_ctrl_shadow),
+      .icc_peak_shadow      (icc_peak_shadow),
+      .icc_sustained_shadow (icc_sustained_shadow),
+      .icc_stale_shadow     (icc_stale_shadow),
+      .gain_current_shadow  (gain_current_shadow),
+      .icc_loop_shadow      (icc_loop_shadow),
       .trim_shadow          (trim_shadow),
       .droop_en_shadow      (droop_en_shadow),
       .vf_point_shadow      (vf_point_shadow),
@@ -330,7 +364,13 @@ module kpu_reg #(
       .pwr_long             (pwr_long),
       .chip_budget          (chip_budget),
       .log_status           (log_status),
-      .log_dropped          (log_dropped)
+      .log_dropped          (log_dropped),
+      .icc_sample           (icc_sample),
+      .icc_valid            (icc_valid),
+      .icc_peak             (icc_peak),
+      .icc_stale            (icc_stale),
+      .icc_average          (icc_average),
+      .icc_cap              (icc_cap)
   );
 
   // TIMEBASE
@@ -485,6 +525,38 @@ module kpu_reg #(
       .cfg_loop_margin           (cfg_loop_margin),
       .cfg_residency_en          (cfg_residency_en),
       .cfg_log_en                (cfg_log_en)
+  );
+
+  // CURRENT LIMITER REGISTERS
+  kpu_reg_icc #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_icc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wr_en               (wr_en),
+      .wr_addr             (wr_addr),
+      .wr_data             (wr_data),
+      .wr_mask             (wr_mask),
+      .commit              (commit),
+      .cap_current_shadow  (cap_current_shadow),
+      .icc_ctrl_shadow     (icc_ctrl_shadow),
+      .icc_peak_shadow     (icc_peak_shadow),
+      .icc_sustained_shadow(icc_sustained_shadow),
+      .icc_stale_shadow    (icc_stale_shadow),
+      .gain_current_shadow (gain_current_shadow),
+      .icc_loop_shadow     (icc_loop_shadow),
+      .cfg_current_ratio   (cfg_current_ratio),
+      .cfg_current_duty    (cfg_current_duty),
+      .cfg_icc_en          (cfg_icc_en),
+      .cfg_icc_shift       (cfg_icc_shift),
+      .cfg_icc_loop_en     (cfg_icc_loop_en),
+      .cfg_icc_limit       (cfg_icc_limit),
+      .cfg_icc_hyst        (cfg_icc_hyst),
+      .cfg_icc_sustained   (cfg_icc_sustained),
+      .cfg_icc_stale       (cfg_icc_stale),
+      .cfg_icc_kp          (cfg_icc_kp),
+      .cfg_icc_ki          (cfg_icc_ki),
+      .cfg_icc_backoff     (cfg_icc_backoff)
   );
 
   // INDEXED REGISTERS

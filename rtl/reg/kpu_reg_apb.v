@@ -38,8 +38,8 @@ module kpu_reg_apb #(
     // control and status registers
     input wire        pending,
     input wire [ 7:0] lock,
-    input wire [16:0] status,
-    input wire [16:0] irq_en,
+    input wire [19:0] status,
+    input wire [19:0] irq_en,
     input wire [63:0] stale_sts,
     input wire [63:0] low_sts,
     input wire [63:0] high_sts,
@@ -82,6 +82,13 @@ module kpu_reg_apb #(
     input wire [31:0] gain_temp_shadow,
     input wire [31:0] loop_margin_shadow,
     input wire [31:0] telem_ctrl_shadow,
+    input wire [31:0] cap_current_shadow,
+    input wire [31:0] icc_ctrl_shadow,
+    input wire [31:0] icc_peak_shadow,
+    input wire [31:0] icc_sustained_shadow,
+    input wire [31:0] icc_stale_shadow,
+    input wire [31:0] gain_current_shadow,
+    input wire [31:0] icc_loop_shadow,
     input wire [NUM_SENSORS*32-1:0] trim_shadow,
     input wire [((NUM_CORES+31)/32)*32-1:0] droop_en_shadow,
     input wire [511:0] vf_point_shadow,
@@ -113,7 +120,13 @@ module kpu_reg_apb #(
     input wire [              23:0] pwr_long,
     input wire [              31:0] chip_budget,
     input wire [              31:0] log_status,
-    input wire [              15:0] log_dropped
+    input wire [              15:0] log_dropped,
+    input wire [ NUM_PLANES*10-1:0] icc_sample,
+    input wire [    NUM_PLANES-1:0] icc_valid,
+    input wire [    NUM_PLANES-1:0] icc_peak,
+    input wire [    NUM_PLANES-1:0] icc_stale,
+    input wire [ NUM_PLANES*10-1:0] icc_average,
+    input wire [  NUM_PLANES*8-1:0] icc_cap
 );
 
   `include "kpu_defs.vh"
@@ -123,7 +136,7 @@ module kpu_reg_apb #(
   localparam integer CORE_INDEX_W = index_width(NUM_CORES);
   localparam integer PLANE_INDEX_W = index_width(NUM_PLANES);
   localparam integer SENSOR_INDEX_W = index_width(NUM_SENSORS);
-  localparam integer PLANE_FIELD_W = 8;  // ZONE_WARM and VRHOT fields of HW_STATE
+  localparam integer PLANE_FIELD_W = 8;  // ZONE_WARM, VRHOT and ICC_PEAK fields of HW_STATE
 
   localparam [31:0] BUILD_VALUE = (NUM_SENSORS << 24) | (NUM_PLANES << 16) | NUM_CORES;
 
@@ -148,6 +161,7 @@ module kpu_reg_apb #(
   localparam [15:0] DROOP_EN_END = ADDR_DROOP_EN + 4 * DROOP_WORDS;
   localparam [15:0] VF_POINT_END = ADDR_VF_POINT + 4 * VF_POINTS;
   localparam [15:0] PLANE_STATE_END = ADDR_PLANE_STATE + 4 * NUM_PLANES;
+  localparam [15:0] ICC_STATE_END = ADDR_ICC_STATE + 4 * NUM_PLANES;
   localparam [15:0] LEAK_TABLE_END = ADDR_LEAK_TABLE + 4 * LEAK_POINTS;
   localparam [15:0] SW_CAP_END = ADDR_SW_CAP + 4 * NUM_CORES;
   localparam [15:0] CORE_ALLOC_END = ADDR_CORE_ALLOC + 4 * NUM_CORES;
@@ -180,6 +194,8 @@ module kpu_reg_apb #(
   wire [31:0] hw_state;
   wire [NUM_SENSORS*32-1:0] sensor_value_word;
   wire [NUM_PLANES*32-1:0] zone_max_word;
+  wire [PLANE_FIELD_W-1:0] hw_icc_peak;
+  wire [NUM_PLANES*32-1:0] icc_state_word;
 
   assign hw_state[HW_THERMTRIP_BIT] = hw_thermtrip;
   assign hw_state[HW_THERM_HOT_BIT] = hw_therm_hot;
@@ -196,9 +212,11 @@ module kpu_reg_apb #(
       if (item < NUM_PLANES) begin : g_present
         assign hw_state[HW_ZONE_WARM_LSB+item] = hw_zone_warm[item];
         assign hw_state[HW_VRHOT_LSB+item] = hw_vrhot[item];
+        assign hw_icc_peak[item] = icc_peak[item];
       end else begin : g_absent
         assign hw_state[HW_ZONE_WARM_LSB+item] = 1'b0;
         assign hw_state[HW_VRHOT_LSB+item] = 1'b0;
+        assign hw_icc_peak[item] = 1'b0;
       end
     end
 
@@ -217,6 +235,18 @@ module kpu_reg_apb #(
     for (item = 0; item < NUM_PLANES; item = item + 1) begin : g_zone_max
       assign zone_max_word[32*item+:32] = {
         15'h0, zone_max_valid[item], 6'h0, zone_max[TEMP_W*item+:TEMP_W]
+      };
+    end
+
+    for (item = 0; item < NUM_PLANES; item = item + 1) begin : g_icc_state
+      assign icc_state_word[32*item+:32] = {
+        icc_cap[RATIO_W*item+:RATIO_W],
+        icc_average[IMON_W*item+:IMON_W],
+        1'b0,
+        icc_stale[item],
+        icc_peak[item],
+        icc_valid[item],
+        icc_sample[IMON_W*item+:IMON_W]
       };
     end
   endgenerate
@@ -251,7 +281,7 @@ module kpu_reg_apb #(
 
     case (addr)
       // CONTROL
-      ADDR_ID: map_rdata = KPU_ID_VALUE;
+      ADDR_ID: map_rdata = KPU_ID_ICC_VALUE;
       ADDR_BUILD: map_rdata = BUILD_VALUE;
       ADDR_COMMIT: begin
         map_writable = 1'b1;
@@ -263,11 +293,11 @@ module kpu_reg_apb #(
       end
       ADDR_STATUS: begin
         map_writable = 1'b1;
-        map_rdata = {{(32 - STATUS_W) {1'b0}}, status};
+        map_rdata = {{(32 - STATUS_ICC_W) {1'b0}}, status};
       end
       ADDR_IRQ_EN: begin
         map_writable = 1'b1;
-        map_rdata = {{(32 - STATUS_W) {1'b0}}, irq_en};
+        map_rdata = {{(32 - STATUS_ICC_W) {1'b0}}, irq_en};
       end
       ADDR_TIMEBASE: begin
         map_writable = 1'b1;
@@ -276,7 +306,7 @@ module kpu_reg_apb #(
       end
       ADDR_USEC_LO: map_rdata = usec_lo;
       ADDR_USEC_HI: map_rdata = usec_hi_latched;
-      ADDR_HW_STATE: map_rdata = hw_state;
+      ADDR_HW_STATE: map_rdata = hw_state | {hw_icc_peak, {HW_STATE_ICC_PEAK_LSB{1'b0}}};
 
       // PIN UNIT
       ADDR_PIN_CTRL: begin
@@ -415,6 +445,11 @@ module kpu_reg_apb #(
         map_locked = lock[LOCK_RESOLVE];
         map_rdata = duty_ctrl_shadow;
       end
+      ADDR_CAP_CURRENT: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_RESOLVE];
+        map_rdata = cap_current_shadow;
+      end
 
       // DVFS
       ADDR_DVFS_HOLD: begin
@@ -492,6 +527,38 @@ module kpu_reg_apb #(
       ADDR_LOG_STATUS:  map_rdata = log_status;
       ADDR_LOG_DROPPED: map_rdata = {16'h0, log_dropped};
 
+      // CURRENT LIMITER
+      ADDR_ICC_CTRL: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = icc_ctrl_shadow;
+      end
+      ADDR_ICC_PEAK: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = icc_peak_shadow;
+      end
+      ADDR_ICC_SUSTAINED: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = icc_sustained_shadow;
+      end
+      ADDR_ICC_STALE: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = icc_stale_shadow;
+      end
+      ADDR_GAIN_CURRENT: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = gain_current_shadow;
+      end
+      ADDR_ICC_LOOP: begin
+        map_writable = 1'b1;
+        map_locked = lock[LOCK_POWER];
+        map_rdata = icc_loop_shadow;
+      end
+
       default: begin
         map_hit = 1'b0;
 
@@ -525,6 +592,10 @@ module kpu_reg_apb #(
         if (addr >= ADDR_PLANE_STATE && addr < PLANE_STATE_END) begin
           map_hit   = 1'b1;
           map_rdata = plane_state[32*plane_index+:32];
+        end
+        if (addr >= ADDR_ICC_STATE && addr < ICC_STATE_END) begin
+          map_hit   = 1'b1;
+          map_rdata = icc_state_word[32*plane_index+:32];
         end
         if (addr >= ADDR_LEAK_TABLE && addr < LEAK_TABLE_END) begin
           map_hit = 1'b1;

@@ -18,14 +18,14 @@ module kpu_reg_status #(
     input wire                   commit,
     // Bit 0 is set by the commit itself, so sts_set[0] is ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [           16:0] sts_set,
+    input wire [           19:0] sts_set,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
 
-    output wire [16:0] status,
-    output wire [16:0] irq_en,
+    output wire [19:0] status,
+    output wire [19:0] irq_en,
     output wire [ 7:0] lock,
     output wire [63:0] stale_sts,
     output wire [63:0] low_sts,
@@ -39,8 +39,8 @@ module kpu_reg_status #(
 
   genvar sensor;
 
-  reg [STATUS_W-1:0] status_reg;
-  reg [STATUS_W-1:0] irq_en_reg;
+  reg [STATUS_ICC_W-1:0] status_reg;
+  reg [STATUS_ICC_W-1:0] irq_en_reg;
   reg [LOCK_GROUPS-1:0] lock_reg;
   reg irq_reg;
 
@@ -48,13 +48,13 @@ module kpu_reg_status #(
   // A hardware set wins over a W1C clear in the same cycle. The commit
   // itself sets COMMIT_DONE.
   wire status_write = wr_en && wr_addr == ADDR_STATUS;
-  wire [STATUS_W-1:0] status_clear = status_write ? wr_data[STATUS_W-1:0] & wr_mask[STATUS_W-1:0] :
-      {STATUS_W{1'b0}};
-  wire [STATUS_W-1:0] status_set = {sts_set[STATUS_W-1:STS_COMMIT_DONE+1], commit};
+  wire [STATUS_ICC_W-1:0] status_clear = status_write ?
+      wr_data[STATUS_ICC_W-1:0] & wr_mask[STATUS_ICC_W-1:0] : {STATUS_ICC_W{1'b0}};
+  wire [STATUS_ICC_W-1:0] status_set = {sts_set[STATUS_ICC_W-1:STS_COMMIT_DONE+1], commit};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      status_reg <= {STATUS_W{1'b0}};
+      status_reg <= {STATUS_ICC_W{1'b0}};
     end else begin
       status_reg <= (status_reg & ~status_clear) | status_set;
     end
@@ -65,10 +65,10 @@ module kpu_reg_status #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_en_reg <= {STATUS_W{1'b0}};
+      irq_en_reg <= {STATUS_ICC_W{1'b0}};
     end else if (irq_en_write) begin
-      irq_en_reg <= (wr_data[STATUS_W-1:0] & wr_mask[STATUS_W-1:0]) |
-          (irq_en_reg & ~wr_mask[STATUS_W-1:0]);
+      irq_en_reg <= (wr_data[STATUS_ICC_W-1:0] & wr_mask[STATUS_ICC_W-1:0]) |
+          (irq_en_reg & ~wr_mask[STATUS_ICC_W-1:0]);
     end
   end
 
