@@ -13,7 +13,7 @@ module kpu_reg_formal #(
     input wire [31:0] s_apb_pwdata,
     input wire [3:0] s_apb_pstrb,
     input wire [2:0] s_apb_pprot,
-    input wire [16:0] sts_set,
+    input wire [19:0] sts_set,
     input wire [NUM_SENSORS-1:0] sensor_stale_set,
     input wire [NUM_SENSORS-1:0] sensor_low_set,
     input wire [NUM_SENSORS-1:0] sensor_high_set,
@@ -41,6 +41,12 @@ module kpu_reg_formal #(
     input wire [31:0] chip_budget,
     input wire [31:0] log_status,
     input wire [15:0] log_dropped,
+    input wire [NUM_PLANES*10-1:0] icc_sample,
+    input wire [NUM_PLANES-1:0] icc_valid,
+    input wire [NUM_PLANES-1:0] icc_peak,
+    input wire [NUM_PLANES-1:0] icc_stale,
+    input wire [NUM_PLANES*10-1:0] icc_average,
+    input wire [NUM_PLANES*8-1:0] icc_cap,
     input wire [31:0] win_rdata,
     input wire win_ready,
     input wire win_err
@@ -50,7 +56,7 @@ module kpu_reg_formal #(
   wire s_apb_pready;
   wire s_apb_pslverr;
   wire irq;
-  wire [16:0] sts_value;
+  wire [19:0] sts_value;
   wire tick;
   wire interval;
   wire commit;
@@ -101,6 +107,8 @@ module kpu_reg_formal #(
   wire [5:0] cfg_slot_cycles;
   wire [NUM_CORES*8-1:0] cfg_sw_ratio;
   wire [NUM_CORES*6-1:0] cfg_sw_duty;
+  wire [7:0] cfg_current_ratio;
+  wire [5:0] cfg_current_duty;
   wire [127:0] cfg_vf_vid;
   wire [127:0] cfg_vf_ratio;
   wire [15:0] cfg_dvfs_hold;
@@ -125,6 +133,16 @@ module kpu_reg_formal #(
   wire [NUM_CORES*8-1:0] cfg_core_max;
   wire [NUM_CORES*8-1:0] cfg_core_weight;
   wire [NUM_CORES*2-1:0] cfg_core_class;
+  wire [NUM_PLANES-1:0] cfg_icc_en;
+  wire [3:0] cfg_icc_shift;
+  wire cfg_icc_loop_en;
+  wire [9:0] cfg_icc_limit;
+  wire [9:0] cfg_icc_hyst;
+  wire [9:0] cfg_icc_sustained;
+  wire [15:0] cfg_icc_stale;
+  wire [15:0] cfg_icc_kp;
+  wire [15:0] cfg_icc_ki;
+  wire [7:0] cfg_icc_backoff;
   wire cfg_residency_en;
   wire cfg_log_en;
   wire win_req;
@@ -199,6 +217,8 @@ module kpu_reg_formal #(
       .cfg_slot_cycles           (cfg_slot_cycles),
       .cfg_sw_ratio              (cfg_sw_ratio),
       .cfg_sw_duty               (cfg_sw_duty),
+      .cfg_current_ratio         (cfg_current_ratio),
+      .cfg_current_duty          (cfg_current_duty),
       .cfg_vf_vid                (cfg_vf_vid),
       .cfg_vf_ratio              (cfg_vf_ratio),
       .cfg_dvfs_hold             (cfg_dvfs_hold),
@@ -223,6 +243,16 @@ module kpu_reg_formal #(
       .cfg_core_max              (cfg_core_max),
       .cfg_core_weight           (cfg_core_weight),
       .cfg_core_class            (cfg_core_class),
+      .cfg_icc_en                (cfg_icc_en),
+      .cfg_icc_shift             (cfg_icc_shift),
+      .cfg_icc_loop_en           (cfg_icc_loop_en),
+      .cfg_icc_limit             (cfg_icc_limit),
+      .cfg_icc_hyst              (cfg_icc_hyst),
+      .cfg_icc_sustained         (cfg_icc_sustained),
+      .cfg_icc_stale             (cfg_icc_stale),
+      .cfg_icc_kp                (cfg_icc_kp),
+      .cfg_icc_ki                (cfg_icc_ki),
+      .cfg_icc_backoff           (cfg_icc_backoff),
       .cfg_residency_en          (cfg_residency_en),
       .cfg_log_en                (cfg_log_en),
       .sts_set                   (sts_set),
@@ -253,6 +283,12 @@ module kpu_reg_formal #(
       .chip_budget               (chip_budget),
       .log_status                (log_status),
       .log_dropped               (log_dropped),
+      .icc_sample                (icc_sample),
+      .icc_valid                 (icc_valid),
+      .icc_peak                  (icc_peak),
+      .icc_stale                 (icc_stale),
+      .icc_average               (icc_average),
+      .icc_cap                   (icc_cap),
       .win_req                   (win_req),
       .win_addr                  (win_addr),
       .win_rdata                 (win_rdata),
@@ -273,7 +309,7 @@ module kpu_reg_formal #(
 
   // ACTIVE COPIES
   // Every active field, the timebase's own included.
-  localparam integer ACTIVE_W = 1924 + 41 * NUM_CORES + 8 * NUM_SENSORS + NUM_PLANES;
+  localparam integer ACTIVE_W = 2029 + 41 * NUM_CORES + 8 * NUM_SENSORS + 2 * NUM_PLANES;
 
   wire [ACTIVE_W-1:0] active = {
     dut.cfg_tick_cycles, dut.cfg_interval_ticks,
@@ -290,7 +326,9 @@ module kpu_reg_formal #(
     cfg_long_shift, cfg_loop_en, cfg_alloc_en, cfg_leak_temp_base, cfg_leak_temp_shift,
     cfg_leak_vid_base, cfg_leak_vid_shift, cfg_pl_sustained, cfg_pl_burst, cfg_temp_target,
     cfg_kp, cfg_ki, cfg_loop_margin, cfg_leak_table, cfg_core_min, cfg_core_max, cfg_core_weight,
-    cfg_core_class, cfg_residency_en, cfg_log_en
+    cfg_core_class, cfg_residency_en, cfg_log_en, cfg_current_ratio, cfg_current_duty,
+    cfg_icc_en, cfg_icc_shift, cfg_icc_loop_en, cfg_icc_limit, cfg_icc_hyst, cfg_icc_sustained,
+    cfg_icc_stale, cfg_icc_kp, cfg_icc_ki, cfg_icc_backoff
   };
 
   reg [ACTIVE_W-1:0] active_prev;

@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I. kpu_timebase.v kpu_reg_status.v kpu_reg_rws.v kpu_reg_file.v kpu_reg_table.v kpu_reg_apb.v kpu_reg.v kpu_reg_formal.sv --top kpu_reg_formal
+read_slang -I. kpu_timebase.v kpu_reg_status.v kpu_reg_rws.v kpu_reg_file.v kpu_reg_table.v kpu_reg_icc.v kpu_reg_apb.v kpu_reg.v kpu_reg_formal.sv --top kpu_reg_formal
 prep -top kpu_reg_formal
 
 [files]
@@ -16,6 +16,7 @@ prep -top kpu_reg_formal
 ../rtl/reg/kpu_reg_rws.v
 ../rtl/reg/kpu_reg_file.v
 ../rtl/reg/kpu_reg_table.v
+../rtl/reg/kpu_reg_icc.v
 ../rtl/reg/kpu_reg_apb.v
 ../rtl/reg/kpu_reg.v
 kpu_reg_formal.sv
