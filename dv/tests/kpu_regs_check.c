@@ -50,6 +50,7 @@ int kpu_hdr_offset(const char *name, int index)
     if (SAME("CAP_THERMAL")) return KPU_REG_CAP_THERMAL;
     if (SAME("RESOLVE_CTRL")) return KPU_REG_RESOLVE_CTRL;
     if (SAME("DUTY_CTRL")) return KPU_REG_DUTY_CTRL;
+    if (SAME("CAP_CURRENT")) return KPU_REG_CAP_CURRENT;
     if (SAME("DVFS_HOLD")) return KPU_REG_DVFS_HOLD;
     if (SAME("DVFS_TIMEOUT")) return KPU_REG_DVFS_TIMEOUT;
     if (SAME("PWR_WEIGHT")) return KPU_REG_PWR_WEIGHT;
@@ -68,6 +69,12 @@ int kpu_hdr_offset(const char *name, int index)
     if (SAME("TELEM_CTRL")) return KPU_REG_TELEM_CTRL;
     if (SAME("LOG_STATUS")) return KPU_REG_LOG_STATUS;
     if (SAME("LOG_DROPPED")) return KPU_REG_LOG_DROPPED;
+    if (SAME("ICC_CTRL")) return KPU_REG_ICC_CTRL;
+    if (SAME("ICC_PEAK")) return KPU_REG_ICC_PEAK;
+    if (SAME("ICC_SUSTAINED")) return KPU_REG_ICC_SUSTAINED;
+    if (SAME("ICC_STALE")) return KPU_REG_ICC_STALE;
+    if (SAME("GAIN_CURRENT")) return KPU_REG_GAIN_CURRENT;
+    if (SAME("ICC_LOOP")) return KPU_REG_ICC_LOOP;
 
     /* INDEXED REGISTERS */
     if (SAME("STALE_STS")) return KPU_REG_STALE_STS(index);
@@ -82,6 +89,7 @@ int kpu_hdr_offset(const char *name, int index)
     if (SAME("LEAK_TABLE")) return KPU_REG_LEAK_TABLE(index);
     if (SAME("SW_CAP")) return KPU_REG_SW_CAP(index);
     if (SAME("CORE_ALLOC")) return KPU_REG_CORE_ALLOC(index);
+    if (SAME("ICC_STATE")) return KPU_REG_ICC_STATE(index);
     return -1;
 }
 
@@ -123,6 +131,7 @@ long long kpu_hdr_reset(const char *name, int index, int num_cores, int num_plan
     if (SAME("CAP_THERMAL")) return KPU_CAP_THERMAL_RESET;
     if (SAME("RESOLVE_CTRL")) return KPU_RESOLVE_CTRL_RESET;
     if (SAME("DUTY_CTRL")) return KPU_DUTY_CTRL_RESET;
+    if (SAME("CAP_CURRENT")) return KPU_CAP_CURRENT_RESET;
     if (SAME("VF_POINT")) return KPU_VF_POINT_RESET;
     if (SAME("DVFS_HOLD")) return KPU_DVFS_HOLD_RESET;
     if (SAME("DVFS_TIMEOUT")) return KPU_DVFS_TIMEOUT_RESET;
@@ -138,6 +147,12 @@ long long kpu_hdr_reset(const char *name, int index, int num_cores, int num_plan
     if (SAME("LOOP_MARGIN")) return KPU_LOOP_MARGIN_RESET;
     if (SAME("LEAK_TABLE")) return KPU_LEAK_TABLE_RESET;
     if (SAME("TELEM_CTRL")) return KPU_TELEM_CTRL_RESET;
+    if (SAME("ICC_CTRL")) return KPU_ICC_CTRL_RESET;
+    if (SAME("ICC_PEAK")) return KPU_ICC_PEAK_RESET;
+    if (SAME("ICC_SUSTAINED")) return KPU_ICC_SUSTAINED_RESET;
+    if (SAME("ICC_STALE")) return KPU_ICC_STALE_RESET;
+    if (SAME("GAIN_CURRENT")) return KPU_GAIN_CURRENT_RESET;
+    if (SAME("ICC_LOOP")) return KPU_ICC_LOOP_RESET;
     if (SAME("SW_CAP")) return KPU_SW_CAP_RESET;
     if (SAME("CORE_ALLOC")) return KPU_CORE_ALLOC_RESET;
     (void)num_sensors;
@@ -176,6 +191,37 @@ long long kpu_hdr_field(const char *name)
     if (SAME("HW_STATE.BRAKE_RAMP")) return 1LL << KPU_HW_STATE_BRAKE_RAMP_SHIFT;
 #endif
     if (SAME("LOCK.PIN")) return 1LL << KPU_LOCK_PIN;
+    if (SAME("CAP_CURRENT.RATIO")) return field_mask(KPU_CAP_RATIO_MASK, KPU_CAP_RATIO_SHIFT);
+    if (SAME("CAP_CURRENT.DUTY")) return field_mask(KPU_CAP_DUTY_MASK, KPU_CAP_DUTY_SHIFT);
+    if (SAME("ICC_CTRL.EN")) return field_mask(KPU_ICC_CTRL_EN_MASK, KPU_ICC_CTRL_EN_SHIFT);
+    if (SAME("ICC_CTRL.SHIFT"))
+        return field_mask(KPU_ICC_CTRL_SHIFT_MASK, KPU_ICC_CTRL_SHIFT_SHIFT);
+    if (SAME("ICC_CTRL.LOOP_EN"))
+        return field_mask(KPU_ICC_CTRL_LOOP_EN_MASK, KPU_ICC_CTRL_LOOP_EN_SHIFT);
+    if (SAME("ICC_PEAK.LIMIT"))
+        return field_mask(KPU_ICC_PEAK_LIMIT_MASK, KPU_ICC_PEAK_LIMIT_SHIFT);
+    if (SAME("ICC_PEAK.HYST")) return field_mask(KPU_ICC_PEAK_HYST_MASK, KPU_ICC_PEAK_HYST_SHIFT);
+    if (SAME("ICC_SUSTAINED.LIMIT"))
+        return field_mask(KPU_ICC_SUSTAINED_LIMIT_MASK, KPU_ICC_SUSTAINED_LIMIT_SHIFT);
+    if (SAME("ICC_STALE.STALE"))
+        return field_mask(KPU_ICC_STALE_STALE_MASK, KPU_ICC_STALE_STALE_SHIFT);
+    if (SAME("GAIN_CURRENT.KP")) return field_mask(KPU_GAIN_KP_MASK, KPU_GAIN_KP_SHIFT);
+    if (SAME("GAIN_CURRENT.KI")) return field_mask(KPU_GAIN_KI_MASK, KPU_GAIN_KI_SHIFT);
+    if (SAME("ICC_LOOP.BACKOFF"))
+        return field_mask(KPU_ICC_LOOP_BACKOFF_MASK, KPU_ICC_LOOP_BACKOFF_SHIFT);
+    if (SAME("ICC_STATE.SAMPLE"))
+        return field_mask(KPU_ICC_STATE_SAMPLE_MASK, KPU_ICC_STATE_SAMPLE_SHIFT);
+    if (SAME("ICC_STATE.VALID")) return 1LL << KPU_ICC_STATE_VALID_SHIFT;
+    if (SAME("ICC_STATE.PEAK")) return 1LL << KPU_ICC_STATE_PEAK_SHIFT;
+    if (SAME("ICC_STATE.STALE")) return 1LL << KPU_ICC_STATE_STALE_SHIFT;
+    if (SAME("ICC_STATE.AVERAGE"))
+        return field_mask(KPU_ICC_STATE_AVERAGE_MASK, KPU_ICC_STATE_AVERAGE_SHIFT);
+    if (SAME("ICC_STATE.CAP")) return field_mask(KPU_ICC_STATE_CAP_MASK, KPU_ICC_STATE_CAP_SHIFT);
+    if (SAME("HW_STATE.ICC_PEAK"))
+        return field_mask(KPU_HW_STATE_ICC_PEAK_MASK, KPU_HW_STATE_ICC_PEAK_SHIFT);
+    if (SAME("STATUS.ICC_PEAK")) return 1LL << KPU_STS_ICC_PEAK;
+    if (SAME("STATUS.ICC_STALE")) return 1LL << KPU_STS_ICC_STALE;
+    if (SAME("STATUS.ICC_FLOOR")) return 1LL << KPU_STS_ICC_FLOOR;
     return -1;
 }
 
@@ -192,6 +238,11 @@ long long kpu_hdr_constant(const char *name, int first, int second)
     if (SAME("VF_POINTS")) return KPU_VF_POINTS;
     if (SAME("LEAK_POINTS")) return KPU_LEAK_POINTS;
     if (SAME("DROOP_EN_WORDS")) return KPU_DROOP_EN_WORDS(first);
+    if (SAME("ICC_SHIFT_MIN")) return KPU_ICC_CTRL_SHIFT_MIN;
+    if (SAME("ICC_SHIFT_MAX")) return KPU_ICC_CTRL_SHIFT_MAX;
+    if (SAME("EVT_ICC_PEAK_ASSERT")) return KPU_EVT_ICC_PEAK_ASSERT;
+    if (SAME("EVT_ICC_PEAK_RELEASE")) return KPU_EVT_ICC_PEAK_RELEASE;
+    if (SAME("EVT_ICC_STALE")) return KPU_EVT_ICC_STALE;
     return -1;
 }
 
