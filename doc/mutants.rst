@@ -60,7 +60,7 @@ No PWRBRK_N line of ``kpu_pin.v`` takes one of the operators, and the
 filter itself is the ``kpu_filter.v`` that unit pin already draws from, so
 unit brake gave rows in ``kpu_resolve_brake.v`` only. The first brake_reg
 row put the stuck value on the left of an ``assign``
-(``kpu_reg_apb.v:190``) and did not build, so it was dropped and one more
+(``kpu_reg_apb.v:206``) and did not build, so it was dropped and one more
 line was drawn, as the last line of the list shows.
 
 Draws
@@ -93,8 +93,8 @@ Rows
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
 ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
-M001  reg            rtl/reg/kpu_reg_apb.v:192            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
-M002  reg            rtl/reg/kpu_reg_apb.v:613            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
+M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
+M002  reg            rtl/reg/kpu_reg_apb.v:684            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
 M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
 M004  reg            rtl/reg/kpu_reg_file.v:218           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access           killed
 M005  pin            rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_vrhot_latency    killed
@@ -181,7 +181,7 @@ ports, the design must be checked through a register as well, which
      - pslverr on every strobe pattern to a locked brake register, and the
        value written before the lock
      - the test's own writes, Lock groups
-     - ``kpu_reg_apb.v:304`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]``
+     - ``kpu_reg_apb.v:334`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]``
        to ``1'b0``
      - fails, test check "write to locked 0x0110 ... answered no pslverr"
        and the register checker, cycle 23
@@ -355,7 +355,7 @@ ports, the design must be checked through a register as well, which
      - reset values, field masks, C header, lock, STATUS.BRAKE, ``irq``
        with IRQ_EN bit 16, HW_STATE bits 5 and 6
      - register map, C header
-     - ``kpu_reg_apb.v:190`` HW_STATE.BRAKE_RAMP from ``hw_brake_ramp`` to
+     - ``kpu_reg_apb.v:206`` HW_STATE.BRAKE_RAMP from ``hw_brake_ramp`` to
        ``hw_brake``
      - fails, test check "line low with EN clear: HW_STATE 0x00000060,
        BRAKE 1 and BRAKE_RAMP 0 expected", cycle 682
