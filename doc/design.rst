@@ -979,3 +979,35 @@ Register unit
 write like ``SHORT_SHIFT``. ``STATUS`` and ``IRQ_EN`` grow to 20 bits,
 ``HW_STATE`` takes the peak states in bits 31 to 24, and ``ID`` reads
 revision 3. ``ICC_STATE`` is read from the unit's live outputs.
+
+The seven new shadowed registers sit in a module of their own,
+``kpu_reg_icc``, beside ``kpu_reg_file``, which is already past the size at
+which we split a module. It uses the same ``kpu_reg_rws`` cell and the
+common commit, so its active copies load in the same cycle as every other.
+The ``EN`` field has a flop only for the planes of the build. The APB slave
+decodes the new addresses, builds each plane's ``ICC_STATE`` word from the
+limiter's sample, valid, peak, stale, average and cap outputs, and ORs the
+peak states into the top byte of ``HW_STATE``. The three new status bits
+come in on ``sts_set`` with the others, one-cycle pulses from the limiter.
+
+=====================  =====  ===================  ==========================================
+Port of kpu_reg        Dir    Width                Meaning
+=====================  =====  ===================  ==========================================
+cfg_current_ratio      out    8                    active ``CAP_CURRENT.RATIO``, to the resolver
+cfg_current_duty       out    6                    active ``CAP_CURRENT.DUTY``, to the resolver
+cfg_icc_en ...         out    as in kpu_icc        active limiter fields, named as the
+cfg_icc_backoff                                    inputs of ``kpu_icc``
+sts_set                in     20                   status set pulses, bits 17 to 19 from
+                                                   ``sts_icc_peak``, ``sts_icc_stale`` and
+                                                   ``sts_icc_floor``
+sts_value              out    20                   ``STATUS``
+icc_sample             in     NUM_PLANES*10        ``plane_sample``
+icc_valid              in     NUM_PLANES           ``plane_valid``
+icc_peak               in     NUM_PLANES           ``plane_peak``, also to ``HW_STATE``
+icc_stale              in     NUM_PLANES           ``plane_stale``
+icc_average            in     NUM_PLANES*10        ``plane_average``
+icc_cap                in     NUM_PLANES*8         ``current_cap``
+=====================  =====  ===================  ==========================================
+
+Until the limiter is wired, ``kpu_top`` ties its state and status inputs
+to 0 and leaves the new configuration outputs open.
