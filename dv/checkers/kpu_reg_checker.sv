@@ -26,9 +26,9 @@ module kpu_reg_checker #(
     input logic [63:0] usec,
     input logic        pending,
     input logic [ 7:0] lock,
-    input logic [16:0] status,
-    input logic [16:0] irq_en,
-    input logic [16:0] sts_set,
+    input logic [19:0] status,
+    input logic [19:0] irq_en,
+    input logic [19:0] sts_set,
 
     // windows
     input logic        win_req,
@@ -82,6 +82,8 @@ module kpu_reg_checker #(
     input logic [5:0] cfg_slot_cycles,
     input logic [NUM_CORES*8-1:0] cfg_sw_ratio,
     input logic [NUM_CORES*6-1:0] cfg_sw_duty,
+    input logic [7:0] cfg_current_ratio,
+    input logic [5:0] cfg_current_duty,
     input logic [127:0] cfg_vf_vid,
     input logic [127:0] cfg_vf_ratio,
     input logic [15:0] cfg_dvfs_hold,
@@ -106,6 +108,16 @@ module kpu_reg_checker #(
     input logic [NUM_CORES*8-1:0] cfg_core_max,
     input logic [NUM_CORES*8-1:0] cfg_core_weight,
     input logic [NUM_CORES*2-1:0] cfg_core_class,
+    input logic [NUM_PLANES-1:0] cfg_icc_en,
+    input logic [3:0] cfg_icc_shift,
+    input logic cfg_icc_loop_en,
+    input logic [9:0] cfg_icc_limit,
+    input logic [9:0] cfg_icc_hyst,
+    input logic [9:0] cfg_icc_sustained,
+    input logic [15:0] cfg_icc_stale,
+    input logic [15:0] cfg_icc_kp,
+    input logic [15:0] cfg_icc_ki,
+    input logic [7:0] cfg_icc_backoff,
     input logic cfg_residency_en,
     input logic cfg_log_en,
     input logic [9:0] cfg_tick_cycles,
@@ -147,6 +159,13 @@ module kpu_reg_checker #(
     input logic [31:0] gain_temp_shadow,
     input logic [31:0] loop_margin_shadow,
     input logic [31:0] telem_ctrl_shadow,
+    input logic [31:0] cap_current_shadow,
+    input logic [31:0] icc_ctrl_shadow,
+    input logic [31:0] icc_peak_shadow,
+    input logic [31:0] icc_sustained_shadow,
+    input logic [31:0] icc_stale_shadow,
+    input logic [31:0] gain_current_shadow,
+    input logic [31:0] icc_loop_shadow,
     input logic [NUM_SENSORS*32-1:0] trim_shadow,
     input logic [((NUM_CORES+31)/32)*32-1:0] droop_en_shadow,
     input logic [16*32-1:0] vf_point_shadow,
@@ -168,7 +187,9 @@ module kpu_reg_checker #(
   wire commit_write = write_ok && {s_apb_paddr[15:2], 2'b00} == ADDR_COMMIT &&
       s_apb_pstrb[0] && s_apb_pwdata[0];
 
-  wire [16:0] sts_hw_set = {sts_set[16:1], 1'b0};
+  wire [19:0] sts_hw_set = {sts_set[19:1], 1'b0};
+
+  localparam logic [31:0] ICC_CTRL_DEFINED = 32'h0001_0F00 | ((32'h1 << NUM_PLANES) - 32'h1);
 
   // Lock group of an RWS register, or -1 for every other address.
   function automatic int rws_group(input logic [15:0] byte_addr);
@@ -181,12 +202,14 @@ module kpu_reg_checker #(
     if (a == ADDR_DROOP_CTRL || a == ADDR_DROOP_CAP) return LOCK_DROOP;
     if (a >= ADDR_DROOP_EN && a < ADDR_DROOP_EN + 4 * ((NUM_CORES + 31) / 32)) return LOCK_DROOP;
     if (a >= ADDR_CAP_PROCHOT && a <= ADDR_DUTY_CTRL) return LOCK_RESOLVE;
+    if (a == ADDR_CAP_CURRENT) return LOCK_RESOLVE;
     if (a >= ADDR_SW_CAP && a < ADDR_SW_CAP + 4 * NUM_CORES) return LOCK_RESOLVE;
     if (a >= ADDR_VF_POINT && a <= ADDR_DVFS_TIMEOUT) return LOCK_DVFS;
     if (a >= ADDR_PWR_WEIGHT && a <= ADDR_LOOP_MARGIN && a != 16'h090C && a != 16'h091C)
       return LOCK_POWER;
     if (a >= ADDR_LEAK_TABLE && a < ADDR_LEAK_TABLE + 4 * LEAK_POINTS) return LOCK_POWER;
     if (a >= ADDR_CORE_ALLOC && a < ADDR_CORE_ALLOC + 4 * NUM_CORES) return LOCK_POWER;
+    if (a >= ADDR_ICC_CTRL && a <= ADDR_ICC_LOOP) return LOCK_POWER;
     if (a == ADDR_TELEM_CTRL) return LOCK_TELEM;
     return -1;
   endfunction
@@ -244,7 +267,8 @@ module kpu_reg_checker #(
         leak_grid_shadow, pl_sustained_shadow, pl_burst_shadow, temp_target_shadow,
         gain_sustained_shadow, gain_burst_shadow, gain_temp_shadow, loop_margin_shadow,
         telem_ctrl_shadow, trim_shadow, droop_en_shadow, vf_point_shadow, leak_table_shadow,
-        sw_cap_shadow, core_alloc_shadow
+        sw_cap_shadow, core_alloc_shadow, cap_current_shadow, icc_ctrl_shadow, icc_peak_shadow,
+        icc_sustained_shadow, icc_stale_shadow, gain_current_shadow, icc_loop_shadow
       }))
     else $error("shadow copy changed without a completed write");
 
@@ -276,7 +300,10 @@ module kpu_reg_checker #(
         cfg_long_shift, cfg_loop_en, cfg_alloc_en, cfg_leak_temp_base, cfg_leak_temp_shift,
         cfg_leak_vid_base, cfg_leak_vid_shift, cfg_pl_sustained, cfg_pl_burst, cfg_temp_target,
         cfg_kp, cfg_ki, cfg_loop_margin, cfg_leak_table, cfg_core_min, cfg_core_max, cfg_core_weight,
-        cfg_core_class, cfg_residency_en, cfg_log_en, cfg_tick_cycles, cfg_interval_ticks
+        cfg_core_class, cfg_residency_en, cfg_log_en, cfg_tick_cycles, cfg_interval_ticks,
+        cfg_current_ratio, cfg_current_duty, cfg_icc_en, cfg_icc_shift, cfg_icc_loop_en,
+        cfg_icc_limit, cfg_icc_hyst, cfg_icc_sustained, cfg_icc_stale, cfg_icc_kp, cfg_icc_ki,
+        cfg_icc_backoff
       }))
     else $error("active copy changed outside the commit cycle");
 
@@ -317,6 +344,32 @@ module kpu_reg_checker #(
       commit |=> cfg_prochot_ratio == $past(cap_prochot_shadow[7:0])
               && cfg_prochot_duty == $past(cap_prochot_shadow[13:8]))
     else $error("CAP_PROCHOT not loaded at commit");
+
+  a_commit_cap_current : assert property (@(posedge clk) disable iff (!rst_n)
+      commit |=> {cfg_current_duty, cfg_current_ratio} == $past(cap_current_shadow[13:0]))
+    else $error("CAP_CURRENT not loaded at commit");
+
+  a_commit_icc : assert property (@(posedge clk) disable iff (!rst_n)
+      commit |=> cfg_icc_en == $past(icc_ctrl_shadow[NUM_PLANES-1:0])
+              && cfg_icc_shift == $past(icc_ctrl_shadow[11:8])
+              && cfg_icc_loop_en == $past(icc_ctrl_shadow[16])
+              && {cfg_icc_hyst, cfg_icc_limit} == $past({icc_peak_shadow[25:16], icc_peak_shadow[9:0]})
+              && cfg_icc_sustained == $past(icc_sustained_shadow[9:0])
+              && cfg_icc_stale == $past(icc_stale_shadow[15:0])
+              && {cfg_icc_ki, cfg_icc_kp} == $past(gain_current_shadow)
+              && cfg_icc_backoff == $past(icc_loop_shadow[7:0]))
+    else $error("current limiter registers not loaded at commit");
+
+  // SHIFT is clamped on the write, so neither copy leaves 2 to 4.
+  a_icc_shift_range : assert property (@(posedge clk) disable iff (!rst_n)
+      icc_ctrl_shadow[11:8] inside {[ICC_SHIFT_MIN:ICC_SHIFT_MAX]}
+      && cfg_icc_shift inside {[ICC_SHIFT_MIN:ICC_SHIFT_MAX]})
+    else $error("ICC_CTRL.SHIFT outside its accepted range");
+
+  // EN bits of absent planes are not defined and read 0.
+  a_icc_ctrl_defined : assert property (@(posedge clk) disable iff (!rst_n)
+      (icc_ctrl_shadow & ~ICC_CTRL_DEFINED) == 32'h0)
+    else $error("ICC_CTRL holds an undefined bit");
 
   a_commit_gains : assert property (@(posedge clk) disable iff (!rst_n)
       commit |=> cfg_kp == $past({gain_temp_shadow[15:0], gain_burst_shadow[15:0], gain_sustained_shadow[15:0]})
@@ -469,6 +522,8 @@ bind kpu_reg kpu_reg_checker #(
     .cfg_slot_cycles           (cfg_slot_cycles),
     .cfg_sw_ratio              (cfg_sw_ratio),
     .cfg_sw_duty               (cfg_sw_duty),
+    .cfg_current_ratio         (cfg_current_ratio),
+    .cfg_current_duty          (cfg_current_duty),
     .cfg_vf_vid                (cfg_vf_vid),
     .cfg_vf_ratio              (cfg_vf_ratio),
     .cfg_dvfs_hold             (cfg_dvfs_hold),
@@ -493,6 +548,16 @@ bind kpu_reg kpu_reg_checker #(
     .cfg_core_max              (cfg_core_max),
     .cfg_core_weight           (cfg_core_weight),
     .cfg_core_class            (cfg_core_class),
+    .cfg_icc_en                (cfg_icc_en),
+    .cfg_icc_shift             (cfg_icc_shift),
+    .cfg_icc_loop_en           (cfg_icc_loop_en),
+    .cfg_icc_limit             (cfg_icc_limit),
+    .cfg_icc_hyst              (cfg_icc_hyst),
+    .cfg_icc_sustained         (cfg_icc_sustained),
+    .cfg_icc_stale             (cfg_icc_stale),
+    .cfg_icc_kp                (cfg_icc_kp),
+    .cfg_icc_ki                (cfg_icc_ki),
+    .cfg_icc_backoff           (cfg_icc_backoff),
     .cfg_residency_en          (cfg_residency_en),
     .cfg_log_en                (cfg_log_en),
     .cfg_tick_cycles           (cfg_tick_cycles),
@@ -532,6 +597,13 @@ bind kpu_reg kpu_reg_checker #(
     .gain_temp_shadow          (gain_temp_shadow),
     .loop_margin_shadow        (loop_margin_shadow),
     .telem_ctrl_shadow         (telem_ctrl_shadow),
+    .cap_current_shadow        (cap_current_shadow),
+    .icc_ctrl_shadow           (icc_ctrl_shadow),
+    .icc_peak_shadow           (icc_peak_shadow),
+    .icc_sustained_shadow      (icc_sustained_shadow),
+    .icc_stale_shadow          (icc_stale_shadow),
+    .gain_current_shadow       (gain_current_shadow),
+    .icc_loop_shadow           (icc_loop_shadow),
     .trim_shadow               (trim_shadow),
     .droop_en_shadow           (droop_en_shadow),
     .vf_point_shadow           (vf_point_shadow),
