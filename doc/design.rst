@@ -871,11 +871,14 @@ evt_stale              out    NUM_PLANES           stale flag rose
 Every output is a register. The status and event outputs are one-cycle
 pulses registered with the state they report.
 
-The held flag is the OR of the plane's slices' h, formed in the resolver
-beside the plane need, and the raise flag compares the registered plane
-need with the stage 0 copy of the ceiling and its top flag. Amax comes
-from a maximum tree over the plane's ``m_clk_ratio`` with the stages of
-the plane need tree (one in the small build, two in the large).
+The held flag is the OR of the plane's slices' h, reduced in the resolver
+beside the plane need, and the raise flag compares the plane need with the
+ceiling and its top flag. Both flags of cycle k are formed from h, the
+plane need and the ceiling of cycle k - 1 in the small build and k - 2 in
+the large build, the stages of the plane need's tree, which are the cycles
+that the interface specification gives (Current limiter, Held plane).
+Amax comes from a maximum tree over the plane's ``m_clk_ratio`` with the
+same stages.
 
 Peak path
 ~~~~~~~~~
@@ -926,7 +929,8 @@ b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
 b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
 b + 7      integrator clamped and written, lowered by a back-off of the
            window b + 5 to b + 7
-2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded
+2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded, u
+           lowered by a back-off of the window b + 5 to 2P + 6
 =========  ==================================================================
 
 P is ``NUM_PLANES``. The last plane enters at 2P - 1 and writes its
@@ -946,11 +950,26 @@ integrator and output of the run before is written, so runs never overlap
 and no plane needs a bypass.
 
 The integrator is read once, in cycle b + 5, and kept with the run for
-the second add. Each plane keeps a back-off flag and value, set by a peak
-rise, and the write in b + 7 takes the lower of the run's result and the
-back-off value when the flag is set. The flag is cleared by every write.
-A frozen or held plane's integrator is not written by the run, so a
-back-off lands on it directly.
+the second add. A back-off writes the plane's integrator, u and source
+flag in its own cycle, from R0 and R15 of the run's copies. Each plane
+also keeps two back-off flags, both set by a back-off and both cleared by
+the plane's integrator read in b + 5 unless a back-off comes in that same
+cycle, so a back-off that the read saw lowers nothing further. The
+integrator write in b + 7 takes the lower of the run's result and the
+plane's integrator while the first flag is set, and clears it. The load
+in 2P + 6 takes the lower of the run's u and the plane's u while the
+second flag is set, and clears it. A back-off in the cycle of either write
+meets it with the value it forms in that cycle.
+
+The load in 2P + 6 judges every plane's source flag again with the run's
+R15, also for a plane whose u the run leaves. A frozen or held plane's
+integrator and u are not written by the run, so a back-off stands on them.
+Each plane keeps a bit that its last run found its loop enabled. A run of
+an enabled loop without it takes ``R15 << 8`` in place of the integrator
+read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
+run of a disabled loop does.
+=====END
+
 
 Resolver
 ~~~~~~~~

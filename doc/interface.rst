@@ -927,7 +927,7 @@ activity are registered at edge 4.
 * The rise of the stale flag sets ``STATUS.ICC_STALE`` one cycle later and
   logs event 0x62 with the plane's index, whatever ``EN`` holds.
 * Each captured sample carries an eligibility bit, set when the plane is
-  not held (Sustained loop) in the cycle in which the sample is captured.
+  not held (Held plane) in the cycle in which the sample is captured.
   Only eligible samples enter the average.
 
 Peak limit
@@ -983,10 +983,13 @@ minus infinity.
   fraction bits, using the integrator from before this run in both
   formulas. ``KP`` and ``KI`` are unsigned with 8 fraction bits, in ratio
   units per code of error.
-* The source "current" of plane z is in force while u is below the R15 of
-  the run that wrote it, and then caps every core of the plane at u. At R15
-  it is not in force, so an unbound loop counts no residency.
-  ``ICC_STATE.CAP`` shows u.
+* The source "current" of plane z is in force while u is below R15, and
+  then caps every core of the plane at u. At R15 it is not in force, so an
+  unbound loop counts no residency. Every run judges this again at the end
+  of cycle RL with its own R15 and the u that it leaves, held and frozen
+  runs included, and a back-off judges it again in its own cycle (Peak
+  back-off). While the source is not in force, the resolver and the
+  allocator see a current cap of 255. ``ICC_STATE.CAP`` shows u.
 * Floor: when a run that applies these formulas (the last row of the
   table below) has an unclamped output ``(I + p) >>> 8`` below R0,
   ``STATUS.ICC_FLOOR`` is set (no event is logged).
@@ -1007,9 +1010,14 @@ enabled loop, not held            updated when the sample is       the formulas 
                                   eligible
 ================================  ===============================  ===============================
 
-A plane whose average is not updated still forms its error from the
-average it holds. After reset I is ``8 << 8`` and u is 8, the R15 of the
-reset table, so the source is not in force.
+A run of an enabled loop whose previous run found the loop not enabled,
+or that is the first run since reset, takes ``I = R15 << 8`` and u = R15,
+with the R15 of this run, as its integrator and output from before the
+run, whatever its row. A loop that is enabled by the commit of a new table
+therefore starts from the new R15, and a held or frozen first run leaves
+it there, not in force. A plane whose average is not updated still forms
+its error from the average it holds. After reset I is ``8 << 8`` and u is
+8, the R15 of the reset table, so the source is not in force.
 
 Held plane
 ^^^^^^^^^^
@@ -1023,11 +1031,14 @@ that took the samples of a peak trip would see an average below the limit
 while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
-* Plane z is held in cycle k when the event hold bit h (Hold during
-  throttle events) of any of its cores is set in cycle k, or a raise is in
-  flight in cycle k: the plane's ceiling register is below its plane need
-  (the highest D' of its cores, as sent to the sequencer, Cause vector) and
-  the ceiling can still rise (it is below R15 and the plane is not in its
+* Plane z is held in cycle k when its held flag or its raise flag of
+  cycle k is set. Both are formed from values of cycle k - 1 in the small
+  build and k - 2 in the large build, the stages of the plane need's tree
+  (Cause vector). The held flag is the OR of the event hold bits h (Hold
+  during throttle events) of the plane's cores. The raise flag is set when
+  a raise is in flight: the plane need (the highest D' of its cores, as
+  sent to the sequencer) is above the plane's ceiling register, and the
+  ceiling can still rise (it is below R15 and the plane is not in its
   fault state, the top flag of the hold rule).
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
@@ -1038,9 +1049,10 @@ walk the cap down.
   the tripping current, while the samples under the peak cap and during
   the dwell that follows are not.
 
-The current peak is one of the hold's events, so a trip holds the plane
-from the cycle in which ``m_clk_ratio`` shows ``CAP_CURRENT`` until its
-cores have caught up.
+The current peak in force by the peak state is one of the hold's events.
+A trip sets h in the cycle in which ``m_clk_ratio`` first shows
+``CAP_CURRENT``, and the plane is held from one cycle (small build) or
+two (large build) later until its cores have caught up.
 
 Note that a held plane's loop does not act while a core of it is held,
 also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
@@ -1052,29 +1064,41 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled, the integrator is therefore lowered towards
-the plane's applied ratio, so repeated trips walk the cap down and the
-loop settles from below.
+plane whose loop is enabled and that is not held, the integrator and the
+output are therefore lowered at once to ``BACKOFF`` below the plane's
+applied ratio, so repeated trips walk the cap down by ``BACKOFF`` a trip
+and the loop settles from below.
 
 * Let c be the first cycle in which the plane's peak state is set after a
-  cycle in which it was clear. When the plane's loop is enabled and the
-  plane is not stale in cycle c (``EN``, ``LOOP_EN`` and ``BACKOFF`` active
-  in cycle c), the integrator becomes, at the end of cycle c,
-  ``max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))``, with I its value
-  in cycle c and R0 that of the latest run (8, from the reset table,
-  before the first run).
+  cycle in which it was clear. A back-off takes place in cycle c when the
+  plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
+  plane is not stale in cycle c and it is not held in cycle c (Held
+  plane). A rise on a held plane comes from a sample taken while another
+  event or a raise held the cores, so it gives no back-off.
+* At the end of cycle c the integrator becomes
+  ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
+  output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
+  and ``BACKOFF`` active in cycle c. The source "current" is judged again
+  on ub. R0 and R15 are those of the latest run, a run in progress
+  counting from its cycle 3 because it takes them in cycle 2, and 8, from
+  the reset table, before the first run.
 * Amax of cycle c is the highest ``m_clk_ratio`` among the plane's cores
   in cycle c - 1 in the small build and c - 2 in the large build, taken
   from a maximum tree of one and two stages.
-* The back-off changes the integrator only. The output follows at the
-  plane's next run that is not held.
-* A run reads plane z's integrator in cycle 6 + 2z after its tick and
-  writes it at the end of cycle 8 + 2z. A back-off in cycle 6 + 2z, 7 + 2z
-  or 8 + 2z acts on the integrator as above, and the run's write then
-  stores the lower of its own result and the value that the back-off left
-  (for a back-off in cycle 8 + 2z, the value it forms in that cycle). A run
-  that leaves the integrator unchanged writes nothing, so such a back-off
-  stands.
+* ub and ``ICC_STATE.CAP`` show from cycle c + 1, and ub reaches
+  ``m_clk_ratio`` in cycle c + 4, behind ``CAP_CURRENT``, so the cores
+  return to ub, not to their former ratio, when the peak state clears.
+* A run reads plane z's integrator in cycle 6 + 2z after its tick, writes
+  it at the end of cycle 8 + 2z, and writes every output at the end of
+  cycle RL. A back-off in cycle 5 + 2z or earlier is seen by the read. A
+  back-off in a cycle from 6 + 2z to 8 + 2z acts on the integrator as
+  above, and the run's integrator write then stores the lower of its own
+  result and Ib. A back-off in a cycle from 6 + 2z to RL acts on the output
+  as above, and the run's output write then stores the lower of its own u
+  and ub, judged with the run's R15. For a back-off in the cycle of a
+  write, Ib and ub are the values that it forms in that cycle. A run that
+  leaves the integrator and the output unchanged writes neither, so such a
+  back-off stands.
 
 Runs and dropped ticks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1102,6 +1126,7 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
   their new values from cycle RL + 1 (23 in the large build, 11 in the
   small), before the power loops' report of the same tick in cycle 40. A
   lower cap shows on ``m_clk_ratio`` of the plane's cores in cycle RL + 4.
+  A back-off is the one change between runs (Peak back-off).
   ``STATUS.ICC_FLOOR`` reads set from cycle RL + 2.
 * The power loops' usable sum A* of a tick is formed in the tick cycle, so
   it uses the current caps of the limiter's previous run. The allocator
@@ -1117,7 +1142,8 @@ in force. Its capture, peak state, stale flag, events and status bits work
 as for an enabled plane, and its average freezes. Clearing ``LOOP_EN`` alone
 returns every loop to R15 at the next run and leaves the averages and the
 peak limit working. A commit that sets ``EN`` or ``LOOP_EN`` starts the loop
-at the next taken tick from ``R15 << 8`` and the average it holds.
+at the next taken tick from the R15 of that run and the average it holds
+(Sustained loop).
 
 Reset gives every plane no valid sample, a stale count of 0, the peak state
 and stale flag clear, an average of 0, an integrator of ``8 << 8`` and an
@@ -1246,14 +1272,22 @@ peak state set and plane stale together                 one peak source, with on
                                                         stays in force until both have cleared
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
-                                                        rise when the loop is enabled
+                                                        rise when the loop is enabled and the plane
+                                                        not held
 commit that raises the release level above the held     peak state clears at edge 2, and the cores
 sample                                                  follow the raise rule
-peak rise in the cycle in which a run writes the        the integrator takes the lower of the run's
-plane's integrator, or in the two cycles before         result and the back-off's value
-peak rise while the plane is stale or its loop is off   no back-off
-peak rise and a held run                                the back-off stands, and the output follows
-                                                        at the next run that is not held
+back-off of plane z in cycle 6 + 2z, 7 + 2z or 8 + 2z   the integrator takes the lower of the run's
+of a run                                                result and Ib, and the output the lower of
+                                                        the run's u and ub
+back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
+                                                        takes the lower of the run's u and ub
+peak rise while the plane is stale, held or its loop    no back-off
+is off
+peak rise and a held or frozen run                      the back-off's Ib and ub stand
+commit at a taken tick that enables a loop and loads a  the run starts from the new R15 (``I = R15 <<
+table with another R15                                  8``, u = R15)
+=====END
+
 sample captured in the cycle of a run's cycle 1         the run takes the sample held in cycle 1,
                                                         which is the one before the capture
 ======================================================  ==============================================
