@@ -125,7 +125,7 @@ Stage       Register
             ceiling, its top flag and the ratio of accepted point 15
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
-            cap below the software duty), own cap (lowest of power cap,
+            cap below the own duty), own cap (lowest of power cap,
             software cap and point 15), and per plane the flag of other
             events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
@@ -869,7 +869,10 @@ evt_stale              out    NUM_PLANES           stale flag rose
 =====================  =====  ===================  ================================================
 
 Every output is a register. The status and event outputs are one-cycle
-pulses registered with the state they report.
+pulses registered with the state they report. Beside the peak source's
+flag, the unit gives the resolver a second flag per plane, set while the
+source is in force by the peak state, registered with the first at edge
+4 from the next peak state and the active ``EN``.
 
 The held flag is the OR of the plane's slices' h, reduced in the resolver
 beside the plane need, and the raise flag compares the plane need with the
@@ -978,14 +981,26 @@ Both current caps join the stage 0 per-plane merge, which grows from five
 to seven ratio inputs (PROCHOT, VRHOT, thermal, THERMTRIP, brake, current
 peak, current) and from five to six duty inputs. Stage 1 keeps its four
 inputs: the shared minimum, the droop cap, the power cap and the software
-cap. Stage 0 also registers per plane the lower of R15 and the plane's
-current cap, which stage 1 takes into the own cap in place of R15 alone,
-so the own cap stays a three-input minimum. The event flag compares the
-seven-input minimum with the own cap as before. The current cap is never
-below the own cap, so it can never make the flag set, and the flag needs
-no separate minimum of the events. The three-input minimum of other
-events against the brake's caps takes the current peak as a fourth input.
-No resolver latency changes.
+cap. Stage 0 also registers per plane the lowest of R15, the plane's
+current cap and, while the peak source is in force by the stale flag
+alone, ``CAP_CURRENT.RATIO``, which stage 1 takes into the own cap in
+place of R15 alone, so the own cap stays a three-input minimum. It
+registers the plane's duty term of the own duty the same way,
+``CAP_CURRENT.DUTY`` in that case and 32 otherwise, and stage 1 takes the
+lower of it and the software duty. The event flag compares the
+seven-input minimum with the own cap and the six-input duty minimum with
+the own duty, as before. Neither current cap, nor a peak cap in force by
+the stale flag alone, is ever below the own cap or the own duty, so they
+can never make the flag set, and the flag needs no separate minimum of
+the events. The three-input minimum of other events against the brake's
+caps takes the current peak as a fourth input, gated by the second flag,
+so a stale plane whose peak state is clear never closes the ramp gate.
+The allocator's current cap of a plane is the lower of u while the
+sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
+source is in force by the stale flag alone, 255 otherwise (Budget
+allocator). No resolver latency changes.
+=====END
+
 
 Telemetry
 ~~~~~~~~~

@@ -729,10 +729,11 @@ with the previous one.
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
-  VRHOT, thermal and current peak sources of the core's plane is below P,
-  or the lowest of their duty caps is below Q. These caps, P and Q are taken from the
-  caps that formed T and TD of cycle c - 1. THERMTRIP and the droop cap
-  are not part of this compare.
+  VRHOT and thermal sources of the core's plane and of its current peak in
+  force by the peak state is below P, or the lowest of their duty caps is
+  below Q. These caps, P and Q are taken from the caps that formed T and
+  TD of cycle c - 1. THERMTRIP, the droop cap and a current peak in force
+  by the stale flag alone are not part of this compare.
 * The gate of cycle k is open when every core's catch-up bit of cycle k - 2
   (small build) or k - 3 (large build) is set, and P and Q have held the
   same values in every cycle from k - 4 to k (small) or k - 5 to k (large).
@@ -743,8 +744,8 @@ with the previous one.
 A core whose ceiling cannot rise counts as caught up, so the ramp never
 waits on a plane at the top of the table or in its fault state. It does
 wait while any core counts a dwell, while any plane raises its voltage, and
-while PROCHOT, VRHOT, a thermal cap or a current peak cap holds a plane
-below P or Q. Each wait
+while PROCHOT, VRHOT, a thermal cap or a current peak in force by the peak
+state holds a plane below P or Q. Each wait
 of a raise for the regulator is limited by ``DVFS_TIMEOUT`` (Voltage
 sequencing). A wait on another source lasts until that source releases or
 no longer holds the plane below P and Q, and because P and Q do not rise
@@ -905,8 +906,8 @@ Capture and validity
 Counting as edge 1 the first rising edge after ``vr_imon_toggle[z]``
 changes, the toggle passes two synchronizer flops (edges 1 and 2), and the
 code on ``vr_imon[z]`` is captured as the plane's held sample at edge 3.
-The peak state, the stale flag, the validity and the peak source's
-activity are registered at edge 4.
+The peak state, the stale flag, the validity and the peak source's two
+flags (in force, and in force by the peak state) are registered at edge 4.
 
 * A toggle level already present when reset ends is not a sample, as for
   the temperature sensors. The first sample is the first toggle change
@@ -953,6 +954,13 @@ without waiting for a new one, and changes the state at edge 2.
   ``CAP_CURRENT.RATIO`` and ``CAP_CURRENT.DUTY``. An enabled plane that
   cannot see its current therefore fails safe, and an invalid plane that
   has not yet become stale is not capped.
+* The source is in force by the peak state when the peak state is set,
+  stale or not, and it is then a throttle event (Hold during throttle
+  events, Ramp gate). In force by the stale flag alone (peak state clear)
+  it is an own limit of the plane's cores, like ``SW_CAP``, because a
+  plane whose telemetry is lost must not hold the power loops or a brake
+  ramp for as long as it stays lost. Both flags of cycle k + 1 reach the
+  resolver together.
 * Path: synchronizer (edges 1, 2), capture (3), compare and state (4),
   resolver stage 0 (5), stage 1 (6), stage 2 and ``m_clk_ratio`` (7), duty
   modulator and ``core_clk_en`` (8). The bound is 10 cycles from the
@@ -1269,7 +1277,13 @@ shows ``ICC_STALE`` (its first cycle at the limit)      of the capture, with its
 commit that lowers ``ICC_STALE`` to the count or below  stale from edge 2
 peak state set and plane stale together                 one peak source, with one cap; each flag has
                                                         its own event and status bit, and the source
-                                                        stays in force until both have cleared
+                                                        stays in force until both have cleared. It
+                                                        is a throttle event until the peak state
+                                                        clears, and an own limit after that
+enabled plane stale with its peak state clear           the cores are capped at ``CAP_CURRENT`` as an
+                                                        own limit: h stays clear, the ramp gate does
+                                                        not wait on it, and the allocator caps the
+                                                        plane's cores at ``CAP_CURRENT.RATIO``
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
                                                         rise when the loop is enabled and the plane
@@ -1302,9 +1316,13 @@ Other units
 * Both are part of the no-droop target, so a plane held down by either
   lowers D', its need and, after ``DVFS_HOLD``, its voltage, which lowers
   its current further.
-* The current peak is a throttle event of the hold rule and of the brake's
-  ramp gate. The sustained cap is an own limit of every core of its plane,
-  like ``SW_CAP`` (Hold during throttle events, Budget allocation).
+* The current peak in force by the peak state is a throttle event of the
+  hold rule and of the brake's ramp gate. The sustained cap, and the
+  current peak in force by the stale flag alone, are own limits of every
+  core of the plane, like ``SW_CAP`` (Hold during throttle events, Budget
+  allocation).
+=====END
+
 * Cause bit 9 is the current peak and bit 10 the current source, each set
   by the rule of Cause vector, and residency slots 10 and 11 count them.
 
@@ -1779,7 +1797,9 @@ Hold during throttle events
 
 Tracking to the applied sum is meant for cores that cannot use their power
 caps because of their own limits: ``MAX``, the software caps, the top of
-the V-F table and their plane's sustained current cap. A throttle event that holds cores down must neither pull the
+the V-F table, their plane's sustained current cap and the current peak
+of a plane whose telemetry is stale. A throttle event that holds cores
+down must neither pull the
 loops to the throttled sum nor let them wind up on the power that the held
 cores do not draw. Before this rule, a PROCHOT_N pulse of a few
 microseconds spanning the sustained loop's run at ``INTERVAL_TICKS`` 1,000
@@ -1787,17 +1807,21 @@ pulled its integrator to the throttled sum, and the loop reported about F
 for the next interval with an error near 0.
 
 The throttle events are heavy droop, PROCHOT, VRHOT, thermal, THERMTRIP,
-the power brake, in force or ramping, and the current peak, the sources of
-Sources and caps other than the power cap, the software caps, the
-sustained current cap and the ceiling. A core's own cap is the lowest of
-its power cap (255 while the power source is not active), its ``SW_CAP``
-ratio, the ratio of accepted point 15 and its plane's sustained current cap
-(255 while the source "current" is not in force). Each core keeps an event hold bit h, registered
-with ``m_clk_ratio`` and 0 after reset:
+the power brake, in force or ramping, and the current peak in force by the
+peak state, the sources of Sources and caps other than the power cap, the
+software caps, the sustained current cap, the current peak in force by the
+stale flag alone and the ceiling. A core's own cap is the lowest of its
+power cap (255 while the power source is not active), its ``SW_CAP``
+ratio, the ratio of accepted point 15, its plane's sustained current cap
+(255 while the source "current" is not in force) and
+``CAP_CURRENT.RATIO`` while its plane's current peak is in force by the
+stale flag alone. Its own duty is its ``SW_CAP`` duty, or the lower of
+that and ``CAP_CURRENT.DUTY`` while the same holds. Each core keeps an
+event hold bit h, registered with ``m_clk_ratio`` and 0 after reset:
 
 * The core is held by an event in a cycle when the lowest ratio cap of its
   active events is below its own cap, or the lowest duty cap of its active
-  events is below its ``SW_CAP`` duty. Both are taken from the same
+  events is below its own duty. Both are taken from the same
   registered caps as the target T behind that cycle's ``m_clk_ratio``, so h
   is set in the cycle in which ``m_clk_ratio`` first shows the event's cap,
   and stays set while the event holds the core.
@@ -1907,7 +1931,7 @@ causes during the event, and the sustained loop answers such a step with
 the unheld share of its integral gain until the event ends. The power
 brake holds every core as PROCHOT does, and through its ramp a core stays
 held while the brake's ratio cap is below its own cap or the brake's duty
-cap below its ``SW_CAP`` duty.
+cap below its own duty.
 
 Headroom limit
 ~~~~~~~~~~~~~~
@@ -2055,9 +2079,10 @@ the allocator turns the chip budget B into a ratio per core.
 * Per core: ``floor = max(MIN, R0)``, ``cap = max(floor, min(max(MAX,
   floor), SW_CAP ratio, R15, current cap))`` and ``head = cap - floor``.
   R15 is the ratio of accepted point 15, taken from the table that gives
-  the run its R0, and the current cap is the sustained current cap of the
-  core's plane (255 while the source "current" is not in force), as the
-  run read it. Without the lower terms the allocator would give capped
+  the run its R0. The current cap of the core's plane is the lower of u
+  while the source "current" is in force and ``CAP_CURRENT.RATIO`` while
+  the plane's current peak is in force by the stale flag alone, each 255
+  otherwise, as the run read it. Without the lower terms the allocator would give capped
   cores a share that they cannot use, the loops would track the applied
   sum down, and every other plane would follow the capped one. The remainder R is B less the sum of floors. With R at
   or below 0 every core gets its floor.
