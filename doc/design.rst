@@ -413,8 +413,12 @@ build and 89 in the small one.
 
 Runs start only at a budget report of the loops (``budget_valid``), and the
 first pass starts in the next cycle. A report starts a run when its budget
-differs from that of the last run, or when a commit has come since the last
-report. A commit is therefore not a start of its own. The commit strobe sets
+differs from that of the last run, when the current cap of some plane in
+the report cycle differs from the one that the last run read, or when a
+commit has come since the last report. A commit is therefore not a start
+of its own. The run latches every plane's current cap once, in the cycle
+after its start, and every pass uses the latched caps, so a cap that the
+limiter changes during a run cannot mix two values in one run. The commit strobe sets
 a wait flag, discards a run in progress and drops any budget that waits for
 one, and the next report starts the run. We need no strobe from the loops
 for this, because every commit comes at a tick, and a report follows every
@@ -447,12 +451,16 @@ commit at the earliest, so it reads the new ratio. No other run can see the
 change, since the commit discards any run in progress. The allocator
 therefore needs no restart for a change of point 0.
 
-A report that differs from the budget of the run in progress, and comes
+A report that differs from the budget of the run in progress, or in whose
+cycle a plane's current cap differs from the latched one, and that comes
 before that run's last cycle (``finish``), sets ``pending_reg`` and
-``STATUS.ALLOC_OVERRUN``. The next run starts in the last cycle of the
+``STATUS.ALLOC_OVERRUN``. A changed cap therefore starts or waits exactly
+as a changed budget does. The next run starts in the last cycle of the
 current one, with the budget then on ``chip_budget``, which is that of the
-latest report. A later report equal to the running budget clears the wait,
-and a report in the last cycle starts the next run directly. A run is busy
+latest report, and latches the caps in its own next cycle. A later report
+equal to the running budget, with every current cap equal to the latched
+one, clears the wait, and a report in the last cycle starts the next run
+directly. A run is busy
 for 186 cycles (large) or 88 (small) after its start, so only a report that
 comes sooner than that after the start of the run in progress can set the
 flag. Reports come 40 cycles after taken ticks, so it never sets at
@@ -473,12 +481,13 @@ caps stay at 255 until that run ends.
 Telemetry
 ~~~~~~~~~
 
-Ten RAM banks hold the residency counters of every core, one bank per slot.
-A sweep folds the ten pre-counters of one core per step, and a window read
-takes the next fold slot, so every core is folded at least once in 164 cycles
-(large build). The pre-counters are 8 bits in the large build and 5 in the
-small. The event log keeps one pending bit per source (390 in the large
-build) and picks the lowest in two levels of 32-bit groups.
+Twelve RAM banks hold the residency counters of every core, one bank per
+slot. A sweep folds the twelve pre-counters of one core per step, and a
+window read takes the next fold slot, so every core is folded at least once
+in 164 cycles (large build). The pre-counters are 8 bits in the large build
+and 5 in the small. The event log keeps one pending bit per source (414 in
+the large build and 74 in the small) and picks the lowest in two levels of
+32-bit groups.
 
 Cycle budgets
 -------------
@@ -806,9 +815,10 @@ Telemetry and status
 
 The sweep folds every slot of one core in a step, so a tenth slot widens
 the fold and the RAM but leaves the sweep's period and the pre-counter
-widths as they are. The event sources grow from 387 to 390 in the large
-build, and the three new ones sit after the VRHOT_N sources, in the order
-of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
+widths as they are. The brake's three event sources sit after the VRHOT_N
+sources, in the order of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
+=====END
+
 after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
 
 Current limiter

@@ -363,8 +363,10 @@ Bit  Name               Set when
 9    DROOP_HEAVY        any core enters a heavy droop
 10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
 11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
-                        allocator run in progress came before the run's last
-                        cycle (Budget allocation)
+                        allocator run in progress, or a report in whose cycle
+                        a plane's current cap differs from the one that the
+                        run read, came before the run's last cycle (Budget
+                        allocation)
 12   VR_TIMEOUT         a regulator handshake phase timed out
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
@@ -375,8 +377,9 @@ Bit  Name               Set when
                         ``ICC_CTRL.EN`` holds
 18   ICC_STALE          any plane's current telemetry becomes stale, whatever
                         ``ICC_CTRL.EN`` holds
-19   ICC_FLOOR          a current loop's run sits at the point 0 ratio and
-                        its error still asks for less
+19   ICC_FLOOR          a current loop's run that applies the loop's
+                        formulas has an unclamped output below R0 (Current
+                        limiter, Sustained loop)
 ===  =================  ==========================================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
@@ -425,15 +428,16 @@ Field rules
   strobe is high stores 2 for a written value below 2 and 4 for one above
   4, and the active copy never holds a value outside the range.
 * ``ICC_PEAK.LIMIT`` and ``HYST`` take any value. The release level is
-  ``LIMIT - HYST``, saturating at 0, so a ``HYST`` at or above ``LIMIT``
-  releases the peak state only at a sample of 0 (never, with ``LIMIT`` of
-  0, because every sample is at or above it).
+  ``LIMIT - HYST``, saturating at 0, and the state clears only at a sample
+  below it, so a ``HYST`` at or above ``LIMIT`` keeps the peak state set,
+  once set, until a commit changes ``LIMIT`` or ``HYST``.
 * ``ICC_STALE`` of 0 disables the current stale check. Any other value is
   a count of ticks, compared with greater-or-equal.
 * ``ICC_SUSTAINED``, ``KP``, ``KI`` and ``BACKOFF`` take any value. A ``KP``
   and ``KI`` of 0 leave the loop's output at its integrator, which only the
   peak back-off then moves, and with a ``BACKOFF`` of 0 the back-off
-  limits the integrator to the plane's highest applied ratio.
+  limits the integrator and the output to the plane's highest applied
+  ratio.
 * ``CAP_CURRENT.DUTY`` above 32 acts as 32, as for every duty cap.
 
 Requests that meet
@@ -463,8 +467,9 @@ Commit in the cycle of a budget report                  the commit's allocator r
                                                         ``ALLOC_EN`` starts none
 Commit during an allocator run                          the run is discarded, and the next report
                                                         starts one (Budget allocation)
-Budget report during an allocator run                   a changed budget waits for the run's end
-                                                        and sets ``ALLOC_OVERRUN``
+Budget report during an allocator run                   a changed budget, or a plane's current cap
+                                                        changed since the run read it, waits for the
+                                                        run's end and sets ``ALLOC_OVERRUN``
 ======================================================  ==============================================
 
 Reset
@@ -2102,8 +2107,9 @@ own cycle when the reported budget differs from that of the last run (or no
 run has been made since reset), when the current cap of some plane in the
 report cycle differs from the one that the last run read, or when a commit
 has come since the last report. The run takes the reported budget and
-reads the active configuration, and every plane's current cap, from the
-next cycle on, and it keeps the current caps it read to its end. It is in progress for the 186 cycles
+reads the active configuration from the next cycle on. It reads every
+plane's current cap once, in the cycle after its start, and keeps those
+caps to its end. It is in progress for the 186 cycles
 (large) or 88 cycles (small) after its start, and every core's power cap
 changes in the cycle after the last of them, 187 (large) or 89 (small)
 cycles after the start, all in the same cycle. The caps reach
@@ -2172,10 +2178,12 @@ which the brake's bit 8 is set, and slots 10 and 11 the cycles in which
 bit 9 (current peak) and bit 10 (current) are set. They count while ``RESIDENCY_EN`` is set and
 clear only on reset.
 
-* A read of slot k's low word (``0x4000 + 128n + 8k``) returns bits 31 to 0
-  and latches bits 47 to 32 for the next read of any high word (offset +4).
-  The value is exact for one cycle of the access and never lower than a value
-  returned by an earlier read of the same counter. Slots 12 to 15 read 0.
+* A read of the low word of slot k, from 0 to 11 (``0x4000 + 128n + 8k``),
+  returns bits 31 to 0 and latches bits 47 to 32 for the next read of any
+  high word (offset +4). The value is exact for one cycle of the access and
+  never lower than a value returned by an earlier read of the same counter.
+  Slots 12 to 15 hold no counter. Both their words read 0, and a read of
+  them leaves the latch unchanged.
 * Events are logged in a 64-entry ring. Entry e is read at ``0x8000 + 16e``:
   +0 the low and +4 the high word of the microsecond count when the entry was
   written, +8 the event code in bits 7 to 0 and the index in bits 23 to 16, and
@@ -2189,7 +2197,9 @@ clear only on reset.
   bit 8, whether the ring has wrapped.
 * Window reads insert wait states and complete within 8 cycles.
 * One high-word latch serves every high-word read. A high-word read before any
-  low-word read returns 0, and slots 12 to 15 leave the latch unchanged.
+  low-word read returns 0.
+=====END
+
 * ``LOG_EN`` gates the capture of events. Events already pending are still
   written after it clears. A source that fires in the cycle its pending event
   is written counts as dropped. Each source dropped in a cycle adds one to
