@@ -1201,13 +1201,16 @@ the last run outside 2% of ``ICC_SUSTAINED``. At ``SHIFT`` of 5 the best
 pair found on the same model needs about 30 runs and at 6 about 50, with
 no margin for the plant, so the field accepts 2 to 4 and clamps a write
 outside them. At 1 and 0 the average passes the regulator's noise and its
-sample steps almost unfiltered.
+sample steps almost unfiltered. The loop gain of a run, ``g * KP / 256``
+and ``g * KI / 256``, does not depend on ``ICC_SUSTAINED``, so the range
+of targets below leaves the table as it is.
 
 The target is specified under these conditions, on both builds:
 
 * ``TICK_CYCLES`` 425, ``DWELL`` 425, ``HYST`` 1, the gains of the table
   for the ``SHIFT`` under test (2, 3 and 4), ``LOOP_EN`` and every plane's
-  ``EN`` set, ``ICC_PEAK.LIMIT`` 1023, and ``ICC_STALE`` by the rule of
+  ``EN`` set, ``ICC_PEAK.LIMIT`` 1023 and ``HYST`` 16, ``CAP_CURRENT``
+  ratio 60 and duty 16, ``BACKOFF`` 8, and ``ICC_STALE`` by the rule of
   Regulator current telemetry.
 * A V-F table with R15 of 240 and one VID for every point whose ratio is
   80 or more, so the settled ratios never move a plane's voltage. No other
@@ -1215,12 +1218,19 @@ The target is specified under these conditions, on both builds:
 * The regulator model: each plane's current is a constant leakage of 0 to
   100 codes plus g times the mean over its cores of ``m_clk_ratio`` times
   the duty, with g from 2 to 6 codes per ratio unit, plus noise of -2 to +2
-  codes, uniform and independent per sample, sent every 64 to 1,024 cycles
-  at a phase asynchronous to ``clk``.
-* ``ICC_SUSTAINED`` from 400 to 800, with the workload chosen so that the
-  settled ratio lies from 100 to 180.
+  codes, uniform and independent per sample. The code sent is that current
+  rounded and clamped to 0 and 1023, every 64 to 1,024 cycles at a phase
+  asynchronous to ``clk``.
+* ``ICC_SUSTAINED`` from 400 to 660, with the workload chosen so that the
+  settled ratio lies from 100 to 180 and g from 2 to 6 before and after
+  each step.
 * Load steps of g by factors of 1.25, 1.5, 0.8 and 0.67, each from a
-  settled loop.
+  settled loop. The highest current then comes just after a step of 1.5,
+  at most 1.5 times ``ICC_SUSTAINED`` plus the noise, 992 codes, so no
+  sample reaches ``LIMIT`` and neither the current peak nor the back-off
+  acts. Before the first step the loop comes down from R15, where the
+  current can reach the clamp and trip the peak limit. That start is not
+  measured.
 * Settling is counted in runs from the first run after the step, and the
   average is ``AVG / 256`` with its fraction. It settles at the first run
   after which it stays within 2% of ``ICC_SUSTAINED`` until the next step,
@@ -1234,16 +1244,37 @@ of the current. The settling target is not specified there.
 Back-off settling
 ^^^^^^^^^^^^^^^^^
 
-Under the conditions above with ``SHIFT`` 3, ``ICC_PEAK.LIMIT`` at 1.25
-times ``ICC_SUSTAINED``, ``HYST`` 16, ``CAP_CURRENT`` ratio 60 and duty 16
-and ``BACKOFF`` 8, a load step that takes the plane's current at its
-applied ratio to 1.25 and to 1.5 times ``LIMIT`` trips the peak limit. Each
-trip lowers the integrator below the applied ratio, and the tripping sample
-enters the average while the samples under the cap do not, so the error
-turns negative and the loop lowers its cap below the ratio at which the
-current reaches ``LIMIT``. The average then settles within 2% of
-``ICC_SUSTAINED`` inside 50 runs of the step, by the measure above. The
-number of trips is measured and reported, and is not a target.
+Under the conditions above with ``SHIFT`` 3 and ``ICC_SUSTAINED`` from 400
+to 480, ``ICC_PEAK.LIMIT`` at 1.25 times ``ICC_SUSTAINED``, a load step
+from a settled loop that takes the plane's current at its applied ratio to
+1.25 and to 1.5 times ``LIMIT`` trips the peak limit. The highest current,
+1.875 times ``ICC_SUSTAINED``, is at most 900 codes plus the noise, below
+the clamp. The average then settles within 2% of ``ICC_SUSTAINED`` inside
+50 runs of the step, by the measure above. The number of trips is measured
+and reported, and is not a target.
+
+Each trip of a plane that is not held lowers its integrator and output to
+``BACKOFF`` below the applied ratio at once. The cores come back from
+``CAP_CURRENT`` to that cap after the dwell, the next sample trips again
+while the current there is still at or above ``LIMIT``, and each trip
+lowers the cap by ``BACKOFF`` more. The tripping samples enter the average
+while the samples under the cap do not, so the error turns negative and
+the loop's own runs cut the cap further. With the back-off alone, a plane
+settled at ratio r with leakage Lk trips
+``1 + floor(r * (k - 1) * LIMIT / ((k * LIMIT - Lk) * BACKOFF))`` times
+after a step to k times ``LIMIT``, counted on the current without noise.
+That is 6 at 1.25 and 9 at 1.5 at r 180, Lk 100 and ``ICC_SUSTAINED``
+400, and 3 and 5 at r 100 with no leakage. Trips come a sample period,
+the dwell and up to one more sample period apart, about 1 to 5 runs.
+
+We stepped these rules cycle by cycle in a model of one plane of each
+build, with the raise rule and the hold reduced to the plane, over
+``ICC_SUSTAINED`` of 400 to 480, settled ratios of 100 to 180, leakage of
+0 to 100 and sample periods of 64 to 1,024 cycles. The steps to 1.25 times
+``LIMIT`` gave 1 to 6 trips and those to 1.5 times gave 1 to 9, and the
+average settled within 34 runs of the step in every case.
+=====END
+
 
 Quantization
 ^^^^^^^^^^^^
