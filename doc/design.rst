@@ -418,8 +418,8 @@ the report cycle differs from the one that the last run read, or when a
 commit has come since the last report. A commit is therefore not a start
 of its own. The run latches every plane's current cap once, in the cycle
 after its start, and every pass uses the latched caps, so a cap that the
-limiter changes during a run cannot mix two values in one run. The commit strobe sets
-a wait flag, discards a run in progress and drops any budget that waits for
+limiter changes during a run cannot mix two values in one run. The commit
+strobe sets a wait flag, discards a run in progress and drops any budget that waits for
 one, and the next report starts the run. We need no strobe from the loops
 for this, because every commit comes at a tick, and a report follows every
 tick within 40 cycles:
@@ -816,10 +816,8 @@ Telemetry and status
 The sweep folds every slot of one core in a step, so a tenth slot widens
 the fold and the RAM but leaves the sweep's period and the pre-counter
 widths as they are. The brake's three event sources sit after the VRHOT_N
-sources, in the order of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
-=====END
-
-after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
+sources, in the order of their codes. ``STATUS.BRAKE`` is set from the
+assert pulse, one edge after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
 
 Current limiter
 ---------------
@@ -981,8 +979,6 @@ Each plane keeps a bit that its last run found its loop enabled. A run of
 an enabled loop without it takes ``R15 << 8`` in place of the integrator
 read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
 run of a disabled loop does.
-=====END
-
 
 Resolver
 ~~~~~~~~
@@ -1009,8 +1005,6 @@ The allocator's current cap of a plane is the lower of u while the
 sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
 source is in force by the stale flag alone, 255 otherwise (Budget
 allocator). No resolver latency changes.
-=====END
-
 
 Telemetry
 ~~~~~~~~~

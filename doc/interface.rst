@@ -1273,8 +1273,6 @@ build, with the raise rule and the hold reduced to the plane, over
 0 to 100 and sample periods of 64 to 1,024 cycles. The steps to 1.25 times
 ``LIMIT`` gave 1 to 6 trips and those to 1.5 times gave 1 to 9, and the
 average settled within 34 runs of the step in every case.
-=====END
-
 
 Quantization
 ^^^^^^^^^^^^
@@ -1334,10 +1332,8 @@ back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands
 peak rise while the plane is stale, held or its loop    no back-off
 is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
-commit at a taken tick that enables a loop and loads a  the run starts from the new R15 (``I = R15 <<
-table with another R15                                  8``, u = R15)
-=====END
-
+commit at a taken tick that enables a loop and loads a  the run starts from the new R15, with I at
+table with another R15                                  ``R15 << 8`` and u at R15
 sample captured in the cycle of a run's cycle 1         the run takes the sample held in cycle 1,
                                                         which is the one before the capture
 ======================================================  ==============================================
@@ -1357,8 +1353,6 @@ Other units
   current peak in force by the stale flag alone, are own limits of every
   core of the plane, like ``SW_CAP`` (Hold during throttle events, Budget
   allocation).
-=====END
-
 * Cause bit 9 is the current peak and bit 10 the current source, each set
   by the rule of Cause vector, and residency slots 10 and 11 count them.
 
@@ -2229,8 +2223,6 @@ clear only on reset.
 * Window reads insert wait states and complete within 8 cycles.
 * One high-word latch serves every high-word read. A high-word read before any
   low-word read returns 0.
-=====END
-
 * ``LOG_EN`` gates the capture of events. Events already pending are still
   written after it clears. A source that fires in the cycle its pending event
   is written counts as dropped. Each source dropped in a cycle adds one to
