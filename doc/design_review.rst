@@ -36,6 +36,12 @@ the specification and one that worked brake cases through the specification
 and the reference model without the RTL. Neither found a fault in the RTL
 or the model. Their rows record where the text was unclear.
 
+The current limiter's architecture was reviewed before its specification
+was written and gave DR-66 to DR-70. Its specification was then reviewed
+from the requirements and the specification alone, working cases through
+it on both builds, and gave CL-01 to CL-11. CL-12 and CL-13 were found
+while the limiter's RTL and unit bench were written.
+
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
 
@@ -671,6 +677,54 @@ listed as failing in the known issues list is named there as well.
      - ``dvfs_ack_limit_clear`` (clear in the cycle of the set, one
        cycle before and one after), ``dvfs_ack_limit_clear_last`` (a
        lone plane's own set, and the last plane of the build to fault)
+   * - DR-66
+     - high
+     - Large build, one class, equal weights, ``LOOP_MARGIN`` 0 and B of
+       19,200 (150 a core), with plane 0's current cap settled at 100. A is
+       16 x 100 + 112 x 150 = 18,400, below B, so the power loop tracks to
+       A. The allocator, blind to the cap, splits the lower B evenly, and
+       run after run B heads for 12,800 with every plane near 100. A
+       ``SW_CAP`` on one plane does the same.
+     - The allocator water-fills each core up to its own cap, which takes
+       the plane's current cap and ``SW_CAP`` (Budget allocation).
+     - no test yet (known issues, Missing features)
+   * - DR-67
+     - high
+     - V-F points 9 (0x60, 120), 12 (0x78, 180) and 15 (0x90, 240), KP 64,
+       KI 16, ``ICC_SUSTAINED`` 500. The current falls to 300 and u rises
+       to 170, so a raise goes out. The ceiling stays at 120 for a 20-tick
+       handshake while the current stays at 300, the loop saturates at 240,
+       and when the ceiling rises the ratio doubles, past the peak limit.
+     - No tracking to D'. While a raise is in flight the plane is held, and
+       its runs leave the integrator and output alone (Held plane).
+     - ``icc_held`` (unit bench, raising flag)
+   * - DR-68
+     - high
+     - Peak limit 600, ``HYST`` 20, ``ICC_SUSTAINED`` 500, ``CAP_CURRENT``
+       60 and 16, ``DWELL`` 425, a sample every 256 cycles and a load step
+       from ratio 200 to a current of 750. The plane cycles between 200 and
+       the cap every 1.8 us with an average of about 337, below the
+       sustained limit, so the loop never lowers the cap. During a brake
+       ramp the gate closes in every period and the ramp never ends.
+     - Peak back-off (Current limiter, Peak back-off), in the form that
+       CL-01 and CL-10 give it.
+     - ``icc_backoff`` (unit bench)
+   * - DR-69
+     - medium
+     - Two more sources in stage 1 would take its minimum tree past eight
+       inputs, adding a cycle to the droop and cap-commit latencies.
+     - Both current caps join the stage 0 per-plane merge, which grows to
+       seven inputs, and stage 1 keeps four.
+     - ``droop_heavy``, ``res_sw_caps`` (the droop and commit latencies
+       that a stage 1 input would lengthen)
+   * - DR-70
+     - medium
+     - At ``TICK_CYCLES`` 16, a run of 8 planes on one multiplier (about 21
+       cycles) is still in its pipeline at the next tick.
+     - The run's length RL is stated, and a tick within it is dropped for
+       the averages and the loops together. Every output changes at the
+       end of cycle RL, before the power loops' report.
+     - ``icc_tick_min`` (unit bench)
    * - BR-01
      - high
      - Large build at reset values, so the PROCHOT and brake caps are both
@@ -840,3 +894,131 @@ listed as failing in the known issues list is named there as well.
      - It holds whatever the other registers hold, with ``EN`` set and a
        cap below the core's target.
      - ``brake_latency``, ``brake_enable``
+   * - CL-01
+     - high
+     - Back-off settling with ``SHIFT`` 3, KP 160, KI 32, ``ICC_SUSTAINED``
+       500, ``LIMIT`` 625, a sample every 64 cycles and a step to 1.5 times
+       ``LIMIT``. Each trip holds the plane through the cap, the release
+       and the dwell, and the next sample trips again, so a run is unheld
+       only when its cycle 1 falls in about 70 of every 560 cycles. Held
+       runs leave u alone, so every trip's Amax is the same u and the
+       back-off gives the same value each time. The tripping samples take
+       the average to 730, it undershoots to 444, and it settles only after
+       116 runs.
+     - A back-off lowers the output at once, to the lower of u and the
+       lowered integrator, and judges the source again. A run whose
+       integrator read (cycle 6 + 2z) did not see a back-off writes the
+       lower of its u and the backed-off u at the end of cycle RL, so
+       trips walk the cap down by ``BACKOFF`` each.
+     - ``icc_backoff``, ``icc_backoff_window`` (unit bench)
+   * - CL-02
+     - high
+     - Reset caps (``BRAKE_CAP`` and ``CAP_CURRENT`` 8 and 16), plane 3
+       enabled and its regulator silent, so its peak source stays in force
+       through the stale flag. After a brake the first step gives P 16 and
+       Q 18, and the gate's compare (peak cap 8 below P) keeps the gate
+       closed until telemetry returns. Every core stays at 16 and 18/32,
+       and U of 0 freezes the loops. Without a brake, plane 3's h stays
+       set, so U stays below N for good.
+     - A peak source in force by the stale flag alone is an own limit of
+       the plane's cores, out of the hold's events and the gate's compare,
+       and part of the own cap, the own duty and the allocator's cap. In
+       force by the peak state it stays an event. The limiter gives the
+       resolver both flags at edge 4.
+     - no test yet (known issues, Missing features)
+   * - CL-03
+     - medium
+     - ``ICC_SUSTAINED`` 700 with g of 4 to 6 and a step of 1.5 asks for
+       1,050 codes. The code saturates at 1023, at ``LIMIT`` 1023, so the
+       peak trips with ``CAP_CURRENT`` and ``BACKOFF`` left open. Back-off
+       settling asked for 1.875 times ``ICC_SUSTAINED``, 1,500 codes at 800.
+     - The regulator model clamps its code at 1023. The settling
+       conditions take ``ICC_SUSTAINED`` of 400 to 660 (at most 992 codes),
+       back-off settling 400 to 480 (at most 900), and every condition
+       states ``CAP_CURRENT`` 60 and 16 and ``BACKOFF`` 8.
+     - ``icc_settle``, ``icc_backoff`` (unit bench)
+   * - CL-04
+     - medium
+     - After reset R15 is 8. One commit of a table with R15 240, ``EN``,
+       ``LOOP_EN`` and KP and KI of 0 at a taken tick: the formulas take I
+       of ``8 << 8``, pinning u at 8 for good, while Disabled planes said
+       that the loop starts from ``R15 << 8``.
+     - A run of an enabled loop whose previous run found it not enabled, or
+       the first run since reset, starts from ``I = R15 << 8`` and u = R15
+       with its own R15.
+     - no test yet (known issues, Missing features)
+   * - CL-05
+     - medium
+     - The design's back-off flag was cleared by every write, not at the
+       read, so a back-off of plane 1 in cycle 3 (large build, read in
+       cycle 8) still lowered the run's write.
+     - The flags are cleared at the plane's integrator read, as the
+       stated window has it.
+     - ``icc_backoff_window`` (unit bench, a rise at every cycle of a run)
+   * - CL-06
+     - medium
+     - The specification took the held flag from h of the same cycle,
+       while the design ORs h beside the plane need, in one or two stages,
+       and registers it. The raise flag differed the same way.
+     - The held and raise flags of cycle k are formed from h, the plane
+       need and the ceiling of cycle k - 1 (small build) or k - 2 (large
+       build), the stages of the plane need's tree.
+     - no test yet (known issues, Missing features)
+   * - CL-07
+     - medium
+     - ``STATUS.ICC_FLOOR`` was defined as a run sitting at point 0 with an
+       error that asks for less in the status table, and as an unclamped
+       output below R0 in the loop's formulas.
+     - The unclamped output below R0, in both places.
+     - ``icc_floor`` (unit bench)
+   * - CL-08
+     - medium
+     - The allocator's design notes did not say when a run reads the
+       current caps, nor that a changed cap starts a run.
+     - A run latches every plane's cap once, in the cycle after its start,
+       and a changed cap starts a run or waits, with ``ALLOC_OVERRUN``, as
+       a changed budget does.
+     - no test yet (known issues, Missing features)
+   * - CL-09
+     - medium
+     - R15 100 and u 100, not in force. A table commit with R15 240 at a
+       taken tick while PROCHOT holds the plane: the held run writes no u,
+       and "below the R15 of the run that wrote it" had no answer.
+     - Every run judges the source again with its own R15 and the u it
+       leaves, held and frozen runs included. The resolver and the
+       allocator see 255 while the source is not in force.
+     - ``icc_held``, ``icc_random`` (unit bench, held flags and table
+       ratios changed at random)
+   * - CL-10
+     - medium
+     - A sample at or above ``LIMIT`` measured before a PROCHOT cap reaches
+       ``m_clk_ratio``: Amax is ``CAP_PROCHOT``, the back-off cuts the
+       integrator to R0, the tripping sample is not eligible, and the plane
+       stays near R0 after PROCHOT.
+     - No back-off while the plane is held in the cycle of the rise.
+     - ``icc_random`` (unit bench, held flags at random)
+   * - CL-11
+     - low
+     - Stale wording: ``STATUS`` bit 11 left out the current cap, the design
+       notes gave ten residency banks and 390 event sources, and "latest
+       run" for the back-off's R0 did not say when a run in progress
+       counts.
+     - Bit 11 names the current cap, the notes give twelve banks and 414
+       sources (74 in the small build), and a run in progress counts from
+       its cycle 3, after it takes R0 and R15 in cycle 2.
+     - text only
+   * - CL-12
+     - low
+     - The ``ICC_PEAK`` field rule said that a ``HYST`` at or above
+       ``LIMIT`` releases at a sample of 0, while Peak limit clears the
+       state only below the release level, which is then 0.
+     - Peak limit stands. The field rule says that such a ``HYST`` keeps a
+       set peak state set until a commit changes ``LIMIT`` or ``HYST``.
+     - ``icc_peak_hyst`` (unit bench)
+   * - CL-13
+     - low
+     - Residency slots 10 and 11 are counters, but Telemetry still gave
+       ten counters and slots 10 to 15 as reading 0.
+     - A low-word read of slots 0 to 11 loads the high-word latch. Slots
+       12 to 15 read 0 in both words and leave the latch unchanged.
+     - no test yet (known issues, Missing features)

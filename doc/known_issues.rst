@@ -12,7 +12,12 @@ None.
 Missing features
 ----------------
 
-None.
+* The current limiter has no top-level tests yet. Its unit bench checks
+  ``kpu_icc`` alone, so the rules that live in other units are not tested:
+  the held and raise flags and their cycles, the current peak of a stale
+  plane as an own limit in the hold, the ramp gate and the allocator, the
+  allocator's latch of the current caps, residency slots 10 and 11, and
+  the start of a loop that is enabled with a new table.
 
 Missed targets
 --------------
