@@ -958,11 +958,13 @@ listed as failing in the known issues list is named there as well.
    * - CL-06
      - medium
      - The specification took the held flag from h of the same cycle,
-       while the design ORs h beside the plane need, in one or two stages,
-       and registers it. The raise flag differed the same way.
-     - The held and raise flags of cycle k are formed from h, the plane
-       need and the ceiling of cycle k - 1 (small build) or k - 2 (large
-       build), the stages of the plane need's tree.
+       while the design notes formed it beside the plane need, in one or
+       two stages, and registered it. The raise flag differed the same
+       way.
+     - The specification gives the cycles of the design: the held flag of
+       cycle k is the OR of h of cycle k, and the raise flag compares the
+       plane need and the ceiling register of cycle k. The resolver sends
+       both without a register.
      - no test yet (known issues, Missing features)
    * - CL-07
      - medium

@@ -1045,14 +1045,14 @@ while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
 * Plane z is held in cycle k when its held flag or its raise flag of
-  cycle k is set. Both are formed from values of cycle k - 1 in the small
-  build and k - 2 in the large build, the stages of the plane need's tree
-  (Cause vector). The held flag is the OR of the event hold bits h (Hold
-  during throttle events) of the plane's cores. The raise flag is set when
-  a raise is in flight: the plane need (the highest D' of its cores, as
-  sent to the sequencer) is above the plane's ceiling register, and the
+  cycle k is set. The held flag of cycle k is the OR of the event hold
+  bits h (Hold during throttle events) of the plane's cores in cycle k.
+  The raise flag of cycle k is set when a raise is in flight: the plane
+  need of cycle k (the highest D' of its cores one cycle earlier in the
+  small build and two in the large, as sent to the sequencer, Cause
+  vector) is above the plane's ceiling register of cycle k, and the
   ceiling can still rise (it is below R15 and the plane is not in its
-  fault state, the top flag of the hold rule).
+  fault state, the top flag of the hold rule, of cycle k).
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
 * A sample captured while the plane is held is not eligible, so the
@@ -1063,9 +1063,9 @@ walk the cap down.
   the dwell that follows are not.
 
 The current peak in force by the peak state is one of the hold's events.
-A trip sets h in the cycle in which ``m_clk_ratio`` first shows
-``CAP_CURRENT``, and the plane is held from one cycle (small build) or
-two (large build) later until its cores have caught up.
+A trip sets h, and so holds the plane, from the cycle in which
+``m_clk_ratio`` first shows ``CAP_CURRENT`` until its cores have caught
+up.
 
 Note that a held plane's loop does not act while a core of it is held,
 also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
@@ -1098,9 +1098,10 @@ and the loop settles from below.
 * Amax of cycle c is the highest ``m_clk_ratio`` among the plane's cores
   in cycle c - 1 in the small build and c - 2 in the large build, taken
   from a maximum tree of one and two stages.
-* ub and ``ICC_STATE.CAP`` show from cycle c + 1, and ub reaches
-  ``m_clk_ratio`` in cycle c + 4, behind ``CAP_CURRENT``, so the cores
-  return to ub, not to their former ratio, when the peak state clears.
+* ub and ``ICC_STATE.CAP`` show from cycle c + 1, and ub reaches the
+  resolver with the latency of a run's output. The cores are under
+  ``CAP_CURRENT`` by then, so they return to ub, not to their former
+  ratio, when the peak state clears.
 * A run reads plane z's integrator in cycle 6 + 2z after its tick, writes
   it at the end of cycle 8 + 2z, and writes every output at the end of
   cycle RL. A back-off in cycle 5 + 2z or earlier is seen by the read. A
