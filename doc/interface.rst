@@ -1268,13 +1268,6 @@ That is 6 at 1.25 and 9 at 1.5 at r 180, Lk 100 and ``ICC_SUSTAINED``
 400, and 3 and 5 at r 100 with no leakage. Trips come a sample period,
 the dwell and up to one more sample period apart, about 1 to 5 runs.
 
-We stepped these rules cycle by cycle in a model of one plane of each
-build, with the raise rule and the hold reduced to the plane, over
-``ICC_SUSTAINED`` of 400 to 480, settled ratios of 100 to 180, leakage of
-0 to 100 and sample periods of 64 to 1,024 cycles. The steps to 1.25 times
-``LIMIT`` gave 1 to 6 trips and those to 1.5 times gave 1 to 9, and the
-average settled within 34 runs of the step in every case.
-
 Quantization
 ^^^^^^^^^^^^
 
