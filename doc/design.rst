@@ -125,7 +125,7 @@ Stage       Register
             ceiling, its top flag and the ratio of accepted point 15
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
-            cap below the software duty), own cap (lowest of power cap,
+            cap below the own duty), own cap (lowest of power cap,
             software cap and point 15), and per plane the flag of other
             events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
@@ -413,9 +413,13 @@ build and 89 in the small one.
 
 Runs start only at a budget report of the loops (``budget_valid``), and the
 first pass starts in the next cycle. A report starts a run when its budget
-differs from that of the last run, or when a commit has come since the last
-report. A commit is therefore not a start of its own. The commit strobe sets
-a wait flag, discards a run in progress and drops any budget that waits for
+differs from that of the last run, when the current cap of some plane in
+the report cycle differs from the one that the last run read, or when a
+commit has come since the last report. A commit is therefore not a start
+of its own. The run latches every plane's current cap once, in the cycle
+after its start, and every pass uses the latched caps, so a cap that the
+limiter changes during a run cannot mix two values in one run. The commit
+strobe sets a wait flag, discards a run in progress and drops any budget that waits for
 one, and the next report starts the run. We need no strobe from the loops
 for this, because every commit comes at a tick, and a report follows every
 tick within 40 cycles:
@@ -447,12 +451,16 @@ commit at the earliest, so it reads the new ratio. No other run can see the
 change, since the commit discards any run in progress. The allocator
 therefore needs no restart for a change of point 0.
 
-A report that differs from the budget of the run in progress, and comes
+A report that differs from the budget of the run in progress, or in whose
+cycle a plane's current cap differs from the latched one, and that comes
 before that run's last cycle (``finish``), sets ``pending_reg`` and
-``STATUS.ALLOC_OVERRUN``. The next run starts in the last cycle of the
+``STATUS.ALLOC_OVERRUN``. A changed cap therefore starts or waits exactly
+as a changed budget does. The next run starts in the last cycle of the
 current one, with the budget then on ``chip_budget``, which is that of the
-latest report. A later report equal to the running budget clears the wait,
-and a report in the last cycle starts the next run directly. A run is busy
+latest report, and latches the caps in its own next cycle. A later report
+equal to the running budget, with every current cap equal to the latched
+one, clears the wait, and a report in the last cycle starts the next run
+directly. A run is busy
 for 186 cycles (large) or 88 (small) after its start, so only a report that
 comes sooner than that after the start of the run in progress can set the
 flag. Reports come 40 cycles after taken ticks, so it never sets at
@@ -492,39 +500,7 @@ waiting, is folded by that read at most two cycles before or after the
 pass. Two folds of a core are at most R + 4 cycles apart, and a pre-counter
 counts at most that many cycles.
 
-=========  =====  ============  ==============  ===========  ===========
-Build      N      Sweep period  Between folds   RTL bound    Pre-counter
-=========  =====  ============  ==============  ===========  ===========
-large      128    150           154             164          8 bits
-small      16     19            23              24           5 bits
-=========  =====  ============  ==============  ===========  ===========
-
-The RTL sizes the pre-counters from the rounder bound N + N / 4 + 4, which
-covers R + 4 for every build of 12 or more cores and gives the same widths.
-The telemetry checker asserts that no core goes longer than a pre-counter's
-full scale between folds. The pre-counters take 12,288 flops in the large
-build and 960 in the small.
-
-Each bank of the large build holds 128 counters of 48 bits (6,144 bits),
-above the RAM wrapper's flop limit, so it is one ``fakeregfile_128x64``
-macro. With the event log's two ``fakeregfile_64x64``, the large build has
-14 macros, twelve of 128 by 64 and two of 64 by 64. The small build's banks
-hold 768 bits each and stay in flops, so the small build keeps its two
-macros.
-
-The event log keeps one pending bit per source and picks the lowest in two
-levels of 32-bit groups. The sources are ordered by event code and then by
-index, so the current limiter's three events (codes 0x60 to 0x62, one
-source per plane each) come after the commit's. With C cores, P planes and
-S sensors there are 14 + 10P + 3S + C sources:
-
-=========  ===================  ================  ======
-Build      Without the limiter  With the limiter  Groups
-=========  ===================  ================  ======
-large      390                  414               13
-small      68                   74                3
-=========  ===================  ================  ======
-
+=========  =====  ============  ==============  ===========  ====
 Cycle budgets
 -------------
 
@@ -851,10 +827,9 @@ Telemetry and status
 
 The sweep folds every slot of one core in a step, so a tenth slot widens
 the fold and the RAM but leaves the sweep's period and the pre-counter
-widths as they are. The event sources grow from 387 to 390 in the large
-build, and the three new ones sit after the VRHOT_N sources, in the order
-of their codes. ``STATUS.BRAKE`` is set from the assert pulse, one edge
-after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
+widths as they are. The brake's three event sources sit after the VRHOT_N
+sources, in the order of their codes. ``STATUS.BRAKE`` is set from the
+assert pulse, one edge after ``HW_STATE.BRAKE`` rises, as ``STATUS.PROCHOT_EXT`` is.
 
 Current limiter
 ---------------
@@ -915,13 +890,19 @@ run_busy               out    1                    a loop run is in progress, cy
 =====================  =====  ===================  ================================================
 
 Every output is a register. The status and event outputs are one-cycle
-pulses registered with the state they report.
+pulses registered with the state they report. Beside the peak source's
+flag, the unit gives the resolver a second flag per plane, set while the
+source is in force by the peak state, registered with the first at edge
+4 from the next peak state and the active ``EN``.
 
-The held flag is the OR of the plane's slices' h, formed in the resolver
-beside the plane need, and the raise flag compares the registered plane
-need with the stage 0 copy of the ceiling and its top flag. Amax comes
-from a maximum tree over the plane's ``m_clk_ratio`` with the stages of
-the plane need tree (one in the small build, two in the large).
+The resolver sends both flags without a register. The held flag is the
+OR of the h registers of the plane's slices, and the raise flag compares
+the plane need register with the sequencer's ceiling register and its top
+flag, so both flags of cycle k come from h, the plane need and the ceiling
+of cycle k, as the interface specification gives them (Current limiter,
+Held plane). Amax is registered from a maximum tree over the plane's
+``m_clk_ratio`` with the stages of the plane need tree (one in the small
+build, two in the large).
 
 Peak path
 ~~~~~~~~~
@@ -972,7 +953,8 @@ b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
 b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
 b + 7      integrator clamped and written, lowered by a back-off of the
            window b + 5 to b + 7
-2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded
+2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded, u
+           lowered by a back-off of the window b + 5 to 2P + 6
 =========  ==================================================================
 
 P is ``NUM_PLANES``. The last plane enters at 2P - 1 and writes its
@@ -992,11 +974,24 @@ integrator and output of the run before is written, so runs never overlap
 and no plane needs a bypass.
 
 The integrator is read once, in cycle b + 5, and kept with the run for
-the second add. Each plane keeps a back-off flag and value, set by a peak
-rise, and the write in b + 7 takes the lower of the run's result and the
-back-off value when the flag is set. The flag is cleared by every write.
-A frozen or held plane's integrator is not written by the run, so a
-back-off lands on it directly.
+the second add. A back-off writes the plane's integrator, u and source
+flag in its own cycle, from R0 and R15 of the run's copies. Each plane
+also keeps two back-off flags, both set by a back-off and both cleared by
+the plane's integrator read in b + 5 unless a back-off comes in that same
+cycle, so a back-off that the read saw lowers nothing further. The
+integrator write in b + 7 takes the lower of the run's result and the
+plane's integrator while the first flag is set, and clears it. The load
+in 2P + 6 takes the lower of the run's u and the plane's u while the
+second flag is set, and clears it. A back-off in the cycle of either write
+meets it with the value it forms in that cycle.
+
+The load in 2P + 6 judges every plane's source flag again with the run's
+R15, also for a plane whose u the run leaves. A frozen or held plane's
+integrator and u are not written by the run, so a back-off stands on them.
+Each plane keeps a bit that its last run found its loop enabled. A run of
+an enabled loop without it takes ``R15 << 8`` in place of the integrator
+read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
+run of a disabled loop does.
 
 Resolver
 ~~~~~~~~
@@ -1005,14 +1000,24 @@ Both current caps join the stage 0 per-plane merge, which grows from five
 to seven ratio inputs (PROCHOT, VRHOT, thermal, THERMTRIP, brake, current
 peak, current) and from five to six duty inputs. Stage 1 keeps its four
 inputs: the shared minimum, the droop cap, the power cap and the software
-cap. Stage 0 also registers per plane the lower of R15 and the plane's
-current cap, which stage 1 takes into the own cap in place of R15 alone,
-so the own cap stays a three-input minimum. The event flag compares the
-seven-input minimum with the own cap as before. The current cap is never
-below the own cap, so it can never make the flag set, and the flag needs
-no separate minimum of the events. The three-input minimum of other
-events against the brake's caps takes the current peak as a fourth input.
-No resolver latency changes.
+cap. Stage 0 also registers per plane the lowest of R15, the plane's
+current cap and, while the peak source is in force by the stale flag
+alone, ``CAP_CURRENT.RATIO``, which stage 1 takes into the own cap in
+place of R15 alone, so the own cap stays a three-input minimum. It
+registers the plane's duty term of the own duty the same way,
+``CAP_CURRENT.DUTY`` in that case and 32 otherwise, and stage 1 takes the
+lower of it and the software duty. The event flag compares the
+seven-input minimum with the own cap and the six-input duty minimum with
+the own duty, as before. Neither current cap, nor a peak cap in force by
+the stale flag alone, is ever below the own cap or the own duty, so they
+can never make the flag set, and the flag needs no separate minimum of
+the events. The three-input minimum of other events against the brake's
+caps takes the current peak as a fourth input, gated by the second flag,
+so a stale plane whose peak state is clear never closes the ramp gate.
+The allocator's current cap of a plane is the lower of u while the
+sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
+source is in force by the stale flag alone, 255 otherwise (Budget
+allocator). No resolver latency changes.
 
 Telemetry
 ~~~~~~~~~

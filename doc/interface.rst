@@ -363,8 +363,10 @@ Bit  Name               Set when
 9    DROOP_HEAVY        any core enters a heavy droop
 10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
 11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
-                        allocator run in progress came before the run's last
-                        cycle (Budget allocation)
+                        allocator run in progress, or a report in whose cycle
+                        a plane's current cap differs from the one that the
+                        run read, came before the run's last cycle (Budget
+                        allocation)
 12   VR_TIMEOUT         a regulator handshake phase timed out
 13   VF_REJECT          a committed V-F table was not monotone and was refused
 14   EVENT_DROP         an event was dropped from the event log
@@ -375,8 +377,9 @@ Bit  Name               Set when
                         ``ICC_CTRL.EN`` holds
 18   ICC_STALE          any plane's current telemetry becomes stale, whatever
                         ``ICC_CTRL.EN`` holds
-19   ICC_FLOOR          a current loop's run sits at the point 0 ratio and
-                        its error still asks for less
+19   ICC_FLOOR          a current loop's run that applies the loop's
+                        formulas has an unclamped output below R0 (Current
+                        limiter, Sustained loop)
 ===  =================  ==========================================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
@@ -425,15 +428,16 @@ Field rules
   strobe is high stores 2 for a written value below 2 and 4 for one above
   4, and the active copy never holds a value outside the range.
 * ``ICC_PEAK.LIMIT`` and ``HYST`` take any value. The release level is
-  ``LIMIT - HYST``, saturating at 0, so a ``HYST`` at or above ``LIMIT``
-  releases the peak state only at a sample of 0 (never, with ``LIMIT`` of
-  0, because every sample is at or above it).
+  ``LIMIT - HYST``, saturating at 0, and the state clears only at a sample
+  below it, so a ``HYST`` at or above ``LIMIT`` keeps the peak state set,
+  once set, until a commit changes ``LIMIT`` or ``HYST``.
 * ``ICC_STALE`` of 0 disables the current stale check. Any other value is
   a count of ticks, compared with greater-or-equal.
 * ``ICC_SUSTAINED``, ``KP``, ``KI`` and ``BACKOFF`` take any value. A ``KP``
   and ``KI`` of 0 leave the loop's output at its integrator, which only the
   peak back-off then moves, and with a ``BACKOFF`` of 0 the back-off
-  limits the integrator to the plane's highest applied ratio.
+  limits the integrator and the output to the plane's highest applied
+  ratio.
 * ``CAP_CURRENT.DUTY`` above 32 acts as 32, as for every duty cap.
 
 Requests that meet
@@ -463,8 +467,9 @@ Commit in the cycle of a budget report                  the commit's allocator r
                                                         ``ALLOC_EN`` starts none
 Commit during an allocator run                          the run is discarded, and the next report
                                                         starts one (Budget allocation)
-Budget report during an allocator run                   a changed budget waits for the run's end
-                                                        and sets ``ALLOC_OVERRUN``
+Budget report during an allocator run                   a changed budget, or a plane's current cap
+                                                        changed since the run read it, waits for the
+                                                        run's end and sets ``ALLOC_OVERRUN``
 ======================================================  ==============================================
 
 Reset
@@ -729,10 +734,11 @@ with the previous one.
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
-  VRHOT, thermal and current peak sources of the core's plane is below P,
-  or the lowest of their duty caps is below Q. These caps, P and Q are taken from the
-  caps that formed T and TD of cycle c - 1. THERMTRIP and the droop cap
-  are not part of this compare.
+  VRHOT and thermal sources of the core's plane and of its current peak in
+  force by the peak state is below P, or the lowest of their duty caps is
+  below Q. These caps, P and Q are taken from the caps that formed T and
+  TD of cycle c - 1. THERMTRIP, the droop cap and a current peak in force
+  by the stale flag alone are not part of this compare.
 * The gate of cycle k is open when every core's catch-up bit of cycle k - 2
   (small build) or k - 3 (large build) is set, and P and Q have held the
   same values in every cycle from k - 4 to k (small) or k - 5 to k (large).
@@ -743,8 +749,8 @@ with the previous one.
 A core whose ceiling cannot rise counts as caught up, so the ramp never
 waits on a plane at the top of the table or in its fault state. It does
 wait while any core counts a dwell, while any plane raises its voltage, and
-while PROCHOT, VRHOT, a thermal cap or a current peak cap holds a plane
-below P or Q. Each wait
+while PROCHOT, VRHOT, a thermal cap or a current peak in force by the peak
+state holds a plane below P or Q. Each wait
 of a raise for the regulator is limited by ``DVFS_TIMEOUT`` (Voltage
 sequencing). A wait on another source lasts until that source releases or
 no longer holds the plane below P and Q, and because P and Q do not rise
@@ -905,8 +911,8 @@ Capture and validity
 Counting as edge 1 the first rising edge after ``vr_imon_toggle[z]``
 changes, the toggle passes two synchronizer flops (edges 1 and 2), and the
 code on ``vr_imon[z]`` is captured as the plane's held sample at edge 3.
-The peak state, the stale flag, the validity and the peak source's
-activity are registered at edge 4.
+The peak state, the stale flag, the validity and the peak source's two
+flags (in force, and in force by the peak state) are registered at edge 4.
 
 * A toggle level already present when reset ends is not a sample, as for
   the temperature sensors. The first sample is the first toggle change
@@ -927,7 +933,7 @@ activity are registered at edge 4.
 * The rise of the stale flag sets ``STATUS.ICC_STALE`` one cycle later and
   logs event 0x62 with the plane's index, whatever ``EN`` holds.
 * Each captured sample carries an eligibility bit, set when the plane is
-  not held (Sustained loop) in the cycle in which the sample is captured.
+  not held (Held plane) in the cycle in which the sample is captured.
   Only eligible samples enter the average.
 
 Peak limit
@@ -953,6 +959,13 @@ without waiting for a new one, and changes the state at edge 2.
   ``CAP_CURRENT.RATIO`` and ``CAP_CURRENT.DUTY``. An enabled plane that
   cannot see its current therefore fails safe, and an invalid plane that
   has not yet become stale is not capped.
+* The source is in force by the peak state when the peak state is set,
+  stale or not, and it is then a throttle event (Hold during throttle
+  events, Ramp gate). In force by the stale flag alone (peak state clear)
+  it is an own limit of the plane's cores, like ``SW_CAP``, because a
+  plane whose telemetry is lost must not hold the power loops or a brake
+  ramp for as long as it stays lost. Both flags of cycle k + 1 reach the
+  resolver together.
 * Path: synchronizer (edges 1, 2), capture (3), compare and state (4),
   resolver stage 0 (5), stage 1 (6), stage 2 and ``m_clk_ratio`` (7), duty
   modulator and ``core_clk_en`` (8). The bound is 10 cycles from the
@@ -983,10 +996,13 @@ minus infinity.
   fraction bits, using the integrator from before this run in both
   formulas. ``KP`` and ``KI`` are unsigned with 8 fraction bits, in ratio
   units per code of error.
-* The source "current" of plane z is in force while u is below the R15 of
-  the run that wrote it, and then caps every core of the plane at u. At R15
-  it is not in force, so an unbound loop counts no residency.
-  ``ICC_STATE.CAP`` shows u.
+* The source "current" of plane z is in force while u is below R15, and
+  then caps every core of the plane at u. At R15 it is not in force, so an
+  unbound loop counts no residency. Every run judges this again at the end
+  of cycle RL with its own R15 and the u that it leaves, held and frozen
+  runs included, and a back-off judges it again in its own cycle (Peak
+  back-off). While the source is not in force, the resolver and the
+  allocator see a current cap of 255. ``ICC_STATE.CAP`` shows u.
 * Floor: when a run that applies these formulas (the last row of the
   table below) has an unclamped output ``(I + p) >>> 8`` below R0,
   ``STATUS.ICC_FLOOR`` is set (no event is logged).
@@ -1007,9 +1023,14 @@ enabled loop, not held            updated when the sample is       the formulas 
                                   eligible
 ================================  ===============================  ===============================
 
-A plane whose average is not updated still forms its error from the
-average it holds. After reset I is ``8 << 8`` and u is 8, the R15 of the
-reset table, so the source is not in force.
+A run of an enabled loop whose previous run found the loop not enabled,
+or that is the first run since reset, takes ``I = R15 << 8`` and u = R15,
+with the R15 of this run, as its integrator and output from before the
+run, whatever its row. A loop that is enabled by the commit of a new table
+therefore starts from the new R15, and a held or frozen first run leaves
+it there, not in force. A plane whose average is not updated still forms
+its error from the average it holds. After reset I is ``8 << 8`` and u is
+8, the R15 of the reset table, so the source is not in force.
 
 Held plane
 ^^^^^^^^^^
@@ -1023,12 +1044,15 @@ that took the samples of a peak trip would see an average below the limit
 while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
-* Plane z is held in cycle k when the event hold bit h (Hold during
-  throttle events) of any of its cores is set in cycle k, or a raise is in
-  flight in cycle k: the plane's ceiling register is below its plane need
-  (the highest D' of its cores, as sent to the sequencer, Cause vector) and
-  the ceiling can still rise (it is below R15 and the plane is not in its
-  fault state, the top flag of the hold rule).
+* Plane z is held in cycle k when its held flag or its raise flag of
+  cycle k is set. The held flag of cycle k is the OR of the event hold
+  bits h (Hold during throttle events) of the plane's cores in cycle k.
+  The raise flag of cycle k is set when a raise is in flight: the plane
+  need of cycle k (the highest D' of its cores one cycle earlier in the
+  small build and two in the large, as sent to the sequencer, Cause
+  vector) is above the plane's ceiling register of cycle k, and the
+  ceiling can still rise (it is below R15 and the plane is not in its
+  fault state, the top flag of the hold rule, of cycle k).
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
 * A sample captured while the plane is held is not eligible, so the
@@ -1038,9 +1062,10 @@ walk the cap down.
   the tripping current, while the samples under the peak cap and during
   the dwell that follows are not.
 
-The current peak is one of the hold's events, so a trip holds the plane
-from the cycle in which ``m_clk_ratio`` shows ``CAP_CURRENT`` until its
-cores have caught up.
+The current peak in force by the peak state is one of the hold's events.
+A trip sets h, and so holds the plane, from the cycle in which
+``m_clk_ratio`` first shows ``CAP_CURRENT`` until its cores have caught
+up.
 
 Note that a held plane's loop does not act while a core of it is held,
 also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
@@ -1052,29 +1077,42 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled, the integrator is therefore lowered towards
-the plane's applied ratio, so repeated trips walk the cap down and the
-loop settles from below.
+plane whose loop is enabled and that is not held, the integrator and the
+output are therefore lowered at once to ``BACKOFF`` below the plane's
+applied ratio, so repeated trips walk the cap down by ``BACKOFF`` a trip
+and the loop settles from below.
 
 * Let c be the first cycle in which the plane's peak state is set after a
-  cycle in which it was clear. When the plane's loop is enabled and the
-  plane is not stale in cycle c (``EN``, ``LOOP_EN`` and ``BACKOFF`` active
-  in cycle c), the integrator becomes, at the end of cycle c,
-  ``max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))``, with I its value
-  in cycle c and R0 that of the latest run (8, from the reset table,
-  before the first run).
+  cycle in which it was clear. A back-off takes place in cycle c when the
+  plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
+  plane is not stale in cycle c and it is not held in cycle c (Held
+  plane). A rise on a held plane comes from a sample taken while another
+  event or a raise held the cores, so it gives no back-off.
+* At the end of cycle c the integrator becomes
+  ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
+  output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
+  and ``BACKOFF`` active in cycle c. The source "current" is judged again
+  on ub. R0 and R15 are those of the latest run, a run in progress
+  counting from its cycle 3 because it takes them in cycle 2, and 8, from
+  the reset table, before the first run.
 * Amax of cycle c is the highest ``m_clk_ratio`` among the plane's cores
   in cycle c - 1 in the small build and c - 2 in the large build, taken
   from a maximum tree of one and two stages.
-* The back-off changes the integrator only. The output follows at the
-  plane's next run that is not held.
-* A run reads plane z's integrator in cycle 6 + 2z after its tick and
-  writes it at the end of cycle 8 + 2z. A back-off in cycle 6 + 2z, 7 + 2z
-  or 8 + 2z acts on the integrator as above, and the run's write then
-  stores the lower of its own result and the value that the back-off left
-  (for a back-off in cycle 8 + 2z, the value it forms in that cycle). A run
-  that leaves the integrator unchanged writes nothing, so such a back-off
-  stands.
+* ub and ``ICC_STATE.CAP`` show from cycle c + 1, and ub reaches the
+  resolver with the latency of a run's output. The cores are under
+  ``CAP_CURRENT`` by then, so they return to ub, not to their former
+  ratio, when the peak state clears.
+* A run reads plane z's integrator in cycle 6 + 2z after its tick, writes
+  it at the end of cycle 8 + 2z, and writes every output at the end of
+  cycle RL. A back-off in cycle 5 + 2z or earlier is seen by the read. A
+  back-off in a cycle from 6 + 2z to 8 + 2z acts on the integrator as
+  above, and the run's integrator write then stores the lower of its own
+  result and Ib. A back-off in a cycle from 6 + 2z to RL acts on the output
+  as above, and the run's output write then stores the lower of its own u
+  and ub, judged with the run's R15. For a back-off in the cycle of a
+  write, Ib and ub are the values that it forms in that cycle. A run that
+  leaves the integrator and the output unchanged writes neither, so such a
+  back-off stands.
 
 Runs and dropped ticks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1102,6 +1140,7 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
   their new values from cycle RL + 1 (23 in the large build, 11 in the
   small), before the power loops' report of the same tick in cycle 40. A
   lower cap shows on ``m_clk_ratio`` of the plane's cores in cycle RL + 4.
+  A back-off is the one change between runs (Peak back-off).
   ``STATUS.ICC_FLOOR`` reads set from cycle RL + 2.
 * The power loops' usable sum A* of a tick is formed in the tick cycle, so
   it uses the current caps of the limiter's previous run. The allocator
@@ -1117,7 +1156,8 @@ in force. Its capture, peak state, stale flag, events and status bits work
 as for an enabled plane, and its average freezes. Clearing ``LOOP_EN`` alone
 returns every loop to R15 at the next run and leaves the averages and the
 peak limit working. A commit that sets ``EN`` or ``LOOP_EN`` starts the loop
-at the next taken tick from ``R15 << 8`` and the average it holds.
+at the next taken tick from the R15 of that run and the average it holds
+(Sustained loop).
 
 Reset gives every plane no valid sample, a stale count of 0, the peak state
 and stale flag clear, an average of 0, an integrator of ``8 << 8`` and an
@@ -1162,13 +1202,16 @@ the last run outside 2% of ``ICC_SUSTAINED``. At ``SHIFT`` of 5 the best
 pair found on the same model needs about 30 runs and at 6 about 50, with
 no margin for the plant, so the field accepts 2 to 4 and clamps a write
 outside them. At 1 and 0 the average passes the regulator's noise and its
-sample steps almost unfiltered.
+sample steps almost unfiltered. The loop gain of a run, ``g * KP / 256``
+and ``g * KI / 256``, does not depend on ``ICC_SUSTAINED``, so the range
+of targets below leaves the table as it is.
 
 The target is specified under these conditions, on both builds:
 
 * ``TICK_CYCLES`` 425, ``DWELL`` 425, ``HYST`` 1, the gains of the table
   for the ``SHIFT`` under test (2, 3 and 4), ``LOOP_EN`` and every plane's
-  ``EN`` set, ``ICC_PEAK.LIMIT`` 1023, and ``ICC_STALE`` by the rule of
+  ``EN`` set, ``ICC_PEAK.LIMIT`` 1023 and ``HYST`` 16, ``CAP_CURRENT``
+  ratio 60 and duty 16, ``BACKOFF`` 8, and ``ICC_STALE`` by the rule of
   Regulator current telemetry.
 * A V-F table with R15 of 240 and one VID for every point whose ratio is
   80 or more, so the settled ratios never move a plane's voltage. No other
@@ -1176,12 +1219,19 @@ The target is specified under these conditions, on both builds:
 * The regulator model: each plane's current is a constant leakage of 0 to
   100 codes plus g times the mean over its cores of ``m_clk_ratio`` times
   the duty, with g from 2 to 6 codes per ratio unit, plus noise of -2 to +2
-  codes, uniform and independent per sample, sent every 64 to 1,024 cycles
-  at a phase asynchronous to ``clk``.
-* ``ICC_SUSTAINED`` from 400 to 800, with the workload chosen so that the
-  settled ratio lies from 100 to 180.
+  codes, uniform and independent per sample. The code sent is that current
+  rounded and clamped to 0 and 1023, every 64 to 1,024 cycles at a phase
+  asynchronous to ``clk``.
+* ``ICC_SUSTAINED`` from 400 to 660, with the workload chosen so that the
+  settled ratio lies from 100 to 180 and g from 2 to 6 before and after
+  each step.
 * Load steps of g by factors of 1.25, 1.5, 0.8 and 0.67, each from a
-  settled loop.
+  settled loop. The highest current then comes just after a step of 1.5,
+  at most 1.5 times ``ICC_SUSTAINED`` plus the noise, 992 codes, so no
+  sample reaches ``LIMIT`` and neither the current peak nor the back-off
+  acts. Before the first step the loop comes down from R15, where the
+  current can reach the clamp and trip the peak limit. That start is not
+  measured.
 * Settling is counted in runs from the first run after the step, and the
   average is ``AVG / 256`` with its fraction. It settles at the first run
   after which it stays within 2% of ``ICC_SUSTAINED`` until the next step,
@@ -1195,16 +1245,28 @@ of the current. The settling target is not specified there.
 Back-off settling
 ^^^^^^^^^^^^^^^^^
 
-Under the conditions above with ``SHIFT`` 3, ``ICC_PEAK.LIMIT`` at 1.25
-times ``ICC_SUSTAINED``, ``HYST`` 16, ``CAP_CURRENT`` ratio 60 and duty 16
-and ``BACKOFF`` 8, a load step that takes the plane's current at its
-applied ratio to 1.25 and to 1.5 times ``LIMIT`` trips the peak limit. Each
-trip lowers the integrator below the applied ratio, and the tripping sample
-enters the average while the samples under the cap do not, so the error
-turns negative and the loop lowers its cap below the ratio at which the
-current reaches ``LIMIT``. The average then settles within 2% of
-``ICC_SUSTAINED`` inside 50 runs of the step, by the measure above. The
-number of trips is measured and reported, and is not a target.
+Under the conditions above with ``SHIFT`` 3 and ``ICC_SUSTAINED`` from 400
+to 480, ``ICC_PEAK.LIMIT`` at 1.25 times ``ICC_SUSTAINED``, a load step
+from a settled loop that takes the plane's current at its applied ratio to
+1.25 and to 1.5 times ``LIMIT`` trips the peak limit. The highest current,
+1.875 times ``ICC_SUSTAINED``, is at most 900 codes plus the noise, below
+the clamp. The average then settles within 2% of ``ICC_SUSTAINED`` inside
+50 runs of the step, by the measure above. The number of trips is measured
+and reported, and is not a target.
+
+Each trip of a plane that is not held lowers its integrator and output to
+``BACKOFF`` below the applied ratio at once. The cores come back from
+``CAP_CURRENT`` to that cap after the dwell, the next sample trips again
+while the current there is still at or above ``LIMIT``, and each trip
+lowers the cap by ``BACKOFF`` more. The tripping samples enter the average
+while the samples under the cap do not, so the error turns negative and
+the loop's own runs cut the cap further. With the back-off alone, a plane
+settled at ratio r with leakage Lk trips
+``1 + floor(r * (k - 1) * LIMIT / ((k * LIMIT - Lk) * BACKOFF))`` times
+after a step to k times ``LIMIT``, counted on the current without noise.
+That is 6 at 1.25 and 9 at 1.5 at r 180, Lk 100 and ``ICC_SUSTAINED``
+400, and 3 and 5 at r 100 with no leakage. Trips come a sample period,
+the dwell and up to one more sample period apart, about 1 to 5 runs.
 
 Quantization
 ^^^^^^^^^^^^
@@ -1243,17 +1305,29 @@ shows ``ICC_STALE`` (its first cycle at the limit)      of the capture, with its
 commit that lowers ``ICC_STALE`` to the count or below  stale from edge 2
 peak state set and plane stale together                 one peak source, with one cap; each flag has
                                                         its own event and status bit, and the source
-                                                        stays in force until both have cleared
+                                                        stays in force until both have cleared. It
+                                                        is a throttle event until the peak state
+                                                        clears, and an own limit after that
+enabled plane stale with its peak state clear           the cores are capped at ``CAP_CURRENT`` as an
+                                                        own limit: h stays clear, the ramp gate does
+                                                        not wait on it, and the allocator caps the
+                                                        plane's cores at ``CAP_CURRENT.RATIO``
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
-                                                        rise when the loop is enabled
+                                                        rise when the loop is enabled and the plane
+                                                        not held
 commit that raises the release level above the held     peak state clears at edge 2, and the cores
 sample                                                  follow the raise rule
-peak rise in the cycle in which a run writes the        the integrator takes the lower of the run's
-plane's integrator, or in the two cycles before         result and the back-off's value
-peak rise while the plane is stale or its loop is off   no back-off
-peak rise and a held run                                the back-off stands, and the output follows
-                                                        at the next run that is not held
+back-off of plane z in cycle 6 + 2z, 7 + 2z or 8 + 2z   the integrator takes the lower of the run's
+of a run                                                result and Ib, and the output the lower of
+                                                        the run's u and ub
+back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
+                                                        takes the lower of the run's u and ub
+peak rise while the plane is stale, held or its loop    no back-off
+is off
+peak rise and a held or frozen run                      the back-off's Ib and ub stand
+commit at a taken tick that enables a loop and loads a  the run starts from the new R15, with I at
+table with another R15                                  ``R15 << 8`` and u at R15
 sample captured in the cycle of a run's cycle 1         the run takes the sample held in cycle 1,
                                                         which is the one before the capture
 ======================================================  ==============================================
@@ -1268,9 +1342,11 @@ Other units
 * Both are part of the no-droop target, so a plane held down by either
   lowers D', its need and, after ``DVFS_HOLD``, its voltage, which lowers
   its current further.
-* The current peak is a throttle event of the hold rule and of the brake's
-  ramp gate. The sustained cap is an own limit of every core of its plane,
-  like ``SW_CAP`` (Hold during throttle events, Budget allocation).
+* The current peak in force by the peak state is a throttle event of the
+  hold rule and of the brake's ramp gate. The sustained cap, and the
+  current peak in force by the stale flag alone, are own limits of every
+  core of the plane, like ``SW_CAP`` (Hold during throttle events, Budget
+  allocation).
 * Cause bit 9 is the current peak and bit 10 the current source, each set
   by the rule of Cause vector, and residency slots 10 and 11 count them.
 
@@ -1745,7 +1821,9 @@ Hold during throttle events
 
 Tracking to the applied sum is meant for cores that cannot use their power
 caps because of their own limits: ``MAX``, the software caps, the top of
-the V-F table and their plane's sustained current cap. A throttle event that holds cores down must neither pull the
+the V-F table, their plane's sustained current cap and the current peak
+of a plane whose telemetry is stale. A throttle event that holds cores
+down must neither pull the
 loops to the throttled sum nor let them wind up on the power that the held
 cores do not draw. Before this rule, a PROCHOT_N pulse of a few
 microseconds spanning the sustained loop's run at ``INTERVAL_TICKS`` 1,000
@@ -1753,17 +1831,21 @@ pulled its integrator to the throttled sum, and the loop reported about F
 for the next interval with an error near 0.
 
 The throttle events are heavy droop, PROCHOT, VRHOT, thermal, THERMTRIP,
-the power brake, in force or ramping, and the current peak, the sources of
-Sources and caps other than the power cap, the software caps, the
-sustained current cap and the ceiling. A core's own cap is the lowest of
-its power cap (255 while the power source is not active), its ``SW_CAP``
-ratio, the ratio of accepted point 15 and its plane's sustained current cap
-(255 while the source "current" is not in force). Each core keeps an event hold bit h, registered
-with ``m_clk_ratio`` and 0 after reset:
+the power brake, in force or ramping, and the current peak in force by the
+peak state, the sources of Sources and caps other than the power cap, the
+software caps, the sustained current cap, the current peak in force by the
+stale flag alone and the ceiling. A core's own cap is the lowest of its
+power cap (255 while the power source is not active), its ``SW_CAP``
+ratio, the ratio of accepted point 15, its plane's sustained current cap
+(255 while the source "current" is not in force) and
+``CAP_CURRENT.RATIO`` while its plane's current peak is in force by the
+stale flag alone. Its own duty is its ``SW_CAP`` duty, or the lower of
+that and ``CAP_CURRENT.DUTY`` while the same holds. Each core keeps an
+event hold bit h, registered with ``m_clk_ratio`` and 0 after reset:
 
 * The core is held by an event in a cycle when the lowest ratio cap of its
   active events is below its own cap, or the lowest duty cap of its active
-  events is below its ``SW_CAP`` duty. Both are taken from the same
+  events is below its own duty. Both are taken from the same
   registered caps as the target T behind that cycle's ``m_clk_ratio``, so h
   is set in the cycle in which ``m_clk_ratio`` first shows the event's cap,
   and stays set while the event holds the core.
@@ -1873,7 +1955,7 @@ causes during the event, and the sustained loop answers such a step with
 the unheld share of its integral gain until the event ends. The power
 brake holds every core as PROCHOT does, and through its ramp a core stays
 held while the brake's ratio cap is below its own cap or the brake's duty
-cap below its ``SW_CAP`` duty.
+cap below its own duty.
 
 Headroom limit
 ~~~~~~~~~~~~~~
@@ -2021,9 +2103,10 @@ the allocator turns the chip budget B into a ratio per core.
 * Per core: ``floor = max(MIN, R0)``, ``cap = max(floor, min(max(MAX,
   floor), SW_CAP ratio, R15, current cap))`` and ``head = cap - floor``.
   R15 is the ratio of accepted point 15, taken from the table that gives
-  the run its R0, and the current cap is the sustained current cap of the
-  core's plane (255 while the source "current" is not in force), as the
-  run read it. Without the lower terms the allocator would give capped
+  the run its R0. The current cap of the core's plane is the lower of u
+  while the source "current" is in force and ``CAP_CURRENT.RATIO`` while
+  the plane's current peak is in force by the stale flag alone, each 255
+  otherwise, as the run read it. Without the lower terms the allocator would give capped
   cores a share that they cannot use, the loops would track the applied
   sum down, and every other plane would follow the capped one. The remainder R is B less the sum of floors. With R at
   or below 0 every core gets its floor.
@@ -2043,8 +2126,9 @@ own cycle when the reported budget differs from that of the last run (or no
 run has been made since reset), when the current cap of some plane in the
 report cycle differs from the one that the last run read, or when a commit
 has come since the last report. The run takes the reported budget and
-reads the active configuration, and every plane's current cap, from the
-next cycle on, and it keeps the current caps it read to its end. It is in progress for the 186 cycles
+reads the active configuration from the next cycle on. It reads every
+plane's current cap once, in the cycle after its start, and keeps those
+caps to its end. It is in progress for the 186 cycles
 (large) or 88 cycles (small) after its start, and every core's power cap
 changes in the cycle after the last of them, 187 (large) or 89 (small)
 cycles after the start, all in the same cycle. The caps reach
@@ -2113,10 +2197,12 @@ which the brake's bit 8 is set, and slots 10 and 11 the cycles in which
 bit 9 (current peak) and bit 10 (current) are set. They count while ``RESIDENCY_EN`` is set and
 clear only on reset.
 
-* A read of slot k's low word (``0x4000 + 128n + 8k``) returns bits 31 to 0
-  and latches bits 47 to 32 for the next read of any high word (offset +4).
-  The value is exact for one cycle of the access and never lower than a value
-  returned by an earlier read of the same counter. Slots 12 to 15 read 0.
+* A read of the low word of slot k, from 0 to 11 (``0x4000 + 128n + 8k``),
+  returns bits 31 to 0 and latches bits 47 to 32 for the next read of any
+  high word (offset +4). The value is exact for one cycle of the access and
+  never lower than a value returned by an earlier read of the same counter.
+  Slots 12 to 15 hold no counter. Both their words read 0, and a read of
+  them leaves the latch unchanged.
 * Events are logged in a 64-entry ring. Entry e is read at ``0x8000 + 16e``:
   +0 the low and +4 the high word of the microsecond count when the entry was
   written, +8 the event code in bits 7 to 0 and the index in bits 23 to 16, and
@@ -2130,7 +2216,7 @@ clear only on reset.
   bit 8, whether the ring has wrapped.
 * Window reads insert wait states and complete within 8 cycles.
 * One high-word latch serves every high-word read. A high-word read before any
-  low-word read returns 0, and slots 12 to 15 leave the latch unchanged.
+  low-word read returns 0.
 * ``LOG_EN`` gates the capture of events. Events already pending are still
   written after it clears. A source that fires in the cycle its pending event
   is written counts as dropped. Each source dropped in a cycle adds one to
