@@ -23,6 +23,7 @@ module kpu_icc #(
     plane_raising,
     plane_ratio_max,
     peak_cap_active,
+    peak_event,
     current_cap,
     current_cap_active,
     peak_state,
@@ -71,6 +72,7 @@ module kpu_icc #(
 
   // caps
   output wire [NUM_PLANES-1:0] peak_cap_active;
+  output wire [NUM_PLANES-1:0] peak_event;
   output wire [NUM_PLANES*RATIO_W-1:0] current_cap;
   output wire [NUM_PLANES-1:0] current_cap_active;
 
@@ -119,6 +121,7 @@ module kpu_icc #(
           .stale           (imon_stale[plane]),
           .peak            (peak_state[plane]),
           .peak_cap_active (peak_cap_active[plane]),
+          .peak_event      (peak_event[plane]),
           .evt_peak_assert (event_peak_assert[plane]),
           .evt_peak_release(event_peak_release[plane]),
           .evt_stale       (event_stale[plane]),

@@ -19,6 +19,7 @@ module kpu_icc_plane (
     stale,
     peak,
     peak_cap_active,
+    peak_event,
     evt_peak_assert,
     evt_peak_release,
     evt_stale,
@@ -51,6 +52,7 @@ module kpu_icc_plane (
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
+  output wire peak_event;  // peak source in force through the peak state
   output wire evt_peak_assert;
   output wire evt_peak_release;
   output wire evt_stale;
@@ -120,6 +122,7 @@ module kpu_icc_plane (
 
   // STATE REGISTERS
   reg peak_cap_active_reg;
+  reg peak_event_reg;
   reg evt_peak_assert_reg;
   reg evt_peak_release_reg;
   reg evt_stale_reg;
@@ -130,6 +133,7 @@ module kpu_icc_plane (
       peak_reg <= 1'b0;
       stale_reg <= 1'b0;
       peak_cap_active_reg <= 1'b0;
+      peak_event_reg <= 1'b0;
       evt_peak_assert_reg <= 1'b0;
       evt_peak_release_reg <= 1'b0;
       evt_stale_reg <= 1'b0;
@@ -138,6 +142,7 @@ module kpu_icc_plane (
       peak_reg <= peak_next;
       stale_reg <= stale_next;
       peak_cap_active_reg <= plane_en && (peak_next || stale_next);
+      peak_event_reg <= plane_en && peak_next;
       evt_peak_assert_reg <= peak_rise;
       evt_peak_release_reg <= !peak_next && peak_reg;
       evt_stale_reg <= stale_rise;
@@ -151,17 +156,20 @@ module kpu_icc_plane (
   assign stale = stale_reg;
   assign peak = peak_reg;
   assign peak_cap_active = peak_cap_active_reg;
+  assign peak_event = peak_event_reg;
   assign evt_peak_assert = evt_peak_assert_reg;
   assign evt_peak_release = evt_peak_release_reg;
   assign evt_stale = evt_stale_reg;
+
   // BACK-OFF
   // In the first cycle of a peak state, on a plane whose loop is enabled
-  // and which is not stale, the loop lowers its integrator to the plane's
-  // highest applied ratio less BACKOFF.
+  // and which is neither stale nor held, the loop lowers its integrator and
+  // output to the plane's highest applied ratio less BACKOFF. A held plane
+  // is left alone because its applied ratio may be another event's cap.
   wire [RATIO_W:0] ceiling_diff;
 
   assign ceiling_diff = {1'b0, ratio_max} - {1'b0, cfg_backoff};
-  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg;
+  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !held;
   assign backoff_ceiling = ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
 
 endmodule
