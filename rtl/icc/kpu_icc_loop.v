@@ -45,7 +45,8 @@ module kpu_icc_loop #(
   // held samples, and its average is written in cycle 2 + 2z. Its KI and
   // KP products follow each other through the multiplier, the integrator
   // is read in cycle 6 + 2z and written in cycle 8 + 2z, and every cap is
-  // written in the last plane's cycle 8 + 2z.
+  // written in the last plane's cycle 8 + 2z. A back-off also lowers a cap
+  // at once, outside the run.
   localparam integer LAST_ISSUE = 2 * NUM_PLANES - 1;
   localparam integer RUN_LENGTH = LAST_ISSUE + 7;
   localparam integer CYCLE_W = $clog2(RUN_LENGTH + 1);
@@ -159,6 +160,18 @@ module kpu_icc_loop #(
     end
   end
 
+  // Every run judges each source flag against its own R15, so a back-off
+  // between runs judges against the R15 of the last run to finish.
+  reg [RATIO_W-1:0] judged_ceiling_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      judged_ceiling_reg <= BOOT_RATIO;
+    end else if (run_last) begin
+      judged_ceiling_reg <= run_ceiling_reg;
+    end
+  end
+
   // A plane's average takes an eligible sample when the plane is enabled
   // and valid. Its loop runs when the loop is enabled as well and the plane
   // is not held, and a disabled loop is returned to R15. Any other plane
@@ -170,6 +183,19 @@ module kpu_icc_loop #(
   assign run_average = run_en_reg & run_valid_reg & run_eligible_reg;
   assign run_loop = run_en_reg & {NUM_PLANES{run_loop_en_reg}} & run_valid_reg & ~run_held_reg;
   assign run_disabled = ~(run_en_reg &{NUM_PLANES{run_loop_en_reg}});
+
+  // A loop that the previous run found disabled, or that has had no run
+  // since reset, starts from R15 << 8 of this run.
+  reg  [NUM_PLANES-1:0] loop_ran_reg;
+  wire [NUM_PLANES-1:0] run_fresh = ~loop_ran_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loop_ran_reg <= {NUM_PLANES{1'b0}};
+    end else if (run_last) begin
+      loop_ran_reg <= ~run_disabled;
+    end
+  end
 
   // PLANE STATE BUSES
   wire [NUM_PLANES*ICC_AVERAGE_W-1:0] average_bus;
@@ -426,11 +452,13 @@ module kpu_icc_loop #(
   end
 
   // PLANE STATE
+  wire [RATIO_W-1:0] whole_clamped = clamp_sum_reg[FRAC_W+:RATIO_W];
+
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
       reg [ICC_AVERAGE_W-1:0] average_reg;
       reg [INTEG_W-1:0] integ_reg;
-      reg backed_off_reg;  // back-off written since the run read the integrator
+      reg backed_off_reg;  // back-off since the run read the integrator
       reg [RATIO_W-1:0] pending_reg;
       reg pending_active_reg;
       reg [RATIO_W-1:0] cap_reg;
@@ -438,10 +466,9 @@ module kpu_icc_loop #(
 
       wire step_write = step_update && (step_plane_reg == plane);
       wire integ_read = sum_valid_reg && !sum_kp_reg && (sum_plane_reg == plane);
-      wire integ_write = write_valid_reg && (write_plane_reg == plane) &&
-          (run_loop[plane] || run_disabled[plane]);
-      wire output_write = output_valid && (clamp_plane_reg == plane) &&
-          (run_loop[plane] || run_disabled[plane]);
+      wire run_writes = run_loop[plane] || run_disabled[plane];
+      wire integ_write = write_valid_reg && (write_plane_reg == plane) && run_writes;
+      wire output_write = output_valid && (clamp_plane_reg == plane) && run_writes;
 
       // Average
       always @(posedge clk) begin
@@ -457,11 +484,27 @@ module kpu_icc_loop #(
       wire [RATIO_W-1:0] ceiling = backoff_ceiling[plane*RATIO_W+:RATIO_W];
       wire [INTEG_W-1:0] ceiling_fixed_plane = {ceiling, {FRAC_W{1'b0}}};
       wire [INTEG_W-1:0] floor_fixed_plane = {run_floor_reg, {FRAC_W{1'b0}}};
+      wire [RATIO_W-1:0] integ_whole = integ_reg[FRAC_W+:RATIO_W];
       wire ceiling_low = ceiling < run_floor_reg;
-      wire integ_over = integ_reg[FRAC_W+:RATIO_W] >= ceiling;
-      wire integ_low = integ_reg[FRAC_W+:RATIO_W] < run_floor_reg;
+      wire integ_over = integ_whole >= ceiling;
+      wire integ_low = integ_whole < run_floor_reg;
       wire [INTEG_W-1:0] backoff_integ = ceiling_low ? floor_fixed_plane :
           integ_over ? ceiling_fixed_plane : integ_low ? floor_fixed_plane : integ_reg;
+
+      // Back-off window
+      // The flag is cleared only by the integrator read, so it covers a
+      // back-off from the read cycle to the run's last cycle.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          backed_off_reg <= 1'b0;
+        end else if (backoff[plane]) begin
+          backed_off_reg <= 1'b1;
+        end else if (integ_read) begin
+          backed_off_reg <= 1'b0;
+        end
+      end
+
+      wire backed_off = backed_off_reg || backoff[plane];
 
       // Integrator
       // A back-off that meets the run's write, or comes between the run's
@@ -490,24 +533,29 @@ module kpu_icc_loop #(
         end
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          backed_off_reg <= 1'b0;
-        end else if (backoff[plane]) begin
-          backed_off_reg <= 1'b1;
-        end else if (integ_read || integ_write) begin
-          backed_off_reg <= 1'b0;
-        end
-      end
+      // Backed-off output
+      // min(u, lowered I >>> 8), with u compared with each candidate of the
+      // lowered integrator beside its select
+      wire cap_below_floor = cap_reg < run_floor_reg;
+      wire cap_below_ceiling = cap_reg < ceiling;
+      wire cap_below_integ = cap_reg < integ_whole;
+      wire [RATIO_W-1:0] cap_floor = cap_below_floor ? cap_reg : run_floor_reg;
+      wire [RATIO_W-1:0] cap_ceiling = cap_below_ceiling ? cap_reg : ceiling;
+      wire [RATIO_W-1:0] cap_integ = cap_below_integ ? cap_reg : integ_whole;
+      wire [RATIO_W-1:0] cap_lowered = ceiling_low ? cap_floor : integ_over ? cap_ceiling :
+          integ_low ? cap_floor : cap_integ;
+      wire [RATIO_W-1:0] cap_backed = backoff[plane] ? cap_lowered : cap_reg;
+      wire lowered_active = cap_lowered < judged_ceiling_reg;
 
-      // Output and cap
+      // Run output
       // Outputs wait in the pending registers until the last plane's is
-      // ready, so that every cap changes in the run's last cycle. A plane
-      // that the run leaves alone keeps its cap and its flag.
+      // ready, so that every cap changes in the run's last cycle. After a
+      // back-off in the window the run keeps the lower of its output and
+      // the backed-off one. The last plane's output is compared with the
+      // backed-off output for each candidate of the clamp, so the minimum
+      // does not follow the clamp's wide compares.
       wire [RATIO_W-1:0] output_next = run_disabled[plane] ? run_ceiling_reg : output_clamped;
       wire output_active = !run_disabled[plane] && output_under;
-      wire [RATIO_W-1:0] cap_next = output_write ? output_next : pending_reg;
-      wire active_next = output_write ? output_active : pending_active_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -519,6 +567,28 @@ module kpu_icc_loop #(
         end
       end
 
+      wire backed_below_floor = cap_backed < run_floor_reg;
+      wire backed_below_ceiling = cap_backed < run_ceiling_reg;
+      wire backed_below_whole = cap_backed < whole_clamped;
+      wire backed_below_pending = cap_backed < pending_reg;
+      wire [RATIO_W-1:0] backed_floor = backed_below_floor ? cap_backed : run_floor_reg;
+      wire [RATIO_W-1:0] backed_ceiling = backed_below_ceiling ? cap_backed : run_ceiling_reg;
+      wire [RATIO_W-1:0] backed_whole = backed_below_whole ? cap_backed : whole_clamped;
+      wire [RATIO_W-1:0] backed_pending = backed_below_pending ? cap_backed : pending_reg;
+      wire [RATIO_W-1:0] backed_output = run_disabled[plane] ? backed_ceiling :
+          clamp_below ? backed_floor : output_above ? backed_ceiling : backed_whole;
+
+      wire [RATIO_W-1:0] run_output = output_write ? (backed_off ? backed_output : output_next) :
+          backed_off ? backed_pending : pending_reg;
+      wire run_active = (output_write ? output_active : pending_active_reg) ||
+          (backed_off && backed_below_ceiling);
+
+      // Cap
+      // A plane that the run leaves alone keeps its output, and its flag is
+      // judged again against the run's R15.
+      wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;
+      wire active_next = run_writes ? run_active : backed_below_ceiling;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           cap_reg <= BOOT_RATIO;
@@ -526,11 +596,15 @@ module kpu_icc_loop #(
         end else if (run_last) begin
           cap_reg <= cap_next;
           cap_active_reg <= active_next;
+        end else if (backoff[plane]) begin
+          cap_reg <= cap_lowered;
+          cap_active_reg <= lowered_active;
         end
       end
 
       assign average_bus[plane*ICC_AVERAGE_W+:ICC_AVERAGE_W] = average_reg;
-      assign integ_bus[plane*INTEG_W+:INTEG_W] = integ_reg;
+      assign integ_bus[plane*INTEG_W+:INTEG_W] = run_fresh[plane] ?
+          {run_ceiling_reg, {FRAC_W{1'b0}}} : integ_reg;
       assign average[plane*IMON_W+:IMON_W] = average_reg[FRAC_W+:IMON_W];
       assign cap[plane*RATIO_W+:RATIO_W] = cap_reg;
       assign cap_active[plane] = cap_active_reg;
