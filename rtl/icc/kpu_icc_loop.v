@@ -160,34 +160,25 @@ module kpu_icc_loop #(
     end
   end
 
-  // Every run judges each source flag against its own R15, so a back-off
-  // between runs judges against the R15 of the last run to finish.
-  reg [RATIO_W-1:0] judged_ceiling_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      judged_ceiling_reg <= BOOT_RATIO;
-    end else if (run_last) begin
-      judged_ceiling_reg <= run_ceiling_reg;
-    end
-  end
-
   // A plane's average takes an eligible sample when the plane is enabled
   // and valid. Its loop runs when the loop is enabled as well and the plane
   // is not held, and a disabled loop is returned to R15. Any other plane
   // keeps its integrator and output.
+  // A loop that the previous run found disabled, or that has had no run
+  // since reset, starts from R15 << 8 and R15 of this run, so when it does
+  // not run it is returned to R15 as a disabled loop is.
+  reg  [NUM_PLANES-1:0] loop_ran_reg;
   wire [NUM_PLANES-1:0] run_average;
   wire [NUM_PLANES-1:0] run_loop;
   wire [NUM_PLANES-1:0] run_disabled;
+  wire [NUM_PLANES-1:0] run_fresh;
+  wire [NUM_PLANES-1:0] run_reset;
 
   assign run_average = run_en_reg & run_valid_reg & run_eligible_reg;
   assign run_loop = run_en_reg & {NUM_PLANES{run_loop_en_reg}} & run_valid_reg & ~run_held_reg;
   assign run_disabled = ~(run_en_reg &{NUM_PLANES{run_loop_en_reg}});
-
-  // A loop that the previous run found disabled, or that has had no run
-  // since reset, starts from R15 << 8 of this run.
-  reg  [NUM_PLANES-1:0] loop_ran_reg;
-  wire [NUM_PLANES-1:0] run_fresh = ~loop_ran_reg;
+  assign run_fresh = ~loop_ran_reg;
+  assign run_reset = run_disabled | (run_fresh & ~run_loop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -428,7 +419,7 @@ module kpu_icc_loop #(
   end
 
   always @(posedge clk) begin
-    write_integ_reg <= run_disabled[clamp_plane_reg] ? ceiling_fixed[INTEG_W-1:0] : integ_clamped;
+    write_integ_reg <= run_reset[clamp_plane_reg] ? ceiling_fixed[INTEG_W-1:0] : integ_clamped;
   end
 
   // FLOOR FLAG
@@ -458,7 +449,8 @@ module kpu_icc_loop #(
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
       reg [ICC_AVERAGE_W-1:0] average_reg;
       reg [INTEG_W-1:0] integ_reg;
-      reg backed_off_reg;  // back-off since the run read the integrator
+      reg integ_backed_reg;  // back-off since the integrator read
+      reg output_backed_reg;  // back-off since the integrator read
       reg [RATIO_W-1:0] pending_reg;
       reg pending_active_reg;
       reg [RATIO_W-1:0] cap_reg;
@@ -466,7 +458,7 @@ module kpu_icc_loop #(
 
       wire step_write = step_update && (step_plane_reg == plane);
       wire integ_read = sum_valid_reg && !sum_kp_reg && (sum_plane_reg == plane);
-      wire run_writes = run_loop[plane] || run_disabled[plane];
+      wire run_writes = run_loop[plane] || run_reset[plane];
       wire integ_write = write_valid_reg && (write_plane_reg == plane) && run_writes;
       wire output_write = output_valid && (clamp_plane_reg == plane) && run_writes;
 
@@ -492,19 +484,31 @@ module kpu_icc_loop #(
           integ_over ? ceiling_fixed_plane : integ_low ? floor_fixed_plane : integ_reg;
 
       // Back-off window
-      // The flag is cleared only by the integrator read, so it covers a
-      // back-off from the read cycle to the run's last cycle.
+      // Both flags are cleared by the integrator read, which has seen every
+      // earlier back-off, and by the write that takes the back-off in.
       always @(posedge clk) begin
         if (!rst_n) begin
-          backed_off_reg <= 1'b0;
-        end else if (backoff[plane]) begin
-          backed_off_reg <= 1'b1;
-        end else if (integ_read) begin
-          backed_off_reg <= 1'b0;
+          integ_backed_reg  <= 1'b0;
+          output_backed_reg <= 1'b0;
+        end else begin
+          if (integ_write) begin
+            integ_backed_reg <= 1'b0;
+          end else if (backoff[plane]) begin
+            integ_backed_reg <= 1'b1;
+          end else if (integ_read) begin
+            integ_backed_reg <= 1'b0;
+          end
+          if (run_last) begin
+            output_backed_reg <= 1'b0;
+          end else if (backoff[plane]) begin
+            output_backed_reg <= 1'b1;
+          end else if (integ_read) begin
+            output_backed_reg <= 1'b0;
+          end
         end
       end
 
-      wire backed_off = backed_off_reg || backoff[plane];
+      wire output_backed = output_backed_reg || backoff[plane];
 
       // Integrator
       // A back-off that meets the run's write, or comes between the run's
@@ -521,7 +525,7 @@ module kpu_icc_loop #(
       wire [INTEG_W-1:0] lower_backoff = ceiling_low ? lower_floor : integ_over ? lower_ceiling :
           integ_low ? lower_floor : lower_integ;
       wire [INTEG_W-1:0] run_integ = backoff[plane] ? lower_backoff :
-          backed_off_reg ? lower_integ : write_integ_reg;
+          integ_backed_reg ? lower_integ : write_integ_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -545,7 +549,7 @@ module kpu_icc_loop #(
       wire [RATIO_W-1:0] cap_lowered = ceiling_low ? cap_floor : integ_over ? cap_ceiling :
           integ_low ? cap_floor : cap_integ;
       wire [RATIO_W-1:0] cap_backed = backoff[plane] ? cap_lowered : cap_reg;
-      wire lowered_active = cap_lowered < judged_ceiling_reg;
+      wire lowered_active = cap_lowered < run_ceiling_reg;
 
       // Run output
       // Outputs wait in the pending registers until the last plane's is
@@ -554,8 +558,8 @@ module kpu_icc_loop #(
       // the backed-off one. The last plane's output is compared with the
       // backed-off output for each candidate of the clamp, so the minimum
       // does not follow the clamp's wide compares.
-      wire [RATIO_W-1:0] output_next = run_disabled[plane] ? run_ceiling_reg : output_clamped;
-      wire output_active = !run_disabled[plane] && output_under;
+      wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;
+      wire output_active = !run_reset[plane] && output_under;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -575,13 +579,13 @@ module kpu_icc_loop #(
       wire [RATIO_W-1:0] backed_ceiling = backed_below_ceiling ? cap_backed : run_ceiling_reg;
       wire [RATIO_W-1:0] backed_whole = backed_below_whole ? cap_backed : whole_clamped;
       wire [RATIO_W-1:0] backed_pending = backed_below_pending ? cap_backed : pending_reg;
-      wire [RATIO_W-1:0] backed_output = run_disabled[plane] ? backed_ceiling :
+      wire [RATIO_W-1:0] backed_output = run_reset[plane] ? backed_ceiling :
           clamp_below ? backed_floor : output_above ? backed_ceiling : backed_whole;
 
-      wire [RATIO_W-1:0] run_output = output_write ? (backed_off ? backed_output : output_next) :
-          backed_off ? backed_pending : pending_reg;
+      wire [RATIO_W-1:0] run_output = output_write ? (output_backed ? backed_output : output_next) :
+          output_backed ? backed_pending : pending_reg;
       wire run_active = (output_write ? output_active : pending_active_reg) ||
-          (backed_off && backed_below_ceiling);
+          (output_backed && backed_below_ceiling);
 
       // Cap
       // A plane that the run leaves alone keeps its output, and its flag is
