@@ -6,14 +6,17 @@ module kpu_icc_checker #(
     input logic rst_n,
     input logic tick,
 
-    input logic [NUM_PLANES-1:0] icc_en,
-    input logic                  icc_loop_en,
-    input logic [           7:0] point0_ratio,
-    input logic [           7:0] point15_ratio,
-    input logic [NUM_PLANES-1:0] plane_held,
-    input logic [NUM_PLANES-1:0] plane_raising,
+    input logic [  NUM_PLANES-1:0] icc_en,
+    input logic                    icc_loop_en,
+    input logic [             7:0] icc_backoff,
+    input logic [             7:0] point0_ratio,
+    input logic [             7:0] point15_ratio,
+    input logic [  NUM_PLANES-1:0] plane_held,
+    input logic [  NUM_PLANES-1:0] plane_raising,
+    input logic [NUM_PLANES*8-1:0] plane_ratio_max,
 
     input logic [  NUM_PLANES-1:0] peak_cap_active,
+    input logic [  NUM_PLANES-1:0] peak_event,
     input logic [NUM_PLANES*8-1:0] current_cap,
     input logic [  NUM_PLANES-1:0] current_cap_active,
     input logic [  NUM_PLANES-1:0] peak_state,
@@ -81,10 +84,13 @@ module kpu_icc_checker #(
   // The run copies its settings in the cycle after its tick, and R0 and R15
   // one cycle later, as the accepted table lags the active registers. An
   // enabled loop of a valid plane that is not held runs, a disabled one
-  // goes to R15, and every other output is frozen.
+  // goes to R15, and every other output is frozen. A loop that the run
+  // before found disabled, or with no run since reset, goes to R15 when it
+  // does not run.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
-  logic [NUM_PLANES-1:0] run_disabled;
+  logic [NUM_PLANES-1:0] run_reset;
+  logic [NUM_PLANES-1:0] loop_ran;
   logic [7:0] run_floor;
   logic [7:0] run_ceiling;
   logic run_seen;
@@ -94,24 +100,61 @@ module kpu_icc_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_seen <= 1'b0;
+      loop_ran <= '0;
     end else if (since_taken == 1) begin
-      run_seen     <= 1'b1;
-      run_loop     <= loop_on & imon_valid & ~(plane_held | plane_raising);
-      run_disabled <= ~loop_on;
+      run_seen <= 1'b1;
+      run_loop <= loop_on & imon_valid & ~(plane_held | plane_raising);
+      run_reset <= ~loop_on | (~loop_ran & ~(loop_on & imon_valid & ~(plane_held | plane_raising)));
+      loop_ran <= loop_on;
     end
-    if (since_taken == 2) begin
+  end
+
+  // R0 and R15 of the reset table stand until the first run's cycle 2.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_floor   <= 8'd8;
+      run_ceiling <= 8'd8;
+    end else if (since_taken == 2) begin
       run_floor   <= point0_ratio;
       run_ceiling <= point15_ratio;
     end
   end
 
+  // BACK-OFF
+  // A back-off is due in the first cycle of a peak state on a plane whose
+  // loop is enabled and that is neither stale nor held. Its window in a run
+  // runs from the plane's integrator read in cycle 6 + 2z to the last
+  // cycle.
+  logic [NUM_PLANES-1:0] backoff;
+  logic [NUM_PLANES-1:0] backoff_prev;
+  logic [NUM_PLANES-1:0] backoff_window;
+  logic [7:0] ceiling_prev;  // R15 that a back-off judges against
+
+  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~(plane_held | plane_raising);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backoff_prev   <= '0;
+      backoff_window <= '0;
+    end else begin
+      backoff_prev <= backoff;
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (since_taken == 1) backoff_window[plane] <= 1'b0;
+        else if (backoff[plane] && since_taken >= 6 + 2 * plane && since_taken <= RunLength)
+          backoff_window[plane] <= 1'b1;
+      end
+    end
+    ceiling_prev <= run_ceiling;
+  end
+
   // CAPS
   // Every cap is written in the last cycle of the run and shows in the next.
+  // A back-off lowers its plane's cap at once, and a run's write after a
+  // back-off in the window keeps the lower of the two.
   logic commit;
   logic [NUM_PLANES*8-1:0] cap_prev;
   logic [NUM_PLANES-1:0] active_prev;
   logic [NUM_PLANES-1:0] en_prev;
-  logic caps_changed;
 
   always_ff @(posedge clk) begin
     commit      <= rst_n && run_seen && since_taken == RunLength;
@@ -120,38 +163,55 @@ module kpu_icc_checker #(
     en_prev     <= icc_en;
   end
 
-  assign caps_changed = (current_cap != cap_prev) || (current_cap_active != active_prev);
-
-  a_caps_common_cycle :
-  assert property (settled == '1 && caps_changed |-> commit)
-  else $error("a current cap changed outside the last cycle of a run");
-
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
-    wire [7:0] cap = current_cap[8*plane+:8];
-    wire [7:0] cap_before = cap_prev[8*plane+:8];
+    wire  [7:0] cap = current_cap[8*plane+:8];
+    wire  [7:0] cap_before = cap_prev[8*plane+:8];
+    wire  [8:0] lowered = {1'b0, plane_ratio_max[8*plane+:8]} - {1'b0, icc_backoff};
+    wire  [7:0] lowered_floor = lowered[8] ? 8'd0 : lowered[7:0];
+    logic [7:0] bound;  // max(R0, max(0, Amax - BACKOFF)) of the cycle before
+
+    always_ff @(posedge clk) bound <= (lowered_floor > run_floor) ? lowered_floor : run_floor;
+
+    wire changed = (cap != cap_before) || (current_cap_active[plane] != active_prev[plane]);
+
+    a_cap_change_cycle :
+    assert property (settled == '1 && changed |-> commit || backoff_prev[plane])
+    else $error("plane %0d cap changed outside a run's last cycle and a back-off", plane);
 
     a_cap_range :
-    assert property (commit && run_loop[plane] && run_floor <= run_ceiling
+    assert property (commit && run_loop[plane] && !backoff_window[plane] && run_floor <= run_ceiling
                      |-> cap >= run_floor && cap <= run_ceiling)
     else $error("plane %0d cap %0d outside the run's R0 and R15", plane, cap);
 
-    a_cap_disabled :
-    assert property (commit && run_disabled[plane] |-> cap == run_ceiling)
-    else $error("plane %0d loop disabled, cap %0d is not R15", plane, cap);
+    a_cap_reset :
+    assert property (commit && run_reset[plane] && !backoff_window[plane] |-> cap == run_ceiling)
+    else $error("plane %0d loop disabled or new, cap %0d is not R15", plane, cap);
+
+    a_cap_reset_backoff :
+    assert property (commit && run_reset[plane] && backoff_window[plane] |-> cap <= run_ceiling)
+    else $error("plane %0d loop disabled or new, cap %0d above R15 after a back-off", plane, cap);
 
     a_cap_frozen :
-    assert property (commit && !run_loop[plane] && !run_disabled[plane] |-> cap == cap_before)
+    assert property (commit && !run_loop[plane] && !run_reset[plane] && !backoff_prev[plane]
+                     |-> cap == cap_before)
     else $error("plane %0d cap moved on an invalid or held plane", plane);
 
-    a_active_frozen :
-    assert property (commit && !run_loop[plane] && !run_disabled[plane]
-                     |-> current_cap_active[plane] == active_prev[plane])
-    else $error("plane %0d source flag moved on an invalid or held plane", plane);
+    a_cap_backed_window :
+    assert property (commit && backoff_window[plane] |-> cap <= cap_before)
+    else $error("plane %0d cap %0d rose at a run after a back-off in its window", plane, cap);
 
     a_cap_active :
-    assert property (commit && (run_loop[plane] || run_disabled[plane])
-                     |-> current_cap_active[plane] == (cap < run_ceiling))
+    assert property (commit |-> current_cap_active[plane] == (cap < run_ceiling))
     else $error("plane %0d cap %0d active flag against R15 wrong", plane, cap);
+
+    a_backoff_lowers :
+    assert property (backoff_prev[plane] |-> cap <= cap_before && cap <= bound)
+    else $error("plane %0d back-off cap %0d, was %0d, bound %0d", plane, cap, cap_before, bound);
+
+    a_backoff_active :
+    assert property (backoff_prev[plane] && !commit
+                     |-> current_cap_active[plane] == (cap < ceiling_prev))
+    else $error("plane %0d back-off left cap %0d with a wrong active flag", plane, cap);
   end
 
   a_floor_at_commit :
@@ -162,6 +222,10 @@ module kpu_icc_checker #(
   a_peak_source :
   assert property (settled == '1 |-> peak_cap_active == (en_prev & (peak_state | imon_stale)))
   else $error("peak_cap_active %b with peak %b, stale %b", peak_cap_active, peak_state, imon_stale);
+
+  a_peak_event :
+  assert property (settled == '1 |-> peak_event == (en_prev & peak_state))
+  else $error("peak_event %b with peak %b", peak_event, peak_state);
 
   // A plane has had a sample once it has been valid.
   logic [NUM_PLANES-1:0] sampled;
@@ -210,11 +274,14 @@ bind kpu_icc kpu_icc_checker #(
     .tick              (tick),
     .icc_en            (icc_en),
     .icc_loop_en       (icc_loop_en),
+    .icc_backoff       (icc_backoff),
     .point0_ratio      (point0_ratio),
     .point15_ratio     (point15_ratio),
     .plane_held        (plane_held),
     .plane_raising     (plane_raising),
+    .plane_ratio_max   (plane_ratio_max),
     .peak_cap_active   (peak_cap_active),
+    .peak_event        (peak_event),
     .current_cap       (current_cap),
     .current_cap_active(current_cap_active),
     .peak_state        (peak_state),
