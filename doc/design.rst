@@ -898,6 +898,8 @@ plane_held             in     NUM_PLANES           OR of the event hold bits h o
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
+                                                   and peak)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
 current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
 peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
@@ -915,13 +917,19 @@ run_busy               out    1                    a loop run is in progress, cy
 =====================  =====  ===================  ================================================
 
 Every output is a register. The status and event outputs are one-cycle
-pulses registered with the state they report.
+pulses registered with the state they report. Beside the peak source's
+flag, the unit gives the resolver a second flag per plane, set while the
+source is in force by the peak state, registered with the first at edge
+4 from the next peak state and the active ``EN``.
 
-The held flag is the OR of the plane's slices' h, formed in the resolver
-beside the plane need, and the raise flag compares the registered plane
-need with the stage 0 copy of the ceiling and its top flag. Amax comes
-from a maximum tree over the plane's ``m_clk_ratio`` with the stages of
-the plane need tree (one in the small build, two in the large).
+The held flag is the OR of the plane's slices' h, reduced in the resolver
+beside the plane need, and the raise flag compares the plane need with the
+ceiling and its top flag. Both flags of cycle k are formed from h, the
+plane need and the ceiling of cycle k - 1 in the small build and k - 2 in
+the large build, the stages of the plane need's tree, which are the cycles
+that the interface specification gives (Current limiter, Held plane).
+Amax comes from a maximum tree over the plane's ``m_clk_ratio`` with the
+same stages.
 
 Peak path
 ~~~~~~~~~
@@ -931,8 +939,8 @@ Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
 3           held sample, eligibility bit, stale count
-4           peak state, stale and valid flags, peak source active, event
-            and status pulses
+4           peak state, stale and valid flags, peak source and peak event
+            flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
 6           stage 1 targets
 7           stage 2, ``m_clk_ratio`` and cause bit 9
@@ -972,7 +980,8 @@ b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
 b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
 b + 7      integrator clamped and written, lowered by a back-off of the
            window b + 5 to b + 7
-2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded
+2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded, u
+           lowered by a back-off of the window b + 5 to 2P + 6
 =========  ==================================================================
 
 P is ``NUM_PLANES``. The last plane enters at 2P - 1 and writes its
@@ -992,11 +1001,31 @@ integrator and output of the run before is written, so runs never overlap
 and no plane needs a bypass.
 
 The integrator is read once, in cycle b + 5, and kept with the run for
-the second add. Each plane keeps a back-off flag and value, set by a peak
-rise, and the write in b + 7 takes the lower of the run's result and the
-back-off value when the flag is set. The flag is cleared by every write.
-A frozen or held plane's integrator is not written by the run, so a
-back-off lands on it directly.
+the second add. A back-off writes the plane's integrator, u and source
+flag in its own cycle, from R0 and R15 of the run's copies. Each plane
+also keeps two back-off flags, both set by a back-off and both cleared by
+the plane's integrator read in b + 5 unless a back-off comes in that same
+cycle, so a back-off that the read saw lowers nothing further. The
+integrator write in b + 7 takes the lower of the run's result and the
+plane's integrator while the first flag is set, and clears it. The load
+in 2P + 6 takes the lower of the run's u and the plane's u while the
+second flag is set, and clears it. A back-off in the cycle of either write
+meets it with the value it forms in that cycle.
+
+The load in 2P + 6 judges every plane's source flag again with the run's
+R15, also for a plane whose u the run leaves. A frozen or held plane's
+integrator and u are not written by the run, so a back-off stands on them.
+Each plane keeps a bit that its last run found its loop enabled. A run of
+an enabled loop without it takes ``R15 << 8`` in place of the integrator
+read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
+run of a disabled loop does.
+
+The last plane's u is formed in 2P + 6 itself, so its minimum with the
+backed-off u compares the backed-off u with each candidate of the clamp
+(R0, R15 and the unclamped whole part) beside the clamp's compares. The
+back-off's own minimum compares u with each candidate of the lowered
+integrator in the same way, so neither minimum follows the multiplier,
+the 28-bit add or the clamp.
 
 Resolver
 ~~~~~~~~
