@@ -922,14 +922,14 @@ flag, the unit gives the resolver a second flag per plane, set while the
 source is in force by the peak state, registered with the first at edge
 4 from the next peak state and the active ``EN``.
 
-The held flag is the OR of the plane's slices' h, reduced in the resolver
-beside the plane need, and the raise flag compares the plane need with the
-ceiling and its top flag. Both flags of cycle k are formed from h, the
-plane need and the ceiling of cycle k - 1 in the small build and k - 2 in
-the large build, the stages of the plane need's tree, which are the cycles
-that the interface specification gives (Current limiter, Held plane).
-Amax comes from a maximum tree over the plane's ``m_clk_ratio`` with the
-same stages.
+The resolver sends both flags without a register. The held flag is the
+OR of the h registers of the plane's slices, and the raise flag compares
+the plane need register with the sequencer's ceiling register and its top
+flag, so both flags of cycle k come from h, the plane need and the ceiling
+of cycle k, as the interface specification gives them (Current limiter,
+Held plane). Amax is registered from a maximum tree over the plane's
+``m_clk_ratio`` with the stages of the plane need tree (one in the small
+build, two in the large).
 
 Peak path
 ~~~~~~~~~
