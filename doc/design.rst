@@ -873,6 +873,8 @@ plane_held             in     NUM_PLANES           OR of the event hold bits h o
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
+                                                   and peak)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
 current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
 peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
@@ -912,8 +914,8 @@ Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
 3           held sample, eligibility bit, stale count
-4           peak state, stale and valid flags, peak source active, event
-            and status pulses
+4           peak state, stale and valid flags, peak source and peak event
+            flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
 6           stage 1 targets
 7           stage 2, ``m_clk_ratio`` and cause bit 9
@@ -992,6 +994,13 @@ Each plane keeps a bit that its last run found its loop enabled. A run of
 an enabled loop without it takes ``R15 << 8`` in place of the integrator
 read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
 run of a disabled loop does.
+
+The last plane's u is formed in 2P + 6 itself, so its minimum with the
+backed-off u compares the backed-off u with each candidate of the clamp
+(R0, R15 and the unclamped whole part) beside the clamp's compares. The
+back-off's own minimum compares u with each candidate of the lowered
+integrator in the same way, so neither minimum follows the multiplier,
+the 28-bit add or the clamp.
 
 Resolver
 ~~~~~~~~
