@@ -14,7 +14,6 @@ include mk/formal.mk
 include mk/coverage.mk
 include mk/pnr.mk
 include mk/gatesim.mk
-include mk/icc.mk
 
 # VERILATOR VERSION
 # An older Verilator further down PATH would lint and measure coverage

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the testbench over the test lists and report the results.
+"""Run the testbenches over their test lists and report the results.
 
 The simulator command comes from the KPU_SIM_ environment variables, which
 the Makefile sets, so run this through `make test`.
@@ -24,6 +24,14 @@ PASS_MARK = "TEST PASSED"
 FAIL_MARK = "TEST FAILED"
 KNOWN_ENTRY = re.compile(r"^\*\s+``([^`]+)``\s+\((small|large)\)\s*:")
 
+# Each bench has its own list folder under dv/ and its own row command. A
+# list's name is the file name without .list, and must be unique over all
+# benches.
+BENCHES = (
+    ("chip", "tests", "row"),
+    ("icc", "icc", "icc_row"),
+)
+
 
 class ListError(Exception):
     pass
@@ -31,7 +39,7 @@ class ListError(Exception):
 
 # TEST LISTS
 
-def read_lists(tests_dir):
+def read_lists(tests_dir, bench="chip"):
     """Every list of the folder; those in release/ are outside `make test`."""
     entries = []
     list_files = sorted(tests_dir.glob("*.list"))
@@ -60,6 +68,7 @@ def read_lists(tests_dir):
                 if not arg.startswith("+"):
                     raise ListError(f"{where}: {arg} is not a plusarg")
             entries.append({
+                "bench": bench,
                 "list": stem,
                 "ci": in_ci,
                 "name": name,
@@ -69,6 +78,17 @@ def read_lists(tests_dir):
             })
         if len(entries) == count:
             raise ListError(f"{stem}.list holds no test")
+    return entries
+
+
+def read_all_lists(dv_dir):
+    entries = []
+    owner = {}
+    for bench, folder, _ in BENCHES:
+        for entry in read_lists(dv_dir / folder, bench):
+            if owner.setdefault(entry["list"], bench) != bench:
+                raise ListError(f"list {entry['list']} is in the folders of two benches")
+            entries.append(entry)
     return entries
 
 
@@ -95,7 +115,8 @@ def read_known_issues(path):
 # SIMULATOR SETTINGS
 
 def simulator_settings():
-    names = ("KPU_SIM_CMD", "KPU_SIM_ROW", "KPU_SIM_BATCH", "KPU_SIM_BATCH_RECORDS",
+    names = ("KPU_SIM_CMD", "KPU_SIM_ROW", "KPU_ICC_SIM_ROW", "KPU_SIM_BATCH",
+             "KPU_SIM_BATCH_RECORDS",
              "KPU_SIM_BATCH_ROW_LOGS", "KPU_SIM_BATCH_RECORD_RE", "KPU_SIM_SMALL_DEFINE",
              "KPU_SIM_ERROR_RE", "KPU_SIM_BUILD_ERROR_RE")
     missing = [name for name in names if not os.environ.get(name)]
@@ -105,6 +126,7 @@ def simulator_settings():
     return {
         "cmd": os.environ["KPU_SIM_CMD"],
         "row": os.environ["KPU_SIM_ROW"],
+        "icc_row": os.environ["KPU_ICC_SIM_ROW"],
         "batch": os.environ["KPU_SIM_BATCH"],
         "records": os.environ["KPU_SIM_BATCH_RECORDS"],
         "row_logs": shlex.split(os.environ["KPU_SIM_BATCH_ROW_LOGS"]),
@@ -271,8 +293,9 @@ def run_batch(entries, settings, rtl_dir, dv_dir, log_dir, jobs, timeout, limit)
     out = work / "out"
 
     rows = []
+    templates = {bench: template for bench, _, template in BENCHES}
     for entry in entries:
-        words = command_line(settings, entry, rtl_dir, dv_dir, "row")
+        words = command_line(settings, entry, rtl_dir, dv_dir, templates[entry["bench"]])
         if any(not word or any(c.isspace() for c in word) for word in words):
             sys.exit(f"error: {entry['id']}: a word of its command holds a space")
         entry["log"] = str(log_dir / f"{entry['id']}.log")
@@ -334,7 +357,7 @@ def main():
     parser.add_argument("--batch-limit", type=int,
                         help="wall-clock limit of the batch in seconds, in place of the "
                              "one drawn from the durations")
-    parser.add_argument("--rtl", default="rtl", help="RTL folder holding kpu.f")
+    parser.add_argument("--rtl", default="rtl", help="RTL folder holding kpu.f and icc/icc.f")
     parser.add_argument("--dv", default="dv", help="testbench folder")
     parser.add_argument("--out", default="build/tests", help="log folder")
     parser.add_argument("--json", help="also write the results to this file")
@@ -348,11 +371,12 @@ def main():
     dv_dir = (ROOT / args.dv).resolve()
     log_dir = (ROOT / args.out).resolve()
     log_dir.mkdir(parents=True, exist_ok=True)
-    if not (rtl_dir / "kpu.f").is_file():
-        sys.exit(f"error: no kpu.f in {rtl_dir}")
+    for needed in ("kpu.f", "icc/icc.f"):
+        if not (rtl_dir / needed).is_file():
+            sys.exit(f"error: no {needed} in {rtl_dir}")
 
     try:
-        entries = read_lists(dv_dir / "tests")
+        entries = read_all_lists(dv_dir)
     except ListError as error:
         sys.exit(f"error: {error}")
     known = read_known_issues(ROOT / args.known)
@@ -361,8 +385,8 @@ def main():
     stale_known = sorted(key for key in known if key not in every_key)
 
     if args.list:
-        missing = [name for name in args.list
-                   if not (dv_dir / "tests" / f"{name}.list").is_file()]
+        names = {entry["list"] for entry in entries}
+        missing = [name for name in args.list if name not in names]
         if missing:
             sys.exit("error: no test list " + ", ".join(missing))
         selected = [entry for entry in entries if entry["list"] in args.list]
