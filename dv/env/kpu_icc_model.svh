@@ -27,6 +27,7 @@ typedef struct {
 // The current limiter's outputs after a rising edge.
 typedef struct {
   bit [7:0]  peak_cap_active;
+  bit [7:0]  peak_event;
   int        cap[8];
   bit [7:0]  cap_active;
   bit [7:0]  peak;
@@ -102,6 +103,10 @@ class kpu_icc_model;
   longint result[MAX_PLANES];  // integrator that the run writes
   int u_next[MAX_PLANES];
   bit backoff_seen[MAX_PLANES];
+  bit backoff_unread[MAX_PLANES];  // back-off since the run's integrator read
+  bit writes[MAX_PLANES];          // the run writes the integrator and u
+  bit after_off[MAX_PLANES];       // the last run found the loop not enabled
+  int u_r15;                       // R15 of the last run that judged u
   bit floor_next;
 
   // DOUBLE-PRECISION COPY
@@ -151,6 +156,9 @@ class kpu_icc_model;
       result[z] = 0;
       u_next[z] = RESET_RATIO;
       backoff_seen[z] = 1'b0;
+      backoff_unread[z] = 1'b0;
+      writes[z] = 1'b0;
+      after_off[z] = 1'b1;
       avg_real[z] = 0.0;
       integ_real[z] = real'(RESET_RATIO);
       result_real[z] = 0.0;
@@ -162,10 +170,12 @@ class kpu_icc_model;
     end
     t_fill = 0;
     r0_latest = RESET_RATIO;
+    u_r15 = RESET_RATIO;
     run_on = 1'b0;
     run_age = 0;
     floor_next = 1'b0;
     out.peak_cap_active = '0;
+    out.peak_event = '0;
     out.cap_active = '0;
     out.peak = '0;
     out.valid = '0;
@@ -248,14 +258,15 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle.
+    // that cycle, unless the plane is held in that cycle.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z]) back_off(z, in);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.held[z] && !in.raising[z])
+        back_off(z, in);
 
     // INTEGRATOR WRITE AND OUTPUTS OF THE RUN
     if (run_on) begin
       for (int z = 0; z < num_planes; z++) begin
-        if (run_age == 8 + 2 * z && row[z] != ROW_FROZEN && row[z] != ROW_HELD) begin
+        if (run_age == 8 + 2 * z && writes[z]) begin
           if (!(backoff_seen[z] && integ[z] < result[z])) integ[z] = result[z];
           if (!(backoff_seen[z] && integ_real[z] < result_real[z])) integ_real[z] = result_real[z];
         end
@@ -263,11 +274,14 @@ class kpu_icc_model;
       end
       if (run_age == run_len) begin
         for (int z = 0; z < num_planes; z++) begin
-          if (row[z] == ROW_OFF || row[z] == ROW_RUN) begin
-            out.cap[z] = u_next[z];
-            out.cap_active[z] = u_next[z] < run.r15;
-            out_real[z] = u_real_next[z];
+          if (writes[z]) begin
+            if (!(backoff_unread[z] && out.cap[z] < u_next[z])) out.cap[z] = u_next[z];
+            if (!(backoff_unread[z] && out_real[z] < u_real_next[z]))
+              out_real[z] = u_real_next[z];
           end
+          out.cap_active[z] = out.cap[z] < run.r15;
+          backoff_unread[z] = 1'b0;
+          after_off[z] = row[z] == ROW_OFF;
         end
         out.status_floor_set = floor_next;
         if (floor_next) floor_hits++;
@@ -317,6 +331,7 @@ class kpu_icc_model;
       out.peak[z] = peak_new[z];
       out.stale[z] = stale_new[z];
       out.peak_cap_active[z] = in.en[z] && (peak_new[z] || stale_new[z]);
+      out.peak_event[z] = in.en[z] && peak_new[z];
     end
     out.event_peak_assert = rise;
     out.event_peak_release = fall;
@@ -347,12 +362,18 @@ class kpu_icc_model;
         else if (!run.valid[z]) row[z] = ROW_FROZEN;
         else if (run.held[z]) row[z] = ROW_HELD;
         else row[z] = ROW_RUN;
+        writes[z] = 1'b0;
       end
     end
     if (run_age == 2) begin
       run.r0 = in.r0;
       run.r15 = in.r15;
-      r0_latest = in.r0;
+    end
+
+    // A back-off takes R0 and R15 of this run from its cycle 3.
+    if (run_age == 3) begin
+      r0_latest = run.r0;
+      u_r15 = run.r15;
     end
     for (int z = 0; z < num_planes; z++) begin
       if (run_age == 2 + 2 * z) average_write(z);
@@ -376,7 +397,11 @@ class kpu_icc_model;
   function void integrator_read(int z);
     longint err, p, raw;
     real err_r, raw_r;
-    if (row[z] == ROW_OFF) begin
+    // A run of a loop that was not enabled at the last run, or the first
+    // run since reset, starts from this run's R15, and a held or frozen one
+    // stays there.
+    if (row[z] == ROW_OFF || (after_off[z] && row[z] != ROW_RUN)) begin
+      writes[z] = 1'b1;
       result[z] = longint'(run.r15) << 8;
       u_next[z] = run.r15;
       result_real[z] = real'(run.r15);
@@ -384,6 +409,12 @@ class kpu_icc_model;
       return;
     end
     if (row[z] != ROW_RUN) return;
+
+    writes[z] = 1'b1;
+    if (after_off[z]) begin
+      integ[z] = longint'(run.r15) << 8;
+      integ_real[z] = real'(run.r15);
+    end
 
     err = longint'(run.sustained) - (avg[z] >> 8);
     p = longint'(run.kp) * err;
@@ -413,6 +444,12 @@ class kpu_icc_model;
     if (real'(top) < integ_real[z]) integ_real[z] = real'(top);
     if (integ_real[z] < real'(r0_latest)) integ_real[z] = real'(r0_latest);
     if (run_on && run_age >= 6 + 2 * z && run_age <= 8 + 2 * z) backoff_seen[z] = 1'b1;
+    if (run_on && run_age >= 6 + 2 * z) backoff_unread[z] = 1'b1;
+
+    // The output follows at once, judged against the last run's R15.
+    if ((lowered >>> 8) < out.cap[z]) out.cap[z] = int'(lowered >>> 8);
+    if (integ_real[z] < out_real[z]) out_real[z] = integ_real[z];
+    out.cap_active[z] = out.cap[z] < u_r15;
     backoffs[z]++;
   endfunction
 
