@@ -44,6 +44,7 @@ module tb_icc;
   wire [NUM_PLANES*10-1:0]  vr_imon;
   wire [NUM_PLANES-1:0]     vr_imon_toggle;
   wire [NUM_PLANES-1:0]     peak_cap_active;
+  wire [NUM_PLANES-1:0]     peak_event;
   wire [NUM_PLANES*8-1:0]   current_cap;
   wire [NUM_PLANES-1:0]     current_cap_active;
   wire [NUM_PLANES-1:0]     peak_state;
@@ -84,6 +85,7 @@ module tb_icc;
       .plane_raising     (plane_raising),
       .plane_ratio_max   (plane_ratio_max),
       .peak_cap_active   (peak_cap_active),
+      .peak_event        (peak_event),
       .current_cap       (current_cap),
       .current_cap_active(current_cap_active),
       .peak_state        (peak_state),
@@ -138,9 +140,13 @@ module tb_icc;
   // three stages: the target is the lowest of the demand and the caps in
   // force, a lower target applies at once and a higher one after DWELL
   // cycles (raise rule, HYST 1), and the duty follows CAP_CURRENT.DUTY by
-  // the same rule without hysteresis. The plane is held from a binding peak
-  // cap until its ratio has caught up with the target without it. Otherwise
-  // the test drives the plane's highest ratio and its flags.
+  // the same rule without hysteresis. The peak source in force through the
+  // stale flag alone is an own limit of the core, and through the peak
+  // state an event. The core is held from a binding event cap until its
+  // ratio has caught up with the target without it, and the plane's held
+  // flag follows h one cycle later in the small build and two in the large,
+  // as the plane need's tree. Otherwise the test drives the plane's highest
+  // ratio and its flags.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -157,6 +163,7 @@ module tb_icc;
   int duty_count[NUM_PLANES];
   int duty_low[NUM_PLANES];
   bit event_hold[NUM_PLANES];
+  bit hold_delay[NUM_PLANES][3];  // h of this cycle and the two before
   bit [NUM_PLANES-1:0] held_force = '0;
 
   initial begin
@@ -173,6 +180,7 @@ module tb_icc;
       duty_count[z] = 0;
       duty_low[z] = 32;
       event_hold[z] = 1'b0;
+      hold_delay[z] = '{1'b0, 1'b0, 1'b0};
     end
   end
 
@@ -182,8 +190,9 @@ module tb_icc;
       // stage 0: caps of the cycle
       o = demand[z];
       if (current_cap_active[z] && int'(current_cap[z*8+:8]) < o) o = int'(current_cap[z*8+:8]);
+      if (peak_cap_active[z] && !peak_event[z] && cap_ratio < o) o = cap_ratio;
       t = o;
-      if (peak_cap_active[z] && cap_ratio < t) t = cap_ratio;
+      if (peak_event[z] && cap_ratio < t) t = cap_ratio;
       d = (peak_cap_active[z] && cap_duty < 32) ? cap_duty : 32;
 
       // stage 1: raise rule on the targets of stage 0
@@ -226,9 +235,12 @@ module tb_icc;
       own[z] = o;
 
       // stage 2: the applied ratio and the plane's flags
+      hold_delay[z][2] = hold_delay[z][1];
+      hold_delay[z][1] = hold_delay[z][0];
+      hold_delay[z][0] = event_hold[z];
       if (resolver_on) begin
         plane_ratio_max[z*8+:8] <= 8'(desired[z]);
-        plane_held[z] <= event_hold[z] || held_force[z];
+        plane_held[z] <= hold_delay[z][NUM_PLANES > 2 ? 2 : 1] || held_force[z];
         imon.set_duty(z, real'(desired_duty[z]) / 32.0);
       end else begin
         plane_ratio_max[z*8+:8] <= 8'(ratio_drive[z]);
@@ -309,6 +321,7 @@ module tb_icc;
       tb_checks++;
       for (int z = 0; z < NUM_PLANES; z++) begin
         compare_bit(z, "peak_cap_active", model.out.peak_cap_active[z], peak_cap_active[z]);
+        compare_bit(z, "peak_event", model.out.peak_event[z], peak_event[z]);
         compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
         compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
         compare_bit(z, "peak_state", model.out.peak[z], peak_state[z]);
