@@ -85,14 +85,20 @@
     end
   endtask
 
-  // The specification's conditions of the settling target.
+  // The specification's conditions of the settling target. ICC_SUSTAINED
+  // stays at 660 or below, so that the step by 1.5 keeps the current
+  // below LIMIT.
   task automatic settle_conditions();
     tick_cycles = 425;
     dwell = 425;
-    cfg_sustained = $urandom_range(800, 400);
+    cfg_sustained = $urandom_range(660, 400);
+    cap_ratio = 60;
+    cap_duty = 16;
     @(posedge clk);
     icc_stale_ticks <= 16'd8;
     icc_limit <= 10'd1023;
+    icc_hyst <= 10'd1;
+    icc_backoff <= 8'd8;
     point0_ratio <= 8'(TABLE_R0);
     point15_ratio <= 8'(TABLE_R15);
     start_plant(cfg_sustained, 2);
@@ -505,6 +511,7 @@
     point15_ratio <= 8'(TABLE_R15);
     set_loop('1, 1'b1, 3, 0, 256, 310);
     wait_runs(12);
+    backoff_check_on = 1'b1;
     for (int offset = 0; offset <= RUN_LEN + 2; offset++) begin
       @(posedge clk iff tick);
       wait_cycles(offset);
@@ -717,6 +724,212 @@
                       model.peak_rises[0]));
   endtask
 
+  // BACK-OFF AT ONCE
+  // With the check on, a rise of the peak state on a plane whose loop is
+  // enabled and that is neither stale nor held must show the plane's cap,
+  // from the next cycle, at most BACKOFF below the Amax input of the
+  // rise's first cycle, or at point 0.
+  bit backoff_check_on = 1'b0;
+  int unsigned backoffs_seen[NUM_PLANES];
+  int backoff_bound[NUM_PLANES];
+  bit [NUM_PLANES-1:0] backoff_due = '0;
+  logic [NUM_PLANES-1:0] peak_state_q = '0;
+
+  initial for (int z = 0; z < NUM_PLANES; z++) backoffs_seen[z] = 0;
+
+  always @(negedge clk) begin
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      if (backoff_due[z])
+        tb_check(cap_of(z) <= backoff_bound[z],
+                 $sformatf("plane %0d cap %0d in the cycle after its back-off, bound %0d", z,
+                           cap_of(z), backoff_bound[z]));
+      backoff_due[z] = 1'b0;
+      if (backoff_check_on && rst_n && peak_state[z] === 1'b1 && peak_state_q[z] === 1'b0 &&
+          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_held[z] === 1'b0 &&
+          plane_raising[z] === 1'b0) begin
+        int amax;
+        amax = int'(plane_ratio_max[z*8+:8]);
+        backoff_bound[z] = amax - int'(icc_backoff);
+        if (backoff_bound[z] < int'(point0_ratio)) backoff_bound[z] = int'(point0_ratio);
+        backoff_due[z] = 1'b1;
+        backoffs_seen[z]++;
+      end
+    end
+    peak_state_q = peak_state;
+  end
+
+  // BACK-OFF WALK
+  // Under the back-off settling conditions, one step to 1.5 times LIMIT.
+  // Every trip lowers the cap at once, the trips are counted, and the
+  // average settles within 2% of ICC_SUSTAINED inside 50 runs.
+  task automatic test_backoff_walk();
+    int limit, runs, trips;
+    settle_conditions();
+    cfg_sustained = $urandom_range(480, 400);
+    start_plant(cfg_sustained, 2);
+    limit = (cfg_sustained * 5) / 4;
+    set_loop('1, 1'b1, cfg_shift, cfg_kp, cfg_ki, cfg_sustained);
+    wait_runs(150);
+    @(posedge clk);
+    icc_hyst <= 10'd16;
+    icc_limit <= 10'(limit);
+    wait_runs(10);
+    backoff_check_on = 1'b1;
+    trips = 0;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      trips -= seen_peak_asserts[z];
+      plant_g[z] = (1.5 * real'(limit) - plant_leak[z]) / real'(plane_ratio_max[z*8+:8]);
+      imon.set_plant(z, 1'b1, plant_g[z], plant_leak[z]);
+    end
+    measure_window(110, cfg_sustained, runs);
+    for (int z = 0; z < NUM_PLANES; z++) trips += seen_peak_asserts[z];
+    $display("MEASURE icc_backoff_walk_trips = %0d trips over %0d planes (reported, no bound)",
+             trips, NUM_PLANES);
+    tb_check(trips >= NUM_PLANES, $sformatf("the step tripped %0d times", trips));
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(backoffs_seen[z] > 0, $sformatf("plane %0d never backed off", z));
+    tb_measure("icc_backoff_walk_settle", runs, 50, "runs");
+  endtask
+
+  // Fixed currents at a driven ratio of 200, KP and KI of 0 so that u
+  // follows the integrator, and a loop started from R15.
+  task automatic fixed_loop(input int current, input int r15);
+    tick_cycles = 100;
+    icc_stale_ticks <= 16'd0;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon.set_current(z, real'(current));
+      ratio_drive[z] = 200;
+    end
+    start_senders(64, 80);
+    set_limit(1023, 16);
+    icc_backoff <= 8'd8;
+    point0_ratio <= 8'(TABLE_R0);
+    point15_ratio <= 8'(r15);
+    set_loop('1, 1'b1, 3, 0, 0, 400);
+    wait_runs(4);
+  endtask
+
+  task automatic expect_caps(input int cap, input bit active, input string what);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) == cap && current_cap_active[z] === active,
+               $sformatf("plane %0d %s: cap %0d active %0b, expected %0d and %0b", z, what,
+                         cap_of(z), current_cap_active[z], cap, active));
+  endtask
+
+  // BACK-OFF ON A HELD PLANE
+  // A rise while the plane is held, or while a raise is in flight, gives
+  // no back-off. The same rise on a free plane lowers the cap at once.
+  task automatic test_backoff_held();
+    fixed_loop(300, TABLE_R15);
+    backoff_check_on = 1'b1;
+    expect_caps(TABLE_R15, 1'b0, "before any trip");
+    for (int how = 0; how < 2; how++) begin
+      @(posedge clk);
+      if (how == 0) held_force <= '1;
+      else plane_raising <= '1;
+      wait_cycles(3);
+      icc_limit <= 10'd250;
+      wait_cycles(6);
+      expect_caps(TABLE_R15, 1'b0, how == 0 ? "after a held rise" : "after a rise while raising");
+      wait_runs(2);
+      expect_caps(TABLE_R15, 1'b0, how == 0 ? "held, two runs on" : "raising, two runs on");
+      icc_limit <= 10'd1023;
+      wait_cycles(6);
+      held_force <= '0;
+      plane_raising <= '0;
+      wait_runs(2);
+    end
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(model.backoffs[z] == 0, $sformatf("plane %0d backed off while held", z));
+
+    // Free plane: the cap drops to 200 - 8 in the cycle after the rise
+    icc_limit <= 10'd250;
+    wait_cycles(6);
+    expect_caps(192, 1'b1, "after a free rise");
+    wait_runs(2);
+    expect_caps(192, 1'b1, "two runs after a free rise");
+  endtask
+
+  // ENABLE WITH A TABLE COMMIT
+  // From reset, with the reset table's R15 of 8, the loop is enabled and a
+  // table with R15 240 loaded at the same taken tick. The run must start
+  // from 240, not from 8. The same holds after a run with the loop off,
+  // on free and held planes alike.
+  task automatic test_enable_commit();
+    bit [NUM_PLANES-1:0] hold_mask;
+    tick_cycles = 100;
+    icc_stale_ticks <= 16'd0;
+    point0_ratio <= 8'd8;
+    point15_ratio <= 8'd8;
+    icc_kp <= '0;
+    icc_ki <= '0;
+    icc_en <= '0;
+    icc_loop_en <= 1'b0;
+    do_reset(3);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon.set_current(z, 300.0);
+      ratio_drive[z] = 200;
+    end
+    start_senders(64, 80);
+    wait_cycles(200);
+
+    // first run since reset
+    @(posedge clk iff tick);
+    icc_en <= '1;
+    icc_loop_en <= 1'b1;
+    point0_ratio <= 8'(TABLE_R0);
+    point15_ratio <= 8'(TABLE_R15);
+    wait_cycles(RUN_LEN + 2);
+    expect_caps(TABLE_R15, 1'b0, "after the first run with the loop on");
+    wait_runs(3);
+    expect_caps(TABLE_R15, 1'b0, "three runs on");
+
+    // after a run with the loop off, on free and held planes
+    hold_mask = NUM_PLANES'($urandom) | NUM_PLANES'(1);
+    for (int r15 = 200; r15 >= 160; r15 -= 40) begin
+      @(posedge clk iff tick);
+      icc_loop_en <= 1'b0;
+      wait_cycles(RUN_LEN + 2);
+      expect_caps(TABLE_R15, 1'b0, "with the loop off");
+      held_force <= (r15 == 200) ? '0 : hold_mask;
+      @(posedge clk iff tick);
+      icc_loop_en <= 1'b1;
+      point15_ratio <= 8'(r15);
+      wait_cycles(RUN_LEN + 2);
+      expect_caps(r15, 1'b0, $sformatf("on with a new R15 of %0d", r15));
+      wait_runs(2);
+      expect_caps(r15, 1'b0, $sformatf("two runs after a new R15 of %0d", r15));
+      point15_ratio <= 8'(TABLE_R15);
+      held_force <= '0;
+      wait_runs(2);
+    end
+  endtask
+
+  // HELD AND FROZEN RUNS AT A TABLE COMMIT
+  // A loop at R15 100 is not in force. A held run, and a frozen one on a
+  // stale plane, that take a table with R15 240 leave u at 100 and judge
+  // it again, so the source comes into force, and out of it at 100 again.
+  task automatic test_held_commit();
+    int quiet;
+    fixed_loop(300, 100);
+    expect_caps(100, 1'b0, "at R15 100");
+    quiet = $urandom_range(NUM_PLANES - 1);
+    imon.set_period(quiet, 0, 0.0);
+    icc_stale_ticks <= 16'd2;
+    wait (imon_stale[quiet] === 1'b1);
+    @(posedge clk);
+    held_force <= '1;
+    wait_cycles(4);
+    for (int r15 = 240; r15 >= 100; r15 -= 140) begin
+      @(posedge clk iff tick);
+      point15_ratio <= 8'(r15);
+      wait_cycles(RUN_LEN + 2);
+      expect_caps(100, r15 > 100, $sformatf("held or frozen run at R15 %0d", r15));
+      wait_runs(2);
+      expect_caps(100, r15 > 100, $sformatf("two runs on at R15 %0d", r15));
+    end
+  endtask
+
   // DISPATCH
   task automatic dispatch(input string name, output bit found);
     read_settings();
@@ -730,6 +943,10 @@
       "icc_floor": test_floor();
       "icc_backoff": test_backoff();
       "icc_backoff_window": test_backoff_window();
+      "icc_backoff_walk": test_backoff_walk();
+      "icc_backoff_held": test_backoff_held();
+      "icc_enable_commit": test_enable_commit();
+      "icc_held_commit": test_held_commit();
       "icc_held": test_held();
       "icc_tick_min": test_tick_min();
       "icc_reset": test_reset();
