@@ -97,7 +97,7 @@
     @(posedge clk);
     icc_stale_ticks <= 16'd8;
     icc_limit <= 10'd1023;
-    icc_hyst <= 10'd1;
+    icc_hyst <= 10'd16;
     icc_backoff <= 8'd8;
     point0_ratio <= 8'(TABLE_R0);
     point15_ratio <= 8'(TABLE_R15);

@@ -142,11 +142,9 @@ module tb_icc;
   // cycles (raise rule, HYST 1), and the duty follows CAP_CURRENT.DUTY by
   // the same rule without hysteresis. The peak source in force through the
   // stale flag alone is an own limit of the core, and through the peak
-  // state an event. The core is held from a binding event cap until its
-  // ratio has caught up with the target without it, and the plane's held
-  // flag follows h one cycle later in the small build and two in the large,
-  // as the plane need's tree. Otherwise the test drives the plane's highest
-  // ratio and its flags.
+  // state an event. The plane is held from a binding event cap until its
+  // ratio has caught up with the target without it. Otherwise the test
+  // drives the plane's highest ratio and its flags.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -163,7 +161,6 @@ module tb_icc;
   int duty_count[NUM_PLANES];
   int duty_low[NUM_PLANES];
   bit event_hold[NUM_PLANES];
-  bit hold_delay[NUM_PLANES][3];  // h of this cycle and the two before
   bit [NUM_PLANES-1:0] held_force = '0;
 
   initial begin
@@ -180,7 +177,6 @@ module tb_icc;
       duty_count[z] = 0;
       duty_low[z] = 32;
       event_hold[z] = 1'b0;
-      hold_delay[z] = '{1'b0, 1'b0, 1'b0};
     end
   end
 
@@ -235,12 +231,9 @@ module tb_icc;
       own[z] = o;
 
       // stage 2: the applied ratio and the plane's flags
-      hold_delay[z][2] = hold_delay[z][1];
-      hold_delay[z][1] = hold_delay[z][0];
-      hold_delay[z][0] = event_hold[z];
       if (resolver_on) begin
         plane_ratio_max[z*8+:8] <= 8'(desired[z]);
-        plane_held[z] <= hold_delay[z][NUM_PLANES > 2 ? 2 : 1] || held_force[z];
+        plane_held[z] <= event_hold[z] || held_force[z];
         imon.set_duty(z, real'(desired_duty[z]) / 32.0);
       end else begin
         plane_ratio_max[z*8+:8] <= 8'(ratio_drive[z]);
