@@ -1437,9 +1437,9 @@ We verify ``kpu_icc`` on its own in a unit testbench, ``dv/icc/tb_icc.sv``,
 against a bit-exact model written from the Current limiter section of the
 interface specification (``dv/env/kpu_icc_model.svh``). The model steps at
 every rising edge on the inputs as they stand there and predicts every
-output of the unit: peak source, current cap and its source flag, peak
-state, valid, stale, held sample, average, the three status pulses, the
-three event pulses per plane and ``run_busy``. The testbench compares all of
+output of the unit: peak source and peak event, current cap and its source
+flag, peak state, valid, stale, held sample, average, the three status
+pulses, the three event pulses per plane and ``run_busy``. The testbench compares all of
 them in every cycle and stops at the first mismatch with its cycle, plane,
 expected and seen value. A cycle watchdog ends a hung run. The same class
 carries a double-precision copy of the loop for the quantization bound, and
@@ -1454,14 +1454,18 @@ a leakage, with a uniform noise of up to 2 codes per sample. In closed loop
 a resolver stand-in gives each plane the lowest of its demand and the caps
 in force behind three stages, applies a higher target only after
 ``DWELL`` cycles (the raise rule with ``HYST`` 1), and drives the plane's
-held flag from a binding peak cap until the plane has caught up. Ticks come
-from a counter with the timebase's phase.
+held flag from a binding event cap until the plane has caught up. The peak
+source in force through the stale flag alone is an own limit there, not an
+event. Ticks come from a counter with the timebase's phase.
 
-``make test-icc`` compiles the bench once for each build (8 and 2 planes),
-runs every row of ``dv/icc/icc.list`` and prints ``N passed, N failed``. A
-row passes only with its pass line and no error line. The runner does not
-read the known issues list, so any failing row fails the target. With
-``ICC_RTL`` it runs on another RTL folder.
+The unit bench is the test runner's second bench. Its list folder is
+``dv/icc/``, beside ``dv/tests/`` of the chip bench, and ``make test`` runs
+the rows of both in one batch, in which each bench compiles once for each
+build (8 and 2 planes). Its rows follow the same rules as every other test:
+the known issues list, the batch's wall-clock limit, the durations in
+``dv/tests/durations.txt`` and the summary line ``N passed, N failed``.
+``make test LIST=icc`` runs the unit bench alone, ``TEST=icc_settle`` one
+of its tests, and ``RTL`` points both benches at another RTL folder.
 
 =======================  ===================================================  ==========================================
 Test                     Stimulus                                             Checks beyond the per-cycle comparison
@@ -1480,21 +1484,36 @@ Test                     Stimulus                                             Ch
 ``icc_enable``           currents above LIMIT and the target with every       no source active while disabled, only the
                          plane disabled, each plane enabled alone, then       enabled plane's sources, caps at R15
                          ``LOOP_EN`` cleared                                  with ``LOOP_EN`` clear
-``icc_settle``           the settling conditions of the specification at     runs to settle after each step within 50,
-                         ``SHIFT`` 2, 3 and 4 with the table's gains, g       and the worst difference of the fixed-
-                         stepped by 1.25, 0.8, 1.5 and 0.67 from a settled    point and double-precision averages
-                         loop, 110 runs per step                              from run 50 of each step within 1% of
-                                                                              ``ICC_SUSTAINED`` (MEASURE)
+``icc_settle``           the settling conditions of the specification at      runs to settle after each step within 50,
+                         ``SHIFT`` 2, 3 and 4 with the table's gains,         and the worst difference of the fixed-
+                         ``ICC_SUSTAINED`` 400 to 660, g stepped by 1.25,     point and double-precision averages
+                         0.8, 1.5 and 0.67 from a settled loop, 110 runs      from run 50 of each step within 1% of
+                         per step                                             ``ICC_SUSTAINED`` (MEASURE)
 ``icc_floor``            ``ICC_SUSTAINED`` below every plane's current at     floor pulses and every cap at R0, none
                          point 0                                              with a reachable target or ``LOOP_EN``
                                                                               clear
 ``icc_backoff``          the back-off conditions of the specification         runs to settle within 50 after steps to
-                         (``SHIFT`` 3, LIMIT 1.25 times the target,           1.25 and 1.5 times LIMIT, and the trips
-                         ``CAP_CURRENT`` 60 and 16, ``BACKOFF`` 8)            (reported, no bound)
-``icc_backoff_window``   KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise, and none on a
-                         run in turn, then a rise on stale planes             stale plane
+                         (``SHIFT`` 3, ``ICC_SUSTAINED`` 400 to 480, LIMIT    1.25 and 1.5 times LIMIT, and the trips
+                         1.25 times the target, ``CAP_CURRENT`` 60 and 16,    (reported, no bound)
+                         ``BACKOFF`` 8)
+``icc_backoff_walk``     the same conditions, one step to 1.5 times LIMIT     the cap at most ``BACKOFF`` below Amax
+                                                                              in the cycle after every back-off, runs
+                                                                              to settle within 50, and the trips
+                                                                              (reported, no bound)
+``icc_backoff_window``   KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise with the cap
+                         run in turn, then a rise on stale planes             lowered in the next cycle, and none on a
+                                                                              stale plane
+``icc_backoff_held``     KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
+                         raising planes, then on free planes                  raising rise, 8 below the applied ratio
+                                                                              at once after a free one
+``icc_enable_commit``    KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
+                         tick of a table with another R15, then again after   160), not in force, on free and held
+                         a run with the loop off, on free and held planes     planes
 ``icc_held``             load steps while each plane is held or raising,      cap and average unchanged while held,
                          then released                                        settling after the release
+``icc_held_commit``      KP and KI 0 at R15 100, every plane held and one     cap at 100 and in force after a run with
+                         stale, a table with R15 240 at a tick, then 100      R15 240, out of force again at 100
+                         again
 ``icc_tick_min``         ``TICK_CYCLES`` 1, 2, RL, RL + 1 and random          ticks taken and dropped by the model
                                                                               against a count from the tick line, and
                                                                               the design's runs
@@ -1505,21 +1524,18 @@ Test                     Stimulus                                             Ch
                          and period, with resets
 =======================  ===================================================  ==========================================
 
-Two choices of the testbench go beyond the specification. ``run_busy`` is
-modelled high from the cycle after a taken tick to cycle RL, and the
-back-off test keeps ``ICC_SUSTAINED`` within 400 to 480, so that g stays
-within 2 to 6 at 1.5 times LIMIT.
+One choice of the testbench goes beyond the specification. ``run_busy`` is
+modelled high from the cycle after a taken tick to cycle RL. The back-off
+tests let the loops settle before they lower LIMIT, because a plane whose
+current is above LIMIT when its loop is enabled starts from R15 under the
+peak cap.
 
-On the RTL at the time of writing, every row matched the model in every
-cycle. The settling took 10 to 45 runs and the quantization difference was
-0.20% to 0.35%. ``icc_backoff`` on the large build (seed 171) misses the
-50-run target: one plane has not settled after 110 runs. After a trip the
-plane stays held through the cap, the release and the dwell, and when its
-next sample trips it again before a tick finds it unheld, its runs are all
-held and its output is never lowered. The same happens to a plane whose
-current is already above LIMIT when its loop is enabled, so the test lets
-the loops settle before it lowers LIMIT. This is a property of the held
-rule under these conditions, not a difference from the model.
+The bench needs the unit's peak event output, so it does not compile on an
+RTL without it. On the RTL with that output, the back-off that lowers the
+output at once and the other rules above, all 44 rows of both builds
+matched the model in every cycle. The settling took 9 to 14 runs, the
+quantization difference was 0.22% to 0.46%, the back-off settling took 19
+to 39 runs, with 3 to 31 trips per step, and the peak path took 4 edges.
 
 Design review findings
 ----------------------
