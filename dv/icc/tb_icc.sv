@@ -44,6 +44,7 @@ module tb_icc;
   wire [NUM_PLANES*10-1:0]  vr_imon;
   wire [NUM_PLANES-1:0]     vr_imon_toggle;
   wire [NUM_PLANES-1:0]     peak_cap_active;
+  wire [NUM_PLANES-1:0]     peak_event;
   wire [NUM_PLANES*8-1:0]   current_cap;
   wire [NUM_PLANES-1:0]     current_cap_active;
   wire [NUM_PLANES-1:0]     peak_state;
@@ -84,6 +85,7 @@ module tb_icc;
       .plane_raising     (plane_raising),
       .plane_ratio_max   (plane_ratio_max),
       .peak_cap_active   (peak_cap_active),
+      .peak_event        (peak_event),
       .current_cap       (current_cap),
       .current_cap_active(current_cap_active),
       .peak_state        (peak_state),
@@ -138,9 +140,11 @@ module tb_icc;
   // three stages: the target is the lowest of the demand and the caps in
   // force, a lower target applies at once and a higher one after DWELL
   // cycles (raise rule, HYST 1), and the duty follows CAP_CURRENT.DUTY by
-  // the same rule without hysteresis. The plane is held from a binding peak
-  // cap until its ratio has caught up with the target without it. Otherwise
-  // the test drives the plane's highest ratio and its flags.
+  // the same rule without hysteresis. The peak source in force through the
+  // stale flag alone is an own limit of the core, and through the peak
+  // state an event. The plane is held from a binding event cap until its
+  // ratio has caught up with the target without it. Otherwise the test
+  // drives the plane's highest ratio and its flags.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -182,8 +186,9 @@ module tb_icc;
       // stage 0: caps of the cycle
       o = demand[z];
       if (current_cap_active[z] && int'(current_cap[z*8+:8]) < o) o = int'(current_cap[z*8+:8]);
+      if (peak_cap_active[z] && !peak_event[z] && cap_ratio < o) o = cap_ratio;
       t = o;
-      if (peak_cap_active[z] && cap_ratio < t) t = cap_ratio;
+      if (peak_event[z] && cap_ratio < t) t = cap_ratio;
       d = (peak_cap_active[z] && cap_duty < 32) ? cap_duty : 32;
 
       // stage 1: raise rule on the targets of stage 0
@@ -309,6 +314,7 @@ module tb_icc;
       tb_checks++;
       for (int z = 0; z < NUM_PLANES; z++) begin
         compare_bit(z, "peak_cap_active", model.out.peak_cap_active[z], peak_cap_active[z]);
+        compare_bit(z, "peak_event", model.out.peak_event[z], peak_event[z]);
         compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
         compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
         compare_bit(z, "peak_state", model.out.peak[z], peak_state[z]);
