@@ -59,6 +59,7 @@ module kpu_dvfs_formal #(
       .plane_vid       (plane_vid),
       .plane_state     (),
       .floor_ratio     (),
+      .point15_ratio   (),
       .evt_vf_reject   (),
       .evt_vr_timeout  (),
       .evt_dvfs_raised (),

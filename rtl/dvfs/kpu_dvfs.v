@@ -31,6 +31,7 @@ module kpu_dvfs #(
     output wire [NUM_PLANES*8-1:0] plane_vid,
     output wire [NUM_PLANES*32-1:0] plane_state,
     output wire [7:0] floor_ratio,
+    output wire [7:0] point15_ratio,
 
     // events
     output wire                  evt_vf_reject,
@@ -74,6 +75,7 @@ module kpu_dvfs #(
       .table_vid    (table_vid),
       .table_ratio  (table_ratio),
       .floor_ratio  (floor_ratio),
+      .point15_ratio(point15_ratio),
       .evt_vf_reject(evt_vf_reject)
   );
 

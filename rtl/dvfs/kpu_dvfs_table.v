@@ -12,6 +12,7 @@ module kpu_dvfs_table (
     output wire [127:0] table_vid,
     output wire [127:0] table_ratio,
     output wire [  7:0] floor_ratio,
+    output wire [  7:0] point15_ratio,
     output wire         evt_vf_reject
 );
 
@@ -61,6 +62,7 @@ module kpu_dvfs_table (
   assign table_vid     = vid_reg;
   assign table_ratio   = ratio_reg;
   assign floor_ratio   = ratio_reg[RATIO_W-1:0];
+  assign point15_ratio = ratio_reg[(VF_POINTS-1)*RATIO_W+:RATIO_W];
   assign evt_vf_reject = reject_reg;
 
 endmodule
