@@ -192,6 +192,7 @@ module kpu_top #(
   wire [NUM_PLANES*VID_W-1:0] plane_vid;
   wire [NUM_PLANES*32-1:0] plane_state;
   wire [RATIO_W-1:0] floor_ratio;
+  wire [RATIO_W-1:0] point15_ratio;
   wire evt_vf_reject;
   wire [NUM_PLANES-1:0] evt_vr_timeout;
   wire [NUM_PLANES-1:0] evt_dvfs_raised;
@@ -560,6 +561,7 @@ module kpu_top #(
       .plane_vid        (plane_vid),
       .plane_state      (plane_state),
       .floor_ratio      (floor_ratio),
+      .point15_ratio    (point15_ratio),
       .evt_vf_reject    (evt_vf_reject),
       .evt_vr_timeout   (evt_vr_timeout),
       .evt_dvfs_raised  (evt_dvfs_raised),
@@ -677,22 +679,32 @@ module kpu_top #(
   );
 
   // BUDGET ALLOCATOR
+  // The sustained current caps come from the current limiter. Until it is
+  // placed here, every plane's cap is tied out of force.
+  wire [NUM_PLANES*RATIO_W-1:0] current_cap = {NUM_PLANES{RATIO_MAX}};
+  wire [NUM_PLANES-1:0] current_cap_active = {NUM_PLANES{1'b0}};
+
   kpu_alloc #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES (NUM_CORES),
+      .NUM_PLANES(NUM_PLANES)
   ) u_alloc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .commit           (commit),
-      .budget_valid     (budget_valid),
-      .chip_budget      (chip_budget),
-      .cfg_alloc_en     (cfg_alloc_en),
-      .cfg_core_min     (cfg_core_min),
-      .cfg_core_max     (cfg_core_max),
-      .cfg_core_weight  (cfg_core_weight),
-      .cfg_core_class   (cfg_core_class),
-      .floor_ratio      (floor_ratio),
-      .power_ratio      (power_ratio),
-      .evt_alloc_overrun(evt_alloc_overrun)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .commit            (commit),
+      .budget_valid      (budget_valid),
+      .chip_budget       (chip_budget),
+      .cfg_alloc_en      (cfg_alloc_en),
+      .cfg_core_min      (cfg_core_min),
+      .cfg_core_max      (cfg_core_max),
+      .cfg_core_weight   (cfg_core_weight),
+      .cfg_core_class    (cfg_core_class),
+      .cfg_sw_ratio      (cfg_sw_ratio),
+      .floor_ratio       (floor_ratio),
+      .point15_ratio     (point15_ratio),
+      .current_cap       (current_cap),
+      .current_cap_active(current_cap_active),
+      .power_ratio       (power_ratio),
+      .evt_alloc_overrun (evt_alloc_overrun)
   );
 
 endmodule

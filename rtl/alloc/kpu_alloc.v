@@ -1,6 +1,7 @@
 // Budget allocator that water-fills the chip budget over the cores' priority classes.
 module kpu_alloc #(
-    parameter integer NUM_CORES = 128
+    parameter integer NUM_CORES  = 128,
+    parameter integer NUM_PLANES = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +17,13 @@ module kpu_alloc #(
     input wire [NUM_CORES*8-1:0] cfg_core_max,
     input wire [NUM_CORES*8-1:0] cfg_core_weight,
     input wire [NUM_CORES*2-1:0] cfg_core_class,
+    input wire [NUM_CORES*8-1:0] cfg_sw_ratio,
     input wire [            7:0] floor_ratio,
+    input wire [            7:0] point15_ratio,
+
+    // sustained current caps, per plane
+    input wire [NUM_PLANES*8-1:0] current_cap,
+    input wire [  NUM_PLANES-1:0] current_cap_active,
 
     // power caps
     output wire [NUM_CORES*8-1:0] power_ratio,
@@ -26,6 +33,7 @@ module kpu_alloc #(
   `include "kpu_defs.vh"
 
   localparam integer LANES = 16;
+  localparam integer CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
   localparam [31:0] GROUPS = NUM_CORES / LANES;
   localparam integer QUADS = LANES / 4;
   localparam integer CLASSES = 4;
@@ -53,6 +61,8 @@ module kpu_alloc #(
 
   genvar group;
   genvar lane;
+  genvar plane;
+  genvar core;
 
   // RUN CONTROL
   reg [2:0] state_reg;
@@ -71,6 +81,7 @@ module kpu_alloc #(
   wire pass_end = count_reg == PASS_END;
   wire finish = (state_reg == ST_FINAL) && pass_end;
   wire budget_new = budget_valid && (chip_budget != run_budget_reg);
+  wire cap_new;
 
   // A commit starts no run. The loops report within 40 cycles of every
   // tick, and that report starts the commit's run with the new budget. A
@@ -78,7 +89,8 @@ module kpu_alloc #(
   // and configuration that the commit loads are active.
   wire stop = commit || !cfg_alloc_en;
   wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));
-  wire start = !stop && (report_start || late_report_reg || (finish && pending_reg));
+  wire cap_start = (!busy || finish) && cap_new;
+  wire start = !stop && (report_start || cap_start || late_report_reg || (finish && pending_reg));
   wire flush = stop || start;
   wire update = !stop && finish;
 
@@ -146,7 +158,7 @@ module kpu_alloc #(
       evt_alloc_overrun <= 1'b0;
     end else begin
       late_report_reg   <= commit && budget_valid;
-      evt_alloc_overrun <= !stop && busy && !finish && budget_new;
+      evt_alloc_overrun <= !stop && busy && !finish && (budget_new || cap_new);
 
       if (commit) begin
         commit_wait_reg <= 1'b1;
@@ -157,7 +169,7 @@ module kpu_alloc #(
       if (flush) begin
         pending_reg <= 1'b0;
       end else if (busy && budget_valid) begin
-        pending_reg <= budget_new;
+        pending_reg <= budget_new || cap_new;
       end
 
       if (start) begin
@@ -165,6 +177,38 @@ module kpu_alloc #(
       end
     end
   end
+
+  // CURRENT CAPS OF THE RUN
+  // A run reads the caps in its first pass cycle and holds them to its end.
+  // The report compare takes the live caps in that cycle, so a report
+  // there finds them equal to what the run reads.
+  wire run_reads = (state_reg == ST_SUMS) && (count_reg == {PASS_W{1'b0}});
+  reg [NUM_PLANES*RATIO_W-1:0] read_cap_reg;  // caps of the last run
+  wire [NUM_PLANES*RATIO_W-1:0] plane_cap;
+  wire [NUM_PLANES*RATIO_W-1:0] run_cap = run_reads ? plane_cap : read_cap_reg;
+  wire [NUM_CORES*RATIO_W-1:0] core_current_cap;
+
+  generate
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane_cap
+      assign plane_cap[plane*RATIO_W+:RATIO_W] = current_cap_active[plane] ?
+          current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
+    end
+
+    for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap
+      assign core_current_cap[core*RATIO_W+:RATIO_W] =
+          run_cap[(core/CORES_PER_PLANE)*RATIO_W+:RATIO_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_cap_reg <= {NUM_PLANES{RATIO_MAX}};
+    end else if (run_reads) begin
+      read_cap_reg <= plane_cap;
+    end
+  end
+
+  assign cap_new = budget_valid && (plane_cap != run_cap);
 
   // LANES
   wire                             issue_valid = (state_reg == ST_SUMS || state_reg == ST_STEP ||
@@ -193,31 +237,34 @@ module kpu_alloc #(
       .NUM_CORES(NUM_CORES),
       .LANES    (LANES)
   ) u_lanes (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .issue_valid    (issue_valid),
-      .issue_first    (issue_first),
-      .issue_group    (issue_group),
-      .sums_pass      (state_reg == ST_SUMS),
-      .level          (level_reg | level_bit_reg),
-      .fill_valid     (fill_valid_reg),
-      .fill_class     (fill_class_reg),
-      .full_mask      (full_mask_reg),
-      .floor_ratio    (floor_ratio),
-      .cfg_core_min   (cfg_core_min),
-      .cfg_core_max   (cfg_core_max),
-      .cfg_core_weight(cfg_core_weight),
-      .cfg_core_class (cfg_core_class),
-      .sum_valid      (sum_valid),
-      .sum_first      (sum_first),
-      .sum_group      (sum_group),
-      .value_partial  (value_partial),
-      .head_partial   (head_partial),
-      .lane_base      (lane_base),
-      .lane_prefix    (lane_prefix),
-      .lane_eligible  (lane_eligible),
-      .eligible_count (eligible_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .issue_valid     (issue_valid),
+      .issue_first     (issue_first),
+      .issue_group     (issue_group),
+      .sums_pass       (state_reg == ST_SUMS),
+      .level           (level_reg | level_bit_reg),
+      .fill_valid      (fill_valid_reg),
+      .fill_class      (fill_class_reg),
+      .full_mask       (full_mask_reg),
+      .floor_ratio     (floor_ratio),
+      .point15_ratio   (point15_ratio),
+      .cfg_core_min    (cfg_core_min),
+      .cfg_core_max    (cfg_core_max),
+      .cfg_core_weight (cfg_core_weight),
+      .cfg_core_class  (cfg_core_class),
+      .cfg_sw_ratio    (cfg_sw_ratio),
+      .core_current_cap(core_current_cap),
+      .sum_valid       (sum_valid),
+      .sum_first       (sum_first),
+      .sum_group       (sum_group),
+      .value_partial   (value_partial),
+      .head_partial    (head_partial),
+      .lane_base       (lane_base),
+      .lane_prefix     (lane_prefix),
+      .lane_eligible   (lane_eligible),
+      .eligible_count  (eligible_count)
   );
 
   // GROUP SUMS

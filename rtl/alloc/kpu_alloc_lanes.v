@@ -19,12 +19,15 @@ module kpu_alloc_lanes #(
     input wire [ 1:0] fill_class,
     input wire [ 3:0] full_mask,
     input wire [ 7:0] floor_ratio,
+    input wire [ 7:0] point15_ratio,
 
-    // active configuration
+    // active configuration and the run's current caps
     input wire [NUM_CORES*8-1:0] cfg_core_min,
     input wire [NUM_CORES*8-1:0] cfg_core_max,
     input wire [NUM_CORES*8-1:0] cfg_core_weight,
     input wire [NUM_CORES*2-1:0] cfg_core_class,
+    input wire [NUM_CORES*8-1:0] cfg_sw_ratio,
+    input wire [NUM_CORES*8-1:0] core_current_cap,
 
     // stage 4 results
     output reg                            sum_valid,
@@ -103,23 +106,33 @@ module kpu_alloc_lanes #(
 
   // STAGE 1: GROUP SELECT
   // The active configuration only changes at a commit, which discards the
-  // run, so an AND-OR select of the issued group is enough.
+  // run, and the run's current caps are held from its second cycle, so an
+  // AND-OR select of the issued group is enough.
   reg [LANES*RATIO_W-1:0] select_min;
   reg [LANES*RATIO_W-1:0] select_max;
+  reg [LANES*RATIO_W-1:0] select_sw;
+  reg [LANES*RATIO_W-1:0] select_current;
   reg [LANES*WEIGHT_W-1:0] select_weight;
   reg [LANES*CLASS_W-1:0] select_class;
   integer group;
 
   always @* begin
-    select_min    = {LANES * RATIO_W{1'b0}};
-    select_max    = {LANES * RATIO_W{1'b0}};
-    select_weight = {LANES * WEIGHT_W{1'b0}};
-    select_class  = {LANES * CLASS_W{1'b0}};
+    select_min     = {LANES * RATIO_W{1'b0}};
+    select_max     = {LANES * RATIO_W{1'b0}};
+    select_sw      = {LANES * RATIO_W{1'b0}};
+    select_current = {LANES * RATIO_W{1'b0}};
+    select_weight  = {LANES * WEIGHT_W{1'b0}};
+    select_class   = {LANES * CLASS_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       select_min = select_min |
           (cfg_core_min[group*LANES*RATIO_W+:LANES*RATIO_W] & {LANES * RATIO_W{issue_group[group]}});
       select_max = select_max |
           (cfg_core_max[group*LANES*RATIO_W+:LANES*RATIO_W] & {LANES * RATIO_W{issue_group[group]}});
+      select_sw = select_sw |
+          (cfg_sw_ratio[group*LANES*RATIO_W+:LANES*RATIO_W] & {LANES * RATIO_W{issue_group[group]}});
+      select_current = select_current |
+          (core_current_cap[group*LANES*RATIO_W+:LANES*RATIO_W] &
+           {LANES * RATIO_W{issue_group[group]}});
       select_weight = select_weight |
           (cfg_core_weight[group*LANES*WEIGHT_W+:LANES*WEIGHT_W] &
            {LANES * WEIGHT_W{issue_group[group]}});
@@ -128,14 +141,33 @@ module kpu_alloc_lanes #(
     end
   end
 
+  // STAGE 1: UPPER LIMIT
+  // The lower of MAX, the software cap, point 15 and the current cap is
+  // taken here, where the select leaves slack, so that stage 2 keeps its
+  // single compare for the cap.
+  wire [LANES*RATIO_W-1:0] select_limit;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_limit
+      wire [RATIO_W-1:0] core_max = select_max[lane*RATIO_W+:RATIO_W];
+      wire [RATIO_W-1:0] sw_ratio = select_sw[lane*RATIO_W+:RATIO_W];
+      wire [RATIO_W-1:0] current_cap = select_current[lane*RATIO_W+:RATIO_W];
+      wire [RATIO_W-1:0] core_limit = (core_max < sw_ratio) ? core_max : sw_ratio;
+      wire [RATIO_W-1:0] plane_limit = (point15_ratio < current_cap) ? point15_ratio : current_cap;
+
+      assign select_limit[lane*RATIO_W+:RATIO_W] = (core_limit < plane_limit) ? core_limit :
+          plane_limit;
+    end
+  endgenerate
+
   reg [ LANES*RATIO_W-1:0] stage1_min;
-  reg [ LANES*RATIO_W-1:0] stage1_max;
+  reg [ LANES*RATIO_W-1:0] stage1_limit;
   reg [LANES*WEIGHT_W-1:0] stage1_weight;
   reg [ LANES*CLASS_W-1:0] stage1_class;
 
   always @(posedge clk) begin
     stage1_min    <= select_min;
-    stage1_max    <= select_max;
+    stage1_limit  <= select_limit;
     stage1_weight <= select_weight;
     stage1_class  <= select_class;
   end
@@ -150,12 +182,12 @@ module kpu_alloc_lanes #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [  RATIO_W-1:0] core_min = stage1_min[lane*RATIO_W+:RATIO_W];
-      wire [  RATIO_W-1:0] core_max = stage1_max[lane*RATIO_W+:RATIO_W];
+      wire [  RATIO_W-1:0] core_limit = stage1_limit[lane*RATIO_W+:RATIO_W];
       wire [ WEIGHT_W-1:0] weight = stage1_weight[lane*WEIGHT_W+:WEIGHT_W];
 
       // stage 2: floor, cap, head and scaled level
       wire [  RATIO_W-1:0] floor_value = (core_min > floor_ratio) ? core_min : floor_ratio;
-      wire [  RATIO_W-1:0] cap_value = (core_max > floor_value) ? core_max : floor_value;
+      wire [  RATIO_W-1:0] cap_value = (core_limit > floor_value) ? core_limit : floor_value;
       // The low bits of the product are the fraction that the share drops.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PRODUCT_W-1:0] product = level * weight;
