@@ -1,22 +1,27 @@
 // Assertions on the budget allocator's runs and on every allocation it publishes.
 module kpu_alloc_checker #(
-    parameter int NUM_CORES = 128
+    parameter int NUM_CORES  = 128,
+    parameter int NUM_PLANES = 8
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   commit,
-    input logic                   budget_valid,
-    input logic [           15:0] chip_budget,
-    input logic                   cfg_alloc_en,
-    input logic [NUM_CORES*8-1:0] cfg_core_min,
-    input logic [NUM_CORES*8-1:0] cfg_core_max,
-    input logic [NUM_CORES*8-1:0] cfg_core_weight,
-    input logic [NUM_CORES*2-1:0] cfg_core_class,
-    input logic [            7:0] floor_ratio,
-    input logic [NUM_CORES*8-1:0] power_ratio,
-    input logic                   evt_alloc_overrun,
-    input logic                   start,
-    input logic                   update
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    commit,
+    input logic                    budget_valid,
+    input logic [            15:0] chip_budget,
+    input logic                    cfg_alloc_en,
+    input logic [ NUM_CORES*8-1:0] cfg_core_min,
+    input logic [ NUM_CORES*8-1:0] cfg_core_max,
+    input logic [ NUM_CORES*8-1:0] cfg_core_weight,
+    input logic [ NUM_CORES*2-1:0] cfg_core_class,
+    input logic [ NUM_CORES*8-1:0] cfg_sw_ratio,
+    input logic [             7:0] floor_ratio,
+    input logic [             7:0] point15_ratio,
+    input logic [NUM_PLANES*8-1:0] current_cap,
+    input logic [  NUM_PLANES-1:0] current_cap_active,
+    input logic [ NUM_CORES*8-1:0] power_ratio,
+    input logic                    evt_alloc_overrun,
+    input logic                    start,
+    input logic                    update
 );
 
   localparam int Groups = NUM_CORES / 16;
@@ -24,6 +29,7 @@ module kpu_alloc_checker #(
   localparam int ReportLatency = 40;  // a tick to the loops' budget report
   localparam int Classes = 4;
   localparam int LevelBits = 12;
+  localparam int CoresPerPlane = NUM_CORES / NUM_PLANES;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -67,11 +73,33 @@ module kpu_alloc_checker #(
     end
   end
 
+  // CURRENT CAPS OF THE RUN
+  // A plane's cap reads 255 while the source is not in force. The run reads
+  // the caps in the cycle after its start and keeps them to its end.
+  logic [NUM_PLANES*8-1:0] live_caps;
+  logic [NUM_PLANES*8-1:0] read_caps;
+
+  always_comb begin
+    for (int plane = 0; plane < NUM_PLANES; plane++)
+    live_caps[plane*8+:8] = current_cap_active[plane] ? current_cap[plane*8+:8] : 8'hFF;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_caps <= '1;
+    else if (running && run_age == 1) read_caps <= live_caps;
+  end
+
   // REFERENCE ALLOCATION
   // Written from the allocation rules: floors and caps, the class walk from 3
   // down, the water level found bit by bit, and the leftover in core order.
+  // A cap is the lowest of max(MAX, floor), the software cap, point 15 and
+  // the plane's current cap, and never below the floor.
   function automatic logic [7:0] ratio_field(input logic [NUM_CORES*8-1:0] vector, input int core);
     return vector[core*8+:8];
+  endfunction
+
+  function automatic logic [7:0] lower(input logic [7:0] left, input logic [7:0] right);
+    return (left < right) ? left : right;
   endfunction
 
   logic [NUM_CORES*8-1:0] expected;
@@ -92,14 +120,19 @@ module kpu_alloc_checker #(
     int cls;
     logic [7:0] core_floor;
     logic [7:0] core_cap;
+    logic [7:0] core_limit;
 
     floor_total = 0;
     cap_total   = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       core_floor = (ratio_field(cfg_core_min, core) > floor_ratio) ?
           ratio_field(cfg_core_min, core) : floor_ratio;
-      core_cap = (ratio_field(cfg_core_max, core) > core_floor) ? ratio_field(cfg_core_max, core) :
-          core_floor;
+      core_limit = (ratio_field(cfg_core_max, core) > core_floor) ?
+          ratio_field(cfg_core_max, core) : core_floor;
+      core_limit = lower(core_limit, ratio_field(cfg_sw_ratio, core));
+      core_limit = lower(core_limit, point15_ratio);
+      core_limit = lower(core_limit, read_caps[(core/CoresPerPlane)*8+:8]);
+      core_cap = (core_limit > core_floor) ? core_limit : core_floor;
       floors[core*8+:8] = core_floor;
       caps[core*8+:8] = core_cap;
       floor_total += int'(core_floor);
@@ -165,9 +198,10 @@ module kpu_alloc_checker #(
   end
 
   // ALLOCATION AT THE END OF A RUN
-  // The configuration and floor ratio of the update cycle are those of the
-  // run, because a commit discards the run, and point 0 changes only before
-  // the lanes first read it (a_floor_stable_in_run).
+  // The configuration and the ratios of points 0 and 15 in the update cycle
+  // are those of the run, because a commit discards the run, and the table
+  // changes only before the lanes first read it (a_floor_stable_in_run,
+  // a_point15_stable_in_run).
   logic [NUM_CORES*8-1:0] expected_prev;
   logic [NUM_CORES*8-1:0] floors_prev;
   logic [NUM_CORES*8-1:0] caps_prev;
@@ -281,15 +315,34 @@ module kpu_alloc_checker #(
   assert property (armed >= 2 && start |-> budget_valid || late_report || running)
   else $error("a run started with no report, commit or waiting budget");
 
-  // Group 0 reads point 0 in the second cycle of a run.
+  a_start_on_new_current_cap :
+  assert property (armed >= 2 && cfg_alloc_en && !commit && !running && budget_valid &&
+      live_caps != read_caps |-> start)
+  else $error("a changed current cap found the allocator idle and started no run");
+
+  a_start_on_current_cap_at_end :
+  assert property (armed >= 2 && cfg_alloc_en && !commit && running && run_age == RunCycles - 1 &&
+      budget_valid && live_caps != read_caps |-> start)
+  else $error("a changed current cap in the last cycle of a run started no run");
+
+  // Group 0 reads point 0 in the second cycle of a run and point 15 in the first.
   a_floor_stable_in_run :
   assert property (armed >= 2 && running && run_age >= 3 |-> $stable(floor_ratio))
   else $error("the ratio of point 0 changed after the lanes read it");
+
+  a_point15_stable_in_run :
+  assert property (armed >= 2 && running && run_age >= 2 |-> $stable(point15_ratio))
+  else $error("the ratio of point 15 changed after the lanes read it");
 
   // RUN LENGTH AND OVERRUN
   a_run_bounded :
   assert property (running |-> run_age <= RunCycles - 1)
   else $error("run still in progress %0d cycles after its start", run_age);
+
+  a_overrun_on_current_cap :
+  assert property (armed >= 2 && cfg_alloc_en && !commit && running && run_age >= 2 &&
+      run_age < RunCycles - 1 && budget_valid && live_caps != read_caps |=> evt_alloc_overrun)
+  else $error("a changed current cap during a run set no ALLOC_OVERRUN");
 
   a_overrun_during_run :
   assert property (armed >= 2 && evt_alloc_overrun |-> $past(running && budget_valid))
@@ -310,21 +363,26 @@ module kpu_alloc_checker #(
 endmodule
 
 bind kpu_alloc kpu_alloc_checker #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES (NUM_CORES),
+    .NUM_PLANES(NUM_PLANES)
 ) u_alloc_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .commit           (commit),
-    .budget_valid     (budget_valid),
-    .chip_budget      (chip_budget),
-    .cfg_alloc_en     (cfg_alloc_en),
-    .cfg_core_min     (cfg_core_min),
-    .cfg_core_max     (cfg_core_max),
-    .cfg_core_weight  (cfg_core_weight),
-    .cfg_core_class   (cfg_core_class),
-    .floor_ratio      (floor_ratio),
-    .power_ratio      (power_ratio),
-    .evt_alloc_overrun(evt_alloc_overrun),
-    .start            (start),
-    .update           (update)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .commit            (commit),
+    .budget_valid      (budget_valid),
+    .chip_budget       (chip_budget),
+    .cfg_alloc_en      (cfg_alloc_en),
+    .cfg_core_min      (cfg_core_min),
+    .cfg_core_max      (cfg_core_max),
+    .cfg_core_weight   (cfg_core_weight),
+    .cfg_core_class    (cfg_core_class),
+    .cfg_sw_ratio      (cfg_sw_ratio),
+    .floor_ratio       (floor_ratio),
+    .point15_ratio     (point15_ratio),
+    .current_cap       (current_cap),
+    .current_cap_active(current_cap_active),
+    .power_ratio       (power_ratio),
+    .evt_alloc_overrun (evt_alloc_overrun),
+    .start             (start),
+    .update            (update)
 );
