@@ -397,10 +397,22 @@ the cores (the floors and class headroom, 12 steps of the search for the
 level, and the final pass with the leftover units), 187 cycles in the large
 build and 89 in the small one.
 
+Each core's cap is bounded by its software cap, by R15 and by its plane's
+sustained current cap, besides ``MAX``. The rule ``max(floor, min(max(MAX,
+floor), SW_CAP ratio, R15, current cap))`` equals ``max(floor, min(MAX,
+SW_CAP ratio, R15, current cap))``, because a ``MAX`` below the floor makes
+both sides the floor. The lanes take the lower of the four in stage 1,
+after the group select, and register it in place of ``MAX``. Stage 2 then
+keeps one compare against the floor for the cap, as before, so its path
+(the level product and the head) is not lengthened, and the run keeps its
+length. Stage 1 held only the AND-OR select, which leaves room for the two
+compare levels.
+
 Runs start only at a budget report of the loops (``budget_valid``), and the
 first pass starts in the next cycle. A report starts a run when its budget
-differs from that of the last run, or when a commit has come since the last
-report. A commit is therefore not a start of its own. The commit strobe sets
+differs from that of the last run, when some plane's current cap differs
+from the one that the last run read, or when a commit has come since the
+last report. A commit is therefore not a start of its own. The commit strobe sets
 a wait flag, discards a run in progress and drops any budget that waits for
 one, and the next report starts the run. We need no strobe from the loops
 for this, because every commit comes at a tick, and a report follows every
@@ -426,12 +438,23 @@ keep their old values until the commit's run ends. At the stated tick
 lengths (above L, interface specification, Burst limit) every run ends before
 the next tick, and no commit meets one.
 
+A plane's current cap reads 255 while the source "current" is not in force.
+The run reads the caps in its first pass cycle, when group 0 is selected,
+and holds them in ``read_cap_reg`` for the later groups and passes. The
+compare for a new run takes the live caps against the run's caps, which in
+that first cycle are the live ones themselves, so a report there finds no
+change. A changed cap during a run waits and sets ``ALLOC_OVERRUN`` as a
+changed budget does. Until the current limiter is placed in ``kpu_top``,
+the caps are tied out of force there, so this start never fires.
+
 The ratio of V-F point 0 changes two cycles after a commit that loads an
 accepted table. Each lane reads it in its second stage, which for group 0 is
 the second cycle of a run, and the commit's run starts in the cycle after the
 commit at the earliest, so it reads the new ratio. No other run can see the
 change, since the commit discards any run in progress. The allocator
-therefore needs no restart for a change of point 0.
+therefore needs no restart for a change of point 0. Point 15 comes from the
+same register of the accepted table and is read in stage 1, in the first
+cycle of a run, which is again no earlier than the new table.
 
 A report that differs from the budget of the run in progress, and comes
 before that run's last cycle (``finish``), sets ``pending_reg`` and
