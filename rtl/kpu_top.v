@@ -178,6 +178,7 @@ module kpu_top #(
 
   wire [NUM_CORES*DUTY_W-1:0] core_duty;
   wire [NUM_CORES*CAUSE_W-1:0] core_cause;
+  wire [NUM_CORES*(CAUSE_BRAKE+1)-1:0] telem_cause;
   wire [NUM_PLANES*RATIO_W-1:0] plane_need_ratio;
   wire [NUM_CORES-1:0] core_settled;
 
@@ -480,6 +481,14 @@ module kpu_top #(
       .cfg_ramp_duty_step (cfg_ramp_duty_step),
       .brake_ramp         (brake_ramp),
       .evt_brake_ramp_end (evt_brake_ramp_end),
+      .peak_cap_active    ({NUM_PLANES{1'b0}}),           // current limiter
+      .current_cap        ({NUM_PLANES{RATIO_MAX}}),      // current limiter
+      .current_cap_active ({NUM_PLANES{1'b0}}),           // current limiter
+      .cfg_current_ratio  (RATIO_MAX),                    // current limiter
+      .cfg_current_duty   (DUTY_FULL),                    // current limiter
+      .plane_held         (),
+      .plane_ratio_max    (),
+      .plane_raising      (),
       .m_clk_ack          (m_clk_ack),
       .cfg_prochot_ratio  (cfg_prochot_ratio),
       .cfg_prochot_duty   (cfg_prochot_duty),
@@ -502,6 +511,16 @@ module kpu_top #(
       .usable_ratio       (usable_ratio),
       .core_window        (core_window)
   );
+
+  // CAUSES FOR TELEMETRY
+  // Telemetry still counts the nine causes before the current limiter's, so
+  // bits 9 and 10 of every core are left out here.
+  generate
+    for (core = 0; core < NUM_CORES; core = core + 1) begin : g_cause
+      assign telem_cause[core*(CAUSE_BRAKE+1)+:CAUSE_BRAKE+1] =
+          core_cause[core*CAUSE_W+:CAUSE_BRAKE+1];
+    end
+  endgenerate
 
   // DUTY-CYCLE MODULATORS
   generate
@@ -603,7 +622,7 @@ module kpu_top #(
       .rst_n              (rst_n),
       .commit             (commit),
       .usec               (usec),
-      .core_cause         (core_cause),
+      .core_cause         (telem_cause),
       .cfg_residency_en   (cfg_residency_en),
       .cfg_log_en         (cfg_log_en),
       .evt_prochot_assert (evt_prochot_assert),

@@ -56,7 +56,7 @@ localparam integer PIN_OUT_EN_BIT = 1;
 localparam integer PIN_FORCE_BIT = 2;
 
 // CAUSE BITS
-localparam integer CAUSE_W = 9;
+localparam integer CAUSE_W = 11;
 localparam integer CAUSE_DROOP = 0;
 localparam integer CAUSE_PROCHOT = 1;
 localparam integer CAUSE_VRHOT = 2;
@@ -78,7 +78,10 @@ localparam integer SHARED_VRHOT = 1;
 localparam integer SHARED_THERMAL = 2;
 localparam integer SHARED_THERMTRIP = 3;
 localparam integer SHARED_BRAKE = 4;
-localparam integer SHARED_SOURCES = SHARED_BRAKE + 1;
+localparam integer SHARED_CURRENT_PEAK = 5;
+localparam integer SHARED_CURRENT = 6;
+localparam integer SHARED_SOURCES = SHARED_CURRENT + 1;
+localparam integer SHARED_DUTY_SOURCES = SHARED_CURRENT;  // the current source has no duty cap
 
 // RESIDENCY SLOTS
 // Slots 0 to 7 follow cause bits 0 to 7, and the brake's bit comes after the

@@ -33,6 +33,16 @@ module kpu_resolve #(
     output wire       brake_ramp,
     output wire       evt_brake_ramp_end,
 
+    // current limiter
+    input  wire [  NUM_PLANES-1:0] peak_cap_active,
+    input  wire [NUM_PLANES*8-1:0] current_cap,
+    input  wire [  NUM_PLANES-1:0] current_cap_active,
+    input  wire [             7:0] cfg_current_ratio,
+    input  wire [             5:0] cfg_current_duty,
+    output wire [  NUM_PLANES-1:0] plane_held,
+    output wire [NUM_PLANES*8-1:0] plane_ratio_max,
+    output wire [  NUM_PLANES-1:0] plane_raising,
+
     // clock generator acknowledge
     input wire [NUM_CORES-1:0] m_clk_ack,
 
@@ -54,7 +64,7 @@ module kpu_resolve #(
     output wire [ NUM_CORES*8-1:0] m_clk_ratio,
     output wire [ NUM_CORES*6-1:0] core_duty,
     output wire [   NUM_CORES-1:0] core_skip,
-    output wire [ NUM_CORES*9-1:0] core_cause,
+    output wire [NUM_CORES*11-1:0] core_cause,
     output wire [NUM_PLANES*8-1:0] plane_need_ratio,
     output wire [   NUM_CORES-1:0] core_settled,
 
@@ -106,6 +116,7 @@ module kpu_resolve #(
   wire [DUTY_W-1:0] vrhot_duty = clamp_duty(cfg_vrhot_duty);
   wire [DUTY_W-1:0] thermal_duty = clamp_duty(cfg_thermal_duty);
   wire [DUTY_W-1:0] trip_duty_cap = thermtrip ? {DUTY_W{1'b0}} : DUTY_FULL;
+  wire [DUTY_W-1:0] current_duty = clamp_duty(cfg_current_duty);
 
   // POWER BRAKE
   // Stage 0 takes the next P and Q, so a load at an assertion or a commit
@@ -142,6 +153,8 @@ module kpu_resolve #(
   );
 
   wire [NUM_CORES-1:0] core_caught_up;
+  wire [NUM_CORES-1:0] core_hold;
+  wire [NUM_PLANES-1:0] plane_event_below;  // stage 1, other events below P or Q
 
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
@@ -149,16 +162,18 @@ module kpu_resolve #(
       // STAGE 0: SHARED CAPS
       // The lowest of the chip and plane caps, and which of them set it, are
       // registered per plane. A slice then compares four ratios in stage 1
-      // in place of eight, and each copy drives only the slices of its plane.
-      wire                              thermal_on = zone_warm[plane] || therm_hot;
-      wire [SHARED_SOURCES*RATIO_W-1:0] shared_caps;
-      wire [ SHARED_SOURCES*DUTY_W-1:0] shared_duty_caps;
-      wire [        SHARED_SOURCES-1:0] ratio_low;
-      wire [        SHARED_SOURCES-1:0] duty_low;
-      wire [               RATIO_W-1:0] ratio_min;
-      wire [                DUTY_W-1:0] duty_min;
-      wire [        SHARED_SOURCES-1:0] ratio_capped;
-      wire [        SHARED_SOURCES-1:0] duty_capped;
+      // in place of ten, and each copy drives only the slices of its plane.
+      wire                                   thermal_on = zone_warm[plane] || therm_hot;
+      wire [RATIO_W-1:0] current_ratio_cap =
+          current_cap_active[plane] ? current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
+      wire [     SHARED_SOURCES*RATIO_W-1:0] shared_caps;
+      wire [SHARED_DUTY_SOURCES*DUTY_W-1:0] shared_duty_caps;
+      wire [             SHARED_SOURCES-1:0] ratio_low;
+      wire [        SHARED_DUTY_SOURCES-1:0] duty_low;
+      wire [                    RATIO_W-1:0] ratio_min;
+      wire [                     DUTY_W-1:0] duty_min;
+      wire [             SHARED_SOURCES-1:0] ratio_capped;
+      wire [        SHARED_DUTY_SOURCES-1:0] duty_capped;
 
       assign shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W] = prochot_cap;
       assign shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W] =
@@ -167,6 +182,9 @@ module kpu_resolve #(
           thermal_on ? cfg_thermal_ratio : RATIO_MAX;
       assign shared_caps[SHARED_THERMTRIP*RATIO_W+:RATIO_W] = trip_cap;
       assign shared_caps[SHARED_BRAKE*RATIO_W+:RATIO_W] = brake_ratio_next;
+      assign shared_caps[SHARED_CURRENT_PEAK*RATIO_W+:RATIO_W] =
+          peak_cap_active[plane] ? cfg_current_ratio : RATIO_MAX;
+      assign shared_caps[SHARED_CURRENT*RATIO_W+:RATIO_W] = current_ratio_cap;
 
       assign shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W] = prochot_duty_cap;
       assign shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W] = vrhot[plane] ? vrhot_duty : DUTY_FULL;
@@ -174,6 +192,8 @@ module kpu_resolve #(
           thermal_on ? thermal_duty : DUTY_FULL;
       assign shared_duty_caps[SHARED_THERMTRIP*DUTY_W+:DUTY_W] = trip_duty_cap;
       assign shared_duty_caps[SHARED_BRAKE*DUTY_W+:DUTY_W] = brake_duty_next;
+      assign shared_duty_caps[SHARED_CURRENT_PEAK*DUTY_W+:DUTY_W] =
+          peak_cap_active[plane] ? current_duty : DUTY_FULL;
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED_SOURCES),
@@ -185,7 +205,7 @@ module kpu_resolve #(
       );
 
       kpu_resolve_lowest #(
-          .INPUTS (SHARED_SOURCES),
+          .INPUTS (SHARED_DUTY_SOURCES),
           .VALUE_W(DUTY_W)
       ) u_shared_duty (
           .values (shared_duty_caps),
@@ -195,34 +215,42 @@ module kpu_resolve #(
 
       for (member = 0; member < SHARED_SOURCES; member = member + 1) begin : g_shared
         assign ratio_capped[member] = shared_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
-        assign duty_capped[member]  = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
+      end
+
+      for (member = 0; member < SHARED_DUTY_SOURCES; member = member + 1) begin : g_shared_duty
+        assign duty_capped[member] = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
       end
 
       reg [RATIO_W-1:0] shared_ratio_reg;
       reg [SHARED_SOURCES-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255
       reg [DUTY_W-1:0] shared_duty_reg;
-      reg [SHARED_SOURCES-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
+      reg [SHARED_DUTY_SOURCES-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
       reg ceiling_top_reg;
-      reg [RATIO_W-1:0] top_ratio_reg;
+      reg [RATIO_W-1:0] top_cap_reg;  // lower of point 15 and the current cap
       reg [RATIO_W-1:0] droop_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
       reg [RATIO_W-1:0] hyst_reg;
 
       // STAGE 0: OTHER EVENTS AGAINST THE BRAKE
-      // The ramp gate waits while PROCHOT, VRHOT or a thermal cap holds the
-      // plane below P or Q. THERMTRIP and the droop cap stay out of it.
+      // The ramp gate waits while PROCHOT, VRHOT, a thermal cap or the current
+      // peak holds the plane below P or Q. THERMTRIP and the droop cap stay
+      // out of it.
       wire [RATIO_W-1:0] event_ratio_min = min_ratio(
-          shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W],
           min_ratio(
-              shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W],
-              shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W])
+              shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W],
+              shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W]),
+          min_ratio(
+              shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W],
+              shared_caps[SHARED_CURRENT_PEAK*RATIO_W+:RATIO_W])
       );
       wire [DUTY_W-1:0] event_duty_min = min_duty(
-          shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W],
           min_duty(
-              shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W],
-              shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W])
+              shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W],
+              shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W]),
+          min_duty(
+              shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W],
+              shared_duty_caps[SHARED_CURRENT_PEAK*DUTY_W+:DUTY_W])
       );
       reg [RATIO_W-1:0] event_ratio_reg;
       reg [DUTY_W-1:0] event_duty_reg;
@@ -240,15 +268,17 @@ module kpu_resolve #(
         end
       end
 
+      assign plane_event_below[plane] = event_below_reg;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           shared_ratio_reg       <= RATIO_MAX;
           shared_ratio_cause_reg <= {SHARED_SOURCES{1'b0}};
           shared_duty_reg        <= DUTY_FULL;
-          shared_duty_cause_reg  <= {SHARED_SOURCES{1'b0}};
+          shared_duty_cause_reg  <= {SHARED_DUTY_SOURCES{1'b0}};
           ceiling_reg            <= RATIO_MAX;
           ceiling_top_reg        <= 1'b1;
-          top_ratio_reg          <= BOOT_RATIO;
+          top_cap_reg            <= BOOT_RATIO;
           droop_ratio_reg        <= RST_CAP_RATIO;
           dwell_last_reg         <= RST_DWELL - 1'b1;
           hyst_reg               <= RST_HYST_RATIO;
@@ -259,7 +289,9 @@ module kpu_resolve #(
           shared_duty_cause_reg  <= duty_low & duty_capped;
           ceiling_reg            <= plane_ceiling[plane*RATIO_W+:RATIO_W];
           ceiling_top_reg        <= plane_ceiling_top[plane];
-          top_ratio_reg          <= plane_top_ratio[plane*RATIO_W+:RATIO_W];
+          top_cap_reg            <= min_ratio(
+              plane_top_ratio[plane*RATIO_W+:RATIO_W], current_ratio_cap
+          );
           droop_ratio_reg        <= cfg_droop_ratio;
           dwell_last_reg         <= dwell_last;
           hyst_reg               <= cfg_hyst;
@@ -278,10 +310,10 @@ module kpu_resolve #(
             .shared_ratio_cause(shared_ratio_cause_reg),
             .shared_duty       (shared_duty_reg),
             .shared_duty_cause (shared_duty_cause_reg),
-            .event_below_brake (event_below_reg),
+            .event_below_brake (plane_event_below[plane]),
             .ceiling           (ceiling_reg),
             .ceiling_top       (ceiling_top_reg),
-            .top_ratio         (top_ratio_reg),
+            .top_cap           (top_cap_reg),
             .tick              (tick),
             .droop_ratio       (droop_ratio_reg),
             .dwell_last        (dwell_last_reg),
@@ -298,6 +330,7 @@ module kpu_resolve #(
             .core_cause        (core_cause[CORE*CAUSE_W+:CAUSE_W]),
             .need_ratio        (need_ratio[CORE*RATIO_W+:RATIO_W]),
             .core_settled      (core_settled[CORE]),
+            .core_hold         (core_hold[CORE]),
             .usable_ratio      (usable_ratio[CORE*RATIO_W+:RATIO_W]),
             .core_window       (core_window[CORE]),
             .core_caught_up    (core_caught_up[CORE])
@@ -306,23 +339,28 @@ module kpu_resolve #(
     end
   endgenerate
 
-  // PLANE NEED
-  // The maximum over a plane's cores takes one registered stage per tree of
+  // PLANE NEED AND HIGHEST APPLIED RATIO
+  // Each maximum over a plane's cores takes one registered stage per tree of
   // at most eight inputs.
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_need
       wire [NEED_GROUPS*RATIO_W-1:0] group_max;
+      wire [NEED_GROUPS*RATIO_W-1:0] group_applied_max;
 
       for (group = 0; group < NEED_GROUPS; group = group + 1) begin : g_group
         wire [GROUP_CORES*RATIO_W-1:0] members;
+        wire [GROUP_CORES*RATIO_W-1:0] applied;
 
         for (member = 0; member < GROUP_CORES; member = member + 1) begin : g_member
           localparam integer INDEX = group * GROUP_CORES + member;
           if (INDEX < CORES_PER_PLANE) begin : g_used
             assign members[member*RATIO_W+:RATIO_W] =
                 need_ratio[(plane*CORES_PER_PLANE+INDEX)*RATIO_W+:RATIO_W];
+            assign applied[member*RATIO_W+:RATIO_W] =
+                m_clk_ratio[(plane*CORES_PER_PLANE+INDEX)*RATIO_W+:RATIO_W];
           end else begin : g_unused
             assign members[member*RATIO_W+:RATIO_W] = {RATIO_W{1'b0}};
+            assign applied[member*RATIO_W+:RATIO_W] = {RATIO_W{1'b0}};
           end
         end
 
@@ -332,21 +370,33 @@ module kpu_resolve #(
             .values (members),
             .maximum(group_max[group*RATIO_W+:RATIO_W])
         );
+
+        kpu_resolve_max #(
+            .INPUTS(GROUP_CORES)
+        ) u_group_applied_max (
+            .values (applied),
+            .maximum(group_applied_max[group*RATIO_W+:RATIO_W])
+        );
       end
 
       reg [RATIO_W-1:0] need_reg;
+      reg [RATIO_W-1:0] applied_max_reg;
 
       if (NEED_GROUPS == 1) begin : g_one_stage
         always @(posedge clk) begin
           if (!rst_n) begin
-            need_reg <= BOOT_RATIO;
+            need_reg        <= BOOT_RATIO;
+            applied_max_reg <= BOOT_RATIO;
           end else begin
-            need_reg <= group_max;
+            need_reg        <= group_max;
+            applied_max_reg <= group_applied_max;
           end
         end
       end else begin : g_two_stages
         reg  [NEED_GROUPS*RATIO_W-1:0] group_max_reg;
+        reg  [NEED_GROUPS*RATIO_W-1:0] group_applied_max_reg;
         wire [            RATIO_W-1:0] plane_max;
+        wire [            RATIO_W-1:0] plane_applied_max;
 
         kpu_resolve_max #(
             .INPUTS(NEED_GROUPS)
@@ -355,18 +405,38 @@ module kpu_resolve #(
             .maximum(plane_max)
         );
 
+        kpu_resolve_max #(
+            .INPUTS(NEED_GROUPS)
+        ) u_plane_applied_max (
+            .values (group_applied_max_reg),
+            .maximum(plane_applied_max)
+        );
+
         always @(posedge clk) begin
           if (!rst_n) begin
-            group_max_reg <= {NEED_GROUPS{BOOT_RATIO}};
-            need_reg      <= BOOT_RATIO;
+            group_max_reg         <= {NEED_GROUPS{BOOT_RATIO}};
+            group_applied_max_reg <= {NEED_GROUPS{BOOT_RATIO}};
+            need_reg              <= BOOT_RATIO;
+            applied_max_reg       <= BOOT_RATIO;
           end else begin
-            group_max_reg <= group_max;
-            need_reg      <= plane_max;
+            group_max_reg         <= group_max;
+            group_applied_max_reg <= group_applied_max;
+            need_reg              <= plane_max;
+            applied_max_reg       <= plane_applied_max;
           end
         end
       end
 
       assign plane_need_ratio[plane*RATIO_W+:RATIO_W] = need_reg;
+      assign plane_ratio_max[plane*RATIO_W+:RATIO_W] = applied_max_reg;
+
+      // LIMITER HOLD
+      // Both flags are left unregistered, so the limiter sees the hold bits
+      // and the sequencer's ceiling register of the cycle in which it takes
+      // them.
+      assign plane_held[plane] = |core_hold[plane*CORES_PER_PLANE+:CORES_PER_PLANE];
+      assign plane_raising[plane] =
+          (plane_ceiling[plane*RATIO_W+:RATIO_W] < need_reg) && !plane_ceiling_top[plane];
     end
   endgenerate
 

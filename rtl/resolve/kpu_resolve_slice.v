@@ -6,13 +6,13 @@ module kpu_resolve_slice (
     // chip and plane sources, already in stage 0
     input wire        stage2_en,
     input wire [ 7:0] shared_ratio,        // lowest chip and plane ratio cap
-    input wire [ 4:0] shared_ratio_cause,  // PROCHOT, VRHOT, thermal, THERMTRIP, brake at it
+    input wire [ 6:0] shared_ratio_cause,  // shared sources at it, by their index
     input wire [ 5:0] shared_duty,
-    input wire [ 4:0] shared_duty_cause,
+    input wire [ 5:0] shared_duty_cause,
     input wire        event_below_brake,   // stage 1, for the ramp gate
     input wire [ 7:0] ceiling,
     input wire        ceiling_top,         // the plane's ceiling cannot rise
-    input wire [ 7:0] top_ratio,           // accepted point 15
+    input wire [ 7:0] top_cap,             // lower of point 15 and the current cap
     input wire        tick,
     input wire [ 7:0] droop_ratio,
     input wire [15:0] dwell_last,
@@ -31,11 +31,12 @@ module kpu_resolve_slice (
 
     output wire [5:0] core_duty,
     output wire       core_skip,
-    output wire [8:0] core_cause,
+    output wire [10:0] core_cause,
     output wire [7:0] need_ratio,
     output wire       core_settled,
 
     // event hold
+    output wire       core_hold,
     output wire [7:0] usable_ratio,
     output wire       core_window,
 
@@ -122,8 +123,10 @@ module kpu_resolve_slice (
   );
 
   // STAGE 1: EVENT FLAG
-  // The own cap is what the core would run at without a throttle event.
-  wire [RATIO_W-1:0] own_cap_next = min_ratio(top_ratio, min_ratio(power_ratio_reg, sw_ratio_reg));
+  // The own cap is what the core would run at without a throttle event. It
+  // is never above the plane's current cap, so the shared minimum, which
+  // also holds that cap, is below it only through an event.
+  wire [RATIO_W-1:0] own_cap_next = min_ratio(top_cap, min_ratio(power_ratio_reg, sw_ratio_reg));
   wire event_next = (shared_ratio < own_cap_next) || (droop_cap < own_cap_next) ||
       (shared_duty < sw_duty_reg);
 
@@ -151,12 +154,18 @@ module kpu_resolve_slice (
   wire brake_cause_next =
       (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_BRAKE]) ||
       (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_BRAKE]);
+  wire peak_cause_next =
+      (ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_CURRENT_PEAK]) ||
+      (duty_low[DUTY_SHARED] && shared_duty_cause[SHARED_CURRENT_PEAK]);
+  wire current_cause_next = ratio_low[INPUT_SHARED] && shared_ratio_cause[SHARED_CURRENT];
 
   reg [RATIO_W-1:0] target_ratio_reg;
   reg [RATIO_W-1:0] nodroop_target_reg;
   reg [ DUTY_W-1:0] target_duty_reg;
   reg [SOURCES-1:0] source_cause_reg;
   reg               brake_cause_reg;
+  reg               peak_cause_reg;
+  reg               current_cause_reg;
   reg [RATIO_W-1:0] own_cap_reg;
   reg               event_reg;
 
@@ -167,6 +176,8 @@ module kpu_resolve_slice (
       target_duty_reg    <= DUTY_FULL;
       source_cause_reg   <= {SOURCES{1'b0}};
       brake_cause_reg    <= 1'b0;
+      peak_cause_reg     <= 1'b0;
+      current_cause_reg  <= 1'b0;
       own_cap_reg        <= BOOT_RATIO;
       event_reg          <= 1'b0;
     end else begin
@@ -175,6 +186,8 @@ module kpu_resolve_slice (
       target_duty_reg    <= target_duty_next;
       source_cause_reg   <= source_cause_next;
       brake_cause_reg    <= brake_cause_next;
+      peak_cause_reg     <= peak_cause_next;
+      current_cause_reg  <= current_cause_next;
       own_cap_reg        <= own_cap_next;
       event_reg          <= event_next;
     end
@@ -239,6 +252,8 @@ module kpu_resolve_slice (
   assign cause_next[CAUSE_THERMTRIP:CAUSE_PROCHOT] = source_cause_reg[CAUSE_THERMTRIP:CAUSE_PROCHOT];
   assign cause_next[CAUSE_CEILING] = ceiling_below;
   assign cause_next[CAUSE_BRAKE] = brake_cause_reg;
+  assign cause_next[CAUSE_CURRENT_PEAK] = peak_cause_reg;
+  assign cause_next[CAUSE_CURRENT] = current_cause_reg;
 
   // STAGE 2: EVENT HOLD
   reg hold_reg;
@@ -321,6 +336,7 @@ module kpu_resolve_slice (
   assign core_cause   = cause_reg;
   assign need_ratio   = nodroop_ratio_reg;
   assign core_settled = settled_reg;
+  assign core_hold    = hold_reg;
   assign usable_ratio = usable_reg;
   assign core_window  = window_reg;
   assign core_caught_up = caught_up_reg;

@@ -23,6 +23,7 @@ module kpu_telem_residency #(
 
   localparam integer CORE_W = $clog2(NUM_CORES);
   localparam integer SLOTS = RESIDENCY_SLOTS;
+  localparam integer CAUSES = CAUSE_BRAKE + 1;  // cause bits counted per core
   localparam integer LOW_W = RESIDENCY_W / 2;
   localparam integer HIGH_W = RESIDENCY_W - LOW_W;
   localparam integer LAST_CORE_INDEX = NUM_CORES - 1;
@@ -110,10 +111,10 @@ module kpu_telem_residency #(
   // PRE-COUNTERS
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
-      wire [CAUSE_W-1:0] cause = core_cause[core*CAUSE_W+:CAUSE_W];
-      wire [  SLOTS-1:0] slot_hit;
-      wire [  SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
-      wire               clear = f0_valid_reg && f0_core_reg == core;
+      wire [CAUSES-1:0] cause = core_cause[core*CAUSES+:CAUSES];
+      wire [ SLOTS-1:0] slot_hit;
+      wire [ SLOTS-1:0] hit = slot_hit & {SLOTS{cfg_residency_en}};
+      wire              clear = f0_valid_reg && f0_core_reg == core;
 
       assign slot_hit[CAUSE_CEILING:0] = cause[CAUSE_CEILING:0];
       assign slot_hit[SLOT_UNTHROTTLED] = ~|cause;
