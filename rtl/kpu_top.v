@@ -481,11 +481,11 @@ module kpu_top #(
       .cfg_ramp_duty_step (cfg_ramp_duty_step),
       .brake_ramp         (brake_ramp),
       .evt_brake_ramp_end (evt_brake_ramp_end),
-      .peak_cap_active    ({NUM_PLANES{1'b0}}),           // current limiter
-      .current_cap        ({NUM_PLANES{RATIO_MAX}}),      // current limiter
-      .current_cap_active ({NUM_PLANES{1'b0}}),           // current limiter
-      .cfg_current_ratio  (RATIO_MAX),                    // current limiter
-      .cfg_current_duty   (DUTY_FULL),                    // current limiter
+      .peak_cap_active    ({NUM_PLANES{1'b0}}),       // current limiter, not yet present
+      .current_cap        ({NUM_PLANES{RATIO_MAX}}),  // current limiter, not yet present
+      .current_cap_active ({NUM_PLANES{1'b0}}),       // current limiter, not yet present
+      .cfg_current_ratio  (RATIO_MAX),                // CAP_CURRENT, not yet a register
+      .cfg_current_duty   (DUTY_FULL),                // CAP_CURRENT, not yet a register
       .plane_held         (),
       .plane_ratio_max    (),
       .plane_raising      (),

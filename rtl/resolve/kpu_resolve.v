@@ -152,8 +152,8 @@ module kpu_resolve #(
       .evt_ramp_end      (evt_brake_ramp_end)
   );
 
-  wire [NUM_CORES-1:0] core_caught_up;
-  wire [NUM_CORES-1:0] core_hold;
+  wire [ NUM_CORES-1:0] core_caught_up;
+  wire [ NUM_CORES-1:0] core_hold;
   wire [NUM_PLANES-1:0] plane_event_below;  // stage 1, other events below P or Q
 
   generate
@@ -163,17 +163,17 @@ module kpu_resolve #(
       // The lowest of the chip and plane caps, and which of them set it, are
       // registered per plane. A slice then compares four ratios in stage 1
       // in place of ten, and each copy drives only the slices of its plane.
-      wire                                   thermal_on = zone_warm[plane] || therm_hot;
+      wire thermal_on = zone_warm[plane] || therm_hot;
       wire [RATIO_W-1:0] current_ratio_cap =
           current_cap_active[plane] ? current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
-      wire [     SHARED_SOURCES*RATIO_W-1:0] shared_caps;
+      wire [SHARED_SOURCES*RATIO_W-1:0] shared_caps;
       wire [SHARED_DUTY_SOURCES*DUTY_W-1:0] shared_duty_caps;
-      wire [             SHARED_SOURCES-1:0] ratio_low;
-      wire [        SHARED_DUTY_SOURCES-1:0] duty_low;
-      wire [                    RATIO_W-1:0] ratio_min;
-      wire [                     DUTY_W-1:0] duty_min;
-      wire [             SHARED_SOURCES-1:0] ratio_capped;
-      wire [        SHARED_DUTY_SOURCES-1:0] duty_capped;
+      wire [SHARED_SOURCES-1:0] ratio_low;
+      wire [SHARED_DUTY_SOURCES-1:0] duty_low;
+      wire [RATIO_W-1:0] ratio_min;
+      wire [DUTY_W-1:0] duty_min;
+      wire [SHARED_SOURCES-1:0] ratio_capped;
+      wire [SHARED_DUTY_SOURCES-1:0] duty_capped;
 
       assign shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W] = prochot_cap;
       assign shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W] =
@@ -239,7 +239,8 @@ module kpu_resolve #(
       wire [RATIO_W-1:0] event_ratio_min = min_ratio(
           min_ratio(
               shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W],
-              shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W]),
+              shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W]
+          ),
           min_ratio(
               shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W],
               shared_caps[SHARED_CURRENT_PEAK*RATIO_W+:RATIO_W])
@@ -247,7 +248,8 @@ module kpu_resolve #(
       wire [DUTY_W-1:0] event_duty_min = min_duty(
           min_duty(
               shared_duty_caps[SHARED_PROCHOT*DUTY_W+:DUTY_W],
-              shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W]),
+              shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W]
+          ),
           min_duty(
               shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W],
               shared_duty_caps[SHARED_CURRENT_PEAK*DUTY_W+:DUTY_W])
@@ -283,18 +285,16 @@ module kpu_resolve #(
           dwell_last_reg         <= RST_DWELL - 1'b1;
           hyst_reg               <= RST_HYST_RATIO;
         end else begin
-          shared_ratio_reg       <= ratio_min;
+          shared_ratio_reg <= ratio_min;
           shared_ratio_cause_reg <= ratio_low & ratio_capped;
-          shared_duty_reg        <= duty_min;
-          shared_duty_cause_reg  <= duty_low & duty_capped;
-          ceiling_reg            <= plane_ceiling[plane*RATIO_W+:RATIO_W];
-          ceiling_top_reg        <= plane_ceiling_top[plane];
-          top_cap_reg            <= min_ratio(
-              plane_top_ratio[plane*RATIO_W+:RATIO_W], current_ratio_cap
-          );
-          droop_ratio_reg        <= cfg_droop_ratio;
-          dwell_last_reg         <= dwell_last;
-          hyst_reg               <= cfg_hyst;
+          shared_duty_reg <= duty_min;
+          shared_duty_cause_reg <= duty_low & duty_capped;
+          ceiling_reg <= plane_ceiling[plane*RATIO_W+:RATIO_W];
+          ceiling_top_reg <= plane_ceiling_top[plane];
+          top_cap_reg <= min_ratio(plane_top_ratio[plane*RATIO_W+:RATIO_W], current_ratio_cap);
+          droop_ratio_reg <= cfg_droop_ratio;
+          dwell_last_reg <= dwell_last;
+          hyst_reg <= cfg_hyst;
         end
       end
 

@@ -29,11 +29,11 @@ module kpu_resolve_slice (
     output wire [7:0] m_clk_ratio,
     input  wire       m_clk_ack,
 
-    output wire [5:0] core_duty,
-    output wire       core_skip,
+    output wire [ 5:0] core_duty,
+    output wire        core_skip,
     output wire [10:0] core_cause,
-    output wire [7:0] need_ratio,
-    output wire       core_settled,
+    output wire [ 7:0] need_ratio,
+    output wire        core_settled,
 
     // event hold
     output wire       core_hold,
