@@ -5,11 +5,11 @@ module kpu_resolve_checker (
     input logic        stage2_en,
     input logic [ 7:0] ceiling,
     input logic        ceiling_top,
-    input logic [ 7:0] top_ratio,
+    input logic [ 7:0] top_cap,
     input logic        tick,
     input logic [ 7:0] shared_ratio,
     input logic [ 5:0] shared_duty,
-    input logic [ 4:0] shared_duty_cause,
+    input logic [ 5:0] shared_duty_cause,
     input logic [15:0] dwell_last,
     input logic [ 7:0] hyst,
     input logic [ 7:0] droop_ratio,
@@ -28,7 +28,7 @@ module kpu_resolve_checker (
     input logic        m_clk_ack,
     input logic [ 5:0] core_duty,
     input logic        core_skip,
-    input logic [ 8:0] core_cause,
+    input logic [10:0] core_cause,
     input logic        core_settled,
     input logic        hold,
     input logic        window,
@@ -239,14 +239,16 @@ module kpu_resolve_checker (
   // EVENT HOLD
   // The own cap and the event flag are formed here from the stage 0
   // registers, and h two cycles later from the flag and the catch-up test
-  // of the cycle before.
+  // of the cycle before. The stage 0 top cap already holds the plane's
+  // current cap, so the shared minimum is below the own cap only through an
+  // event (the resolver's cap checker forms both from the ports).
   logic [7:0] own_cap, event_ratio, own_cap_prev1, own_cap_prev2;
   logic held, held_prev1, held_prev2;
   logic [7:0] hyst_prev;
   logic ceiling_top_prev, hold_prev, window_prev, tick_prev;
 
   always_comb begin
-    own_cap = top_ratio;
+    own_cap = top_cap;
     if (power_ratio < own_cap) own_cap = power_ratio;
     if (sw_ratio < own_cap) own_cap = sw_ratio;
     event_ratio = shared_ratio;
@@ -316,7 +318,7 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .stage2_en        (stage2_en),
     .ceiling          (ceiling),
     .ceiling_top      (ceiling_top),
-    .top_ratio        (top_ratio),
+    .top_cap          (top_cap),
     .tick             (tick),
     .shared_ratio     (shared_ratio),
     .shared_duty      (shared_duty),
@@ -374,12 +376,32 @@ module kpu_resolve_cap_checker #(
     input logic [ NUM_CORES*8-1:0] cfg_sw_ratio,
     input logic [ NUM_CORES*6-1:0] cfg_sw_duty,
     input logic [ NUM_CORES*8-1:0] m_clk_ratio,
-    input logic [ NUM_CORES*6-1:0] core_duty
+    input logic [ NUM_CORES*6-1:0] core_duty,
+
+    // current limiter, event hold and ramp gate
+    input logic [  NUM_PLANES-1:0] peak_cap_active,
+    input logic [NUM_PLANES*8-1:0] current_cap,
+    input logic [  NUM_PLANES-1:0] current_cap_active,
+    input logic [             7:0] cfg_current_ratio,
+    input logic [             5:0] cfg_current_duty,
+    input logic [NUM_PLANES*8-1:0] plane_top_ratio,
+    input logic [  NUM_PLANES-1:0] plane_ceiling_top,
+    input logic [NUM_PLANES*8-1:0] plane_need_ratio,
+    input logic [NUM_CORES*11-1:0] core_cause,
+    input logic [   NUM_CORES-1:0] core_hold,
+    input logic [ NUM_CORES*8-1:0] usable_ratio,
+    input logic [  NUM_PLANES-1:0] plane_event_below,
+    input logic [  NUM_PLANES-1:0] plane_held,
+    input logic [NUM_PLANES*8-1:0] plane_ratio_max,
+    input logic [  NUM_PLANES-1:0] plane_raising
 );
 
   localparam int CoresPerPlane = NUM_CORES / NUM_PLANES;
+  localparam int TreeStages = (CoresPerPlane > 8) ? 2 : 1;  // plane maximum trees
   localparam logic [7:0] NoRatioCap = 8'd255;
   localparam logic [5:0] NoDutyCap = 6'd32;
+  localparam int CausePeak = 9;
+  localparam int CauseCurrent = 10;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -402,19 +424,39 @@ module kpu_resolve_cap_checker #(
     return (left < right) ? left : right;
   endfunction
 
+  // CURRENT LIMITER CAPS IN FORCE, PER PLANE
+  logic [NUM_PLANES*8-1:0] peak_ratio_all, sustained_ratio_all;
+  logic [NUM_PLANES*6-1:0] peak_duty_all;
+
+  always_comb
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      peak_ratio_all[8*plane+:8] = peak_cap_active[plane] ? cfg_current_ratio : NoRatioCap;
+      peak_duty_all[6*plane+:6] = peak_cap_active[plane] ?
+          lower_duty(cfg_current_duty, NoDutyCap) : NoDutyCap;
+      sustained_ratio_all[8*plane+:8] = current_cap_active[plane] ?
+          current_cap[8*plane+:8] : NoRatioCap;
+    end
+
   // The next-cycle checks read these module-scope copies and the ports. In
   // |=>, Verilator 5.052 samples signals declared in a generate block wrongly
   // after the block's first iteration.
   logic [NUM_CORES*8-1:0] ratio_cap_back2_all, ratio_bound_all;
   logic [NUM_CORES*6-1:0] duty_cap_back2_all, duty_cap_back3_all;
+  logic [NUM_CORES*8-1:0] nodroop_cap_back_all;  // 3 + TreeStages cycles back
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     localparam int Plane = core / CoresPerPlane;
 
     // CAPS IN FORCE
     logic thermal;
-    logic [7:0] ratio_cap, ratio, ceiling;
+    logic [7:0] ratio_cap, ratio, ceiling, nodroop_cap;
     logic [5:0] duty_cap, duty;
+    logic [7:0] peak_ratio, sustained_ratio;
+    logic [5:0] peak_duty;
+
+    assign peak_ratio = peak_ratio_all[8*Plane+:8];
+    assign peak_duty = peak_duty_all[6*Plane+:6];
+    assign sustained_ratio = sustained_ratio_all[8*Plane+:8];
 
     assign thermal = zone_warm[Plane] || therm_hot;
     assign ratio = m_clk_ratio[8*core+:8];
@@ -427,14 +469,17 @@ module kpu_resolve_cap_checker #(
       if (vrhot[Plane]) ratio_cap = lower_ratio(ratio_cap, cfg_vrhot_ratio);
       if (thermal) ratio_cap = lower_ratio(ratio_cap, cfg_thermal_ratio);
       if (thermtrip) ratio_cap = lower_ratio(ratio_cap, cfg_trip_ratio);
-      if (droop_heavy[core]) ratio_cap = lower_ratio(ratio_cap, cfg_droop_ratio);
       ratio_cap = lower_ratio(ratio_cap, brake_ratio_next);
+      ratio_cap = lower_ratio(ratio_cap, lower_ratio(peak_ratio, sustained_ratio));
+      nodroop_cap = ratio_cap;
+      if (droop_heavy[core]) ratio_cap = lower_ratio(ratio_cap, cfg_droop_ratio);
 
       duty_cap = lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap);
       if (prochot_ext) duty_cap = lower_duty(duty_cap, cfg_prochot_duty);
       if (vrhot[Plane]) duty_cap = lower_duty(duty_cap, cfg_vrhot_duty);
       if (thermal) duty_cap = lower_duty(duty_cap, cfg_thermal_duty);
       duty_cap = lower_duty(duty_cap, brake_duty_next);
+      duty_cap = lower_duty(duty_cap, peak_duty);
       if (thermtrip) duty_cap = 6'd0;
     end
 
@@ -481,6 +526,168 @@ module kpu_resolve_cap_checker #(
     assert property (run >= 3 && duty_cap_back2_all[6*core+:6] < core_duty[6*core+:6] |=>
         core_duty[6*core+:6] == duty_cap_back3_all[6*core+:6])
     else $error("core %0d: duty %0d did not take the lowest cap (%0d)", core, duty, duty_cap_back3);
+
+    // CURRENT LIMITER CAUSE BITS
+    // Set when the source is in force and its cap equals the target below
+    // 255 (or the target duty below 32), three cycles after the caps.
+    logic peak_cause, current_cause;
+    logic [2:0] peak_cause_back, current_cause_back;
+
+    assign peak_cause = peak_cap_active[Plane] &&
+        ((peak_ratio == ratio_cap && ratio_cap != NoRatioCap) ||
+         (peak_duty == duty_cap && duty_cap != NoDutyCap));
+    assign current_cause = current_cap_active[Plane] &&
+        sustained_ratio == ratio_cap && ratio_cap != NoRatioCap;
+
+    always_ff @(posedge clk) begin
+      peak_cause_back    <= {peak_cause_back[1:0], peak_cause};
+      current_cause_back <= {current_cause_back[1:0], current_cause};
+    end
+
+    a_peak_cause :
+    assert property (run >= 3 |-> core_cause[11*core+CausePeak] == peak_cause_back[2])
+    else $error("core %0d: current peak cause %0d, expected %0d", core,
+                core_cause[11*core+CausePeak], peak_cause_back[2]);
+
+    a_current_cause :
+    assert property (run >= 3 |-> core_cause[11*core+CauseCurrent] == current_cause_back[2])
+    else $error("core %0d: current cause %0d, expected %0d", core,
+                core_cause[11*core+CauseCurrent], current_cause_back[2]);
+
+    // EVENT HOLD
+    // The events are every source but the power cap, the software caps, the
+    // sustained current cap and the ceiling. The own cap is the lowest of
+    // the power cap, the software ratio, point 15 and the sustained cap.
+    logic [7:0] own_cap, event_ratio;
+    logic [5:0] event_duty;
+    logic held;
+    logic [2:0] held_back;
+    logic [7:0] own_cap_back[3];
+
+    always_comb begin
+      own_cap = lower_ratio(cfg_sw_ratio[8*core+:8], power_ratio[8*core+:8]);
+      own_cap = lower_ratio(own_cap, lower_ratio(plane_top_ratio[8*Plane+:8], sustained_ratio));
+      event_ratio = lower_ratio(brake_ratio_next, peak_ratio);
+      if (prochot_ext) event_ratio = lower_ratio(event_ratio, cfg_prochot_ratio);
+      if (vrhot[Plane]) event_ratio = lower_ratio(event_ratio, cfg_vrhot_ratio);
+      if (thermal) event_ratio = lower_ratio(event_ratio, cfg_thermal_ratio);
+      if (thermtrip) event_ratio = lower_ratio(event_ratio, cfg_trip_ratio);
+      if (droop_heavy[core]) event_ratio = lower_ratio(event_ratio, cfg_droop_ratio);
+      event_duty = lower_duty(brake_duty_next, peak_duty);
+      if (prochot_ext) event_duty = lower_duty(event_duty, lower_duty(cfg_prochot_duty, NoDutyCap));
+      if (vrhot[Plane]) event_duty = lower_duty(event_duty, lower_duty(cfg_vrhot_duty, NoDutyCap));
+      if (thermal) event_duty = lower_duty(event_duty, lower_duty(cfg_thermal_duty, NoDutyCap));
+      if (thermtrip) event_duty = 6'd0;
+    end
+
+    assign held = event_ratio < own_cap ||
+        event_duty < lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap);
+
+    always_ff @(posedge clk) begin
+      held_back <= {held_back[1:0], held};
+      own_cap_back[0] <= own_cap;
+      own_cap_back[1] <= own_cap_back[0];
+      own_cap_back[2] <= own_cap_back[1];
+    end
+
+    a_event_hold :
+    assert property (run >= 3 && held_back[2] |-> core_hold[core])
+    else $error("core %0d: h clear while an event cap is below the own cap %0d", core,
+                own_cap_back[2]);
+
+    a_held_usable :
+    assert property (run >= 3 && core_hold[core] |-> usable_ratio[8*core+:8] == own_cap_back[2])
+    else $error("core %0d: usable ratio %0d with h set, own cap %0d", core,
+                usable_ratio[8*core+:8], own_cap_back[2]);
+
+    // NO-DROOP CAP, FOR THE PLANE NEED
+    logic [7:0] nodroop_back[3+TreeStages];
+
+    always_ff @(posedge clk) begin
+      nodroop_back[0] <= nodroop_cap;
+      for (int i = 1; i < 3 + TreeStages; i++) nodroop_back[i] <= nodroop_back[i-1];
+    end
+
+    assign nodroop_cap_back_all[8*core+:8] = nodroop_back[2+TreeStages];
+  end
+
+  // PLANE FLAGS FOR THE CURRENT LIMITER
+  // The need is the highest D' of the plane TreeStages cycles back, and a
+  // core's D' is never above its no-droop cap of the caps three cycles
+  // before that. The highest applied ratio follows the same trees.
+  logic [NUM_CORES*8-1:0] ratio_back[TreeStages];
+
+  always_ff @(posedge clk) begin
+    ratio_back[0] <= m_clk_ratio;
+    for (int i = 1; i < TreeStages; i++) ratio_back[i] <= ratio_back[i-1];
+  end
+
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
+    localparam int First = plane * CoresPerPlane;
+
+    logic [7:0] need_bound, applied_max;
+    logic [7:0] gate_ratio;
+    logic [5:0] gate_duty;
+    logic below_brake;
+    logic [1:0] below_back;
+
+    always_comb begin
+      need_bound  = '0;
+      applied_max = '0;
+      for (int core = First; core < First + CoresPerPlane; core++) begin
+        if (nodroop_cap_back_all[8*core+:8] > need_bound)
+          need_bound = nodroop_cap_back_all[8*core+:8];
+        if (ratio_back[TreeStages-1][8*core+:8] > applied_max)
+          applied_max = ratio_back[TreeStages-1][8*core+:8];
+      end
+    end
+
+    // Other events against the brake's caps: PROCHOT, VRHOT, thermal and
+    // the current peak, from the caps two cycles back.
+    always_comb begin
+      gate_ratio = peak_ratio_all[8*plane+:8];
+      gate_duty  = peak_duty_all[6*plane+:6];
+      if (prochot_ext) begin
+        gate_ratio = lower_ratio(gate_ratio, cfg_prochot_ratio);
+        gate_duty  = lower_duty(gate_duty, lower_duty(cfg_prochot_duty, NoDutyCap));
+      end
+      if (vrhot[plane]) begin
+        gate_ratio = lower_ratio(gate_ratio, cfg_vrhot_ratio);
+        gate_duty  = lower_duty(gate_duty, lower_duty(cfg_vrhot_duty, NoDutyCap));
+      end
+      if (zone_warm[plane] || therm_hot) begin
+        gate_ratio = lower_ratio(gate_ratio, cfg_thermal_ratio);
+        gate_duty  = lower_duty(gate_duty, lower_duty(cfg_thermal_duty, NoDutyCap));
+      end
+    end
+
+    assign below_brake = gate_ratio < brake_ratio_next || gate_duty < brake_duty_next;
+
+    always_ff @(posedge clk) below_back <= {below_back[0], below_brake};
+
+    a_gate_events :
+    assert property (run >= 2 |-> plane_event_below[plane] == below_back[1])
+    else $error("plane %0d: flag of other events below the brake %0d, expected %0d", plane,
+                plane_event_below[plane], below_back[1]);
+
+    a_need_under_caps :
+    assert property (run >= 4 + TreeStages |-> plane_need_ratio[8*plane+:8] <= need_bound)
+    else $error("plane %0d: need %0d above every core's no-droop cap (%0d)", plane,
+                plane_need_ratio[8*plane+:8], need_bound);
+
+    a_ratio_max :
+    assert property (run >= TreeStages |-> plane_ratio_max[8*plane+:8] == applied_max)
+    else $error("plane %0d: highest applied ratio %0d, expected %0d", plane,
+                plane_ratio_max[8*plane+:8], applied_max);
+
+    a_plane_held :
+    assert property (plane_held[plane] == |core_hold[First+:CoresPerPlane])
+    else $error("plane %0d: held flag disagrees with the hold bits", plane);
+
+    a_plane_raising :
+    assert property (plane_raising[plane] ==
+        (plane_ceiling[8*plane+:8] < plane_need_ratio[8*plane+:8] && !plane_ceiling_top[plane]))
+    else $error("plane %0d: raise flag disagrees with the ceiling and the need", plane);
   end
 
 endmodule
@@ -512,5 +719,20 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .cfg_sw_ratio     (cfg_sw_ratio),
     .cfg_sw_duty      (cfg_sw_duty),
     .m_clk_ratio      (m_clk_ratio),
-    .core_duty        (core_duty)
+    .core_duty        (core_duty),
+    .peak_cap_active   (peak_cap_active),
+    .current_cap       (current_cap),
+    .current_cap_active(current_cap_active),
+    .cfg_current_ratio (cfg_current_ratio),
+    .cfg_current_duty  (cfg_current_duty),
+    .plane_top_ratio   (plane_top_ratio),
+    .plane_ceiling_top (plane_ceiling_top),
+    .plane_need_ratio  (plane_need_ratio),
+    .core_cause        (core_cause),
+    .core_hold         (core_hold),
+    .usable_ratio      (usable_ratio),
+    .plane_event_below (plane_event_below),
+    .plane_held        (plane_held),
+    .plane_ratio_max   (plane_ratio_max),
+    .plane_raising     (plane_raising)
 );

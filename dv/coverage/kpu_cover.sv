@@ -34,7 +34,7 @@ module kpu_cover #(
     input logic [15:0] wr_addr,
 
     // resolver and duty
-    input logic [NUM_CORES*8-1:0] core_cause,
+    input logic [NUM_CORES*11-1:0] core_cause,
     input logic [NUM_CORES*6-1:0] core_duty,
     input logic [            5:0] cfg_slot_cycles,
 
