@@ -120,14 +120,15 @@ Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
             per plane the lowest of the PROCHOT, VRHOT, thermal,
-            THERMTRIP and brake caps with flags of which ones set it, the
-            lowest of the PROCHOT, VRHOT and thermal caps alone, the
-            ceiling, its top flag and the ratio of accepted point 15
+            THERMTRIP, brake, current peak and current caps with flags of
+            which ones set it, the lowest of the PROCHOT, VRHOT, thermal
+            and current peak caps alone, the ceiling, its top flag and
+            the lower of the ratio of accepted point 15 and the current cap
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the software duty), own cap (lowest of power cap,
-            software cap and point 15), and per plane the flag of other
-            events below the brake's caps
+            software cap and the stage 0 top cap), and per plane the flag
+            of other events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
@@ -874,7 +875,7 @@ pulses registered with the state they report.
 
 The held flag is the OR of the plane's slices' h, formed in the resolver
 beside the plane need, and the raise flag compares the registered plane
-need with the stage 0 copy of the ceiling and its top flag. Amax comes
+need with the sequencer's ceiling register and its top flag. Amax comes
 from a maximum tree over the plane's ``m_clk_ratio`` with the stages of
 the plane need tree (one in the small build, two in the large).
 
@@ -968,6 +969,42 @@ below the own cap, so it can never make the flag set, and the flag needs
 no separate minimum of the events. The three-input minimum of other
 events against the brake's caps takes the current peak as a fourth input.
 No resolver latency changes.
+
+The current source has no duty cap, so the header gives the duty merge its
+own count, ``SHARED_DUTY_SOURCES``, one below ``SHARED_SOURCES``, and the
+current source keeps the last index. The cause vector is ``CAUSE_W``, 11
+bits, in the resolver, its checkers and the top. Until telemetry takes the
+two new bits, the top passes it bits 8 to 0 of every core.
+
+The resolver gives the limiter three outputs per plane:
+
+===================  ============  ==============================================
+Output               Width         Cycle
+===================  ============  ==============================================
+``plane_held``       NUM_PLANES    OR of the plane's h, in the cycle of h
+``plane_raising``    NUM_PLANES    sequencer ceiling register below the plane
+                                   need register and its top flag clear, in the
+                                   cycle of both registers
+``plane_ratio_max``  NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
+                                   cycle late (small) or two (large)
+===================  ============  ==============================================
+
+The two flags are not registered in the resolver, because the
+specification takes them in the cycle of h and of the ceiling register,
+and the limiter registers them on its side. The raise flag uses the
+sequencer's ceiling register rather than the resolver's stage 0 copy,
+which is one cycle late. Amax is a second maximum tree beside each plane
+need tree, with the same grouping and registers.
+
+In the stage 0 per-plane merge the seven-input minimum keeps the
+pairwise form of ``kpu_resolve_lowest``, so its depth is one 8-bit
+compare, a seven-input AND and the AND-OR of the flagged inputs. Only the
+compare count grows (42 in place of 20 per plane). Mapped alone to
+two-input gates, ``kpu_resolve_lowest`` has 17 levels with seven inputs
+against 16 with five. The limiter's caps come from its registers and the
+``CAP_CURRENT`` active copy, so the path from the tick through the brake's
+next caps stays the longest into stage 0. We have not run synthesis of
+the changed resolver.
 
 Telemetry
 ~~~~~~~~~
