@@ -123,7 +123,11 @@ Assumptions and models
   copy reaches the resolver one cycle after the commit cycle, for the stated
   4, and the heavy droop state at edge 2, for the stated 5). The ceiling
   reaches ``m_clk_ratio`` 2 cycles after the ceiling register. The check that
-  a lowest cap is taken exactly reads D from the slice.
+  a lowest cap is taken exactly reads D from the slice. The current peak and
+  current caps are free inputs, the current peak counted among the events of
+  the hold and the sustained cap in the own cap. A lemma on the stage 0
+  shared minimum is proved beside the checks, because without it the
+  seven-input minimum kept the solver past the proof's time-out.
 * Event-log RAM. The RAM is replaced by a stub that keeps the write port and
   returns any read data, so the proofs judge what is written, not what is
   read back.

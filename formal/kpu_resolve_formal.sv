@@ -17,6 +17,9 @@ module kpu_resolve_formal (
     input wire       tick,
     input wire       m_clk_ack,
     input wire       brake,
+    input wire       peak_cap_active,
+    input wire [7:0] current_cap,
+    input wire       current_cap_active,
 
     input wire [ 7:0] cfg_prochot_ratio,
     input wire [ 5:0] cfg_prochot_duty,
@@ -37,7 +40,9 @@ module kpu_resolve_formal (
     input wire        brake_duty_lowered,
     input wire [ 9:0] cfg_ramp_period,
     input wire [ 7:0] cfg_ramp_step,
-    input wire [ 5:0] cfg_ramp_duty_step
+    input wire [ 5:0] cfg_ramp_duty_step,
+    input wire [ 7:0] cfg_current_ratio,
+    input wire [ 5:0] cfg_current_duty
 );
 
   localparam [7:0] NO_RATIO_CAP = 8'd255;
@@ -48,6 +53,8 @@ module kpu_resolve_formal (
   wire [5:0] core_duty;
   wire [7:0] usable_ratio;
   wire       core_window;
+  wire       plane_held;
+  wire [7:0] plane_ratio_max;
 
   kpu_resolve #(
       .NUM_CORES (1),
@@ -78,6 +85,14 @@ module kpu_resolve_formal (
       .cfg_ramp_duty_step (cfg_ramp_duty_step),
       .brake_ramp         (),
       .evt_brake_ramp_end (),
+      .peak_cap_active    (peak_cap_active),
+      .current_cap        (current_cap),
+      .current_cap_active (current_cap_active),
+      .cfg_current_ratio  (cfg_current_ratio),
+      .cfg_current_duty   (cfg_current_duty),
+      .plane_held         (plane_held),
+      .plane_ratio_max    (plane_ratio_max),
+      .plane_raising      (),
       .m_clk_ack          (m_clk_ack),
       .cfg_prochot_ratio  (cfg_prochot_ratio),
       .cfg_prochot_duty   (cfg_prochot_duty),
@@ -146,25 +161,66 @@ module kpu_resolve_formal (
   wire [7:0] thermal_cap = thermal ? cfg_thermal_ratio : NO_RATIO_CAP;
   wire [7:0] trip_cap = thermtrip ? cfg_trip_ratio : NO_RATIO_CAP;
   wire [7:0] droop_cap = droop_heavy ? cfg_droop_ratio : NO_RATIO_CAP;
+  wire [7:0] peak_cap = peak_cap_active ? cfg_current_ratio : NO_RATIO_CAP;
+  wire [7:0] sustained_cap = current_cap_active ? current_cap : NO_RATIO_CAP;
   wire [7:0] ratio_cap = lower_ratio(
       lower_ratio(
-          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, trip_cap)
+          lower_ratio(
+              lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, trip_cap)
+          ),
+          lower_ratio(
+              lower_ratio(droop_cap, brake_cap), lower_ratio(power_ratio, cfg_sw_ratio))
       ),
       lower_ratio(
-          lower_ratio(droop_cap, brake_cap), lower_ratio(power_ratio, cfg_sw_ratio))
+          peak_cap, sustained_cap)
   );
 
   wire [5:0] prochot_duty_cap = prochot_ext ? cfg_prochot_duty : NO_DUTY_CAP;
   wire [5:0] vrhot_duty_cap = vrhot ? cfg_vrhot_duty : NO_DUTY_CAP;
   wire [5:0] thermal_duty_cap = thermal ? cfg_thermal_duty : NO_DUTY_CAP;
   wire [5:0] trip_duty_cap = thermtrip ? 6'd0 : NO_DUTY_CAP;
+  wire [5:0] peak_duty_cap = peak_cap_active ? cfg_current_duty : NO_DUTY_CAP;
   wire [5:0] duty_cap = lower_duty(
       lower_duty(
           lower_duty(prochot_duty_cap, vrhot_duty_cap), lower_duty(thermal_duty_cap, trip_duty_cap)
       ),
       lower_duty(
-          cfg_sw_duty, brake_duty_cap)
+          cfg_sw_duty, lower_duty(brake_duty_cap, peak_duty_cap))
   );
+
+  // STAGE 0 LEMMAS
+  // The shared minimum of stage 0 equals the lowest of the chip and plane
+  // caps a cycle back. Proving it first keeps the solver from working the
+  // seven-input minimum out again inside every later check.
+  wire [7:0] shared_cap = lower_ratio(
+      lower_ratio(
+          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, trip_cap)
+      ),
+      lower_ratio(
+          brake_cap, lower_ratio(peak_cap, sustained_cap))
+  );
+  wire [5:0] shared_duty_cap = lower_duty(
+      lower_duty(
+          lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
+          lower_duty(clamp_duty(thermal_duty_cap), trip_duty_cap)
+      ),
+      lower_duty(
+          brake_duty_cap, clamp_duty(peak_duty_cap))
+  );
+  reg [7:0] shared_cap_prev;
+  reg [5:0] shared_duty_cap_prev;
+
+  always @(posedge clk) begin
+    shared_cap_prev      <= shared_cap;
+    shared_duty_cap_prev <= shared_duty_cap;
+  end
+
+  always @(*) begin
+    if (rst_n && run >= 1) begin
+      assert (dut.g_plane[0].shared_ratio_reg == shared_cap_prev);
+      assert (dut.g_plane[0].shared_duty_reg == shared_duty_cap_prev);
+    end
+  end
 
   // EVENT HOLD
   // An event cap below the own cap, or an event duty cap below the
@@ -176,17 +232,21 @@ module kpu_resolve_formal (
     end
   endfunction
 
-  wire [7:0] own_cap = lower_ratio(plane_top_ratio, lower_ratio(power_ratio, cfg_sw_ratio));
+  // The sustained current cap is an own limit, and the current peak an event.
+  wire [7:0] own_cap = lower_ratio(
+      lower_ratio(plane_top_ratio, sustained_cap), lower_ratio(power_ratio, cfg_sw_ratio)
+  );
   wire [7:0] event_cap = lower_ratio(
       lower_ratio(
-          lower_ratio(prochot_cap, vrhot_cap), brake_cap
+          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(brake_cap, peak_cap)
       ),
       lower_ratio(
           lower_ratio(thermal_cap, trip_cap), droop_cap)
   );
   wire [5:0] event_duty = lower_duty(
       lower_duty(
-          lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)), brake_duty_cap
+          lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
+          lower_duty(brake_duty_cap, clamp_duty(peak_duty_cap))
       ),
       lower_duty(
           clamp_duty(thermal_duty_cap), trip_duty_cap)
@@ -247,6 +307,8 @@ module kpu_resolve_formal (
     end
     if (!first && !hold) assert (usable_ratio == m_clk_ratio);
     if (!first && hold) assert (core_window);
+    if (!first) assert (plane_held == hold);
+    if (rst_n && run >= 1) assert (plane_ratio_max == ratio_prev);
   end
 
 endmodule
