@@ -120,9 +120,10 @@ Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
             per plane the lowest of the PROCHOT, VRHOT, thermal,
-            THERMTRIP and brake caps with flags of which ones set it, the
-            lowest of the PROCHOT, VRHOT and thermal caps alone, the
-            ceiling, its top flag and the ratio of accepted point 15
+            THERMTRIP, brake, current peak and current caps with flags of
+            which ones set it, the lowest of the PROCHOT, VRHOT, thermal
+            and current peak caps alone, the ceiling, its top flag and
+            the lower of the ratio of accepted point 15 and the current cap
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the own duty), own cap (lowest of power cap,
@@ -1049,6 +1050,42 @@ The allocator's current cap of a plane is the lower of u while the
 sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
 source is in force by the stale flag alone, 255 otherwise (Budget
 allocator). No resolver latency changes.
+
+The current source has no duty cap, so the header gives the duty merge its
+own count, ``SHARED_DUTY_SOURCES``, one below ``SHARED_SOURCES``, and the
+current source keeps the last index. The cause vector is ``CAUSE_W``, 11
+bits, in the resolver, its checkers and the top. Until telemetry takes the
+two new bits, the top passes it bits 8 to 0 of every core.
+
+The resolver gives the limiter three outputs per plane:
+
+===================  ============  ==============================================
+Output               Width         Cycle
+===================  ============  ==============================================
+``plane_held``       NUM_PLANES    OR of the plane's h, in the cycle of h
+``plane_raising``    NUM_PLANES    sequencer ceiling register below the plane
+                                   need register and its top flag clear, in the
+                                   cycle of both registers
+``plane_ratio_max``  NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
+                                   cycle late (small) or two (large)
+===================  ============  ==============================================
+
+The two flags are not registered in the resolver, because the
+specification takes them in the cycle of h and of the ceiling register,
+and the limiter registers them on its side. The raise flag uses the
+sequencer's ceiling register rather than the resolver's stage 0 copy,
+which is one cycle late. Amax is a second maximum tree beside each plane
+need tree, with the same grouping and registers.
+
+In the stage 0 per-plane merge the seven-input minimum keeps the
+pairwise form of ``kpu_resolve_lowest``, so its depth is one 8-bit
+compare, a seven-input AND and the AND-OR of the flagged inputs. Only the
+compare count grows (42 in place of 20 per plane). Mapped alone to
+two-input gates, ``kpu_resolve_lowest`` has 17 levels with seven inputs
+against 16 with five. The limiter's caps come from its registers and the
+``CAP_CURRENT`` active copy, so the path from the tick through the brake's
+next caps stays the longest into stage 0. We have not run synthesis of
+the changed resolver.
 
 Telemetry
 ~~~~~~~~~

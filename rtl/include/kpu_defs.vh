@@ -34,7 +34,7 @@ localparam integer LEAK_POINTS = 64;
 localparam integer LEAK_W = 16;
 localparam integer LOG_DEPTH = 64;
 localparam integer LOCK_GROUPS = 8;
-localparam integer STATUS_W = 17;
+localparam integer STATUS_W = 20;
 localparam integer RAMP_PERIOD_W = 10;
 localparam integer IMON_W = 10;  // regulator current code
 localparam integer ICC_SHIFT_W = 4;
@@ -47,8 +47,7 @@ localparam [RATIO_W-1:0] RATIO_MAX = 8'hFF;  // no cap
 localparam [DUTY_W-1:0] DUTY_FULL = 6'd32;
 localparam [RATIO_W-1:0] BOOT_RATIO = 8'd8;
 localparam [VID_W-1:0] BOOT_VID = 8'h40;
-localparam [31:0] KPU_ID_VALUE = 32'h4B50_0002;
-localparam [31:0] KPU_ID_ICC_VALUE = 32'h4B50_0003;  // revision 3
+localparam [31:0] KPU_ID_VALUE = 32'h4B50_0003;  // revision 3
 
 // PROCHOT_N MODE BITS
 localparam integer PIN_IN_EN_BIT = 0;
@@ -56,7 +55,7 @@ localparam integer PIN_OUT_EN_BIT = 1;
 localparam integer PIN_FORCE_BIT = 2;
 
 // CAUSE BITS
-localparam integer CAUSE_W = 9;
+localparam integer CAUSE_W = 11;
 localparam integer CAUSE_DROOP = 0;
 localparam integer CAUSE_PROCHOT = 1;
 localparam integer CAUSE_VRHOT = 2;
@@ -66,7 +65,6 @@ localparam integer CAUSE_SOFTWARE = 5;
 localparam integer CAUSE_THERMTRIP = 6;
 localparam integer CAUSE_CEILING = 7;
 localparam integer CAUSE_BRAKE = 8;
-localparam integer CAUSE_ICC_W = 11;
 localparam integer CAUSE_CURRENT_PEAK = 9;
 localparam integer CAUSE_CURRENT = 10;
 
@@ -78,7 +76,10 @@ localparam integer SHARED_VRHOT = 1;
 localparam integer SHARED_THERMAL = 2;
 localparam integer SHARED_THERMTRIP = 3;
 localparam integer SHARED_BRAKE = 4;
-localparam integer SHARED_SOURCES = SHARED_BRAKE + 1;
+localparam integer SHARED_CURRENT_PEAK = 5;
+localparam integer SHARED_CURRENT = 6;
+localparam integer SHARED_SOURCES = SHARED_CURRENT + 1;
+localparam integer SHARED_DUTY_SOURCES = SHARED_CURRENT;  // the current source has no duty cap
 
 // RESIDENCY SLOTS
 // Slots 0 to 7 follow cause bits 0 to 7, and the bits above them come after
@@ -117,7 +118,6 @@ localparam integer STS_VF_REJECT = 13;
 localparam integer STS_EVENT_DROP = 14;
 localparam integer STS_PROCHOT_DRIVE = 15;
 localparam integer STS_BRAKE = 16;
-localparam integer STATUS_ICC_W = 20;
 localparam integer STS_ICC_PEAK = 17;
 localparam integer STS_ICC_STALE = 18;
 localparam integer STS_ICC_FLOOR = 19;

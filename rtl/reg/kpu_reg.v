@@ -196,10 +196,10 @@ module kpu_reg #(
   // CONTROL AND STATUS
   wire pending;
   wire [LOCK_GROUPS-1:0] lock;
-  wire [STATUS_ICC_W-1:0] status;
+  wire [STATUS_W-1:0] status;
 
   assign sts_value = status;
-  wire [STATUS_ICC_W-1:0] irq_en;
+  wire [STATUS_W-1:0] irq_en;
   wire [63:0] stale_sts;
   wire [63:0] low_sts;
   wire [63:0] high_sts;

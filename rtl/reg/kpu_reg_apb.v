@@ -281,7 +281,7 @@ module kpu_reg_apb #(
 
     case (addr)
       // CONTROL
-      ADDR_ID: map_rdata = KPU_ID_ICC_VALUE;
+      ADDR_ID: map_rdata = KPU_ID_VALUE;
       ADDR_BUILD: map_rdata = BUILD_VALUE;
       ADDR_COMMIT: begin
         map_writable = 1'b1;
@@ -293,11 +293,11 @@ module kpu_reg_apb #(
       end
       ADDR_STATUS: begin
         map_writable = 1'b1;
-        map_rdata = {{(32 - STATUS_ICC_W) {1'b0}}, status};
+        map_rdata = {{(32 - STATUS_W) {1'b0}}, status};
       end
       ADDR_IRQ_EN: begin
         map_writable = 1'b1;
-        map_rdata = {{(32 - STATUS_ICC_W) {1'b0}}, irq_en};
+        map_rdata = {{(32 - STATUS_W) {1'b0}}, irq_en};
       end
       ADDR_TIMEBASE: begin
         map_writable = 1'b1;
