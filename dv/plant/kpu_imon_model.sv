@@ -24,6 +24,8 @@ module kpu_imon_model #(
   real duty[NUM_PLANES];        // applied duty, 0 to 1
   int noise[NUM_PLANES];        // largest code error, either way
   int noise_last[NUM_PLANES];   // error drawn for the latest sample
+  bit level_on[NUM_PLANES];     // level kept up to date by the testbench
+  real level_in[NUM_PLANES];    // codes, without noise
 
   // SENDER STATE
   int period[NUM_PLANES];  // cycles, 0 for a sender that only sends on request
@@ -84,6 +86,8 @@ module kpu_imon_model #(
       duty[z] = 1.0;
       noise[z] = 0;
       noise_last[z] = 0;
+      level_on[z] = 1'b0;
+      level_in[z] = 0.0;
       period[z] = 0;
       phase[z] = 0.0;
       code_sent[z] = 0;
@@ -125,8 +129,9 @@ module kpu_imon_model #(
   function automatic int code_now(input int z);
     real level;
     int code;
-    level = plant_on[z] ? plant_k[z] * real'(plane_ratio[z*8+:8]) * duty[z] + plant_leak[z]
-                        : current[z];
+    if (level_on[z]) level = level_in[z];
+    else if (plant_on[z]) level = plant_k[z] * real'(plane_ratio[z*8+:8]) * duty[z] + plant_leak[z];
+    else level = current[z];
     noise_last[z] = (noise[z] > 0) ? int'($urandom_range(2 * noise[z])) - noise[z] : 0;
     code = $rtoi(level + 0.5) + noise_last[z];
     return clamp_code(code);
@@ -159,6 +164,17 @@ module kpu_imon_model #(
     plant_k[z] = k;
     plant_leak[z] = leak;
   endtask
+
+  // A level that the testbench updates every cycle, taken in place of the
+  // plant above while it is on.
+  function automatic void set_level(input int z, input bit on, input real codes);
+    level_on[z] = on;
+    level_in[z] = codes;
+  endfunction
+
+  function automatic int launches_of(input int z);
+    return int'(launches[z]);
+  endfunction
 
   task automatic set_duty(input int z, input real fraction);
     duty[z] = fraction;

@@ -10,5 +10,6 @@
 ../plant/kpu_clkgen_model.sv
 ../plant/kpu_droop_model.sv
 ../plant/kpu_workload_model.sv
+../plant/kpu_imon_model.sv
 tb_top.sv
 ../tests/kpu_regs_check.c

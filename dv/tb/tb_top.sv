@@ -44,6 +44,8 @@ module tb_top;
   wire [NUM_CORES-1:0]      m_clk_ack;
   wire [NUM_CORES-1:0]      core_clk_en;
   wire [NUM_CORES-1:0]      core_skip;
+  wire [NUM_PLANES*10-1:0]  vr_imon;
+  wire [NUM_PLANES-1:0]     vr_imon_toggle;
 
   // DUT
   // A synthesized netlist has its build fixed and takes no parameters.
@@ -271,5 +273,105 @@ module tb_top;
     dispatch_found[7] = found;
     dispatch_done++;
   end
+
+  // REGULATOR CURRENT
+  // Each plane reports leakage plus scale * (VID / boot VID) times the mean
+  // over its cores of ratio * enable * activity, averaged over the cycles
+  // since its previous report. Activity is the core's demand when the
+  // workload scales with the clock, else its activity nibbles, as a fraction
+  // of full scale. The plant and its processes stand after every other
+  // process of the testbench, so that they leave the older random seeds as
+  // they were.
+  localparam int CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
+  localparam int IMON_ACTIVITY_REFRESH = 64;  // cycles between reads of the workload
+
+  kpu_imon_model #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_imon (
+      .clk           (clk),
+      .plane_ratio   ('0),
+      .vr_imon       (vr_imon),
+      .vr_imon_toggle(vr_imon_toggle)
+  );
+
+  real imon_scale[NUM_PLANES];  // codes per ratio unit at the boot VID and full activity
+  real imon_leak[NUM_PLANES];   // codes
+  bit imon_plant[NUM_PLANES];   // the plant sets the code, not a test
+  real imon_sum[NUM_PLANES];
+  int imon_cycles[NUM_PLANES];
+  int imon_launch_seen[NUM_PLANES];
+  real imon_activity[NUM_CORES];
+  int imon_refresh = 0;
+
+  initial begin
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon_scale[z] = 0.5;
+      imon_leak[z] = 30.0;
+      imon_plant[z] = 1'b1;
+      imon_sum[z] = 0.0;
+      imon_cycles[z] = 0;
+      imon_launch_seen[z] = 0;
+      u_imon.set_noise(z, 1);
+      u_imon.set_period(z, 64 + $urandom_range(960), real'($urandom_range(999)) / 1000.0);
+    end
+    foreach (imon_activity[c]) imon_activity[c] = 0.0;
+  end
+
+  function automatic real imon_core_activity(input int c);
+    int total;
+    total = 0;
+    for (int k = 0; k < 4; k++)
+      total += u_workload.scaling ? u_workload.demand[c][k] : int'(activity[16*c+4*k+:4]);
+    return real'(total) / 60.0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (imon_refresh == 0) foreach (imon_activity[c]) imon_activity[c] = imon_core_activity(c);
+    imon_refresh = (imon_refresh + 1 >= IMON_ACTIVITY_REFRESH) ? 0 : imon_refresh + 1;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      real load;
+      if (!imon_plant[z]) continue;
+      if (u_imon.launches_of(z) != imon_launch_seen[z]) begin
+        imon_launch_seen[z] = u_imon.launches_of(z);
+        imon_sum[z] = 0.0;
+        imon_cycles[z] = 0;
+      end
+      load = 0.0;
+      for (int c = z * CORES_PER_PLANE; c < (z + 1) * CORES_PER_PLANE; c++)
+        if (core_clk_en[c] === 1'b1) load += real'(m_clk_ratio[c*8+:8]) * imon_activity[c];
+      imon_sum[z] += load * real'(u_vr.vid_of(z)) / real'(BOOT_VID);
+      imon_cycles[z]++;
+      u_imon.set_level(z, 1'b1, imon_leak[z] + imon_scale[z] * imon_sum[z] /
+                                    real'(imon_cycles[z] * CORES_PER_PLANE));
+    end
+  end
+
+  // Plant settings of plane z; a period of 0 stops its sender.
+  task automatic imon_set_plant(input int z, input real scale, input real leak);
+    imon_scale[z] = scale;
+    imon_leak[z] = leak;
+    imon_plant[z] = 1'b1;
+  endtask
+
+  task automatic imon_set_period(input int z, input int cycles, input real phase);
+    u_imon.set_period(z, cycles, phase);
+  endtask
+
+  task automatic imon_set_noise(input int z, input int codes);
+    u_imon.set_noise(z, codes);
+  endtask
+
+  // Every later report of plane z carries this code, plus noise.
+  task automatic imon_force(input int z, input int code);
+    imon_plant[z] = 1'b0;
+    u_imon.set_level(z, 1'b0, 0.0);
+    u_imon.set_plant(z, 1'b0, 0.0, 0.0);
+    u_imon.set_current(z, real'(code));
+  endtask
+
+  // One report of plane z now, outside its period.
+  task automatic imon_send(input int z, input int code);
+    u_imon.send(z, code);
+  endtask
 
 endmodule
