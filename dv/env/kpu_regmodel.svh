@@ -39,6 +39,7 @@ localparam bit [15:0] REG_CAP_VRHOT      = 16'h0704;
 localparam bit [15:0] REG_CAP_THERMAL    = 16'h0708;
 localparam bit [15:0] REG_RESOLVE_CTRL   = 16'h070C;
 localparam bit [15:0] REG_DUTY_CTRL      = 16'h0710;
+localparam bit [15:0] REG_CAP_CURRENT    = 16'h0714;
 localparam bit [15:0] REG_DVFS_HOLD      = 16'h0840;
 localparam bit [15:0] REG_DVFS_TIMEOUT   = 16'h0844;
 localparam bit [15:0] REG_PWR_WEIGHT     = 16'h0900;
@@ -57,6 +58,12 @@ localparam bit [15:0] REG_CHIP_BUDGET    = 16'h0938;
 localparam bit [15:0] REG_TELEM_CTRL     = 16'h0B00;
 localparam bit [15:0] REG_LOG_STATUS     = 16'h0B04;
 localparam bit [15:0] REG_LOG_DROPPED    = 16'h0B08;
+localparam bit [15:0] REG_ICC_CTRL       = 16'h0C00;
+localparam bit [15:0] REG_ICC_PEAK       = 16'h0C04;
+localparam bit [15:0] REG_ICC_SUSTAINED  = 16'h0C08;
+localparam bit [15:0] REG_ICC_STALE      = 16'h0C0C;
+localparam bit [15:0] REG_GAIN_CURRENT   = 16'h0C10;
+localparam bit [15:0] REG_ICC_LOOP       = 16'h0C14;
 
 // WINDOWS
 localparam bit [15:0] REG_RESIDENCY_BASE = 16'h4000;
@@ -86,10 +93,14 @@ localparam int STS_VF_REJECT     = 13;
 localparam int STS_EVENT_DROP    = 14;
 localparam int STS_PROCHOT_DRIVE = 15;
 localparam int STS_BRAKE         = 16;
+localparam int STS_ICC_PEAK      = 17;
+localparam int STS_ICC_STALE     = 18;
+localparam int STS_ICC_FLOOR     = 19;
 
 // HW_STATE BITS
 localparam int HW_BRAKE      = 5;
 localparam int HW_BRAKE_RAMP = 6;
+localparam int HW_ICC_PEAK   = 24;  // plane z at bit 24 + z
 
 // LOCK GROUPS
 localparam int LOCK_NONE      = -1;
@@ -144,6 +155,10 @@ function automatic bit [15:0] reg_leak_table(input int i);
   return 16'h0A00 + 16'(4 * i);
 endfunction
 
+function automatic bit [15:0] reg_icc_state(input int z);
+  return 16'h0C40 + 16'(4 * z);
+endfunction
+
 function automatic bit [15:0] reg_sw_cap(input int n);
   return 16'h1000 + 16'(4 * n);
 endfunction
@@ -175,6 +190,16 @@ localparam int SHORT_SHIFT_MAX = 7;
 function automatic bit [3:0] short_shift_clamp(input bit [3:0] value);
   if (value < SHORT_SHIFT_MIN) return 4'(SHORT_SHIFT_MIN);
   if (value > SHORT_SHIFT_MAX) return 4'(SHORT_SHIFT_MAX);
+  return value;
+endfunction
+
+// ICC_CTRL.SHIFT as the register file stores a write of it
+localparam int ICC_SHIFT_MIN = 2;
+localparam int ICC_SHIFT_MAX = 4;
+
+function automatic bit [3:0] icc_shift_clamp(input bit [3:0] value);
+  if (value < ICC_SHIFT_MIN) return 4'(ICC_SHIFT_MIN);
+  if (value > ICC_SHIFT_MAX) return 4'(ICC_SHIFT_MAX);
   return value;
 endfunction
 
@@ -287,17 +312,17 @@ class kpu_regmodel;
     vrhot_en = 32'(((1 << num_planes) - 1) & 8'hFF) << 8;
     droop_words = (num_cores + 31) / 32;
 
-    add("ID", -1, REG_ID, ACC_RO, LOCK_NONE, 32'h4B50_0002, 32'hFFFF_FFFF);
+    add("ID", -1, REG_ID, ACC_RO, LOCK_NONE, 32'h4B50_0003, 32'hFFFF_FFFF);
     add("BUILD", -1, REG_BUILD, ACC_RO, LOCK_NONE, build_id, 32'hFFFF_FFFF);
     add("COMMIT", -1, REG_COMMIT, ACC_W1S, LOCK_NONE, 32'h0, 32'h0000_0001);
     add("LOCK", -1, REG_LOCK, ACC_W1S, LOCK_NONE, 32'h0, 32'h0000_00FF);
-    add("STATUS", -1, REG_STATUS, ACC_W1C, LOCK_NONE, 32'h0, 32'h0001_FFFF);
-    add("IRQ_EN", -1, REG_IRQ_EN, ACC_RW, LOCK_NONE, 32'h0, 32'h0001_FFFF);
+    add("STATUS", -1, REG_STATUS, ACC_W1C, LOCK_NONE, 32'h0, 32'h000F_FFFF);
+    add("IRQ_EN", -1, REG_IRQ_EN, ACC_RW, LOCK_NONE, 32'h0, 32'h000F_FFFF);
     add("TIMEBASE", -1, REG_TIMEBASE, ACC_RWS, LOCK_TIMEBASE, {6'd0, 10'd1, 6'd0, 10'd425},
         32'h03FF_03FF);
     add("USEC_LO", -1, REG_USEC_LO, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
     add("USEC_HI", -1, REG_USEC_HI, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF);
-    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0, 32'h00FF_FF7F, 1'b1);
+    add("HW_STATE", -1, REG_HW_STATE, ACC_RO, LOCK_NONE, 32'h0, hw_state_mask(), 1'b1);
 
     add("PIN_CTRL", -1, REG_PIN_CTRL, ACC_RWS, LOCK_PIN, vrhot_en | 32'h1, vrhot_en | 32'h7);
     add("PROCHOT_FILTER", -1, REG_PROCHOT_FILTER, ACC_RWS, LOCK_PIN, 32'h0004_0004, 32'hFFFF_FFFF);
@@ -346,6 +371,8 @@ class kpu_regmodel;
     add("RESOLVE_CTRL", -1, REG_RESOLVE_CTRL, ACC_RWS, LOCK_RESOLVER, {8'd0, 8'd1, 16'd425},
         32'h00FF_FFFF);
     add("DUTY_CTRL", -1, REG_DUTY_CTRL, ACC_RWS, LOCK_RESOLVER, 32'd1, 32'h0000_003F);
+    add("CAP_CURRENT", -1, REG_CAP_CURRENT, ACC_RWS, LOCK_RESOLVER, {18'd0, 6'd16, 8'd8},
+        32'h0000_3FFF);
 
     for (int i = 0; i < NUM_VF_POINTS; i++)
       add("VF_POINT", i, reg_vf_point(i), ACC_RWS, LOCK_DVFS, {16'd0, 8'd8, 8'h40},
@@ -376,12 +403,36 @@ class kpu_regmodel;
     add("LOG_STATUS", -1, REG_LOG_STATUS, ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_FFFF, 1'b1);
     add("LOG_DROPPED", -1, REG_LOG_DROPPED, ACC_RO, LOCK_NONE, 32'h0, 32'h0000_FFFF, 1'b1);
 
+    add_icc();
+
     for (int n = 0; n < num_cores; n++)
       add("SW_CAP", n, reg_sw_cap(n), ACC_RWS, LOCK_RESOLVER, {18'd0, 6'd32, 8'd255},
           32'h0000_3FFF);
     for (int n = 0; n < num_cores; n++)
       add("CORE_ALLOC", n, reg_core_alloc(n), ACC_RWS, LOCK_POWER, {6'd0, 2'd0, 8'd1, 8'd255, 8'd0},
           32'h03FF_FFFF);
+  endfunction
+
+  // CURRENT LIMITER
+  function void add_icc();
+    bit [31:0] planes;
+    planes = 32'(((1 << num_planes) - 1) & 8'hFF);
+    add("ICC_CTRL", -1, REG_ICC_CTRL, ACC_RWS, LOCK_POWER, 32'h0000_0400, 32'h0001_0F00 | planes);
+    add("ICC_PEAK", -1, REG_ICC_PEAK, ACC_RWS, LOCK_POWER, {6'd0, 10'd16, 6'd0, 10'd1023},
+        32'h03FF_03FF);
+    add("ICC_SUSTAINED", -1, REG_ICC_SUSTAINED, ACC_RWS, LOCK_POWER, 32'd1023, 32'h0000_03FF);
+    add("ICC_STALE", -1, REG_ICC_STALE, ACC_RWS, LOCK_POWER, 32'd8, 32'h0000_FFFF);
+    add("GAIN_CURRENT", -1, REG_GAIN_CURRENT, ACC_RWS, LOCK_POWER, 32'h0, 32'hFFFF_FFFF);
+    add("ICC_LOOP", -1, REG_ICC_LOOP, ACC_RWS, LOCK_POWER, 32'd8, 32'h0000_00FF);
+    for (int z = 0; z < num_planes; z++)
+      add("ICC_STATE", z, reg_icc_state(z), ACC_RO, LOCK_NONE, 32'h0, 32'hFFFF_DFFF, 1'b1);
+  endfunction
+
+  // VRHOT, ZONE_WARM and ICC_PEAK have a bit for each plane of the build.
+  function bit [31:0] hw_state_mask();
+    bit [31:0] planes;
+    planes = 32'(((1 << num_planes) - 1) & 8'hFF);
+    return 32'h0000_007F | (planes << 8) | (planes << 16) | (planes << HW_ICC_PEAK);
   endfunction
 
   // Bits of a per-sensor status word that name a sensor of the build.
@@ -562,6 +613,7 @@ class kpu_regmodel;
     if (desc == null) return 1'b0;
     bits = data & strobe_mask(strb) & desc.mask;
     if (desc.addr == REG_PWR_CTRL && strb[0]) bits[3:0] = short_shift_clamp(bits[3:0]);
+    if (desc.addr == REG_ICC_CTRL && strb[1]) bits[11:8] = icc_shift_clamp(bits[11:8]);
     if (trace)
       tb_info($sformatf("model: %s write 0x%08h strobes %04b at edge %0d", desc.full_name(), data,
                         strb, edge_index));
