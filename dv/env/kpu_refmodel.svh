@@ -29,6 +29,8 @@ typedef struct {
   logic [KPU_MAX_PLANES*8-1:0]  m_vr_vid;
   logic [KPU_MAX_PLANES-1:0]    m_vr_req;
   logic [KPU_MAX_PLANES-1:0]    m_vr_ack;
+  logic [KPU_MAX_PLANES*10-1:0] vr_imon;
+  logic [KPU_MAX_PLANES-1:0]    vr_imon_toggle;
   int                           rail_vid[KPU_MAX_PLANES];  // regulator output, from the plant
   logic [KPU_MAX_CORES*8-1:0]   power_ratio;  // allocator output, for the timing of a switch only
 } kpu_port_sample;
@@ -119,7 +121,7 @@ class kpu_refmodel;
   bit [31:0] wmask[bit [15:0]];
   bit        pending;
   bit        status_commit;
-  bit [16:0] irq_en;
+  bit [19:0] irq_en;
   int unsigned commits;
 
   // DECODED ACTIVE FIELDS
@@ -314,6 +316,28 @@ class kpu_refmodel;
   int path_vid[16], path_ratio[16];
   kpu_table_change table_queue[$];
 
+  // CURRENT LIMITER
+  kpu_icc_model icc;
+  kpu_icc_out icc_now;          // limiter outputs in the cycle being stepped
+  int icc_cap_ratio, icc_cap_duty;  // CAP_CURRENT
+  bit [7:0] icc_en;
+  int icc_shift, icc_limit, icc_hyst, icc_sustained, icc_stale_ticks, icc_kp, icc_ki, icc_backoff;
+  bit icc_loop_en;
+  int icc_r0, icc_r15, icc_r0_next, icc_r15_next;  // accepted table as the limiter takes it
+  int icc_amax[KPU_MAX_PLANES][2];  // highest m_clk_ratio of each plane, newest first
+  bit icc_peak_event[KPU_MAX_PLANES];  // peak source in force through its peak state
+  bit icc_peak_force[KPU_MAX_PLANES];  // peak source in force
+  int icc_own_cap[KPU_MAX_PLANES];     // sustained cap, or CAP_CURRENT of a stale-only peak source
+  bit sts_icc_peak, sts_icc_stale, sts_icc_floor;
+  bit [2:0] sts_icc_due;
+  bit [7:0] icc_held;
+  // Sustained caps by the cycle from which they are in force, for the allocator
+  typedef struct {
+    longint unsigned from;
+    int cap[KPU_MAX_PLANES];
+  } kpu_icc_caps;
+  kpu_icc_caps icc_cap_log[$];
+
   // CLOCK GENERATOR PORTS, PREVIOUS SAMPLE
   int ratio_prev[];
   bit cack_prev[];
@@ -434,6 +458,7 @@ class kpu_refmodel;
     dvfs_unit = 1'b1;
     need_lag = 3;
     for (int z = 0; z < num_planes; z++) settled_vid[z] = 255;
+    icc = new(num_planes);
     build_map();
     synced = 1'b0;
   endfunction
@@ -482,6 +507,7 @@ class kpu_refmodel;
       add_reg(reg_droop_en(w), cores, cores);
     end
     for (int n = 0; n < num_cores; n++) add_reg(reg_sw_cap(n), 32'h0000_3FFF, {18'd0, 6'd32, 8'd255});
+    build_icc_map();
   endfunction
 
   function void reset_config();
@@ -599,6 +625,7 @@ class kpu_refmodel;
       sw_ratio[n] = active[reg_sw_cap(n)][7:0];
       sw_duty[n] = duty_clamp(active[reg_sw_cap(n)][13:8]);
     end
+    decode_icc();
   endfunction
 
   function kpu_unit_fields unit_fields();
@@ -775,6 +802,7 @@ class kpu_refmodel;
       fault_at[z] = 0;
       fault_alt_at[z] = 0;
     end
+    reset_icc();
     hold_tick_last = 1'b0;
     usable_sum = 0;
     usable_moved = 0;
@@ -797,7 +825,7 @@ class kpu_refmodel;
   endfunction
 
   function bit commit_observable();
-    return irq_en == 17'h00001 && !status_commit;
+    return irq_en == 20'h00001 && !status_commit;
   endfunction
 
   // STEP
@@ -835,7 +863,11 @@ class kpu_refmodel;
     end
     if (apb_write_done(s) && {s.paddr[15:2], 2'b00} == REG_STATUS && s.pstrb[2]) begin
       if (s.pwdata[16]) sts_brake = 1'b0;
+      if (s.pwdata[STS_ICC_PEAK]) sts_icc_peak = 1'b0;
+      if (s.pwdata[STS_ICC_STALE]) sts_icc_stale = 1'b0;
+      if (s.pwdata[STS_ICC_FLOOR]) sts_icc_floor = 1'b0;
     end
+    icc_status_step();
     // A wait limit in cycle n shows in STATUS from n + 2, so its set meets a
     // clear written in n + 1, not one in n.
     if (sts_vr_timeout_due) sts_vr_timeout = 1'b1;
@@ -905,6 +937,8 @@ class kpu_refmodel;
     caught_up = 1'b1;
 
     brake_step(tick);
+
+    icc_sources();
 
     // RESOLVER
     for (int z = 0; z < num_planes; z++) extra_ceilings(z);
@@ -988,10 +1022,16 @@ class kpu_refmodel;
       end
       event_ratio = min2(event_ratio, present_ratio);
       event_duty = min2(event_duty, present_duty);
+      if (icc_peak_event[z]) begin
+        event_ratio = min2(event_ratio, icc_cap_ratio);
+        event_duty = min2(event_duty, icc_cap_duty);
+      end
       tr = min2(sw_ratio[c], power_cap[c]);
+      tr = min2(tr, icc_own_cap[z]);
       own = min2(tr, top_next);
       tr = min2(tr, event_ratio);
       td = min2(sw_duty[c], event_duty);
+      if (icc_peak_force[z]) td = min2(td, icc_cap_duty);
       tn_ratio[c] = tr;
       heavy_on = droop_unit && heavy_state[c];
       if (heavy_on) begin
@@ -1012,6 +1052,8 @@ class kpu_refmodel;
       if (caps_target(sw_ratio[c], sw_duty[c], tr, td)) cause |= 8'h20;
       if (trip && caps_target(trip_ratio_q, 0, tr, td)) cause |= 8'h40;
       if (brake_busy && caps_target(present_ratio, present_duty, tr, td)) cause |= 9'h100;
+      if (icc_peak_force[z] && caps_target(icc_cap_ratio, icc_cap_duty, tr, td)) cause |= 10'h200;
+      if (icc_now.cap_active[z] && icc_now.cap[z] == tr) cause |= 11'h400;
       t_cause[c] = cause;
     end
 
@@ -1033,12 +1075,17 @@ class kpu_refmodel;
         low_ratio = min2(low_ratio, cap_thermal_ratio);
         low_duty = min2(low_duty, cap_thermal_duty);
       end
+      if (icc_peak_event[z]) begin
+        low_ratio = min2(low_ratio, icc_cap_ratio);
+        low_duty = min2(low_duty, icc_cap_duty);
+      end
       held_below[z] = low_ratio < present_ratio || low_duty < present_duty;
     end
     for (int k = 7; k > 0; k--) gate_hist[k] = gate_hist[k-1];
     gate_hist[0] = caught_up;
 
     hold_step(tick, usable_total, unheld);
+    icc_step(s, tick);
 
     // DROOP
     for (int c = 0; c < num_cores; c++) begin
@@ -1202,7 +1249,8 @@ class kpu_refmodel;
       data = s.pwdata;
       mask = strobe_mask(s.pstrb);
       if (addr == REG_STATUS && data[0] && s.pstrb[0]) status_commit = 1'b0;
-      if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[16:0]) | (data[16:0] & mask[16:0]);
+      if (addr == REG_IRQ_EN) irq_en = (irq_en & ~mask[19:0]) | (data[19:0] & mask[19:0]);
+      if (addr == REG_ICC_CTRL && s.pstrb[1]) data[11:8] = icc_shift_clamp(data[11:8]);
     end
     // The table check takes the cycle after a commit, so an accepted point 0
     // reaches the THERMTRIP cap one cycle after a committed cap.
@@ -1237,6 +1285,187 @@ class kpu_refmodel;
         shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
       end
     end
+  endfunction
+
+  // CURRENT LIMITER
+  function void build_icc_map();
+    bit [31:0] planes;
+    planes = 32'((1 << num_planes) - 1);
+    add_reg(REG_CAP_CURRENT, 32'h0000_3FFF, {18'd0, 6'd16, 8'd8});
+    add_reg(REG_ICC_CTRL, 32'h0001_0F00 | planes, 32'h0000_0400);
+    add_reg(REG_ICC_PEAK, 32'h03FF_03FF, {6'd0, 10'd16, 6'd0, 10'd1023});
+    add_reg(REG_ICC_SUSTAINED, 32'h0000_03FF, 32'd1023);
+    add_reg(REG_ICC_STALE, 32'h0000_FFFF, 32'd8);
+    add_reg(REG_GAIN_CURRENT, 32'hFFFF_FFFF, 32'h0);
+    add_reg(REG_ICC_LOOP, 32'h0000_00FF, 32'd8);
+  endfunction
+
+  function void decode_icc();
+    bit [31:0] r;
+    r = active[REG_CAP_CURRENT];
+    icc_cap_ratio = r[7:0];
+    icc_cap_duty = duty_clamp(r[13:8]);
+    r = active[REG_ICC_CTRL];
+    icc_en = r[7:0];
+    icc_shift = r[11:8];
+    icc_loop_en = r[16];
+    r = active[REG_ICC_PEAK];
+    icc_limit = r[9:0];
+    icc_hyst = r[25:16];
+    icc_sustained = active[REG_ICC_SUSTAINED][9:0];
+    icc_stale_ticks = active[REG_ICC_STALE][15:0];
+    r = active[REG_GAIN_CURRENT];
+    icc_kp = r[15:0];
+    icc_ki = r[31:16];
+    icc_backoff = active[REG_ICC_LOOP][7:0];
+  endfunction
+
+  function void reset_icc();
+    kpu_icc_in in;
+    kpu_icc_caps caps;
+    in.rst_n = 1'b0;
+    icc.step(in);
+    icc_now = icc.out;
+    icc_r0 = BOOT_RATIO;
+    icc_r15 = BOOT_RATIO;
+    icc_r0_next = BOOT_RATIO;
+    icc_r15_next = BOOT_RATIO;
+    for (int z = 0; z < KPU_MAX_PLANES; z++) begin
+      icc_amax[z][0] = BOOT_RATIO;
+      icc_amax[z][1] = BOOT_RATIO;
+      icc_peak_event[z] = 1'b0;
+      icc_peak_force[z] = 1'b0;
+      icc_own_cap[z] = 255;
+      caps.cap[z] = 255;
+    end
+    sts_icc_peak = 1'b0;
+    sts_icc_stale = 1'b0;
+    sts_icc_floor = 1'b0;
+    sts_icc_due = '0;
+    icc_held = '0;
+    caps.from = now + 1;
+    icc_cap_log.delete();
+    icc_cap_log.push_back(caps);
+  endfunction
+
+  // A set of cycle n shows in STATUS from n + 1, after a clear written in n.
+  function void icc_status_step();
+    if (sts_icc_due[0]) sts_icc_peak = 1'b1;
+    if (sts_icc_due[1]) sts_icc_stale = 1'b1;
+    if (sts_icc_due[2]) sts_icc_floor = 1'b1;
+    sts_icc_due = '0;
+  endfunction
+
+  // Limiter caps in force in the cycle being stepped, as the resolver's
+  // stage 0 takes them. A peak source in force through the stale flag alone
+  // is an own limit of the plane's cores, not a throttle event.
+  function void icc_sources();
+    icc_now = icc.out;
+    for (int z = 0; z < num_planes; z++) begin
+      icc_peak_force[z] = icc_now.peak_cap_active[z];
+      icc_peak_event[z] = icc_peak_force[z] && icc_now.peak[z];
+      icc_own_cap[z] = icc_now.cap_active[z] ? icc_now.cap[z] : 255;
+      if (icc_peak_force[z] && !icc_peak_event[z]) icc_own_cap[z] = min2(icc_own_cap[z], icc_cap_ratio);
+    end
+  endfunction
+
+  // Sustained cap of plane z in force in a cycle, 255 while the source is
+  // not in force. A cycle beyond the model's last step takes the latest cap.
+  function int icc_cap_at(int z, longint unsigned at);
+    for (int i = icc_cap_log.size() - 1; i >= 0; i--)
+      if (icc_cap_log[i].from <= at) return icc_cap_log[i].cap[z];
+    return (icc_cap_log.size() > 0) ? icc_cap_log[0].cap[z] : 255;
+  endfunction
+
+  // Steps the limiter over this cycle. The held and raise flags and the
+  // plane maxima are only formed while they can matter, to keep the large
+  // build's step short.
+  function void icc_step(input kpu_port_sample s, input bit tick);
+    kpu_icc_in in;
+    bit [7:0] planes;
+    bit formed;
+    planes = 8'((1 << num_planes) - 1);
+    in.rst_n = 1'b1;
+    in.imon = '0;
+    in.imon_toggle = '0;
+    for (int z = 0; z < num_planes; z++) begin
+      in.imon[z*10+:10] = s.vr_imon[z*10+:10];
+      in.imon_toggle[z] = s.vr_imon_toggle[z] === 1'b1;
+    end
+    in.tick = tick;
+    in.en = icc_en & planes;
+    in.shift = icc_shift;
+    in.loop_en = icc_loop_en;
+    in.limit = icc_limit;
+    in.hyst = icc_hyst;
+    in.sustained = icc_sustained;
+    in.stale_ticks = icc_stale_ticks;
+    in.kp = icc_kp;
+    in.ki = icc_ki;
+    in.backoff = icc_backoff;
+
+    // The table check takes the cycle after a commit, so the limiter sees an
+    // accepted table one step after this model loads it.
+    in.r0 = icc_r0;
+    in.r15 = icc_r15;
+    icc_r0 = icc_r0_next;
+    icc_r15 = icc_r15_next;
+    icc_r0_next = vf_ratio[0];
+    icc_r15_next = vf_ratio[15];
+
+    in.held = '0;
+    in.raising = '0;
+    in.ratio_max = '0;
+    formed = (icc_en & planes) != 0 || pending;
+    for (int z = 0; z < num_planes; z++) begin
+      int top, need, ceiling;
+      in.ratio_max[z*8+:8] = 8'(icc_amax[z][need_lag - 3]);
+      if (!formed) continue;
+      top = 0;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
+        top = max2(top, int'(s.m_clk_ratio[c*8+:8]));
+        if (hold[c]) in.held[z] = 1'b1;
+      end
+      icc_amax[z][1] = icc_amax[z][0];
+      icc_amax[z][0] = top;
+      need = need_ratio_hist[z][need_lag];
+      ceiling = ceil_value(z);
+      in.raising[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
+                      pl_state[z] != DV_FAULT;
+    end
+    icc_held = in.held | in.raising;
+
+    icc.step(in);
+
+    sts_icc_due = {icc.out.status_floor_set, icc.out.status_stale_set, icc.out.status_peak_set};
+    begin
+      kpu_icc_caps caps;
+      bit moved;
+      moved = 1'b0;
+      caps.from = now + 1;
+      for (int z = 0; z < KPU_MAX_PLANES; z++) begin
+        caps.cap[z] = (z < num_planes && icc.out.cap_active[z]) ? icc.out.cap[z] : 255;
+        if (caps.cap[z] != icc_cap_log[$].cap[z]) moved = 1'b1;
+      end
+      if (moved) begin
+        icc_cap_log.push_back(caps);
+        if (icc_cap_log.size() > 16) void'(icc_cap_log.pop_front());
+      end
+    end
+  endfunction
+
+  // Readback words as they stand after the last step
+  function bit [31:0] icc_state_word(int z);
+    return {8'(icc.out.cap[z]), 10'(icc.out.average[z]), 1'b0, icc.out.stale[z],
+            icc.out.peak[z], icc.out.valid[z], 10'(icc.out.sample[z])};
+  endfunction
+
+  function bit [7:0] icc_hw_state();
+    return icc.out.peak & 8'((1 << num_planes) - 1);
+  endfunction
+
+  function bit [2:0] icc_status();
+    return {sts_icc_floor, sts_icc_stale, sts_icc_peak};
   endfunction
 
   // POWER BRAKE

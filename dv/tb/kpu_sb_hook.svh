@@ -81,6 +81,10 @@
     s.m_vr_req[NUM_PLANES-1:0] = m_vr_req;
     s.m_vr_ack = '0;
     s.m_vr_ack[NUM_PLANES-1:0] = m_vr_ack;
+    s.vr_imon = '0;
+    s.vr_imon[NUM_PLANES*10-1:0] = vr_imon;
+    s.vr_imon_toggle = '0;
+    s.vr_imon_toggle[NUM_PLANES-1:0] = vr_imon_toggle;
     for (int z = 0; z < KPU_MAX_PLANES; z++) s.rail_vid[z] = (z < NUM_PLANES) ? u_vr.vid_of(z) : 0;
     // The allocator output gives only the cycle of a cap switch; the values
     // checked come from the model's expectation. A netlist has no such net,
