@@ -94,7 +94,13 @@ class kpu_icc_model;
   // SUSTAINED LOOP STATE
   longint avg[MAX_PLANES];     // 10.8
   longint integ[MAX_PLANES];   // 8.8
-  int r0_latest;
+  int r0_latest;               // R0 and R15 of the latest run, from its cycle 3
+  int r15_latest;
+  bit loop_was_on[MAX_PLANES];  // the previous run found the loop enabled
+  bit fresh[MAX_PLANES];        // this run starts the loop from R15
+  bit out_lowered[MAX_PLANES];  // a back-off lowered the output during the run
+  int out_low[MAX_PLANES];
+  real out_low_real[MAX_PLANES];
   bit run_on;
   int run_age;                 // cycle of the run, the tick cycle being 0
   kpu_icc_run run;
@@ -151,6 +157,11 @@ class kpu_icc_model;
       result[z] = 0;
       u_next[z] = RESET_RATIO;
       backoff_seen[z] = 1'b0;
+      loop_was_on[z] = 1'b0;
+      fresh[z] = 1'b0;
+      out_lowered[z] = 1'b0;
+      out_low[z] = RESET_RATIO;
+      out_low_real[z] = real'(RESET_RATIO);
       avg_real[z] = 0.0;
       integ_real[z] = real'(RESET_RATIO);
       result_real[z] = 0.0;
@@ -162,6 +173,7 @@ class kpu_icc_model;
     end
     t_fill = 0;
     r0_latest = RESET_RATIO;
+    r15_latest = RESET_RATIO;
     run_on = 1'b0;
     run_age = 0;
     floor_next = 1'b0;
@@ -250,24 +262,30 @@ class kpu_icc_model;
     // In the first cycle with the peak state set, on the integrator of
     // that cycle.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z]) back_off(z, in);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.held[z] && !in.raising[z])
+        back_off(z, in);
 
     // INTEGRATOR WRITE AND OUTPUTS OF THE RUN
     if (run_on) begin
       for (int z = 0; z < num_planes; z++) begin
-        if (run_age == 8 + 2 * z && row[z] != ROW_FROZEN && row[z] != ROW_HELD) begin
+        if (run_age == 8 + 2 * z && (fresh[z] || (row[z] != ROW_FROZEN && row[z] != ROW_HELD))) begin
           if (!(backoff_seen[z] && integ[z] < result[z])) integ[z] = result[z];
           if (!(backoff_seen[z] && integ_real[z] < result_real[z])) integ_real[z] = result_real[z];
         end
         if (run_age == 8 + 2 * z) backoff_seen[z] = 1'b0;
       end
       if (run_age == run_len) begin
+        // Every run judges the source again with its own R15, and a
+        // back-off during the run keeps the lower output.
         for (int z = 0; z < num_planes; z++) begin
-          if (row[z] == ROW_OFF || row[z] == ROW_RUN) begin
+          if (fresh[z] || row[z] == ROW_OFF || row[z] == ROW_RUN) begin
             out.cap[z] = u_next[z];
-            out.cap_active[z] = u_next[z] < run.r15;
             out_real[z] = u_real_next[z];
+            if (out_lowered[z] && out_low[z] < out.cap[z]) out.cap[z] = out_low[z];
+            if (out_lowered[z] && out_low_real[z] < out_real[z]) out_real[z] = out_low_real[z];
           end
+          out.cap_active[z] = out.cap[z] < run.r15;
+          out_lowered[z] = 1'b0;
         end
         out.status_floor_set = floor_next;
         if (floor_next) floor_hits++;
@@ -352,7 +370,14 @@ class kpu_icc_model;
     if (run_age == 2) begin
       run.r0 = in.r0;
       run.r15 = in.r15;
-      r0_latest = in.r0;
+      for (int z = 0; z < num_planes; z++) begin
+        fresh[z] = row[z] != ROW_OFF && !loop_was_on[z];
+        loop_was_on[z] = row[z] != ROW_OFF;
+      end
+    end
+    if (run_age == 3) begin
+      r0_latest = run.r0;
+      r15_latest = run.r15;
     end
     for (int z = 0; z < num_planes; z++) begin
       if (run_age == 2 + 2 * z) average_write(z);
@@ -382,6 +407,14 @@ class kpu_icc_model;
       result_real[z] = real'(run.r15);
       u_real_next[z] = real'(run.r15);
       return;
+    end
+    if (fresh[z]) begin
+      integ[z] = longint'(run.r15) << 8;
+      integ_real[z] = real'(run.r15);
+      result[z] = integ[z];
+      u_next[z] = run.r15;
+      result_real[z] = real'(run.r15);
+      u_real_next[z] = real'(run.r15);
     end
     if (row[z] != ROW_RUN) return;
 
@@ -413,6 +446,17 @@ class kpu_icc_model;
     if (real'(top) < integ_real[z]) integ_real[z] = real'(top);
     if (integ_real[z] < real'(r0_latest)) integ_real[z] = real'(r0_latest);
     if (run_on && run_age >= 6 + 2 * z && run_age <= 8 + 2 * z) backoff_seen[z] = 1'b1;
+
+    // The output takes the lower value at once, and a run from its cycle
+    // 6 + 2z on keeps it at its own output write.
+    if (int'(lowered >>> 8) < out.cap[z]) out.cap[z] = int'(lowered >>> 8);
+    if (integ_real[z] < out_real[z]) out_real[z] = integ_real[z];
+    out.cap_active[z] = out.cap[z] < r15_latest;
+    if (run_on && run_age >= 6 + 2 * z) begin
+      if (!out_lowered[z] || out.cap[z] < out_low[z]) out_low[z] = out.cap[z];
+      if (!out_lowered[z] || out_real[z] < out_low_real[z]) out_low_real[z] = out_real[z];
+      out_lowered[z] = 1'b1;
+    end
     backoffs[z]++;
   endfunction
 
