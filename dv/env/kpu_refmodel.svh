@@ -328,6 +328,8 @@ class kpu_refmodel;
   bit icc_peak_event[KPU_MAX_PLANES];  // peak source in force through its peak state
   bit icc_peak_force[KPU_MAX_PLANES];  // peak source in force
   int icc_own_cap[KPU_MAX_PLANES];     // sustained cap, or CAP_CURRENT of a stale-only peak source
+  int icc_own_duty[KPU_MAX_PLANES];    // CAP_CURRENT duty of a stale-only peak source, else 32
+  bit [7:0] icc_flag_hist[2];          // held or raise flag of each plane, newest first
   bit sts_icc_peak, sts_icc_stale, sts_icc_floor;
   bit [2:0] sts_icc_due;
   bit [7:0] icc_held;
@@ -1040,7 +1042,7 @@ class kpu_refmodel;
       end
       t_ratio[c] = tr;
       t_duty[c] = td;
-      hold_cap[c] = own | ((event_ratio < own || event_duty < sw_duty[c]) ? 512 : 0);
+      hold_cap[c] = own | ((event_ratio < own || event_duty < min2(sw_duty[c], icc_own_duty[z])) ? 512 : 0);
 
       // cause bits of the sources that set T or the target duty
       cause = 0;
@@ -1336,6 +1338,7 @@ class kpu_refmodel;
       icc_peak_event[z] = 1'b0;
       icc_peak_force[z] = 1'b0;
       icc_own_cap[z] = 255;
+      icc_own_duty[z] = 32;
       caps.cap[z] = 255;
     end
     sts_icc_peak = 1'b0;
@@ -1343,6 +1346,8 @@ class kpu_refmodel;
     sts_icc_floor = 1'b0;
     sts_icc_due = '0;
     icc_held = '0;
+    icc_flag_hist[0] = '0;
+    icc_flag_hist[1] = '0;
     caps.from = now + 1;
     icc_cap_log.delete();
     icc_cap_log.push_back(caps);
@@ -1365,7 +1370,11 @@ class kpu_refmodel;
       icc_peak_force[z] = icc_now.peak_cap_active[z];
       icc_peak_event[z] = icc_peak_force[z] && icc_now.peak[z];
       icc_own_cap[z] = icc_now.cap_active[z] ? icc_now.cap[z] : 255;
-      if (icc_peak_force[z] && !icc_peak_event[z]) icc_own_cap[z] = min2(icc_own_cap[z], icc_cap_ratio);
+      icc_own_duty[z] = 32;
+      if (icc_peak_force[z] && !icc_peak_event[z]) begin
+        icc_own_cap[z] = min2(icc_own_cap[z], icc_cap_ratio);
+        icc_own_duty[z] = icc_cap_duty;
+      end
     end
   endfunction
 
@@ -1383,8 +1392,10 @@ class kpu_refmodel;
   function void icc_step(input kpu_port_sample s, input bit tick);
     kpu_icc_in in;
     bit [7:0] planes;
+    bit [7:0] flags;
     bit formed;
     planes = 8'((1 << num_planes) - 1);
+    flags = '0;
     in.rst_n = 1'b1;
     in.imon = '0;
     in.imon_toggle = '0;
@@ -1413,7 +1424,9 @@ class kpu_refmodel;
     icc_r0_next = vf_ratio[0];
     icc_r15_next = vf_ratio[15];
 
-    in.held = '0;
+    // The held and raise flags of this cycle come from values of one cycle
+    // (small) or two (large) before, through the plane need's tree.
+    in.held = icc_flag_hist[need_lag - 3];
     in.raising = '0;
     in.ratio_max = '0;
     formed = (icc_en & planes) != 0 || pending;
@@ -1422,18 +1435,21 @@ class kpu_refmodel;
       in.ratio_max[z*8+:8] = 8'(icc_amax[z][need_lag - 3]);
       if (!formed) continue;
       top = 0;
+      flags[z] = 1'b0;
       for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
         top = max2(top, int'(s.m_clk_ratio[c*8+:8]));
-        if (hold[c]) in.held[z] = 1'b1;
+        if (hold[c]) flags[z] = 1'b1;
       end
       icc_amax[z][1] = icc_amax[z][0];
       icc_amax[z][0] = top;
-      need = need_ratio_hist[z][need_lag];
+      need = need_ratio_hist[z][0];
       ceiling = ceil_value(z);
-      in.raising[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
-                      pl_state[z] != DV_FAULT;
+      if (dvfs_unit && ceiling < need && ceiling < path_ratio[15] && pl_state[z] != DV_FAULT)
+        flags[z] = 1'b1;
     end
-    icc_held = in.held | in.raising;
+    icc_flag_hist[1] = icc_flag_hist[0];
+    icc_flag_hist[0] = flags;
+    icc_held = in.held;
 
     icc.step(in);
 
@@ -1445,6 +1461,8 @@ class kpu_refmodel;
       caps.from = now + 1;
       for (int z = 0; z < KPU_MAX_PLANES; z++) begin
         caps.cap[z] = (z < num_planes && icc.out.cap_active[z]) ? icc.out.cap[z] : 255;
+        if (z < num_planes && icc.out.peak_cap_active[z] && !icc.out.peak[z])
+          caps.cap[z] = min2(caps.cap[z], icc_cap_ratio);
         if (caps.cap[z] != icc_cap_log[$].cap[z]) moved = 1'b1;
       end
       if (moved) begin
