@@ -129,6 +129,8 @@ class kpu_power_model;
   int loop_margin;
   int core_min[], core_max[], core_weight[], core_class[];
   int r0;  // ratio of accepted V-F point 0
+  int r15;  // ratio of accepted V-F point 15
+  int sw_ratio[];  // SW_CAP ratio
 
   // TIMEBASE
   int tick_count, tick_index;
@@ -189,6 +191,7 @@ class kpu_power_model;
 
   // ALLOCATOR
   int     caps[];          // allocation of the latest run started
+  int     run_current[KPU_MAX_PLANES];  // sustained current caps that the latest run read
   int     last_run_budget;
   bit     last_run_valid;
   bit     overrun_seen;
@@ -258,6 +261,7 @@ class kpu_power_model;
     core_max = new[num_cores];
     core_weight = new[num_cores];
     core_class = new[num_cores];
+    sw_ratio = new[num_cores];
     caps = new[num_cores];
     caps_out = new[num_cores];
     run_caps = new[num_cores];
@@ -291,6 +295,7 @@ class kpu_power_model;
     for (int n = 0; n < num_cores; n++)
       add_reg(reg_core_alloc(n), 32'h03FF_FFFF, {6'd0, 2'd0, 8'd1, 8'd255, 8'd0});
     for (int i = 0; i < 16; i++) add_reg(reg_vf_point(i), 32'h0000_FFFF, {16'd0, 8'd8, 8'h40});
+    for (int n = 0; n < num_cores; n++) add_reg(reg_sw_cap(n), 32'h0000_3FFF, {18'd0, 6'd32, 8'd255});
   endfunction
 
   // The DVFS unit keeps its previous table when the new one is not monotone.
@@ -344,7 +349,11 @@ class kpu_power_model;
       core_weight[n] = r[23:16];
       core_class[n] = r[25:24];
     end
-    if (at_reset || vf_monotone()) r0 = active[reg_vf_point(0)][15:8];
+    if (at_reset || vf_monotone()) begin
+      r0 = active[reg_vf_point(0)][15:8];
+      r15 = active[reg_vf_point(15)][15:8];
+    end
+    for (int n = 0; n < num_cores; n++) sw_ratio[n] = active[reg_sw_cap(n)][7:0];
   endfunction
 
   // Sets an active register directly, for runs of the model without ports.
@@ -372,6 +381,7 @@ class kpu_power_model;
 
   // RESET
   function void reset_state();
+    foreach (run_current[z]) run_current[z] = 255;
     build_map();
     active = shadow;
     decode_active(1'b1);
@@ -474,6 +484,31 @@ class kpu_power_model;
     int f;
     f = core_floor(n);
     return (core_max[n] > f) ? core_max[n] : f;
+  endfunction
+
+  // Allocator's cap of core n, below its own limits: SW_CAP, point 15 and
+  // its plane's sustained current cap as the run read it.
+  function int alloc_cap(int n);
+    int f, top;
+    f = core_floor(n);
+    top = (core_max[n] > f) ? core_max[n] : f;
+    if (sw_ratio[n] < top) top = sw_ratio[n];
+    if (r15 < top) top = r15;
+    if (run_current[n / cores_per_plane] < top) top = run_current[n / cores_per_plane];
+    return (top > f) ? top : f;
+  endfunction
+
+  // Sustained current caps of a cycle, 255 for a plane whose source is not
+  // in force or without the scoreboard's model.
+  function void current_caps_at(longint unsigned at, output int caps[KPU_MAX_PLANES]);
+    for (int z = 0; z < KPU_MAX_PLANES; z++)
+      caps[z] = (hold_source != null && z < num_planes) ? hold_source.icc_cap_at(z, at) : 255;
+  endfunction
+
+  function bit current_caps_moved(longint unsigned at);
+    int caps[KPU_MAX_PLANES];
+    current_caps_at(at, caps);
+    return caps != run_current;
   endfunction
 
   function int floor_budget();
@@ -902,7 +937,7 @@ class kpu_power_model;
     rem = chip_budget;
     for (int n = 0; n < num_cores; n++) begin
       fl[n] = core_floor(n);
-      hd[n] = core_cap(n) - fl[n];
+      hd[n] = alloc_cap(n) - fl[n];
       result[n] = fl[n];
       rem -= fl[n];
     end
@@ -961,6 +996,7 @@ class kpu_power_model;
 
   // The allocation is formed at the start, and caps holds it from then on.
   function void start_run(longint unsigned now, int chip_budget, longint unsigned switch_at);
+    current_caps_at(now + 1, run_current);
     allocate(chip_budget, run_caps);
     caps = run_caps;
     last_run_budget = chip_budget;
@@ -1028,7 +1064,7 @@ class kpu_power_model;
       if (late_report) start = 1'b1;
       if (report_now) begin
         bit fresh;
-        fresh = !last_run_valid || reported_budget != last_run_budget;
+        fresh = !last_run_valid || reported_budget != last_run_budget || current_caps_moved(now);
         if (wait_commit || ((!run_busy || finish) && fresh)) start = 1'b1;
         else if (run_busy) begin
           run_pending = fresh;
