@@ -1,5 +1,6 @@
   // TELEMETRY CONSTANTS
   localparam int TLM_SLOTS = 9;
+  localparam int TLM_COUNTED = 12;       // slots 9 to 11 count the brake and both current sources
   localparam int TLM_HIST = 512;         // cycles of cause and timebase history
   localparam int TLM_STAMP_SLACK = 6;    // cycles before an event and after its modelled write
   localparam int TLM_MATCH_AHEAD = 24;   // expected entries searched for a log entry
@@ -22,6 +23,9 @@
   localparam int EV_SENSOR_LOW = 8'h16;
   localparam int EV_SENSOR_HIGH = 8'h17;
   localparam int EV_COMMIT = 8'h50;
+  localparam int EV_ICC_PEAK_ASSERT = 8'h60;
+  localparam int EV_ICC_PEAK_RELEASE = 8'h61;
+  localparam int EV_ICC_STALE = 8'h62;
 
   typedef struct {
     int code;
@@ -44,11 +48,11 @@
   // The model's cause vector after stepping over cycle k is the registered
   // cause of cycle k + 1, so it is counted in that cycle together with the
   // RESIDENCY_EN of that cycle.
-  bit [7:0] tlm_cause_ring[TLM_HIST][NUM_CORES];
+  bit [10:0] tlm_cause_ring[TLM_HIST][NUM_CORES];
   bit tlm_en_ring[TLM_HIST];
   longint unsigned tlm_usec_ring[TLM_HIST];
-  longint unsigned tlm_count[NUM_CORES][TLM_SLOTS];
-  longint unsigned tlm_last_read[NUM_CORES][TLM_SLOTS];
+  longint unsigned tlm_count[NUM_CORES][TLM_COUNTED];
+  longint unsigned tlm_last_read[NUM_CORES][TLM_COUNTED];
   longint unsigned tlm_usec;
   longint unsigned tlm_commits_seen;
 
@@ -63,6 +67,7 @@
   bit tlm_prev_stale[NUM_SENSORS];
   bit tlm_prev_low[NUM_SENSORS];
   bit tlm_prev_high[NUM_SENSORS];
+  bit [7:0] tlm_prev_icc_peak, tlm_prev_icc_stale;
 
   // event log model
   longint tlm_pend_fired[int];  // key code * 256 + index
@@ -115,6 +120,8 @@
       tlm_prev_vfilt[z] = m.v_filt[z];
       tlm_prev_warm[z] = m.zone_warm[z];
     end
+    tlm_prev_icc_peak = m.icc.out.peak;
+    tlm_prev_icc_stale = m.icc.out.stale;
     for (int s = 0; s < NUM_SENSORS; s++) begin
       tlm_prev_stale[s] = m.stale[s];
       tlm_prev_low[s] = tlm_sensor_low(s);
@@ -122,8 +129,10 @@
     end
   endfunction
 
-  function automatic bit tlm_slot_hit(bit [7:0] cause, int k);
-    return (k < 8) ? cause[k] : (cause == 8'd0);
+  function automatic bit tlm_slot_hit(bit [10:0] cause, int k);
+    if (k < 8) return cause[k];
+    if (k == 8) return cause == 11'd0;
+    return cause[k-1];
   endfunction
 
   // EVENT LOG MODEL
@@ -217,6 +226,13 @@
       if (tlm_sensor_high(s) && !tlm_prev_high[s]) tlm_fire(EV_SENSOR_HIGH, s, at, tlm_log_en);
     end
 
+    // CURRENT LIMITER EVENTS
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      if (m.icc.out.peak[z] && !tlm_prev_icc_peak[z]) tlm_fire(EV_ICC_PEAK_ASSERT, z, at, tlm_log_en);
+      if (!m.icc.out.peak[z] && tlm_prev_icc_peak[z]) tlm_fire(EV_ICC_PEAK_RELEASE, z, at, tlm_log_en);
+      if (m.icc.out.stale[z] && !tlm_prev_icc_stale[z]) tlm_fire(EV_ICC_STALE, z, at, tlm_log_en);
+    end
+
     // COMMIT
     // The commit is captured under the LOG_EN in force before it, so the
     // commit that clears LOG_EN is logged and the one that sets it is not.
@@ -226,7 +242,7 @@
   // RESET OF THE TRACKER
   function automatic void tlm_reset(longint at);
     for (int c = 0; c < NUM_CORES; c++) begin
-      for (int k = 0; k < TLM_SLOTS; k++) begin
+      for (int k = 0; k < TLM_COUNTED; k++) begin
         tlm_count[c][k] = 0;
         tlm_last_read[c][k] = 0;
       end
@@ -258,7 +274,7 @@
     // The first cycle after the reset edge counts as unthrottled.
     for (int c = 0; c < NUM_CORES; c++) begin
       tlm_cause_ring[(at + 1) % TLM_HIST][c] = '0;
-      tlm_count[c][TLM_SLOTS-1] = 1;
+      tlm_count[c][8] = 1;
     end
     tlm_en_ring[(at + 1) % TLM_HIST] = 1'b1;
     tlm_known = at + 1;
@@ -295,11 +311,11 @@
 
     // CAUSES AND COUNTS
     for (int c = 0; c < NUM_CORES; c++) begin
-      bit [7:0] now_cause;
-      now_cause = 8'(sb.model.predicted_cause(c));
+      bit [10:0] now_cause;
+      now_cause = 11'(sb.model.predicted_cause(c));
       tlm_cause_ring[t % TLM_HIST][c] = now_cause;
       if (tlm_res_en)
-        for (int s = 0; s < TLM_SLOTS; s++) if (tlm_slot_hit(now_cause, s)) tlm_count[c][s]++;
+        for (int s = 0; s < TLM_COUNTED; s++) if (tlm_slot_hit(now_cause, s)) tlm_count[c][s]++;
     end
     tlm_en_ring[t % TLM_HIST] = tlm_res_en;
 
@@ -407,7 +423,7 @@
 
     while (tlm_known < last) @(negedge clk);
     tb_check(tlm_valid && !sb.model.config_lost, "residency model not tracking the design");
-    if (k >= TLM_SLOTS) begin
+    if (k >= TLM_COUNTED) begin
       tb_check(value == 0, $sformatf("core %0d slot %0d reads %0d, expected 0", c, k, value));
       return;
     end
