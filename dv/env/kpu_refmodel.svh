@@ -329,7 +329,6 @@ class kpu_refmodel;
   bit icc_peak_force[KPU_MAX_PLANES];  // peak source in force
   int icc_own_cap[KPU_MAX_PLANES];     // sustained cap, or CAP_CURRENT of a stale-only peak source
   int icc_own_duty[KPU_MAX_PLANES];    // CAP_CURRENT duty of a stale-only peak source, else 32
-  bit [7:0] icc_flag_hist[2];          // held or raise flag of each plane, newest first
   bit sts_icc_peak, sts_icc_stale, sts_icc_floor;
   bit [2:0] sts_icc_due;
   bit [7:0] icc_held;
@@ -1346,8 +1345,6 @@ class kpu_refmodel;
     sts_icc_floor = 1'b0;
     sts_icc_due = '0;
     icc_held = '0;
-    icc_flag_hist[0] = '0;
-    icc_flag_hist[1] = '0;
     caps.from = now + 1;
     icc_cap_log.delete();
     icc_cap_log.push_back(caps);
@@ -1424,9 +1421,8 @@ class kpu_refmodel;
     icc_r0_next = vf_ratio[0];
     icc_r15_next = vf_ratio[15];
 
-    // The held and raise flags of this cycle come from values of one cycle
-    // (small) or two (large) before, through the plane need's tree.
-    in.held = icc_flag_hist[need_lag - 3];
+    // The held flag takes h of this cycle, the raise flag the plane need,
+    // which is the highest D' one cycle (small) or two (large) before.
     in.raising = '0;
     in.ratio_max = '0;
     formed = (icc_en & planes) != 0 || pending;
@@ -1442,14 +1438,13 @@ class kpu_refmodel;
       end
       icc_amax[z][1] = icc_amax[z][0];
       icc_amax[z][0] = top;
-      need = need_ratio_hist[z][0];
+      need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
       if (dvfs_unit && ceiling < need && ceiling < path_ratio[15] && pl_state[z] != DV_FAULT)
         flags[z] = 1'b1;
     end
-    icc_flag_hist[1] = icc_flag_hist[0];
-    icc_flag_hist[0] = flags;
-    icc_held = in.held;
+    in.held = flags;
+    icc_held = flags;
 
     icc.step(in);
 
