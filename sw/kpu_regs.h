@@ -14,7 +14,7 @@
 #define KPU_VF_POINTS 16u
 #define KPU_LEAK_POINTS 64u
 #define KPU_LOG_DEPTH 64u
-#define KPU_RESIDENCY_SLOTS 10u
+#define KPU_RESIDENCY_SLOTS 12u
 #define KPU_LOCK_GROUPS 8u
 
 /* Field mask of WIDTH bits at bit LSB */
