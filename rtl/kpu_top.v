@@ -589,6 +589,7 @@ module kpu_top #(
       .brake_ramp         (brake_ramp),
       .evt_brake_ramp_end (evt_brake_ramp_end),
       .peak_cap_active    (peak_cap_active),
+      .peak_event         (peak_event),
       .current_cap        (current_cap),
       .current_cap_active (current_cap_active),
       .cfg_current_ratio  (cfg_current_ratio),

@@ -35,6 +35,7 @@ module kpu_resolve #(
 
     // current limiter
     input  wire [  NUM_PLANES-1:0] peak_cap_active,
+    input  wire [  NUM_PLANES-1:0] peak_event,
     input  wire [NUM_PLANES*8-1:0] current_cap,
     input  wire [  NUM_PLANES-1:0] current_cap_active,
     input  wire [             7:0] cfg_current_ratio,
@@ -166,6 +167,14 @@ module kpu_resolve #(
       wire thermal_on = zone_warm[plane] || therm_hot;
       wire [RATIO_W-1:0] current_ratio_cap =
           current_cap_active[plane] ? current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
+
+      // The current peak is an event only through the peak state. In force by
+      // the stale flag alone it is an own limit of the plane's cores.
+      wire stale_only = peak_cap_active[plane] && !peak_event[plane];
+      wire [RATIO_W-1:0] stale_ratio_cap = stale_only ? cfg_current_ratio : RATIO_MAX;
+      wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;
+      wire [RATIO_W-1:0] peak_event_ratio = peak_event[plane] ? cfg_current_ratio : RATIO_MAX;
+      wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;
       wire [SHARED_SOURCES*RATIO_W-1:0] shared_caps;
       wire [SHARED_DUTY_SOURCES*DUTY_W-1:0] shared_duty_caps;
       wire [SHARED_SOURCES-1:0] ratio_low;
@@ -227,23 +236,23 @@ module kpu_resolve #(
       reg [SHARED_DUTY_SOURCES-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
       reg ceiling_top_reg;
-      reg [RATIO_W-1:0] top_cap_reg;  // lower of point 15 and the current cap
+      reg [RATIO_W-1:0] top_cap_reg;  // own ratio limits of the plane
+      reg [DUTY_W-1:0] own_duty_cap_reg;  // own duty limit of the plane
       reg [RATIO_W-1:0] droop_ratio_reg;
       reg [WIDTH_W-1:0] dwell_last_reg;  // dwell minus one, 0 for a dwell of 0
       reg [RATIO_W-1:0] hyst_reg;
 
       // STAGE 0: OTHER EVENTS AGAINST THE BRAKE
-      // The ramp gate waits while PROCHOT, VRHOT, a thermal cap or the current
-      // peak holds the plane below P or Q. THERMTRIP and the droop cap stay
-      // out of it.
+      // The ramp gate waits while PROCHOT, VRHOT, a thermal cap or a current
+      // peak in force by the peak state holds the plane below P or Q.
+      // THERMTRIP, the droop cap and a stale-only peak stay out of it.
       wire [RATIO_W-1:0] event_ratio_min = min_ratio(
           min_ratio(
               shared_caps[SHARED_PROCHOT*RATIO_W+:RATIO_W],
               shared_caps[SHARED_VRHOT*RATIO_W+:RATIO_W]
           ),
           min_ratio(
-              shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W],
-              shared_caps[SHARED_CURRENT_PEAK*RATIO_W+:RATIO_W])
+              shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W], peak_event_ratio)
       );
       wire [DUTY_W-1:0] event_duty_min = min_duty(
           min_duty(
@@ -251,8 +260,7 @@ module kpu_resolve #(
               shared_duty_caps[SHARED_VRHOT*DUTY_W+:DUTY_W]
           ),
           min_duty(
-              shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W],
-              shared_duty_caps[SHARED_CURRENT_PEAK*DUTY_W+:DUTY_W])
+              shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W], peak_event_duty)
       );
       reg [RATIO_W-1:0] event_ratio_reg;
       reg [DUTY_W-1:0] event_duty_reg;
@@ -281,6 +289,7 @@ module kpu_resolve #(
           ceiling_reg            <= RATIO_MAX;
           ceiling_top_reg        <= 1'b1;
           top_cap_reg            <= BOOT_RATIO;
+          own_duty_cap_reg       <= DUTY_FULL;
           droop_ratio_reg        <= RST_CAP_RATIO;
           dwell_last_reg         <= RST_DWELL - 1'b1;
           hyst_reg               <= RST_HYST_RATIO;
@@ -291,7 +300,10 @@ module kpu_resolve #(
           shared_duty_cause_reg <= duty_low & duty_capped;
           ceiling_reg <= plane_ceiling[plane*RATIO_W+:RATIO_W];
           ceiling_top_reg <= plane_ceiling_top[plane];
-          top_cap_reg <= min_ratio(plane_top_ratio[plane*RATIO_W+:RATIO_W], current_ratio_cap);
+          top_cap_reg <= min_ratio(
+              plane_top_ratio[plane*RATIO_W+:RATIO_W], min_ratio(current_ratio_cap, stale_ratio_cap)
+          );
+          own_duty_cap_reg <= stale_duty_cap;
           droop_ratio_reg <= cfg_droop_ratio;
           dwell_last_reg <= dwell_last;
           hyst_reg <= cfg_hyst;
@@ -314,6 +326,7 @@ module kpu_resolve #(
             .ceiling           (ceiling_reg),
             .ceiling_top       (ceiling_top_reg),
             .top_cap           (top_cap_reg),
+            .own_duty_cap      (own_duty_cap_reg),
             .tick              (tick),
             .droop_ratio       (droop_ratio_reg),
             .dwell_last        (dwell_last_reg),

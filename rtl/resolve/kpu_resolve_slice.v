@@ -12,7 +12,8 @@ module kpu_resolve_slice (
     input wire        event_below_brake,   // stage 1, for the ramp gate
     input wire [ 7:0] ceiling,
     input wire        ceiling_top,         // the plane's ceiling cannot rise
-    input wire [ 7:0] top_cap,             // lower of point 15 and the current cap
+    input wire [ 7:0] top_cap,             // own ratio limits of the plane
+    input wire [ 5:0] own_duty_cap,        // own duty limit of the plane
     input wire        tick,
     input wire [ 7:0] droop_ratio,
     input wire [15:0] dwell_last,
@@ -124,11 +125,13 @@ module kpu_resolve_slice (
 
   // STAGE 1: EVENT FLAG
   // The own cap is what the core would run at without a throttle event. It
-  // is never above the plane's current cap, so the shared minimum, which
-  // also holds that cap, is below it only through an event.
+  // is never above the plane's current caps that are own limits, so the
+  // shared minimum, which also holds those caps, is below it only through an
+  // event. The own duty works the same way.
   wire [RATIO_W-1:0] own_cap_next = min_ratio(top_cap, min_ratio(power_ratio_reg, sw_ratio_reg));
+  wire [DUTY_W-1:0] own_duty_next = min_duty(own_duty_cap, sw_duty_reg);
   wire event_next = (shared_ratio < own_cap_next) || (droop_cap < own_cap_next) ||
-      (shared_duty < sw_duty_reg);
+      (shared_duty < own_duty_next);
 
   // STAGE 1: SOURCES AT THE TARGET
   // An input at the minimum and below 255 (or 32) is at a capped target.
