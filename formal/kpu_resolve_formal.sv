@@ -18,6 +18,7 @@ module kpu_resolve_formal (
     input wire       m_clk_ack,
     input wire       brake,
     input wire       peak_cap_active,
+    input wire       peak_event,
     input wire [7:0] current_cap,
     input wire       current_cap_active,
 
@@ -86,6 +87,7 @@ module kpu_resolve_formal (
       .brake_ramp         (),
       .evt_brake_ramp_end (),
       .peak_cap_active    (peak_cap_active),
+      .peak_event         (peak_event),
       .current_cap        (current_cap),
       .current_cap_active (current_cap_active),
       .cfg_current_ratio  (cfg_current_ratio),
@@ -137,6 +139,9 @@ module kpu_resolve_formal (
 
   always @(*) if (first) assume (!rst_n);
 
+  // The limiter sets the event flag only with the source in force.
+  always @(*) assume (!peak_event || peak_cap_active);
+
   // CAPS IN FORCE, AS IN THE SOURCES TABLE
   function [7:0] lower_ratio;
     input [7:0] left;
@@ -162,6 +167,9 @@ module kpu_resolve_formal (
   wire [7:0] trip_cap = thermtrip ? cfg_trip_ratio : NO_RATIO_CAP;
   wire [7:0] droop_cap = droop_heavy ? cfg_droop_ratio : NO_RATIO_CAP;
   wire [7:0] peak_cap = peak_cap_active ? cfg_current_ratio : NO_RATIO_CAP;
+  wire [7:0] peak_event_cap = peak_event ? cfg_current_ratio : NO_RATIO_CAP;
+  wire       stale_only = peak_cap_active && !peak_event;
+  wire [7:0] stale_cap = stale_only ? cfg_current_ratio : NO_RATIO_CAP;
   wire [7:0] sustained_cap = current_cap_active ? current_cap : NO_RATIO_CAP;
   wire [7:0] ratio_cap = lower_ratio(
       lower_ratio(
@@ -180,6 +188,8 @@ module kpu_resolve_formal (
   wire [5:0] thermal_duty_cap = thermal ? cfg_thermal_duty : NO_DUTY_CAP;
   wire [5:0] trip_duty_cap = thermtrip ? 6'd0 : NO_DUTY_CAP;
   wire [5:0] peak_duty_cap = peak_cap_active ? cfg_current_duty : NO_DUTY_CAP;
+  wire [5:0] peak_event_duty_cap = peak_event ? cfg_current_duty : NO_DUTY_CAP;
+  wire [5:0] stale_duty_cap = stale_only ? cfg_current_duty : NO_DUTY_CAP;
   wire [5:0] duty_cap = lower_duty(
       lower_duty(
           lower_duty(prochot_duty_cap, vrhot_duty_cap), lower_duty(thermal_duty_cap, trip_duty_cap)
@@ -232,13 +242,16 @@ module kpu_resolve_formal (
     end
   endfunction
 
-  // The sustained current cap is an own limit, and the current peak an event.
+  // The sustained current cap and a stale-only current peak are own limits,
+  // and the current peak in force by the peak state an event.
   wire [7:0] own_cap = lower_ratio(
-      lower_ratio(plane_top_ratio, sustained_cap), lower_ratio(power_ratio, cfg_sw_ratio)
+      lower_ratio(lower_ratio(plane_top_ratio, sustained_cap), stale_cap),
+      lower_ratio(power_ratio, cfg_sw_ratio)
   );
+  wire [5:0] own_duty = lower_duty(clamp_duty(cfg_sw_duty), clamp_duty(stale_duty_cap));
   wire [7:0] event_cap = lower_ratio(
       lower_ratio(
-          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(brake_cap, peak_cap)
+          lower_ratio(prochot_cap, vrhot_cap), lower_ratio(brake_cap, peak_event_cap)
       ),
       lower_ratio(
           lower_ratio(thermal_cap, trip_cap), droop_cap)
@@ -246,12 +259,30 @@ module kpu_resolve_formal (
   wire [5:0] event_duty = lower_duty(
       lower_duty(
           lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
-          lower_duty(brake_duty_cap, clamp_duty(peak_duty_cap))
+          lower_duty(brake_duty_cap, clamp_duty(peak_event_duty_cap))
       ),
       lower_duty(
           clamp_duty(thermal_duty_cap), trip_duty_cap)
   );
-  wire held = (event_cap < own_cap) || (event_duty < clamp_duty(cfg_sw_duty));
+  wire held = (event_cap < own_cap) || (event_duty < own_duty);
+
+  // RAMP GATE COMPARE
+  // PROCHOT, VRHOT, thermal and the current peak in force by the peak state
+  // against P and Q, from the caps two cycles back.
+  wire [7:0] gate_cap = lower_ratio(
+      lower_ratio(prochot_cap, vrhot_cap), lower_ratio(thermal_cap, peak_event_cap)
+  );
+  wire [5:0] gate_duty = lower_duty(
+      lower_duty(clamp_duty(prochot_duty_cap), clamp_duty(vrhot_duty_cap)),
+      lower_duty(clamp_duty(thermal_duty_cap), clamp_duty(peak_event_duty_cap))
+  );
+  wire below_brake = (gate_cap < brake_cap) || (gate_duty < brake_duty_cap);
+  reg [1:2] below_back;
+
+  always @(posedge clk) begin
+    below_back[1] <= below_brake;
+    below_back[2] <= below_back[1];
+  end
 
   reg [1:LATENCY] held_back;
   reg [7:0] own_cap_back[1:LATENCY];
@@ -309,6 +340,7 @@ module kpu_resolve_formal (
     if (!first && hold) assert (core_window);
     if (!first) assert (plane_held == hold);
     if (rst_n && run >= 1) assert (plane_ratio_max == ratio_prev);
+    if (rst_n && run >= 2) assert (dut.plane_event_below[0] == below_back[2]);
   end
 
 endmodule

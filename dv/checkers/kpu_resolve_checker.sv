@@ -6,6 +6,7 @@ module kpu_resolve_checker (
     input logic [ 7:0] ceiling,
     input logic        ceiling_top,
     input logic [ 7:0] top_cap,
+    input logic [ 5:0] own_duty_cap,
     input logic        tick,
     input logic [ 7:0] shared_ratio,
     input logic [ 5:0] shared_duty,
@@ -239,10 +240,12 @@ module kpu_resolve_checker (
   // EVENT HOLD
   // The own cap and the event flag are formed here from the stage 0
   // registers, and h two cycles later from the flag and the catch-up test
-  // of the cycle before. The stage 0 top cap already holds the plane's
-  // current cap, so the shared minimum is below the own cap only through an
-  // event (the resolver's cap checker forms both from the ports).
+  // of the cycle before. The stage 0 top cap and own duty cap already hold
+  // the plane's current caps that are own limits, so the shared minimum is
+  // below the own cap only through an event (the resolver's cap checker
+  // forms both from the ports).
   logic [7:0] own_cap, event_ratio, own_cap_prev1, own_cap_prev2;
+  logic [5:0] own_duty;
   logic held, held_prev1, held_prev2;
   logic [7:0] hyst_prev;
   logic ceiling_top_prev, hold_prev, window_prev, tick_prev;
@@ -251,11 +254,12 @@ module kpu_resolve_checker (
     own_cap = top_cap;
     if (power_ratio < own_cap) own_cap = power_ratio;
     if (sw_ratio < own_cap) own_cap = sw_ratio;
+    own_duty = (own_duty_cap < sw_duty) ? own_duty_cap : sw_duty;
     event_ratio = shared_ratio;
     if (droop_heavy && droop_ratio < event_ratio) event_ratio = droop_ratio;
   end
 
-  assign held = event_ratio < own_cap || shared_duty < sw_duty;
+  assign held = event_ratio < own_cap || shared_duty < own_duty;
 
   always_ff @(posedge clk) begin
     own_cap_prev1    <= own_cap;
@@ -319,6 +323,7 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .ceiling          (ceiling),
     .ceiling_top      (ceiling_top),
     .top_cap          (top_cap),
+    .own_duty_cap     (own_duty_cap),
     .tick             (tick),
     .shared_ratio     (shared_ratio),
     .shared_duty      (shared_duty),
@@ -380,6 +385,7 @@ module kpu_resolve_cap_checker #(
 
     // current limiter, event hold and ramp gate
     input logic [  NUM_PLANES-1:0] peak_cap_active,
+    input logic [  NUM_PLANES-1:0] peak_event,
     input logic [NUM_PLANES*8-1:0] current_cap,
     input logic [  NUM_PLANES-1:0] current_cap_active,
     input logic [             7:0] cfg_current_ratio,
@@ -425,13 +431,24 @@ module kpu_resolve_cap_checker #(
   endfunction
 
   // CURRENT LIMITER CAPS IN FORCE, PER PLANE
+  // The peak caps apply in full. Only the peak state makes them an event,
+  // and the stale flag alone makes them an own limit.
   logic [NUM_PLANES*8-1:0] peak_ratio_all, sustained_ratio_all;
   logic [NUM_PLANES*6-1:0] peak_duty_all;
+  logic [NUM_PLANES*8-1:0] event_peak_ratio_all, stale_ratio_all;
+  logic [NUM_PLANES*6-1:0] event_peak_duty_all, stale_duty_all;
 
   always_comb
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       peak_ratio_all[8*plane+:8] = peak_cap_active[plane] ? cfg_current_ratio : NoRatioCap;
       peak_duty_all[6*plane+:6] = peak_cap_active[plane] ?
+          lower_duty(cfg_current_duty, NoDutyCap) : NoDutyCap;
+      event_peak_ratio_all[8*plane+:8] = peak_event[plane] ? cfg_current_ratio : NoRatioCap;
+      event_peak_duty_all[6*plane+:6] = peak_event[plane] ?
+          lower_duty(cfg_current_duty, NoDutyCap) : NoDutyCap;
+      stale_ratio_all[8*plane+:8] = (peak_cap_active[plane] && !peak_event[plane]) ?
+          cfg_current_ratio : NoRatioCap;
+      stale_duty_all[6*plane+:6] = (peak_cap_active[plane] && !peak_event[plane]) ?
           lower_duty(cfg_current_duty, NoDutyCap) : NoDutyCap;
       sustained_ratio_all[8*plane+:8] = current_cap_active[plane] ?
           current_cap[8*plane+:8] : NoRatioCap;
@@ -556,10 +573,12 @@ module kpu_resolve_cap_checker #(
 
     // EVENT HOLD
     // The events are every source but the power cap, the software caps, the
-    // sustained current cap and the ceiling. The own cap is the lowest of
-    // the power cap, the software ratio, point 15 and the sustained cap.
+    // sustained current cap, a stale-only current peak and the ceiling. The
+    // own cap is the lowest of the power cap, the software ratio, point 15,
+    // the sustained cap and the stale-only peak ratio, and the own duty the
+    // lower of the software duty and the stale-only peak duty.
     logic [7:0] own_cap, event_ratio;
-    logic [5:0] event_duty;
+    logic [5:0] own_duty, event_duty;
     logic held;
     logic [2:0] held_back;
     logic [7:0] own_cap_back[3];
@@ -567,21 +586,23 @@ module kpu_resolve_cap_checker #(
     always_comb begin
       own_cap = lower_ratio(cfg_sw_ratio[8*core+:8], power_ratio[8*core+:8]);
       own_cap = lower_ratio(own_cap, lower_ratio(plane_top_ratio[8*Plane+:8], sustained_ratio));
-      event_ratio = lower_ratio(brake_ratio_next, peak_ratio);
+      own_cap = lower_ratio(own_cap, stale_ratio_all[8*Plane+:8]);
+      own_duty = lower_duty(lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap),
+                            stale_duty_all[6*Plane+:6]);
+      event_ratio = lower_ratio(brake_ratio_next, event_peak_ratio_all[8*Plane+:8]);
       if (prochot_ext) event_ratio = lower_ratio(event_ratio, cfg_prochot_ratio);
       if (vrhot[Plane]) event_ratio = lower_ratio(event_ratio, cfg_vrhot_ratio);
       if (thermal) event_ratio = lower_ratio(event_ratio, cfg_thermal_ratio);
       if (thermtrip) event_ratio = lower_ratio(event_ratio, cfg_trip_ratio);
       if (droop_heavy[core]) event_ratio = lower_ratio(event_ratio, cfg_droop_ratio);
-      event_duty = lower_duty(brake_duty_next, peak_duty);
+      event_duty = lower_duty(brake_duty_next, event_peak_duty_all[6*Plane+:6]);
       if (prochot_ext) event_duty = lower_duty(event_duty, lower_duty(cfg_prochot_duty, NoDutyCap));
       if (vrhot[Plane]) event_duty = lower_duty(event_duty, lower_duty(cfg_vrhot_duty, NoDutyCap));
       if (thermal) event_duty = lower_duty(event_duty, lower_duty(cfg_thermal_duty, NoDutyCap));
       if (thermtrip) event_duty = 6'd0;
     end
 
-    assign held = event_ratio < own_cap ||
-        event_duty < lower_duty(cfg_sw_duty[6*core+:6], NoDutyCap);
+    assign held = event_ratio < own_cap || event_duty < own_duty;
 
     always_ff @(posedge clk) begin
       held_back <= {held_back[1:0], held};
@@ -643,10 +664,11 @@ module kpu_resolve_cap_checker #(
     end
 
     // Other events against the brake's caps: PROCHOT, VRHOT, thermal and
-    // the current peak, from the caps two cycles back.
+    // the current peak in force by the peak state, from the caps two cycles
+    // back.
     always_comb begin
-      gate_ratio = peak_ratio_all[8*plane+:8];
-      gate_duty  = peak_duty_all[6*plane+:6];
+      gate_ratio = event_peak_ratio_all[8*plane+:8];
+      gate_duty  = event_peak_duty_all[6*plane+:6];
       if (prochot_ext) begin
         gate_ratio = lower_ratio(gate_ratio, cfg_prochot_ratio);
         gate_duty  = lower_duty(gate_duty, lower_duty(cfg_prochot_duty, NoDutyCap));
@@ -664,6 +686,10 @@ module kpu_resolve_cap_checker #(
     assign below_brake = gate_ratio < brake_ratio_next || gate_duty < brake_duty_next;
 
     always_ff @(posedge clk) below_back <= {below_back[0], below_brake};
+
+    a_peak_event_in_force :
+    assert property (peak_event[plane] |-> peak_cap_active[plane])
+    else $error("plane %0d: current peak event flag without the source in force", plane);
 
     a_gate_events :
     assert property (run >= 2 |-> plane_event_below[plane] == below_back[1])
@@ -721,6 +747,7 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .m_clk_ratio      (m_clk_ratio),
     .core_duty        (core_duty),
     .peak_cap_active   (peak_cap_active),
+    .peak_event        (peak_event),
     .current_cap       (current_cap),
     .current_cap_active(current_cap_active),
     .cfg_current_ratio (cfg_current_ratio),
