@@ -122,13 +122,15 @@ Stage       Register
             per plane the lowest of the PROCHOT, VRHOT, thermal,
             THERMTRIP, brake, current peak and current caps with flags of
             which ones set it, the lowest of the PROCHOT, VRHOT, thermal
-            and current peak caps alone, the ceiling, its top flag and
-            the lower of the ratio of accepted point 15 and the current cap
+            and event current peak caps alone, the ceiling, its top flag,
+            the own ratio limit of the plane (lowest of the ratio of
+            accepted point 15, the current cap and a stale-only peak
+            ratio) and its own duty limit (stale-only peak duty or 32)
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the own duty), own cap (lowest of power cap,
-            software cap and point 15), and per plane the flag of other
-            events below the brake's caps
+            software cap and the plane's own ratio limit), and per plane
+            the flag of other events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
@@ -1084,8 +1086,12 @@ compare count grows (42 in place of 20 per plane). Mapped alone to
 two-input gates, ``kpu_resolve_lowest`` has 17 levels with seven inputs
 against 16 with five. The limiter's caps come from its registers and the
 ``CAP_CURRENT`` active copy, so the path from the tick through the brake's
-next caps stays the longest into stage 0. We have not run synthesis of
-the changed resolver.
+next caps stays the longest into stage 0. The stale-only term adds an AND
+and a select before one more 8-bit minimum on the own ratio limit, and a
+select on the own duty limit, both from flops. In stage 1 the own duty
+adds one 6-bit minimum ahead of the duty compare of the event flag, which
+is shallower than the own cap's two 8-bit minima beside it. We have not
+run synthesis of the changed resolver.
 
 Telemetry
 ~~~~~~~~~
