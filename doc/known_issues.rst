@@ -7,17 +7,32 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-None.
+* ``icc_stale`` (small): after a stale plane with ``EN`` set and ``LOOP_EN``
+  clear takes one sample, ``ICC_STATE.AVERAGE`` reads 0 where the model
+  updates it to 12 at the next taken tick. The sample is eligible by Held
+  plane, because a current peak in force by the stale flag alone is no
+  throttle event, so the design is suspected.
+* ``icc_stale`` (large): as for the small build, on the last plane.
+* ``icc_hysteresis`` (small): ``ICC_STATE.AVERAGE`` of the tripped plane,
+  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the model gives 30
+  after a run of trips and releases. The eligibility of the samples around
+  the trips is not yet diagnosed.
+* ``icc_hysteresis`` (large): as for the small build, read 0 against 12 to 30.
+* ``icc_telemetry`` (small): the model caps the cores at ratio 16 (R0) from
+  the first limiter run after a commit that loads a new V-F table together
+  with ``LOOP_EN`` and gains of 0, while the design leaves them at R15.
+  Runs and dropped ticks give the run the new R15, so the model is
+  suspected.
+* ``icc_telemetry`` (large): as for the small build.
 
 Missing features
 ----------------
 
-* The current limiter has no top-level tests yet. Its unit bench checks
-  ``kpu_icc`` alone, so the rules that live in other units are not tested:
-  the held and raise flags and their cycles, the current peak of a stale
-  plane as an own limit in the hold, the ramp gate and the allocator, the
-  allocator's latch of the current caps, residency slots 10 and 11, and
-  the start of a loop that is enabled with a new table.
+* The current limiter's top-level tests in ``dv/tests/icc_top.list`` do
+  not yet cover the held and raise flags and their cycles, the current
+  peak of a stale plane as an own limit in the hold, the ramp gate and the
+  allocator, the allocator's latch of the current caps, ``STATUS.ICC_FLOOR``
+  and its interrupt, or a residency high word above 0.
 
 Missed targets
 --------------

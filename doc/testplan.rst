@@ -1577,3 +1577,66 @@ brake from idle, again in a ramp, EN cleared in force         tests of ``brake.l
 ramp step, saturating step, closed and held-off ticks, end    tests of ``brake.list``
 brake cap lowered in force, in a ramp, at rest                tests of ``brake.list``
 ============================================================  ==========================================
+
+Current limiter at the top
+--------------------------
+
+These tests drive the regulator current telemetry of ``tb_top`` per plane
+and check the limiter through the top's ports and registers. The
+scoreboard compares every cycle with the reference model, and each test
+also checks the outcome that the interface specification states. Cycles
+are counted as the scoreboard counts its samples, so a toggle first seen
+in cycle c has its edge 1 at the end of cycle c, and a commit at boundary
+b has its edge 1 at the end of b.
+
+==========================  ==========================================================
+Test                        Stimulus and checks
+==========================  ==========================================================
+``icc_peak_trip``           trip and release of plane 0 within the bound, a plane
+                            whose regulator stops reporting capped once stale, the
+                            limiter's readbacks against the model
+``icc_peak_latency``        a code above ``LIMIT`` on one plane, idle, during
+                            register writes, two cycles before a commit, during a
+                            regulator lowering, during a brake ramp, during a
+                            limiter run and during an allocator run; ratio and
+                            enable of every core of the plane within 10 cycles,
+                            every other core unchanged, worst case printed
+``icc_hysteresis``          samples at ``LIMIT - 1``, ``LIMIT``, ``LIMIT - HYST`` and
+                            one below, ``HYST`` above ``LIMIT``, a commit that
+                            raises the release level (state still set in cycle
+                            b + 1) and one that lowers ``LIMIT`` below the held
+                            sample (state clear in b + 1, cores capped in b + 5 and
+                            b + 6)
+``icc_stale``               every regulator silent from reset; no core capped
+                            before the stale flag, the flag in cycle 8 * 425 + 1,
+                            the enabled plane capped 3 and 4 cycles later,
+                            ``STATUS.ICC_STALE`` and ``irq`` one and two cycles
+                            after the flag, event 0x62 per plane, the end of stale
+                            at a sample, and each plane enabled alone (edges 5
+                            and 6)
+``icc_commit_latency``      ``CAP_CURRENT`` lowered under a stale plane's peak source
+                            (edges 4 and 5) and ``LIMIT`` lowered to a held sample
+                            (edges 5 and 6)
+``icc_locks``               the power group refuses every ``ICC_*`` register and
+                            ``GAIN_CURRENT`` but not ``CAP_CURRENT``, the resolver
+                            group refuses ``CAP_CURRENT``, each with ``pslverr``
+                            and no change
+``icc_reset``               reset in mid-peak, in a limiter run and with every plane
+                            toggling through it, each followed by an access in the
+                            first cycle after reset and the reset readbacks
+``icc_telemetry``           ``ID`` revision 3, a peak and its back-off on the last
+                            plane, its stale state, events 0x60 to 0x62 with their
+                            index, ``STATUS`` bits 17 and 18 through ``IRQ_EN``,
+                            ``HW_STATE`` and ``ICC_STATE`` per plane, residency
+                            slots 9 to 12 of the first and last plane
+==========================  ==========================================================
+
+The latency conditions are those that the specification lists for the
+peak path, and each is placed before the trip from stated cycles (the
+commit boundary from the register model, the limiter run from its tick,
+the allocator run from cycle 40 after the tick). Both builds measure 7
+cycles to the ratio and 8 to the enable in every condition, against the
+bound of 10.
+
+``STATUS.ICC_FLOOR`` and a residency high word above 0 are not reached by
+these tests.

@@ -120,10 +120,718 @@
     sb_finish("icc_peak_trip");
   endtask
 
+  // CYCLE-EXACT OBSERVATION
+  // Cycles are numbered as the scoreboard numbers its samples: a value read
+  // at a rising edge, before the edge's updates, is that of cycle `cycle`.
+  // A toggle first read in cycle c changed before edge 1 of its path, the
+  // edge ending cycle c, so an output that takes N edges shows from c + N.
+  longint icc_toggle_at[NUM_PLANES];
+  bit icc_toggle_seen[NUM_PLANES];
+
+  initial foreach (icc_toggle_seen[z]) icc_toggle_seen[z] = 1'b0;
+
+  always @(posedge clk)
+    for (int z = 0; z < NUM_PLANES; z++)
+      if (vr_imon_toggle[z] !== icc_toggle_seen[z]) begin
+        icc_toggle_seen[z] = vr_imon_toggle[z];
+        icc_toggle_at[z] = longint'(cycle);
+      end
+
+  function automatic bit icc_plane_enables(input int z, input bit all_low);
+    for (int c = z * CORES_PER_PLANE; c < (z + 1) * CORES_PER_PLANE; c++) begin
+      if (all_low && core_clk_en[c] !== 1'b0) return 1'b0;
+      if (!all_low && core_clk_en[c] === 1'b0) return 1'b1;
+    end
+    return all_low;
+  endfunction
+
+  // First cycle in which every core of plane z shows the ratio, and first
+  // in which every enable is low (all_low) or any enable is low. Every core
+  // outside plane z must keep the ratio and enable it had at the call.
+  task automatic icc_watch(input int z, input int ratio, input bit all_low, input int limit,
+                           input string why, output longint ratio_at, output longint enable_at);
+    bit [NUM_CORES*8-1:0] other_ratio;
+    bit [NUM_CORES-1:0] other_enable;
+    bit moved;
+    other_ratio = m_clk_ratio;
+    other_enable = core_clk_en;
+    ratio_at = -1;
+    enable_at = -1;
+    moved = 1'b0;
+    repeat (limit) begin
+      @(posedge clk);
+      if (ratio_at < 0 && icc_plane_at(z, ratio)) ratio_at = longint'(cycle);
+      if (enable_at < 0 && icc_plane_enables(z, all_low)) enable_at = longint'(cycle);
+      for (int c = 0; c < NUM_CORES; c++)
+        if (c / CORES_PER_PLANE != z && !moved &&
+            (m_clk_ratio[c*8+:8] !== other_ratio[c*8+:8] || core_clk_en[c] !== other_enable[c])) begin
+          moved = 1'b1;
+          tb_fail($sformatf("%s: core %0d of plane %0d moved in cycle %0d", why, c,
+                            c / CORES_PER_PLANE, cycle));
+        end
+      if (ratio_at >= 0 && enable_at >= 0) break;
+    end
+    tb_check(ratio_at >= 0, $sformatf("%s: plane %0d never at ratio %0d", why, z, ratio));
+    tb_check(enable_at >= 0, $sformatf("%s: plane %0d enables never cut", why, z));
+  endtask
+
+  // Commit request whose boundary is returned; COMMIT_DONE is cleared after it.
+  task automatic icc_commit_at(output longint boundary);
+    checked_write(REG_COMMIT, 32'h1);
+    boundary = regs.next_boundary(longint'(apb_drv.last_access_edge));
+  endtask
+
+  task automatic icc_commit_done(input longint boundary);
+    wait_edge(boundary + 8);
+    checked_write(REG_STATUS, 32'h1);
+  endtask
+
+  task automatic icc_commit_wait();
+    longint boundary;
+    icc_commit_at(boundary);
+    icc_commit_done(boundary);
+  endtask
+
+  // A read whose setup phase is cycle `setup`.
+  task automatic icc_read_in(input longint setup, input bit [15:0] addr, output bit [31:0] data);
+    bit err;
+    while (longint'(cycle) < setup - 1) @(posedge clk);
+    apb_drv.read(addr, data, err);
+    tb_check(!err && longint'(apb_drv.last_access_edge) == setup + 1,
+             $sformatf("read of 0x%04h: pslverr %0b, access cycle %0d, meant for %0d", addr, err,
+                       apb_drv.last_access_edge, setup + 1));
+  endtask
+
+  // ICC_PEAK_LATENCY
+  // A code at or above LIMIT on one plane caps that plane's ratio and duty
+  // within the bound, idle, during register writes, at a commit, during a
+  // regulator handshake, during a brake ramp and during limiter and
+  // allocator runs.
+  localparam int ICC_LAT_TICK = 100;
+  localparam int ICC_LAT_TOP = 241;  // point 15 of icc_vf_split
+  localparam int ICC_LAT_MID = 100;  // SW_CAP that lowers the plane's VID
+
+  int icc_worst_ratio;
+  int icc_worst_enable;
+
+  // Same ratios as icc_vf_table, with two VIDs, so that a lowering to
+  // ICC_LAT_MID moves the regulator.
+  task automatic icc_vf_split();
+    for (int i = 0; i < 16; i++)
+      checked_write(reg_vf_point(i), {16'd0, 8'(16 + 15 * i), 8'((i < 8) ? 8'h40 : 8'h44)});
+  endtask
+
+  task automatic icc_trip(input int z, input string why, input int back_to);
+    longint ratio_at, enable_at;
+    int ratio_cycles, enable_cycles, waited;
+    imon_force(z, ICC_HIGH_CODE);
+    imon_send(z, ICC_HIGH_CODE);
+    icc_watch(z, ICC_CAP_RATIO, 1'b1, 40, why, ratio_at, enable_at);
+    ratio_cycles = int'(ratio_at - icc_toggle_at[z]);
+    enable_cycles = int'(enable_at - icc_toggle_at[z]);
+    tb_info($sformatf("%s: plane %0d ratio after %0d cycles, enables after %0d", why, z,
+                      ratio_cycles, enable_cycles));
+    tb_check(ratio_cycles <= ICC_PEAK_BOUND && enable_cycles <= ICC_PEAK_BOUND,
+             $sformatf("%s: plane %0d capped after %0d (ratio) and %0d (enable) cycles, bound %0d",
+                       why, z, ratio_cycles, enable_cycles, ICC_PEAK_BOUND));
+    if (ratio_cycles > icc_worst_ratio) icc_worst_ratio = ratio_cycles;
+    if (enable_cycles > icc_worst_enable) icc_worst_enable = enable_cycles;
+    wait_cycles(30);
+    imon_force(z, ICC_LOW_CODE);
+    imon_send(z, ICC_LOW_CODE);
+    if (back_to > 0) icc_wait_plane(z, back_to, 3000, {why, ", release"}, waited);
+  endtask
+
+  task automatic icc_peak_latency();
+    longint boundary, tick;
+    bit [31:0] data;
+    int waited, z;
+
+    sb_start();
+    icc_worst_ratio = 0;
+    icc_worst_enable = 0;
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'(ICC_LAT_TICK)});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd50});
+    checked_write(REG_DVFS_HOLD, 32'd2);
+    icc_vf_split();
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      imon_set_period(p, 0, 0.0);
+      imon_force(p, ICC_LOW_CODE);
+      imon_send(p, ICC_LOW_CODE);
+    end
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd0, 8'(ICC_CAP_RATIO)});
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd16, 6'd0, 10'(ICC_LIMIT)});
+    checked_write(REG_ICC_STALE, 32'd0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'((1 << NUM_PLANES) - 1)});
+    checked_write(REG_BRAKE_CAP, {18'd0, 6'd32, 8'(ICC_LAT_MID)});
+    checked_write(REG_BRAKE_RAMP, {2'd0, 6'd2, 8'd40, 6'd0, 10'd1});
+    icc_commit_wait();
+    for (int p = 0; p < NUM_PLANES; p++)
+      icc_wait_plane(p, ICC_LAT_TOP, 20000, "boot to the top point", waited);
+
+    // IDLE
+    icc_trip(0, "idle", ICC_LAT_TOP);
+
+    // REGISTER WRITES
+    z = NUM_PLANES - 1;
+    fork
+      repeat (20) reg_write(REG_ICC_SUSTAINED, 32'($urandom_range(1023)));
+      begin
+        wait_cycles(7);
+        icc_trip(z, "during register writes", 0);
+      end
+    join
+    checked_write(REG_ICC_SUSTAINED, 32'd1023);
+    icc_wait_plane(z, ICC_LAT_TOP, 3000, "after register writes", waited);
+
+    // AT A COMMIT
+    // The toggle comes two cycles before the boundary, so the commit edge
+    // is edge 3 of the path.
+    checked_write(REG_ICC_LOOP, 32'd8);
+    icc_commit_at(boundary);
+    wait_edge(boundary - 3);
+    icc_trip(0, "at a commit", ICC_LAT_TOP);
+    checked_write(REG_STATUS, 32'h1);
+
+    // DVFS TRANSITION
+    u_vr.set_slew(40);
+    for (int c = 0; c < CORES_PER_PLANE; c++)
+      checked_write(reg_sw_cap(c), {18'd0, 6'd32, 8'(ICC_LAT_MID)});
+    icc_commit_wait();
+    waited = 0;
+    while (m_vr_req[0] !== 1'b1 && waited < 20 * ICC_LAT_TICK) begin
+      @(posedge clk);
+      waited++;
+    end
+    tb_check(m_vr_req[0] === 1'b1, "no regulator lowering on plane 0");
+    wait_cycles(3);
+    icc_trip(0, "during a regulator handshake", 0);
+    tb_check(m_vr_req[0] === 1'b1, "regulator handshake ended inside the trip");
+    for (int c = 0; c < CORES_PER_PLANE; c++) checked_write(reg_sw_cap(c), {18'd0, 6'd32, 8'd255});
+    icc_commit_wait();
+    icc_wait_plane(0, ICC_LAT_TOP, 20000, "raise after the handshake", waited);
+    u_vr.set_slew(2);
+
+    // BRAKE RAMP
+    u_pwrbrk.hold_low();
+    wait_cycles(300);
+    u_pwrbrk.hold_high();
+    waited = 0;
+    do begin
+      reg_read(REG_HW_STATE, data);
+      waited++;
+    end while (!data[6] && waited < 100);
+    tb_check(data[6], "no brake ramp after the release");
+    icc_trip(z, "during a brake ramp", 0);
+    waited = 0;
+    do begin
+      wait_cycles(50);
+      reg_read(REG_HW_STATE, data);
+      waited++;
+    end while (data[6] && waited < 400);
+    tb_check(!data[6], "brake ramp never ended");
+    icc_wait_plane(z, ICC_LAT_TOP, 3000, "after the brake ramp", waited);
+    checked_write(REG_STATUS, 32'h0001_0000);
+
+    // LIMITER RUN
+    // Gains of 0 leave the output at R15 until the trip's back-off lowers
+    // it, and clearing LOOP_EN returns it to R15 at the next run.
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b1, 4'd0, 4'd4, 8'((1 << NUM_PLANES) - 1)});
+    icc_commit_wait();
+    tick = regs.next_boundary(longint'(cycle) + 2);
+    wait_edge(tick);
+    icc_trip(0, "during a limiter run", 0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'((1 << NUM_PLANES) - 1)});
+    icc_commit_wait();
+    icc_wait_plane(0, ICC_LAT_TOP, 3000, "after the limiter run", waited);
+
+    // ALLOCATOR RUN
+    // The run starts at the power loops' report in cycle 40 after the tick.
+    checked_write(REG_PWR_CTRL, {7'd0, 1'b1, 5'd0, 3'd0, 4'd0, 4'd8, 4'd4});
+    icc_commit_wait();
+    tick = regs.next_boundary(longint'(cycle) + 2);
+    wait_edge(tick + 41);
+    icc_trip(z, "during an allocator run", ICC_LAT_TOP);
+
+    tb_measure("current peak toggle to plane ratio, worst of 7 conditions", icc_worst_ratio,
+               ICC_PEAK_BOUND);
+    tb_measure("current peak toggle to plane enable, worst of 7 conditions", icc_worst_enable,
+               ICC_PEAK_BOUND);
+    sb_finish("icc_peak_latency");
+  endtask
+
+  // ICC_HYSTERESIS
+  // Samples at LIMIT - 1, LIMIT, LIMIT - HYST and one below, then a HYST
+  // above LIMIT, then commits that move LIMIT and HYST across the held
+  // sample, with the state change at edge 2 and the caps at edges 5 and 6.
+  localparam int ICC_HYST = 16;
+
+  task automatic icc_expect_peak(input int z, input bit peak, input string why);
+    bit [31:0] data;
+    wait_cycles(12);
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[24+z] == peak, $sformatf("%s: HW_STATE.ICC_PEAK bit %0d reads %0b", why, z,
+                                           data[24+z]));
+    reg_read(reg_icc_state(z), data);
+    tb_check(data[11] == peak, $sformatf("%s: ICC_STATE[%0d].PEAK reads %0b", why, z, data[11]));
+  endtask
+
+  task automatic icc_send_code(input int z, input int code);
+    imon_force(z, code);
+    imon_send(z, code);
+  endtask
+
+  task automatic icc_hysteresis();
+    longint boundary, ratio_at, enable_at;
+    bit [31:0] data;
+    int waited, z;
+
+    sb_start();
+    z = NUM_PLANES - 1;
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'd50});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd20});
+    for (int p = 0; p < NUM_PLANES; p++) imon_set_period(p, 0, 0.0);
+    icc_send_code(z, ICC_LOW_CODE);
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd0, 8'd4});
+    checked_write(REG_ICC_PEAK, {6'd0, 10'(ICC_HYST), 6'd0, 10'(ICC_LIMIT)});
+    checked_write(REG_ICC_STALE, 32'd0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'(1 << z)});
+    icc_commit_wait();
+
+    // SAMPLES AROUND THE LIMIT
+    icc_send_code(z, ICC_LIMIT - 1);
+    icc_expect_peak(z, 1'b0, "sample at LIMIT - 1");
+    tb_check(icc_plane_at(z, BOOT_RATIO), "sample at LIMIT - 1 capped the plane");
+    icc_send_code(z, ICC_LIMIT);
+    icc_expect_peak(z, 1'b1, "sample at LIMIT");
+    tb_check(icc_plane_at(z, 4), "sample at LIMIT did not cap the plane");
+    icc_send_code(z, ICC_LIMIT - ICC_HYST);
+    wait_cycles(100);
+    icc_expect_peak(z, 1'b1, "sample at LIMIT - HYST");
+    tb_check(icc_plane_at(z, 4), "sample at LIMIT - HYST released the plane");
+    icc_send_code(z, ICC_LIMIT - ICC_HYST - 1);
+    icc_expect_peak(z, 1'b0, "sample below LIMIT - HYST");
+    icc_wait_plane(z, BOOT_RATIO, 200, "release below LIMIT - HYST", waited);
+
+    // HYST ABOVE LIMIT
+    // The release level saturates at 0, which no sample is below.
+    checked_write(REG_ICC_PEAK, {6'd0, 10'(ICC_LIMIT + 100), 6'd0, 10'(ICC_LIMIT)});
+    icc_commit_wait();
+    icc_send_code(z, ICC_LIMIT + 1);
+    icc_expect_peak(z, 1'b1, "HYST above LIMIT, sample above LIMIT");
+    icc_send_code(z, 0);
+    wait_cycles(100);
+    icc_expect_peak(z, 1'b1, "HYST above LIMIT, sample 0");
+    tb_check(icc_plane_at(z, 4), "HYST above LIMIT: sample 0 released the plane");
+
+    // A commit that raises the release level above the held sample clears
+    // the state at edge 2, so a read set up in cycle b + 1 still sees it.
+    checked_write(REG_ICC_PEAK, {6'd0, 10'(ICC_HYST), 6'd0, 10'(ICC_LIMIT)});
+    icc_commit_at(boundary);
+    icc_read_in(boundary + 1, REG_HW_STATE, data);
+    tb_check(data[24+z], $sformatf("release commit: peak state gone in cycle %0d, before edge 2",
+                                   boundary + 1));
+    icc_read_in(boundary + 3, reg_icc_state(z), data);
+    tb_check(!data[11], $sformatf("release commit: peak state still set in cycle %0d",
+                                  boundary + 3));
+    icc_commit_done(boundary);
+    icc_wait_plane(z, BOOT_RATIO, 200, "release commit", waited);
+
+    // COMMIT LOWERING LIMIT BELOW THE HELD SAMPLE
+    icc_send_code(z, 300);
+    wait_cycles(20);
+    checked_write(REG_ICC_PEAK, {6'd0, 10'(ICC_HYST), 6'd0, 10'd299});
+    icc_commit_at(boundary);
+    fork
+      icc_watch(z, 4, 1'b1, int'(boundary - longint'(cycle)) + 30, "LIMIT commit", ratio_at,
+                enable_at);
+      begin
+        icc_read_in(boundary + 1, REG_HW_STATE, data);
+        tb_check(!data[24+z], $sformatf("LIMIT commit: peak state set in cycle %0d, before edge 2",
+                                        boundary + 1));
+        icc_read_in(boundary + 3, REG_HW_STATE, data);
+        tb_check(data[24+z], $sformatf("LIMIT commit: peak state clear in cycle %0d",
+                                       boundary + 3));
+      end
+    join
+    tb_check(ratio_at == boundary + 5 && enable_at == boundary + 6,
+             $sformatf("LIMIT commit at cycle %0d: ratio capped in cycle %0d, enables in %0d, expected %0d and %0d",
+                       boundary, ratio_at, enable_at, boundary + 5, boundary + 6));
+    icc_commit_done(boundary);
+    icc_check_state(z, "after the LIMIT commit");
+    sb_finish("icc_hysteresis");
+  endtask
+
+  // ICC_STALE
+  // From reset with every regulator silent: nothing is capped while EN is
+  // clear, the stale flags rise after ICC_STALE ticks with STATUS, irq and
+  // event 0x62, an enabled plane fails safe in the stated cycle, a sample
+  // ends the stale state, and each plane enabled alone is capped alone.
+  localparam int ICC_RESET_TICK = 425;
+  localparam int ICC_RESET_STALE = 8;
+
+  task automatic icc_stale();
+    longint flag_at, ratio_at, enable_at, boundary;
+    bit [31:0] data;
+    bit irq_seen[2];
+    int waited, z;
+
+    sb_start();
+    z = NUM_PLANES - 1;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      imon_set_period(p, 0, 0.0);
+      imon_force(p, ICC_LOW_CODE);
+    end
+    // Timebase cycle 0 is the cycle that ends at the first edge with rst_n
+    // high, and the stale count reaches ICC_STALE at the end of tick
+    // ICC_STALE, in cycle ICC_STALE * TICK_CYCLES - 1.
+    flag_at = regs.reset_edge + ICC_RESET_STALE * ICC_RESET_TICK + 1;
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd0, 8'd4});
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'(1 << z)});
+    icc_commit_wait();
+    checked_write(REG_IRQ_EN, 32'h0004_0000);
+
+    // NOTHING CAPPED BEFORE THE STALE FLAG
+    tb_check(longint'(cycle) < flag_at - 40, "setup ran past the stale flag");
+    wait_edge(flag_at - 20);
+    for (int p = 0; p < NUM_PLANES; p++)
+      tb_check(icc_plane_at(p, BOOT_RATIO) && icc_plane_enables(p, 1'b0) == 1'b0,
+               $sformatf("plane %0d capped before its stale flag", p));
+    fork
+      icc_watch(z, 4, 1'b1, 40, "stale plane", ratio_at, enable_at);
+      begin
+        icc_read_in(flag_at - 1, reg_icc_state(0), data);
+        tb_check(!data[12] && !data[10] && data[9:0] == 0,
+                 $sformatf("ICC_STATE[0] 0x%08h in cycle %0d, before the stale flag", data,
+                           flag_at - 1));
+        icc_read_in(flag_at + 1, REG_STATUS, data);
+        tb_check(data[STS_ICC_STALE], $sformatf("STATUS.ICC_STALE clear in cycle %0d", flag_at + 1));
+      end
+      begin
+        wait_edge(flag_at + 1);
+        irq_seen[0] = irq;
+        @(posedge clk);
+        irq_seen[1] = irq;
+      end
+    join
+    tb_check(ratio_at == flag_at + 3 && enable_at == flag_at + 4,
+             $sformatf("stale plane %0d capped in cycles %0d (ratio) and %0d (enable), expected %0d and %0d",
+                       z, ratio_at, enable_at, flag_at + 3, flag_at + 4));
+    tb_check(irq_seen[0] === 1'b0 && irq_seen[1] === 1'b1,
+             $sformatf("irq %0b in cycle %0d and %0b in cycle %0d, expected 0 then 1", irq_seen[0],
+                       flag_at + 1, irq_seen[1], flag_at + 2));
+    for (int p = 0; p < NUM_PLANES - 1; p++)
+      tb_check(icc_plane_at(p, BOOT_RATIO), $sformatf("stale plane %0d capped with EN clear", p));
+    for (int p = 0; p < NUM_PLANES; p++) icc_check_state(p, "stale after reset");
+    tlm_check_log("stale after reset");
+    checked_write(REG_STATUS, 32'h0004_0000);
+    wait_cycles(2);
+    tb_check(!irq, "irq still high after STATUS.ICC_STALE was cleared");
+    checked_write(REG_IRQ_EN, 32'h1);
+
+    // A SAMPLE ENDS THE STALE STATE
+    imon_send(z, ICC_LOW_CODE);
+    icc_watch(z, 4, 1'b1, 1, "sample on the stale plane", ratio_at, enable_at);
+    icc_wait_plane(z, BOOT_RATIO, 1000, "sample on the stale plane", waited);
+    icc_check_state(z, "sample on the stale plane");
+
+    // EACH PLANE ENABLED ALONE
+    // Every plane is stale again by now or will be, and ICC_STALE of 1
+    // makes each one stale from the next tick on.
+    checked_write(REG_ICC_STALE, 32'd1);
+    checked_write(REG_ICC_CTRL, 32'h0000_0400);
+    icc_commit_wait();
+    wait_cycles(2 * ICC_RESET_TICK);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'(1 << p)});
+      icc_commit_at(boundary);
+      icc_watch(p, 4, 1'b1, int'(boundary - longint'(cycle)) + 30, "plane enabled alone",
+                ratio_at, enable_at);
+      tb_check(ratio_at == boundary + 5 && enable_at == boundary + 6,
+               $sformatf("EN commit of plane %0d at cycle %0d: capped in cycles %0d and %0d, expected %0d and %0d",
+                         p, boundary, ratio_at, enable_at, boundary + 5, boundary + 6));
+      icc_commit_done(boundary);
+      checked_write(REG_ICC_CTRL, 32'h0000_0400);
+      icc_commit_wait();
+      icc_wait_plane(p, BOOT_RATIO, 1000, "plane disabled", waited);
+    end
+    tlm_check_log("planes enabled alone");
+    sb_finish("icc_stale");
+  endtask
+
+  // ICC_COMMIT_LATENCY
+  // The CAP_CURRENT rows (ratio at edge 4, enable at 5) on a stale plane
+  // whose current peak is in force, and the LIMIT row (5 and 6) on a
+  // plane with a held sample.
+  task automatic icc_commit_latency();
+    longint boundary, ratio_at, enable_at;
+    int waited, z;
+
+    sb_start();
+    z = NUM_PLANES - 1;
+    for (int p = 0; p < NUM_PLANES; p++) imon_set_period(p, 0, 0.0);
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'd50});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd20});
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd16, 8'd6});
+    checked_write(REG_ICC_STALE, 32'd4);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'(1 << z)});
+    icc_commit_wait();
+    icc_wait_plane(z, 6, 1000, "stale plane", waited);
+
+    // CAP_CURRENT ROWS
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd0, 8'd4});
+    icc_commit_at(boundary);
+    icc_watch(z, 4, 1'b1, int'(boundary - longint'(cycle)) + 30, "CAP_CURRENT commit", ratio_at,
+              enable_at);
+    tb_check(ratio_at == boundary + 4 && enable_at == boundary + 5,
+             $sformatf("CAP_CURRENT commit at cycle %0d: capped in cycles %0d and %0d, expected %0d and %0d",
+                       boundary, ratio_at, enable_at, boundary + 4, boundary + 5));
+    icc_commit_done(boundary);
+
+    // LIMIT ROW
+    // Plane 0 reports on time, so only its peak state can cap it.
+    imon_force(0, 300);
+    imon_set_period(0, 90, 0.4);
+    wait_cycles(200);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'd4, 8'((1 << z) | 1)});
+    icc_commit_wait();
+    tb_check(icc_plane_at(0, BOOT_RATIO), "plane 0 capped below LIMIT");
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd16, 6'd0, 10'd300});
+    icc_commit_at(boundary);
+    icc_watch(0, 4, 1'b1, int'(boundary - longint'(cycle)) + 30, "LIMIT commit", ratio_at,
+              enable_at);
+    tb_check(ratio_at == boundary + 5 && enable_at == boundary + 6,
+             $sformatf("LIMIT commit at cycle %0d: capped in cycles %0d and %0d, expected %0d and %0d",
+                       boundary, ratio_at, enable_at, boundary + 5, boundary + 6));
+    icc_commit_done(boundary);
+    icc_check_state(0, "after the LIMIT commit");
+    sb_finish("icc_commit_latency");
+  endtask
+
+  // ICC_LOCKS
+  // The power group refuses every limiter register, the resolver group
+  // refuses CAP_CURRENT, and a commit after the refused writes changes
+  // nothing.
+  task automatic icc_locks();
+    bit [15:0] power_regs[7];
+    bit [31:0] held, now_value;
+    bit err;
+
+    sb_start();
+    power_regs = '{REG_ICC_CTRL, REG_ICC_PEAK, REG_ICC_SUSTAINED, REG_ICC_STALE,
+                   REG_GAIN_CURRENT, REG_ICC_LOOP, REG_CAP_CURRENT};
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'd50});
+    foreach (power_regs[i]) checked_write(power_regs[i], $urandom() & 32'h0000_3F0F);
+    checked_write(REG_ICC_STALE, 32'd0);
+    icc_commit_wait();
+
+    checked_write(REG_LOCK, 32'h20);
+    foreach (power_regs[i]) begin
+      reg_read(power_regs[i], held);
+      apb_drv.write(power_regs[i], ~held, 4'hF, err);
+      void'(regs.predict_write(power_regs[i], ~held, 4'hF, longint'(apb_drv.last_access_edge)));
+      reg_read(power_regs[i], now_value);
+      if (power_regs[i] == REG_CAP_CURRENT) begin
+        tb_check(!err && now_value != held, "CAP_CURRENT refused with only the power group locked");
+        checked_write(power_regs[i], held);
+      end else begin
+        tb_check(err && now_value == held,
+                 $sformatf("locked power group: write to 0x%04h answered pslverr %0b, 0x%08h became 0x%08h",
+                           power_regs[i], err, held, now_value));
+      end
+    end
+    checked_write(REG_LOCK, 32'h10);
+    reg_read(REG_CAP_CURRENT, held);
+    apb_drv.write(REG_CAP_CURRENT, ~held, 4'hF, err);
+    void'(regs.predict_write(REG_CAP_CURRENT, ~held, 4'hF, longint'(apb_drv.last_access_edge)));
+    reg_read(REG_CAP_CURRENT, now_value);
+    tb_check(err && now_value == held,
+             $sformatf("locked resolver group: CAP_CURRENT write answered pslverr %0b, 0x%08h became 0x%08h",
+                       err, held, now_value));
+    icc_commit_wait();
+    foreach (power_regs[i]) checked_read(power_regs[i], now_value);
+    wait_cycles(200);
+    sb_finish("icc_locks");
+  endtask
+
+  // ICC_RESET
+  // Reset in mid-peak, in mid-run and with the telemetry toggling through
+  // it, each followed by limiter accesses from the first cycle after reset.
+  task automatic icc_after_reset(input string why);
+    bit [31:0] data;
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd20, 6'd0, 10'd600});
+    checked_read(REG_ICC_PEAK, data);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      reg_read(reg_icc_state(p), data);
+      tb_check(data[12:10] == 3'b000 && data[23:14] == 0 && data[31:24] == BOOT_RATIO &&
+               (data[9:0] == 0 || data[10]),
+               $sformatf("%s: ICC_STATE[%0d] 0x%08h", why, p, data));
+      tb_check(icc_plane_at(p, BOOT_RATIO),
+               $sformatf("%s: plane %0d not at the boot ratio", why, p));
+    end
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[31:24] == 0, $sformatf("%s: HW_STATE 0x%08h", why, data));
+    reg_read(REG_STATUS, data);
+    tb_check(data[19:17] == 0, $sformatf("%s: STATUS 0x%08h", why, data));
+  endtask
+
+  task automatic icc_reset_setup();
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'd40});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd20});
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd0, 8'd4});
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd16, 6'd0, 10'(ICC_LIMIT)});
+    checked_write(REG_GAIN_CURRENT, {16'd64, 16'd256});
+    checked_write(REG_ICC_SUSTAINED, 32'd100);
+    checked_write(REG_ICC_STALE, 32'd0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b1, 4'd0, 4'd4, 8'((1 << NUM_PLANES) - 1)});
+    icc_commit_wait();
+  endtask
+
+  task automatic icc_reset();
+    longint tick;
+    int waited;
+
+    sb_start();
+    for (int p = 0; p < NUM_PLANES; p++) imon_set_period(p, 0, 0.0);
+    icc_reset_setup();
+
+    // MID-PEAK
+    icc_send_code(0, ICC_HIGH_CODE);
+    icc_wait_plane(0, 4, 20, "trip before reset", waited);
+    wait_cycles(5);
+    do_reset(3);
+    icc_after_reset("reset in mid-peak");
+    icc_check_state(0, "reset in mid-peak");
+
+    // MID-RUN
+    icc_reset_setup();
+    icc_send_code(0, 200);
+    wait_cycles(200);
+    tick = regs.next_boundary(longint'(cycle) + 2);
+    wait_edge(tick + 4);
+    do_reset(2);
+    icc_after_reset("reset in mid-run");
+    icc_check_state(0, "reset in mid-run");
+
+    // TELEMETRY TOGGLING THROUGH RESET
+    icc_reset_setup();
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      imon_force(p, 100 + 50 * p);
+      imon_set_period(p, 64, 0.1 * p);
+    end
+    wait_cycles(300);
+    do_reset(40);
+    icc_after_reset("reset with telemetry toggling");
+    wait_cycles(300);
+    for (int p = 0; p < NUM_PLANES; p++) icc_check_state(p, "telemetry after reset");
+    sb_finish("icc_reset");
+  endtask
+
+  // ICC_TELEMETRY
+  // Residency slots 10 and 11, the limiter's events with their plane index,
+  // STATUS bits 17 and 18 through IRQ_EN, HW_STATE, ICC_STATE and ID.
+  task automatic icc_telemetry();
+    longint unsigned value;
+    bit [31:0] data;
+    bit seen[3];
+    int waited, z;
+
+    sb_start();
+    z = NUM_PLANES - 1;
+    reg_read(REG_ID, data);
+    tb_check(data == 32'h4B50_0003 && data[15:0] == 16'd3,
+             $sformatf("ID 0x%08h, revision 3 expected", data));
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'd50});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd20});
+    for (int i = 0; i < 16; i++)
+      checked_write(reg_vf_point(i), {16'd0, 8'(16 + 15 * i), 8'h40});
+    u_sensors.send_all(300);
+    u_sensors.set_periodic_all(TLM_SENSOR_PERIOD);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      imon_force(p, 150);
+      imon_set_period(p, 200 + 10 * p, 0.3);
+    end
+    imon_set_period(z, 0, 0.0);
+    icc_send_code(z, ICC_LOW_CODE);
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd16, 8'(ICC_CAP_RATIO)});
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd16, 6'd0, 10'(ICC_LIMIT)});
+    checked_write(REG_ICC_STALE, 32'd20);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b1, 4'd0, 4'd4, 8'(1 << z)});
+    icc_commit_wait();
+    wait_cycles(500);
+    tlm_check_log("before the peak");
+
+    // PEAK ON THE LAST PLANE
+    // Gains of 0 leave the loop's output where the trip's back-off puts it,
+    // BACKOFF below the applied ratio, so the current source holds the
+    // plane there after the release.
+    icc_send_code(z, ICC_HIGH_CODE);
+    wait_cycles(400);
+    for (int p = 0; p < NUM_PLANES; p++) icc_check_state(p, "peak on the last plane");
+    icc_send_code(z, ICC_LOW_CODE);
+    icc_wait_plane(z, ICC_TOP_RATIO - 8, 2000, "back-off after the release", waited);
+    wait_cycles(300);
+    tlm_check_log("peak and release");
+
+    // STALE LAST PLANE
+    wait_cycles(25 * 50);
+    icc_check_state(z, "stale last plane");
+    tlm_check_log("stale last plane");
+
+    // STATUS AND INTERRUPTS
+    reg_read(REG_STATUS, data);
+    tb_check(data[18:17] == 2'b11, $sformatf("STATUS 0x%08h, bits 18 and 17 expected set", data));
+    for (int b = 0; b < 2; b++) begin
+      checked_write(REG_IRQ_EN, 32'(1 << (17 + b)));
+      wait_cycles(2);
+      seen[0] = irq;
+      checked_write(REG_STATUS, 32'(1 << (17 + b)));
+      wait_cycles(2);
+      seen[1] = irq;
+      tb_check(seen[0] === 1'b1 && seen[1] === 1'b0,
+               $sformatf("STATUS bit %0d through IRQ_EN: irq %0b while set, %0b after the clear",
+                         17 + b, seen[0], seen[1]));
+    end
+    checked_write(REG_IRQ_EN, 32'h1);
+
+    // RESIDENCY
+    for (int p = 0; p < NUM_PLANES; p += (NUM_PLANES > 2) ? NUM_PLANES - 1 : 1) begin
+      for (int k = 9; k < 13; k++)
+        tlm_read_counter(p * CORES_PER_PLANE, k, 1'b1, value);
+      tlm_read_counter(p * CORES_PER_PLANE + 1, 10, 1'b1, value);
+    end
+    tlm_read_counter(z * CORES_PER_PLANE, 11, 1'b1, value);
+    tb_check(value > 0, $sformatf("slot 11 of core %0d counted nothing under the sustained cap",
+                                  z * CORES_PER_PLANE));
+    tlm_read_counter(z * CORES_PER_PLANE, 10, 1'b1, value);
+    tb_check(value > 0, $sformatf("slot 10 of core %0d counted nothing under the peak",
+                                  z * CORES_PER_PLANE));
+    seen = '{0, 0, 0};
+    foreach (tlm_fired_codes[i])
+      if (tlm_fired_codes[i] >= 8'h60 && tlm_fired_codes[i] <= 8'h62)
+        seen[tlm_fired_codes[i] - 8'h60] = 1'b1;
+    tb_check(seen[0] && seen[1] && seen[2], "events 0x60 to 0x62 did not all fire");
+    sb_finish("icc_telemetry");
+  endtask
+
   task automatic dispatch_icc_top(input string name, output bit found);
     found = 1'b1;
     case (name)
       "icc_peak_trip": icc_peak_trip();
+      "icc_peak_latency": icc_peak_latency();
+      "icc_hysteresis": icc_hysteresis();
+      "icc_stale": icc_stale();
+      "icc_commit_latency": icc_commit_latency();
+      "icc_locks": icc_locks();
+      "icc_reset": icc_reset();
+      "icc_telemetry": icc_telemetry();
       default: found = 1'b0;
     endcase
   endtask

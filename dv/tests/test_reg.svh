@@ -330,6 +330,10 @@ task automatic test_reg_unmapped();
   bit [15:0] addr;
   bit [15:0] edges[$];
 
+  // A regulator that never reports makes its plane stale after ICC_STALE
+  // ticks, which sets STATUS.ICC_STALE, so every plane reports within the
+  // telemetry contract for the length of this test.
+  for (int z = 0; z < NUM_PLANES; z++) u_imon.set_period(z, 64 + $urandom_range(960), 0.5);
   quiet_status();
   regs.status_quiet = 1'b1;
 
@@ -1153,8 +1157,8 @@ task automatic test_reg_brake();
 
   // RESET VALUES
   apb_drv.read(REG_ID, data, err);
-  tb_check(!err && data == 32'h4B50_0002 && data[15:0] == 16'd2,
-           $sformatf("ID 0x%08h, revision 2 expected", data));
+  tb_check(!err && data == 32'h4B50_0003 && data[15:0] == 16'd3,
+           $sformatf("ID 0x%08h, revision 3 expected", data));
   foreach (brake_field_name[i]) begin
     checked_read(brake_field_addr[i], data);
     tb_check(brake_field_value(i, data) == brake_field_reset[i],
