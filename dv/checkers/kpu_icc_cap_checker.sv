@@ -40,6 +40,7 @@ module kpu_icc_cap_checker #(
   localparam integer FRAME_MAX = 1024;
   localparam integer SLOT_SETTLE = 32;  // longest slot in progress at a SLOT_CYCLES change
   localparam integer RUN_MAX = 1 << 20;
+  localparam integer COUNT_LAG = 2;  // the frame count is blocking, so it is sampled a cycle late
 
   // CYCLES SINCE RESET
   int since_reset;
@@ -243,9 +244,9 @@ module kpu_icc_cap_checker #(
       int z;
       z = c / CPP;
       duty_above[c] = frame_cycles > 0 && judged[z] &&
-          run_now[z] >= frame_cycles + (sample_now[z] ? LAG_SAMPLE : LAG_DUTY) &&
-          since_duty_change >= frame_cycles + LAG_DUTY &&
-          since_slot_change >= frame_cycles + LAG_DUTY + SLOT_SETTLE &&
+          run_now[z] >= frame_cycles + COUNT_LAG + (sample_now[z] ? LAG_SAMPLE : LAG_DUTY) &&
+          duty_cap == duty_prev && since_duty_change >= frame_cycles + LAG_DUTY &&
+          slot_cycles == slot_prev && since_slot_change >= frame_cycles + LAG_DUTY + SLOT_SETTLE &&
           enabled_count[c] > int'(duty_cap) * int'(slot_cycles);
     end
   end
