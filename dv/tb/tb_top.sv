@@ -216,7 +216,7 @@ module tb_top;
   string test_name;
   bit dispatch_armed = 1'b0;
   int dispatch_done = 0;
-  bit [8:0] dispatch_found = '0;
+  bit [9:0] dispatch_found = '0;
 
 `define KPU_TB_GROUP(index, dispatch_task) \
   initial begin \
@@ -252,7 +252,7 @@ module tb_top;
     do_reset(8);
     dispatch_armed = 1'b1;
 
-    wait (dispatch_done == 9);
+    wait (dispatch_done == 10);
     if (dispatch_found == '0) tb_fail($sformatf("unknown test %s", test_name));
     else if (!$onehot(dispatch_found)) tb_fail($sformatf("test %s is in two groups", test_name));
 
@@ -385,6 +385,16 @@ module tb_top;
     @(posedge clk iff dispatch_armed);
     dispatch_icc_top(test_name, found);
     dispatch_found[8] = found;
+    dispatch_done++;
+  end
+
+`include "test_icc_loop.svh"
+
+  initial begin
+    bit found;
+    @(posedge clk iff dispatch_armed);
+    dispatch_icc_loop(test_name, found);
+    dispatch_found[9] = found;
     dispatch_done++;
   end
 
