@@ -7,22 +7,41 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-None.
+* ``icc_backoff_settle`` (small): the back-off settling target is missed
+  (97 runs after the step to 1.25 times LIMIT, target 50), and with a step
+  to 1.5 times LIMIT in a brake's release ramp the ramp does not end within
+  300 runs. Not yet analysed.
+* ``icc_backoff_settle`` (large): the back-off settling target is missed (74
+  runs at 1.25 and no settling within 100 runs at 1.5 times LIMIT, target
+  50), and the ramp does not end within 300 runs of the step. Not yet
+  analysed.
+* ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 159 to 162
+  in run 40 of a slow raise after PROCHOT_N, while ``PLANE_STATE`` still
+  shows the raise. Not yet analysed.
+* ``icc_loop_dvfs_raise`` (large): the caps hold through the raise, but
+  planes 5, 6 and 7 trip the peak limit 9, 10 and 1 times in the 40 runs
+  after it. Not yet analysed.
+* ``icc_commit_fields`` (small): after random commits of the limiter's
+  fields at taken and dropped ticks, ``ICC_STATE.AVERAGE`` differs from the
+  reference model from the sixth commit on. Not yet analysed.
+* ``icc_commit_fields`` (large): a core's ratio differs from the reference
+  model at cycle 2570, before the first of the random commits. Not yet
+  analysed.
 
 Missing features
 ----------------
 
-* The current limiter has no top-level tests yet. Its unit bench checks
-  ``kpu_icc`` alone, so the rules that live in other units are not tested:
-  the held and raise flags and their cycles, the current peak of a stale
-  plane as an own limit in the hold, the ramp gate and the allocator, the
-  allocator's latch of the current caps, residency slots 10 and 11, and
-  the start of a loop that is enabled with a new table.
+* The current limiter's closed-loop tests at the top (``icc_loop.list``)
+  are in, and six of their rows fail (Failing tests). Their failures have
+  not been analysed, so it is not known yet whether the design or the
+  testbench is at fault.
 
 Missed targets
 --------------
 
-None.
+* Back-off settling of the current limiter at the top (``icc_backoff_settle``):
+  74 to 100 runs or more against the target of 50. The unit bench meets it
+  (19 to 39 runs). Not yet analysed.
 
 CI time
 -------

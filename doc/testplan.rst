@@ -1537,6 +1537,62 @@ matched the model in every cycle. The settling took 9 to 14 runs, the
 quantization difference was 0.22% to 0.46%, the back-off settling took 19
 to 39 runs, with 3 to 31 trips per step, and the peak path took 4 edges.
 
+Current limiter, closed loop
+----------------------------
+
+These tests close the current loops at the top, through the regulator
+current plant of the testbench, the resolver, the sequencer and the
+allocator, with the scoreboard comparing every core's ratio and enable and
+the tests comparing ``ICC_STATE`` and ``STATUS`` bits 17 to 19 with the
+reference model around each read. The plant's current is a leakage plus g
+times the mean of ratio, enable and activity, at the VID over the boot VID,
+with a noise of up to 2 codes. Unless a row says otherwise, the settling
+conditions of the specification apply: ``TICK_CYCLES`` and ``DWELL`` 425,
+``HYST`` 1, ``CAP_CURRENT`` 60 and 16, ``BACKOFF`` 8, ``ICC_PEAK.HYST`` 16, a
+table from R0 20 to R15 240 with the boot VID on every point of ratio 80 or
+more, and ``ICC_STALE`` by the rule of the regulator telemetry. The list is
+``dv/tests/icc_loop.list``.
+
+=======================  ===================================================  ==========================================
+Test                     Stimulus                                             Checks
+=======================  ===================================================  ==========================================
+``icc_loop_settle``      ``SHIFT`` 2 and 4 with the table's gains,            runs to settle within 2% after each
+                         ``ICC_SUSTAINED`` 400 to 660, settled ratios 150     step, target 50, and the fixed-point
+                         to 180, g stepped by 1.25, 0.8, 1.5 and 0.67         against the double-precision average
+                         through the workload's activity, 100 runs a step     from run 50, target 1% (MEASURE)
+                         (the large build splits the steps over two rows)
+``icc_floor_flag``       ``ICC_SUSTAINED`` 30, below the leakage alone,       ``ICC_FLOOR`` and ``irq`` set, every cap
+                         then cleared, then 1000                              and core at R0, set again by the next
+                                                                              run, clear with the limit above
+``icc_alloc_caps``       sustained power loop and allocator on, plane 0       ``PWR_LONG`` within 2% of
+                         held by its current loop, the cores of plane 1       ``PL_SUSTAINED`` inside 50 intervals
+                         (half of them in the small build) by ``SW_CAP``      (MEASURE), own caps bound, the free cores
+                         70, demand step from idle                            above the mean share
+``icc_loop_dvfs_raise``  LIMIT 1.25 times ``ICC_SUSTAINED``, PROCHOT_N        caps unchanged through the raise, no
+                         until every plane lowers to point 0's VID, release   peak trip in the 40 runs after it
+                         with a regulator slew of 2,000 cycles a VID step
+``icc_backoff_settle``   back-off settling conditions, steps to 1.25 and      trips (MEASURE, no target), runs to
+                         1.5 times LIMIT; with ``+ICC_RAMP=1`` the step to    settle within 2% inside 50; the ramp
+                         1.5 inside the release ramp of a 20-tick brake       ends within 300 runs of the step
+``icc_tick_min``         ``TICK_CYCLES`` 16, every power loop, the            dropped ticks of the limiter against
+                         allocator and every current loop on, demand step     the model, none in the small build and
+                                                                              every other one in the large build
+                                                                              (count printed)
+``icc_loop_pulses``      PROCHOT_N, VRHOT_N of plane 0 and PWRBRK_N pulses    every held plane's cap unchanged in the
+                         of 1,800 cycles on settled loops                     runs of the pulse and until its cores
+                                                                              are back
+``icc_commit_fields``    80 commits of random values of every limiter field   ``ICC_STATE`` and the status bits after
+                         at ``TICK_CYCLES`` 8 (small) or 16 (large) and       each commit, and commits counted at
+                         ``INTERVAL_TICKS`` 3                                 taken and at dropped ticks
+=======================  ===================================================  ==========================================
+
+The double-precision copy of the loop closes its own loop on the same plant,
+workload and noise draws, at its real output. ``icc_loop_settle``,
+``icc_floor_flag``, ``icc_alloc_caps``, ``icc_tick_min`` and
+``icc_loop_pulses`` pass on both builds. The settling took 12 to 31 runs
+and the quantization difference was 0.23% to 0.66%. The failing rows are
+in the known issues.
+
 Design review findings
 ----------------------
 
