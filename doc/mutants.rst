@@ -109,8 +109,8 @@ M013  resolve        rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > 
 M016  duty           rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       res_thermtrip        killed
 M017  duty           rtl/duty/kpu_duty.v:42               ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            res_thermtrip        killed
 M018  droop          rtl/droop/kpu_droop.v:28             ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core``                                ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core``                                droop_latency        killed
-M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:74         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
-M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:124        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
+M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:76         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
+M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:133        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
 M022  dvfs           rtl/dvfs/kpu_dvfs_plane.v:362        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_boot            killed
 M023  power          rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power          rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate         killed
