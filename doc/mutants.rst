@@ -63,6 +63,26 @@ row put the stuck value on the left of an ``assign``
 (``kpu_reg_apb.v:206``) and did not build, so it was dropped and one more
 line was drawn, as the last line of the list shows.
 
+The current limiter came later still. Its folder ``rtl/icc/`` is unit icc,
+whose tests are those of the limiter's unit bench (``icc.list``), and its
+lines in other units are drawn as units of their own, as the brake's are:
+
+* icc_capture, the toggle capture ``kpu_capture.v`` that the limiter's
+  plane shares with the sensor channels
+* icc_resolve, the lines of ``kpu_resolve.v`` and ``kpu_resolve_slice.v``
+  that name the current peak or the current cap, ``peak_event``,
+  ``plane_held``, ``plane_raising`` or ``plane_ratio_max``
+* icc_reg, ``kpu_reg_icc.v`` and the lines of the register unit that name
+  the limiter (icc) or ``CAP_CURRENT``
+* icc_alloc, the allocator's lines that name the current cap, the software
+  cap or point 15
+* icc_telem, the limiter's event and residency slot lines in telemetry
+  (slots 10 and 11)
+
+``mutants.py`` takes the test of icc and icc_capture from the unit bench's
+list, and that of the other four from the limiter's top-level list where
+there is one. Otherwise ``draw`` must be given the test.
+
 Draws
 -----
 

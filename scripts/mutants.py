@@ -31,12 +31,32 @@ UNITS = {
     "brake_telem": ("brake", (("telem/*.v", BRAKE_LINE),)),
 }
 
+# The current limiter's folder is unit icc. Its lines in other units, and
+# the capture module that it shares with the sensors, are units of their
+# own that take their tests from the limiter's top-level list.
+ICC_RESOLVE_LINE = re.compile(r"peak|current|plane_held|plane_raising|plane_ratio_max", re.I)
+ICC_REG_LINE = re.compile(r"icc|cap_current", re.I)
+ICC_ALLOC_LINE = re.compile(r"current|_cap\b|cap_reg|\bsw_|_sw\b|point15", re.I)
+ICC_TELEM_LINE = re.compile(r"icc|peak|imon|current", re.I)
+UNITS.update({
+    "icc_capture": ("icc", (("common/kpu_capture.v", None),)),
+    "icc_resolve": ("icc_top", (("resolve/kpu_resolve.v", ICC_RESOLVE_LINE),
+                                ("resolve/kpu_resolve_slice.v", ICC_RESOLVE_LINE))),
+    "icc_reg": ("icc_top", (("reg/kpu_reg_icc.v", None), ("reg/*.v", ICC_REG_LINE))),
+    "icc_alloc": ("icc_top", (("alloc/*.v", ICC_ALLOC_LINE),)),
+    "icc_telem": ("icc_top", (("telem/*.v", ICC_TELEM_LINE),)),
+})
+
 
 def unit_lines(unit):
     """Yield the location and text of every line of the unit."""
     _, parts = UNITS.get(unit, (unit, ((f"{unit}/*.v", None),)))
+    seen = set()
     for pattern, named in parts:
         for path in sorted((ROOT / "rtl").glob(pattern)):
+            if path in seen:
+                continue
+            seen.add(path)
             for number, line in enumerate(path.read_text().splitlines(), 1):
                 if named is None or named.search(line):
                     yield f"{path.relative_to(ROOT)}:{number}", line
@@ -193,8 +213,12 @@ def draw(args):
     if not picked:
         sys.exit(f"error: no candidate lines left in unit {args.unit}")
 
-    test_list = ROOT / "dv" / "tests" / f"{UNITS.get(args.unit, (args.unit,))[0]}.list"
-    first = test_list.exists() and re.search(r"^\s*([^#\s]+)", test_list.read_text(), re.M)
+    # A unit bench keeps its list in a folder of its own under dv/.
+    name = UNITS.get(args.unit, (args.unit,))[0]
+    test_list = next((path for path in (ROOT / "dv" / "tests" / f"{name}.list",
+                                        ROOT / "dv" / name / f"{name}.list") if path.exists()),
+                     None)
+    first = test_list and re.search(r"^\s*([^#\s]+)", test_list.read_text(), re.M)
     test = args.test or (first.group(1) if first else "")
     next_id = 1 + max((int(row["ID"][1:]) for row in rows), default=0)
     for location in picked:
@@ -366,7 +390,8 @@ def prove(row, builds):
     top = match.group(1)
     # The brake's units do not name a folder, so the row's file gives it.
     home = Path(row["Location"].rsplit(":", 1)[0]).parent.relative_to("rtl")
-    files = [str(p.relative_to(ROOT / "rtl")) for folder in (home, "common", "macros")
+    folders = dict.fromkeys((str(home), "common", "macros"))
+    files = [str(p.relative_to(ROOT / "rtl")) for folder in folders
              for p in sorted((ROOT / "rtl" / folder).glob("*.v"))]
     header = re.search(rf"^module {top}\s*#\((.*?)\)\s*\(",
                        "".join((ROOT / "rtl" / f).read_text() for f in files), re.S | re.M)
