@@ -72,6 +72,7 @@ CONTROL_WORDS = re.compile(
     r"\b\w*(state|count|counter|cnt|timer|_en|enable|valid|ready|req|ack|"
     r"pending|busy|done)\w*\b")
 NONBLOCKING = re.compile(r"^(\s*[\w.]+(\[[^\]]*\])*\s*)<=")
+CONTINUOUS = re.compile(r"^(\s*assign\s+[\w.]+(\[[^\]]*\])*\s*)=(?!=)")
 COMPARE = re.compile(r"==|!=|>=|<=|[^<>=]<[^<=]|[^<>=-]>[^>=]")
 OPERAND = r"[A-Za-z_][\w\[\]:+*-]*"
 MIN_MAX = re.compile(r"\(?\s*(" + OPERAND + r")\s*[<>]=?\s*(" + OPERAND + r")\s*\)?\s*\?"
@@ -79,7 +80,7 @@ MIN_MAX = re.compile(r"\(?\s*(" + OPERAND + r")\s*[<>]=?\s*(" + OPERAND + r")\s*
 
 
 def split_assignment(text):
-    match = NONBLOCKING.match(text)
+    match = NONBLOCKING.match(text) or CONTINUOUS.match(text)
     return (text[:match.end()], text[match.end():]) if match else ("", text)
 
 
@@ -199,7 +200,8 @@ def shuf(items, count):
 
 def draw(args):
     lines, draws, rows = read_table()
-    taken = {row["Location"] for row in rows}
+    # A line whose row left the table was drawn already.
+    taken = {row["Location"] for row in rows} | set(args.skip)
     control, other = [], []
     for location, line in unit_lines(args.unit):
         if line.strip() and not SKIP_LINE.match(line) and location not in taken \
@@ -422,6 +424,8 @@ def main():
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", help="test that should catch the rows")
+    draw_parser.add_argument("--skip", nargs="*", default=[],
+                             help="locations of rows that left the table")
     run_parser = commands.add_parser("run", help="run every row, or the rows named")
     run_parser.add_argument("--id", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
