@@ -83,6 +83,12 @@ lines in other units are drawn as units of their own, as the brake's are:
 list, and that of the other four from the limiter's top-level list where
 there is one. Otherwise ``draw`` must be given the test.
 
+The first icc_telem row (M051) again put the stuck value on the left of an
+``assign`` (``kpu_telem_residency.v:122``) and did not build. It was
+dropped, and one more line was drawn with that line skipped (``draw
+--skip``). The stuck-at operators now change only the right of an
+``assign``, so that later draws give no such row.
+
 Draws
 -----
 
@@ -112,6 +118,7 @@ Draws
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_alloc, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_capture, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 
 Rows
 ----
@@ -163,8 +170,8 @@ M047  icc_resolve    rtl/resolve/kpu_resolve.v:175        ``wire [DUTY_W-1:0] st
 M048  icc_resolve    rtl/resolve/kpu_resolve.v:177        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip
 M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                icc_peak_trip
 M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            icc_peak_trip
-M051  icc_telem      rtl/telem/kpu_telem_residency.v:122  ``assign slot_hit[SLOT_CURRENT] = cause[CAUSE_CURRENT];``                                           ``assign 1'b1 = cause[CAUSE_CURRENT];``                                                             icc_peak_trip
 M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random
+M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
 
 Fault trials of the brake tests
