@@ -30,15 +30,23 @@ timing the faster tests of the unit's list against the row. A row whose
 test took under 5 seconds kept it, because the compile of a changed copy
 takes longer than that, and a surviving row keeps its test.
 
-The last run, ``make mutants JOBS=2`` on eight cores shared with other
-test runs, gave 32 killed and 4 equivalent rows, none waived, in 127
-seconds. Row M034 went back to ``pwr_windup``, its first test, because the
-faster ``pwr_burst_dropped`` no longer kills it since the burst error is
-taken in budget units. Row M042 names ``reg_random`` from the register
-list, because no brake test programmed a BRAKE_CAP.DUTY above 32 when it
-was drawn. ``brake_duty_high``, written for it, kills it as well (``make
-mutants`` with the row's test set to it on a copy of the table), but takes
-longer than ``reg_random``, so the row keeps its test.
+The last run, ``make mutants JOBS=4`` on eight cores shared with other
+test runs, gave 41 killed and 4 equivalent rows and one waived row (M048),
+in 69 seconds. Rows M043 to M053 were drawn for the current limiter and
+committed before that run. Three of them survived the test they were drawn
+with and now name the fastest test that killed them in a trial on a copy of
+the design: M046 (``icc_backoff_window``, because the fault holds the
+back-off flags clear, with which ``icc_random`` passes), M049
+(``reg_access``, through the register checker's range check of
+ICC_CTRL.SHIFT) and M050 (``alloc_commit``, through the allocator checker's
+budget sum). M048 is waived until a test drives a current peak that lowers
+the duty alone during a brake ramp. Row M034 went back to ``pwr_windup``, its first test,
+because the faster ``pwr_burst_dropped`` no longer kills it since the burst
+error is taken in budget units. Row M042 names ``reg_random`` from the
+register list, because no brake test programmed a BRAKE_CAP.DUTY above 32
+when it was drawn. ``brake_duty_high``, written for it, kills it as well
+(``make mutants`` with the row's test set to it on a copy of the table),
+but takes longer than ``reg_random``, so the row keeps its test.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
@@ -123,9 +131,9 @@ Draws
 Rows
 ----
 
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
 M002  reg            rtl/reg/kpu_reg_apb.v:684            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
 M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
@@ -162,17 +170,17 @@ M038  brake          rtl/resolve/kpu_resolve_brake.v:98   ``brake_duty_next  = d
 M040  brake_resolve  rtl/resolve/kpu_resolve.v:277        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random
-M044  icc            rtl/icc/kpu_icc_loop.v:593           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random
-M045  icc            rtl/icc/kpu_icc_loop.v:561           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random
-M046  icc            rtl/icc/kpu_icc_loop.v:490           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_random
-M047  icc_resolve    rtl/resolve/kpu_resolve.v:175        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip
-M048  icc_resolve    rtl/resolve/kpu_resolve.v:177        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip
-M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                icc_peak_trip
-M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            icc_peak_trip
-M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random
-M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:593           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:561           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:490           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M047  icc_resolve    rtl/resolve/kpu_resolve.v:175        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
+M048  icc_resolve    rtl/resolve/kpu_resolve.v:177        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
+M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
+M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
+M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
+M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
 -------------------------------
