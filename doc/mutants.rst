@@ -34,7 +34,7 @@ The last run, ``make mutants JOBS=4`` on eight cores shared with other
 test runs, gave 41 killed and 4 equivalent rows and one waived row (M048),
 in 69 seconds. Rows M043 to M053 were drawn for the current limiter and
 committed before that run. Three of them survived the test they were drawn
-with and now name the fastest test that killed them in a trial on a copy of
+with and now name the fastest of the tests that killed them in trials on a copy of
 the design: M046 (``icc_backoff_window``, because the fault holds the
 back-off flags clear, with which ``icc_random`` passes), M049
 (``reg_access``, through the register checker's range check of
