@@ -30,15 +30,23 @@ timing the faster tests of the unit's list against the row. A row whose
 test took under 5 seconds kept it, because the compile of a changed copy
 takes longer than that, and a surviving row keeps its test.
 
-The last run, ``make mutants JOBS=2`` on eight cores shared with other
-test runs, gave 32 killed and 4 equivalent rows, none waived, in 127
-seconds. Row M034 went back to ``pwr_windup``, its first test, because the
-faster ``pwr_burst_dropped`` no longer kills it since the burst error is
-taken in budget units. Row M042 names ``reg_random`` from the register
-list, because no brake test programmed a BRAKE_CAP.DUTY above 32 when it
-was drawn. ``brake_duty_high``, written for it, kills it as well (``make
-mutants`` with the row's test set to it on a copy of the table), but takes
-longer than ``reg_random``, so the row keeps its test.
+The last run, ``make mutants JOBS=4`` on eight cores shared with other
+test runs, gave 41 killed and 4 equivalent rows and one waived row (M048),
+in 69 seconds. Rows M043 to M053 were drawn for the current limiter and
+committed before that run. Three of them survived the test they were drawn
+with and now name the fastest of the tests that killed them in trials on a copy of
+the design: M046 (``icc_backoff_window``, because the fault holds the
+back-off flags clear, with which ``icc_random`` passes), M049
+(``reg_access``, through the register checker's range check of
+ICC_CTRL.SHIFT) and M050 (``alloc_commit``, through the allocator checker's
+budget sum). M048 is waived until a test drives a current peak that lowers
+the duty alone during a brake ramp. Row M034 went back to ``pwr_windup``, its first test,
+because the faster ``pwr_burst_dropped`` no longer kills it since the burst
+error is taken in budget units. Row M042 names ``reg_random`` from the
+register list, because no brake test programmed a BRAKE_CAP.DUTY above 32
+when it was drawn. ``brake_duty_high``, written for it, kills it as well
+(``make mutants`` with the row's test set to it on a copy of the table),
+but takes longer than ``reg_random``, so the row keeps its test.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
@@ -63,6 +71,32 @@ row put the stuck value on the left of an ``assign``
 (``kpu_reg_apb.v:206``) and did not build, so it was dropped and one more
 line was drawn, as the last line of the list shows.
 
+The current limiter came later still. Its folder ``rtl/icc/`` is unit icc,
+whose tests are those of the limiter's unit bench (``icc.list``), and its
+lines in other units are drawn as units of their own, as the brake's are:
+
+* icc_capture, the toggle capture ``kpu_capture.v`` that the limiter's
+  plane shares with the sensor channels
+* icc_resolve, the lines of ``kpu_resolve.v`` and ``kpu_resolve_slice.v``
+  that name the current peak or the current cap, ``peak_event``,
+  ``plane_held``, ``plane_raising`` or ``plane_ratio_max``
+* icc_reg, ``kpu_reg_icc.v`` and the lines of the register unit that name
+  the limiter (icc) or ``CAP_CURRENT``
+* icc_alloc, the allocator's lines that name the current cap, the software
+  cap or point 15
+* icc_telem, the limiter's event and residency slot lines in telemetry
+  (slots 10 and 11)
+
+``mutants.py`` takes the test of icc and icc_capture from the unit bench's
+list, and that of the other four from the limiter's top-level list where
+there is one. Otherwise ``draw`` must be given the test.
+
+The first icc_telem row (M051) again put the stuck value on the left of an
+``assign`` (``kpu_telem_residency.v:122``) and did not build. It was
+dropped, and one more line was drawn with that line skipped (``draw
+--skip``). The stuck-at operators now change only the right of an
+``assign``, so that later draws give no such row.
+
 Draws
 -----
 
@@ -86,13 +120,20 @@ Draws
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_resolve, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_reg, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 2 CONTROL_LINES`` and ``shuf -n 2 OTHER_LINES`` for unit icc, then ``shuf -n 1 OPERATORS`` per line (4 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit icc_resolve, then ``shuf -n 1 OPERATORS`` per line (2 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_reg, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_alloc, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_capture, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 
 Rows
 ----
 
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
 M002  reg            rtl/reg/kpu_reg_apb.v:684            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
 M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
@@ -109,8 +150,8 @@ M013  resolve        rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > 
 M016  duty           rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       res_thermtrip        killed
 M017  duty           rtl/duty/kpu_duty.v:42               ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            res_thermtrip        killed
 M018  droop          rtl/droop/kpu_droop.v:28             ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core``                                ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core``                                droop_latency        killed
-M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:74         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
-M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:124        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
+M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:76         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
+M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:133        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
 M022  dvfs           rtl/dvfs/kpu_dvfs_plane.v:362        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_boot            killed
 M023  power          rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power          rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate         killed
@@ -129,7 +170,17 @@ M038  brake          rtl/resolve/kpu_resolve_brake.v:98   ``brake_duty_next  = d
 M040  brake_resolve  rtl/resolve/kpu_resolve.v:277        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:593           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:561           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:490           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M047  icc_resolve    rtl/resolve/kpu_resolve.v:175        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
+M048  icc_resolve    rtl/resolve/kpu_resolve.v:177        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
+M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
+M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
+M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
+M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
 -------------------------------
