@@ -7,22 +7,28 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_stale`` (small): after a stale plane with ``EN`` set and ``LOOP_EN``
-  clear takes one sample, ``ICC_STATE.AVERAGE`` reads 0 where the model
-  updates it to 12 at the next taken tick. The sample is eligible by Held
-  plane, because a current peak in force by the stale flag alone is no
-  throttle event, so the design is suspected.
-* ``icc_stale`` (large): as for the small build, on the last plane.
 * ``icc_hysteresis`` (small): ``ICC_STATE.AVERAGE`` of the tripped plane,
-  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the model gives 30
-  after a run of trips and releases. The eligibility of the samples around
-  the trips is not yet diagnosed.
-* ``icc_hysteresis`` (large): as for the small build, read 0 against 12 to 30.
-* ``icc_telemetry`` (small): the model caps the cores at ratio 16 (R0) from
-  the first limiter run after a commit that loads a new V-F table together
-  with ``LOOP_EN`` and gains of 0, while the design leaves them at R15.
-  Runs and dropped ticks give the run the new R15, so the model is
-  suspected.
+  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the reference model
+  gives 30. The first sample (200) is captured in the PROCHOT
+  release-blanking window after reset, whose duty cap sets h on every core,
+  so the design stores it as not eligible (Current limiter, Capture and
+  validity, and Hold during throttle events). The model forms the held flags
+  only while a plane is enabled or a commit is pending, so it takes that
+  sample as eligible and its average starts from 12. The model is at fault.
+* ``icc_hysteresis`` (large): as for the small build, read 0 where the model
+  gives 12 before the run and 30 after it.
+* ``icc_telemetry`` (small): the commit that loads the new V-F table with
+  ``LOOP_EN`` falls at a tick that the limiter takes, so the run takes R0 of
+  16 and R15 of 241 in its cycle 2 and starts the loop from the new R15
+  (Current limiter, Runs and dropped ticks), which leaves the cores at 241.
+  The reference model passes an accepted table to the limiter one cycle
+  later than that, so its first run still has the reset table's R15 of 8,
+  and its next run clamps the output to the new R0. The model is at fault.
+  With this and the held flags above corrected in a trial copy of the model,
+  the test then stops in the scoreboard, which takes the rise of ``irq``
+  that follows the write of ``IRQ_EN`` bit 17 with ``STATUS.ICC_PEAK`` set
+  for a ``COMMIT_DONE`` interrupt without a request, because its model runs
+  two cycles behind the ports and still holds ``IRQ_EN`` at 1.
 * ``icc_telemetry`` (large): as for the small build.
 
 Missing features
