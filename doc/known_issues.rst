@@ -18,6 +18,11 @@ runner reads. A listed test still runs, and its failure is reported as known.
   after a run of trips and releases. The eligibility of the samples around
   the trips is not yet diagnosed.
 * ``icc_hysteresis`` (large): as for the small build, read 0 against 12 to 30.
+* ``icc_backoff_inputs`` (small): the limiter unit forms the back-off
+  ceiling from ``plane_ratio_max`` and ``BACKOFF`` of the back-off's own
+  cycle, not of the cycle before (Peak back-off), and lowers the cap to
+  146 where 192 is expected. The design is behind the specification.
+* ``icc_backoff_inputs`` (large): as for the small build.
 * ``icc_telemetry`` (small): the model caps the cores at ratio 16 (R0) from
   the first limiter run after a commit that loads a new V-F table together
   with ``LOOP_EN`` and gains of 0, while the design leaves them at R15.

@@ -92,6 +92,10 @@ class kpu_icc_model;
   bit stale_q[MAX_PLANES];
   bit rise_q[MAX_PLANES];  // the peak state was clear in the cycle before
 
+  // BACK-OFF INPUTS OF THE CYCLE BEFORE
+  int amax_q[MAX_PLANES];
+  int backoff_q;
+
   // SUSTAINED LOOP STATE
   longint avg[MAX_PLANES];     // 10.8
   longint integ[MAX_PLANES];   // 8.8
@@ -150,6 +154,7 @@ class kpu_icc_model;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
       rise_q[z] = 1'b0;
+      amax_q[z] = 0;
       avg[z] = 0;
       integ[z] = longint'(RESET_RATIO) << 8;
       row[z] = ROW_FROZEN;
@@ -169,6 +174,7 @@ class kpu_icc_model;
       out.average[z] = 0;
     end
     t_fill = 0;
+    backoff_q = 0;
     r0_latest = RESET_RATIO;
     u_r15 = RESET_RATIO;
     run_on = 1'b0;
@@ -258,10 +264,13 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is held in that cycle.
+    // that cycle, unless the plane is held in that cycle. The ceiling
+    // takes Amax and BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
       if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.held[z] && !in.raising[z])
-        back_off(z, in);
+        back_off(z);
+    for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
+    backoff_q = in.backoff;
 
     // INTEGRATOR WRITE AND OUTPUTS OF THE RUN
     if (run_on) begin
@@ -433,9 +442,9 @@ class kpu_icc_model;
   endfunction
 
   // PEAK BACK-OFF
-  function void back_off(int z, const ref kpu_icc_in in);
+  function void back_off(int z);
     longint top, lowered;
-    top = longint'(in.ratio_max[z*8+:8]) - in.backoff;
+    top = longint'(amax_q[z]) - backoff_q;
     if (top < 0) top = 0;
     lowered = integ[z];
     if ((top << 8) < lowered) lowered = top << 8;

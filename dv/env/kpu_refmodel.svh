@@ -1500,9 +1500,8 @@ class kpu_refmodel;
     return (icc_cap_log.size() > 0) ? icc_cap_log[0].cap[z] : 255;
   endfunction
 
-  // Steps the limiter over this cycle. The held and raise flags and the
-  // plane maxima are only formed while they can matter, to keep the large
-  // build's step short.
+  // Steps the limiter over this cycle. The held and raise flags are only
+  // formed while they can matter, to keep the large build's step short.
   function void icc_step(input kpu_port_sample s, input bit tick);
     kpu_icc_in in;
     bit [7:0] planes;
@@ -1538,23 +1537,31 @@ class kpu_refmodel;
     icc_r0_next = vf_ratio[0];
     icc_r15_next = vf_ratio[15];
 
+    // The plane maxima reach the limiter one cycle (small) or two (large)
+    // after m_clk_ratio, and the limiter registers them once more for the
+    // back-off. They are formed in every cycle, since a back-off in the
+    // first cycle of EN takes a maximum from before the commit.
+    in.ratio_max = '0;
+    for (int z = 0; z < num_planes; z++) begin
+      int top;
+      in.ratio_max[z*8+:8] = 8'(icc_amax[z][need_lag - 3]);
+      top = 0;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+        top = max2(top, int'(s.m_clk_ratio[c*8+:8]));
+      icc_amax[z][1] = icc_amax[z][0];
+      icc_amax[z][0] = top;
+    end
+
     // The held flag takes h of this cycle, the raise flag the plane need,
     // which is the highest D' one cycle (small) or two (large) before.
     in.raising = '0;
-    in.ratio_max = '0;
     formed = (icc_en & planes) != 0 || pending;
     for (int z = 0; z < num_planes; z++) begin
-      int top, need, ceiling;
-      in.ratio_max[z*8+:8] = 8'(icc_amax[z][need_lag - 3]);
+      int need, ceiling;
       if (!formed) continue;
-      top = 0;
       flags[z] = 1'b0;
-      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
-        top = max2(top, int'(s.m_clk_ratio[c*8+:8]));
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
         if (hold[c]) flags[z] = 1'b1;
-      end
-      icc_amax[z][1] = icc_amax[z][0];
-      icc_amax[z][0] = top;
       need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
       if (dvfs_unit && ceiling < need && ceiling < path_ratio[15] && pl_state[z] != DV_FAULT)

@@ -727,13 +727,15 @@
   // BACK-OFF AT ONCE
   // With the check on, a rise of the peak state on a plane whose loop is
   // enabled and that is neither stale nor held must show the plane's cap,
-  // from the next cycle, at most BACKOFF below the Amax input of the
-  // rise's first cycle, or at point 0.
+  // from the next cycle, at most BACKOFF below the Amax input, both as
+  // they were in the cycle before the rise's first cycle, or at point 0.
   bit backoff_check_on = 1'b0;
   int unsigned backoffs_seen[NUM_PLANES];
   int backoff_bound[NUM_PLANES];
   bit [NUM_PLANES-1:0] backoff_due = '0;
   logic [NUM_PLANES-1:0] peak_state_q = '0;
+  logic [NUM_PLANES*8-1:0] ratio_max_q = '0;
+  logic [7:0] backoff_in_q = '0;
 
   initial for (int z = 0; z < NUM_PLANES; z++) backoffs_seen[z] = 0;
 
@@ -748,14 +750,16 @@
           icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_held[z] === 1'b0 &&
           plane_raising[z] === 1'b0) begin
         int amax;
-        amax = int'(plane_ratio_max[z*8+:8]);
-        backoff_bound[z] = amax - int'(icc_backoff);
+        amax = int'(ratio_max_q[z*8+:8]);
+        backoff_bound[z] = amax - int'(backoff_in_q);
         if (backoff_bound[z] < int'(point0_ratio)) backoff_bound[z] = int'(point0_ratio);
         backoff_due[z] = 1'b1;
         backoffs_seen[z]++;
       end
     end
     peak_state_q = peak_state;
+    ratio_max_q = plane_ratio_max;
+    backoff_in_q = icc_backoff;
   end
 
   // BACK-OFF WALK
@@ -848,6 +852,39 @@
     expect_caps(192, 1'b1, "after a free rise");
     wait_runs(2);
     expect_caps(192, 1'b1, "two runs after a free rise");
+  endtask
+
+  // BACK-OFF INPUTS OF THE CYCLE BEFORE
+  // Amax and BACKOFF change together in the first cycle of the rise. The
+  // back-off must take 200 - 8 from the cycle before, not 170 - 24.
+  task automatic test_backoff_inputs();
+    int unsigned earlier;
+    fixed_loop(300, TABLE_R15);
+    backoff_check_on = 1'b1;
+    earlier = model.backoffs[0];
+    expect_caps(TABLE_R15, 1'b0, "before the trip");
+
+    @(posedge clk);
+    icc_limit <= 10'd250;
+    @(negedge clk);
+    for (int z = 0; z < NUM_PLANES; z++) ratio_drive[z] = 170;
+    @(posedge clk);
+    icc_backoff <= 8'd24;
+    wait_cycles(2);
+    tb_check(peak_state === '1, "no peak state after the lower LIMIT");
+    expect_caps(192, 1'b1, "after a rise with new Amax and BACKOFF");
+    wait_runs(2);
+    expect_caps(192, 1'b1, "two runs after the rise");
+
+    // A later rise takes the new values
+    icc_limit <= 10'd1023;
+    wait_cycles(6);
+    @(posedge clk);
+    icc_limit <= 10'd250;
+    wait_cycles(6);
+    expect_caps(146, 1'b1, "after a rise at Amax 170 and BACKOFF 24");
+    tb_check(model.backoffs[0] - earlier == 2,
+             $sformatf("%0d back-offs on plane 0, expected 2", model.backoffs[0] - earlier));
   endtask
 
   // ENABLE WITH A TABLE COMMIT
@@ -945,6 +982,7 @@
       "icc_backoff_window": test_backoff_window();
       "icc_backoff_walk": test_backoff_walk();
       "icc_backoff_held": test_backoff_held();
+      "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();
       "icc_held_commit": test_held_commit();
       "icc_held": test_held();
