@@ -286,6 +286,10 @@ module tb_top;
   // of full scale. The plant and its processes stand after every other
   // process of the testbench, so that they leave the older random seeds as
   // they were.
+  //
+  // Every sender starts silent and without noise, and a test that needs
+  // telemetry sets its periods. Only the plant model writes them at time
+  // 0, because the order of initial blocks can differ between simulators.
   localparam int CORES_PER_PLANE = NUM_CORES / NUM_PLANES;
   localparam int IMON_ACTIVITY_REFRESH = 64;  // cycles between reads of the workload
 
@@ -315,8 +319,6 @@ module tb_top;
       imon_sum[z] = 0.0;
       imon_cycles[z] = 0;
       imon_launch_seen[z] = 0;
-      u_imon.set_noise(z, 1);
-      u_imon.set_period(z, 64 + $urandom_range(960), real'($urandom_range(999)) / 1000.0);
     end
     foreach (imon_activity[c]) imon_activity[c] = 0.0;
   end
