@@ -7,12 +7,6 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_stale`` (small): after a stale plane with ``EN`` set and ``LOOP_EN``
-  clear takes one sample, ``ICC_STATE.AVERAGE`` reads 0 where the model
-  updates it to 12 at the next taken tick. The sample is eligible by Held
-  plane, because a current peak in force by the stale flag alone is no
-  throttle event, so the design is suspected.
-* ``icc_stale`` (large): as for the small build, on the last plane.
 * ``icc_hysteresis`` (small): ``ICC_STATE.AVERAGE`` of the tripped plane,
   with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the model gives 30
   after a run of trips and releases. The eligibility of the samples around
@@ -23,12 +17,13 @@ runner reads. A listed test still runs, and its failure is reported as known.
   cycle, not of the cycle before (Peak back-off), and lowers the cap to
   146 where 192 is expected. The design is behind the specification.
 * ``icc_backoff_inputs`` (large): as for the small build.
-* ``icc_telemetry`` (small): the model caps the cores at ratio 16 (R0) from
-  the first limiter run after a commit that loads a new V-F table together
-  with ``LOOP_EN`` and gains of 0, while the design leaves them at R15.
-  Runs and dropped ticks give the run the new R15, so the model is
-  suspected.
-* ``icc_telemetry`` (large): as for the small build.
+* ``icc_telemetry`` (small): while the last plane's held sample of 600
+  trips the peak limit, ``ICC_STATE[1].AVERAGE`` reads 241 where the model
+  gives 306. The model enters the eligible held sample at every run, held
+  or not. As for ``icc_hysteresis``, the eligibility of the samples around
+  a trip is not yet diagnosed.
+* ``icc_telemetry`` (large): as for the small build, on plane 7, read 285
+  against 341.
 
 Missing features
 ----------------

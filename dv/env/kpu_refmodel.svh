@@ -330,7 +330,7 @@ class kpu_refmodel;
   bit [7:0] icc_en;
   int icc_shift, icc_limit, icc_hyst, icc_sustained, icc_stale_ticks, icc_kp, icc_ki, icc_backoff;
   bit icc_loop_en;
-  int icc_r0, icc_r15, icc_r0_next, icc_r15_next;  // accepted table as the limiter takes it
+  int icc_r0, icc_r15;  // accepted table as the limiter takes it
   int icc_amax[KPU_MAX_PLANES][2];  // highest m_clk_ratio of each plane, newest first
   bit icc_peak_event[KPU_MAX_PLANES];  // peak source in force through its peak state
   bit icc_peak_force[KPU_MAX_PLANES];  // peak source in force
@@ -1446,8 +1446,6 @@ class kpu_refmodel;
     icc_now = icc.out;
     icc_r0 = BOOT_RATIO;
     icc_r15 = BOOT_RATIO;
-    icc_r0_next = BOOT_RATIO;
-    icc_r15_next = BOOT_RATIO;
     for (int z = 0; z < KPU_MAX_PLANES; z++) begin
       icc_amax[z][0] = BOOT_RATIO;
       icc_amax[z][1] = BOOT_RATIO;
@@ -1529,13 +1527,12 @@ class kpu_refmodel;
     in.backoff = icc_backoff;
 
     // The table check takes the cycle after a commit, so the limiter sees an
-    // accepted table one step after this model loads it.
+    // accepted table one step after this model loads it. A commit in a
+    // tick cycle therefore gives that run the new table in its cycle 2.
     in.r0 = icc_r0;
     in.r15 = icc_r15;
-    icc_r0 = icc_r0_next;
-    icc_r15 = icc_r15_next;
-    icc_r0_next = vf_ratio[0];
-    icc_r15_next = vf_ratio[15];
+    icc_r0 = vf_ratio[0];
+    icc_r15 = vf_ratio[15];
 
     // The plane maxima reach the limiter one cycle (small) or two (large)
     // after m_clk_ratio, and the limiter registers them once more for the
