@@ -50,6 +50,22 @@ runner reads. A listed test still runs, and its failure is reported as known.
 * ``icc_commit_fields`` (large): a core's ratio differs from the reference
   model at cycle 2570, before the first of the random commits. Not yet
   analysed.
+  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the model gives 30
+  after a run of trips and releases. The eligibility of the samples around
+  the trips is not yet diagnosed.
+* ``icc_hysteresis`` (large): as for the small build, read 0 against 12 to 30.
+* ``icc_backoff_inputs`` (small): the limiter unit forms the back-off
+  ceiling from ``plane_ratio_max`` and ``BACKOFF`` of the back-off's own
+  cycle, not of the cycle before (Peak back-off), and lowers the cap to
+  146 where 192 is expected. The design is behind the specification.
+* ``icc_backoff_inputs`` (large): as for the small build.
+* ``icc_telemetry`` (small): while the last plane's held sample of 600
+  trips the peak limit, ``ICC_STATE[1].AVERAGE`` reads 241 where the model
+  gives 306. The model enters the eligible held sample at every run, held
+  or not. As for ``icc_hysteresis``, the eligibility of the samples around
+  a trip is not yet diagnosed.
+* ``icc_telemetry`` (large): as for the small build, on plane 7, read 285
+  against 341.
 
 Missing features
 ----------------

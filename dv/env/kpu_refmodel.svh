@@ -1498,14 +1498,11 @@ class kpu_refmodel;
     return (icc_cap_log.size() > 0) ? icc_cap_log[0].cap[z] : 255;
   endfunction
 
-  // Steps the limiter over this cycle. The held and raise flags and the
-  // plane maxima are only formed while they can matter, to keep the large
-  // build's step short.
+  // Steps the limiter over this cycle.
   function void icc_step(input kpu_port_sample s, input bit tick);
     kpu_icc_in in;
     bit [7:0] planes;
     bit [7:0] flags;
-    bit formed;
     planes = 8'((1 << num_planes) - 1);
     flags = '0;
     in.rst_n = 1'b1;
@@ -1535,23 +1532,31 @@ class kpu_refmodel;
     icc_r0 = vf_ratio[0];
     icc_r15 = vf_ratio[15];
 
-    // The held flag takes h of this cycle, the raise flag the plane need,
-    // which is the highest D' one cycle (small) or two (large) before.
-    in.raising = '0;
+    // The plane maxima reach the limiter one cycle (small) or two (large)
+    // after m_clk_ratio, and the limiter registers them once more for the
+    // back-off. They are formed in every cycle, since a back-off in the
+    // first cycle of EN takes a maximum from before the commit.
     in.ratio_max = '0;
-    formed = (icc_en & planes) != 0 || pending;
     for (int z = 0; z < num_planes; z++) begin
-      int top, need, ceiling;
+      int top;
       in.ratio_max[z*8+:8] = 8'(icc_amax[z][need_lag - 3]);
-      if (!formed) continue;
       top = 0;
-      flags[z] = 1'b0;
-      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++) begin
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
         top = max2(top, int'(s.m_clk_ratio[c*8+:8]));
-        if (hold[c]) flags[z] = 1'b1;
-      end
       icc_amax[z][1] = icc_amax[z][0];
       icc_amax[z][0] = top;
+    end
+
+    // The held flag takes h of this cycle, the raise flag the plane need,
+    // which is the highest D' one cycle (small) or two (large) before. Both
+    // are formed in every cycle, because a sample captured while a plane is
+    // disabled keeps its eligibility for the runs after EN is set.
+    in.raising = '0;
+    for (int z = 0; z < num_planes; z++) begin
+      int need, ceiling;
+      flags[z] = 1'b0;
+      for (int c = z * cores_per_plane; c < (z + 1) * cores_per_plane; c++)
+        if (hold[c]) flags[z] = 1'b1;
       need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
       if (dvfs_unit && ceiling < need && ceiling < path_ratio[15] && pl_state[z] != DV_FAULT)
