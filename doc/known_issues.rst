@@ -7,29 +7,6 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_hysteresis`` (small): ``ICC_STATE.AVERAGE`` of the tripped plane,
-  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the reference model
-  gives 30. The first sample (200) is captured in the PROCHOT
-  release-blanking window after reset, whose duty cap sets h on every core,
-  so the design stores it as not eligible (Current limiter, Capture and
-  validity, and Hold during throttle events). The model forms the held flags
-  only while a plane is enabled or a commit is pending, so it takes that
-  sample as eligible and its average starts from 12. The model is at fault.
-* ``icc_hysteresis`` (large): as for the small build, read 0 where the model
-  gives 12 before the run and 30 after it.
-* ``icc_telemetry`` (small): the commit that loads the new V-F table with
-  ``LOOP_EN`` falls at a tick that the limiter takes, so the run takes R0 of
-  16 and R15 of 241 in its cycle 2 and starts the loop from the new R15
-  (Current limiter, Runs and dropped ticks), which leaves the cores at 241.
-  The reference model passes an accepted table to the limiter one cycle
-  later than that, so its first run still has the reset table's R15 of 8,
-  and its next run clamps the output to the new R0. The model is at fault.
-  With this and the held flags above corrected in a trial copy of the model,
-  the test then stops in the scoreboard, which takes the rise of ``irq``
-  that follows the write of ``IRQ_EN`` bit 17 with ``STATUS.ICC_PEAK`` set
-  for a ``COMMIT_DONE`` interrupt without a request, because its model runs
-  two cycles behind the ports and still holds ``IRQ_EN`` at 1.
-* ``icc_telemetry`` (large): as for the small build.
 * ``icc_backoff_settle`` (small): the back-off settling target is missed
   (97 runs after the step to 1.25 times LIMIT, target 50), and with a step
   to 1.5 times LIMIT in a brake's release ramp the ramp does not end within
@@ -50,22 +27,11 @@ runner reads. A listed test still runs, and its failure is reported as known.
 * ``icc_commit_fields`` (large): a core's ratio differs from the reference
   model at cycle 2570, before the first of the random commits. Not yet
   analysed.
-  with ``EN`` set and ``LOOP_EN`` clear, reads 18 where the model gives 30
-  after a run of trips and releases. The eligibility of the samples around
-  the trips is not yet diagnosed.
-* ``icc_hysteresis`` (large): as for the small build, read 0 against 12 to 30.
 * ``icc_backoff_inputs`` (small): the limiter unit forms the back-off
   ceiling from ``plane_ratio_max`` and ``BACKOFF`` of the back-off's own
   cycle, not of the cycle before (Peak back-off), and lowers the cap to
   146 where 192 is expected. The design is behind the specification.
 * ``icc_backoff_inputs`` (large): as for the small build.
-* ``icc_telemetry`` (small): while the last plane's held sample of 600
-  trips the peak limit, ``ICC_STATE[1].AVERAGE`` reads 241 where the model
-  gives 306. The model enters the eligible held sample at every run, held
-  or not. As for ``icc_hysteresis``, the eligibility of the samples around
-  a trip is not yet diagnosed.
-* ``icc_telemetry`` (large): as for the small build, on plane 7, read 285
-  against 341.
 
 Missing features
 ----------------

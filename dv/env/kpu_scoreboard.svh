@@ -72,12 +72,20 @@ class kpu_scoreboard;
       model.config_lost = 1'b1;
       return 1'b0;
     end
-    if (rise && model.irq_en == 16'h0001 && !model.pending) begin
+    // A write to IRQ_EN that the model has not stepped yet can raise irq on
+    // another status bit, so such a rise tells nothing about a commit.
+    if (rise && model.irq_en == 16'h0001 && !model.pending && !irq_en_write(now_s)
+        && !irq_en_write(next_s)) begin
       if (enabled)
         tb_fail($sformatf("cycle %0d: COMMIT_DONE interrupt without a commit request", cycle));
       return 1'b0;
     end
     return rise && model.pending;
+  endfunction
+
+  function bit irq_en_write(input kpu_port_sample s);
+    return s.psel === 1'b1 && s.penable === 1'b1 && s.pwrite === 1'b1 && s.pready === 1'b1
+        && s.paddr[15:2] == REG_IRQ_EN[15:2];
   endfunction
 
   // COMPARE
