@@ -1027,6 +1027,14 @@ back-off's own minimum compares u with each candidate of the lowered
 integrator in the same way, so neither minimum follows the multiplier,
 the 28-bit add or the clamp.
 
+Each plane registers its back-off ceiling ``max(0, Amax - BACKOFF)`` in
+every cycle, and a back-off in cycle c takes the ceiling formed in cycle
+c - 1. The saturated subtract does not fit in the cycle of the back-off,
+ahead of its minima and the output write. A back-off in cycle c therefore
+takes the highest ``m_clk_ratio`` of cycle c - 2 (small) or c - 3 (large)
+and ``BACKOFF`` as active in cycle c - 1. Every other cycle of the unit is
+as above.
+
 Resolver
 ~~~~~~~~
 

@@ -1091,13 +1091,15 @@ and the loop settles from below.
 * At the end of cycle c the integrator becomes
   ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
   output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
-  and ``BACKOFF`` active in cycle c. The source "current" is judged again
+  and ``BACKOFF`` active in cycle c - 1. The source "current" is judged again
   on ub. R0 and R15 are those of the latest run, a run in progress
   counting from its cycle 3 because it takes them in cycle 2, and 8, from
   the reset table, before the first run.
 * Amax of cycle c is the highest ``m_clk_ratio`` among the plane's cores
-  in cycle c - 1 in the small build and c - 2 in the large build, taken
-  from a maximum tree of one and two stages.
+  in cycle c - 2 in the small build and c - 3 in the large build, taken
+  from a maximum tree of one and two stages. The back-off takes
+  ``max(0, Amax - BACKOFF)`` from a register loaded at the end of cycle
+  c - 1, because the subtract does not fit in the cycle of the back-off.
 * ub and ``ICC_STATE.CAP`` show from cycle c + 1, and ub reaches the
   resolver with the latency of a run's output. The cores are under
   ``CAP_CURRENT`` by then, so they return to ub, not to their former
@@ -1294,8 +1296,9 @@ commit at a tick that the limiter takes                 the run uses the new set
 commit at a tick that the limiter drops                 the run in progress keeps its settings; the
                                                         new ones act from the next taken tick, while
                                                         ``LIMIT``, ``HYST``, ``ICC_STALE``, ``EN`` (for
-                                                        the peak source), ``BACKOFF`` and
-                                                        ``CAP_CURRENT`` act from edge 2 as always
+                                                        the peak source) and ``CAP_CURRENT`` act
+                                                        from edge 2 as always, and ``BACKOFF`` from
+                                                        edge 3 (Peak back-off)
 sample captured in a tick cycle                         the stale count returns to 0 and the tick is
                                                         not counted
 sample captured in the cycle in which the count first   the flag is set for one cycle, from the edge

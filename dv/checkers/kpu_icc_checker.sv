@@ -168,9 +168,14 @@ module kpu_icc_checker #(
     wire  [7:0] cap_before = cap_prev[8*plane+:8];
     wire  [8:0] lowered = {1'b0, plane_ratio_max[8*plane+:8]} - {1'b0, icc_backoff};
     wire  [7:0] lowered_floor = lowered[8] ? 8'd0 : lowered[7:0];
-    logic [7:0] bound;  // max(R0, max(0, Amax - BACKOFF)) of the cycle before
+    logic [7:0] lowered_prev;  // max(0, Amax - BACKOFF) that a back-off takes
+    logic [7:0] bound;  // max(R0, lowered_prev) of the cycle before
 
-    always_ff @(posedge clk) bound <= (lowered_floor > run_floor) ? lowered_floor : run_floor;
+    // A back-off takes Amax and BACKOFF of the cycle before its own.
+    always_ff @(posedge clk) begin
+      lowered_prev <= lowered_floor;
+      bound <= (lowered_prev > run_floor) ? lowered_prev : run_floor;
+    end
 
     wire changed = (cap != cap_before) || (current_cap_active[plane] != active_prev[plane]);
 

@@ -166,10 +166,23 @@ module kpu_icc_plane (
   // and which is neither stale nor held, the loop lowers its integrator and
   // output to the plane's highest applied ratio less BACKOFF. A held plane
   // is left alone because its applied ratio may be another event's cap.
-  wire [RATIO_W:0] ceiling_diff;
+  wire [  RATIO_W:0] ceiling_diff;
+  reg  [RATIO_W-1:0] ceiling_reg;
 
   assign ceiling_diff = {1'b0, ratio_max} - {1'b0, cfg_backoff};
+
+  // The ceiling is registered, so a back-off takes Amax and BACKOFF of the
+  // cycle before. The subtract does not fit in the cycle of the back-off's
+  // minimum and output write.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ceiling_reg <= {RATIO_W{1'b0}};
+    end else begin
+      ceiling_reg <= ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
+    end
+  end
+
   assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !held;
-  assign backoff_ceiling = ceiling_diff[RATIO_W] ? {RATIO_W{1'b0}} : ceiling_diff[RATIO_W-1:0];
+  assign backoff_ceiling = ceiling_reg;
 
 endmodule
