@@ -1087,19 +1087,29 @@ sequencer's ceiling register rather than the resolver's stage 0 copy,
 which is one cycle late. Amax is a second maximum tree beside each plane
 need tree, with the same grouping and registers.
 
-In the stage 0 per-plane merge the seven-input minimum keeps the
-pairwise form of ``kpu_resolve_lowest``, so its depth is one 8-bit
-compare, a seven-input AND and the AND-OR of the flagged inputs. Only the
-compare count grows (42 in place of 20 per plane). Mapped alone to
-two-input gates, ``kpu_resolve_lowest`` has 17 levels with seven inputs
-against 16 with five. The limiter's caps come from its registers and the
-``CAP_CURRENT`` active copy, so the path from the tick through the brake's
-next caps stays the longest into stage 0. The stale-only term adds an AND
-and a select before one more 8-bit minimum on the own ratio limit, and a
-select on the own duty limit, both from flops. In stage 1 the own duty
-adds one 6-bit minimum ahead of the duty compare of the event flag, which
-is shallower than the own cap's two 8-bit minima beside it. We have not
-run synthesis of the changed resolver.
+In the stage 0 per-plane merge the six caps other than the brake's keep
+the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input
+AND and the AND-OR of the flagged inputs. The brake's next cap joins after
+that minimum through one compare each way and a select, and each other
+flag takes the compare as one more AND input. The flags and the minimum
+are those of the seven-input pairwise form, so no cycle or cause changes.
+The duty merge takes the brake's next duty in the same way.
+
+The brake's term is late, because the stepped candidate for the next P is
+formed in every cycle from ``BRAKE_RAMP.STEP`` and P through the zero
+select, an 8-bit add with its saturation and the minimum with
+``BRAKE_CAP.RATIO``, and only then selected. With the brake at the leaves
+of the pairwise tree, that chain fed six compares and the seven-input AND,
+and it missed the clock by 5.6 ps in synthesis of the large build. With
+the brake joining last and the limiter's back-off ceiling registered,
+``make synth`` gives a worst setup slack of +81.6 ps, on the limiter's
+clamp add (``u_icc.u_loop.clamp_sum_reg``), and neither path is among the
+40 worst endpoints. The limiter's caps come from its registers and the
+``CAP_CURRENT`` active copy. The stale-only term adds an AND and a select
+before one more 8-bit minimum on the own ratio limit, and a select on the
+own duty limit, both from flops. In stage 1 the own duty adds one 6-bit
+minimum ahead of the duty compare of the event flag, which is shallower
+than the own cap's two 8-bit minima beside it.
 
 Telemetry
 ~~~~~~~~~

@@ -164,6 +164,8 @@ module kpu_resolve #(
       // The lowest of the chip and plane caps, and which of them set it, are
       // registered per plane. A slice then compares four ratios in stage 1
       // in place of ten, and each copy drives only the slices of its plane.
+      // The brake's next caps come through its ramp adder, so they meet the
+      // minimum of the other caps at the last level.
       wire thermal_on = zone_warm[plane] || therm_hot;
       wire [RATIO_W-1:0] current_ratio_cap =
           current_cap_active[plane] ? current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
@@ -206,7 +208,8 @@ module kpu_resolve #(
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED_SOURCES),
-          .VALUE_W(RATIO_W)
+          .VALUE_W(RATIO_W),
+          .LATE   (SHARED_BRAKE)
       ) u_shared_ratio (
           .values (shared_caps),
           .lowest (ratio_low),
@@ -215,7 +218,8 @@ module kpu_resolve #(
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED_DUTY_SOURCES),
-          .VALUE_W(DUTY_W)
+          .VALUE_W(DUTY_W),
+          .LATE   (SHARED_BRAKE)
       ) u_shared_duty (
           .values (shared_duty_caps),
           .lowest (duty_low),
