@@ -525,7 +525,39 @@ waiting, is folded by that read at most two cycles before or after the
 pass. Two folds of a core are at most R + 4 cycles apart, and a pre-counter
 counts at most that many cycles.
 
-=========  =====  ============  ==============  ===========  ====
+=========  =====  ============  ==============  ===========  ===========
+Build      N      Sweep period  Between folds   RTL bound    Pre-counter
+=========  =====  ============  ==============  ===========  ===========
+large      128    150           154             164          8 bits
+small      16     19            23              24           5 bits
+=========  =====  ============  ==============  ===========  ===========
+
+The RTL sizes the pre-counters from the rounder bound N + N / 4 + 4, which
+covers R + 4 for every build of 12 or more cores and gives the same widths.
+The telemetry checker asserts that no core goes longer than a pre-counter's
+full scale between folds. The pre-counters take 12,288 flops in the large
+build and 960 in the small.
+
+Each bank of the large build holds 128 counters of 48 bits (6,144 bits),
+above the RAM wrapper's flop limit, so it is one ``fakeregfile_128x64``
+macro. With the event log's two ``fakeregfile_64x64``, the large build has
+14 macros, twelve of 128 by 64 and two of 64 by 64. The small build's banks
+hold 768 bits each and stay in flops, so the small build keeps its two
+macros.
+
+The event log keeps one pending bit per source and picks the lowest in two
+levels of 32-bit groups. The sources are ordered by event code and then by
+index, so the current limiter's three events (codes 0x60 to 0x62, one
+source per plane each) come after the commit's. With C cores, P planes and
+S sensors there are 14 + 10P + 3S + C sources:
+
+=========  ===================  ================  ======
+Build      Without the limiter  With the limiter  Groups
+=========  ===================  ================  ======
+large      390                  414               13
+small      68                   74                3
+=========  ===================  ================  ======
+
 Cycle budgets
 -------------
 

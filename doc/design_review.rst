@@ -724,7 +724,7 @@ listed as failing in the known issues list is named there as well.
      - The run's length RL is stated, and a tick within it is dropped for
        the averages and the loops together. Every output changes at the
        end of cycle RL, before the power loops' report.
-     - ``icc_tick_min`` (unit bench)
+     - ``icc_unit_tick_min`` (unit bench)
    * - BR-01
      - high
      - Large build at reset values, so the PROCHOT and brake caps are both

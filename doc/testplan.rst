@@ -1467,62 +1467,62 @@ the known issues list, the batch's wall-clock limit, the durations in
 ``make test LIST=icc`` runs the unit bench alone, ``TEST=icc_settle`` one
 of its tests, and ``RTL`` points both benches at another RTL folder.
 
-=======================  ===================================================  ==========================================
-Test                     Stimulus                                             Checks beyond the per-cycle comparison
-=======================  ===================================================  ==========================================
-``icc_peak_hyst``        per plane, samples at LIMIT - 1, LIMIT, LIMIT -      the peak state after each sample and at
-                         HYST, one below it, LIMIT + 1, then 0 with HYST      edge 2 after each LIMIT or HYST change
-                         above LIMIT, and LIMIT lowered below and raised
-                         above the held sample
-``icc_peak_latency``     toggles at random points of the cycle, setting and   ``peak_cap_active`` at edge 4 (MEASURE)
-                         clearing the state, three times per plane
-``icc_stale``            no sample after reset, one sample, a plane that      stale and its event and status at the
-                         stops reporting during loop runs, then STALE 0       edge after the STALE-th tick, the peak
-                                                                              source of a stale enabled plane, the
-                                                                              end of stale at the next sample, frozen
-                                                                              sample, average and cap
-``icc_enable``           currents above LIMIT and the target with every       no source active while disabled, only the
-                         plane disabled, each plane enabled alone, then       enabled plane's sources, caps at R15
-                         ``LOOP_EN`` cleared                                  with ``LOOP_EN`` clear
-``icc_settle``           the settling conditions of the specification at      runs to settle after each step within 50,
-                         ``SHIFT`` 2, 3 and 4 with the table's gains,         and the worst difference of the fixed-
-                         ``ICC_SUSTAINED`` 400 to 660, g stepped by 1.25,     point and double-precision averages
-                         0.8, 1.5 and 0.67 from a settled loop, 110 runs      from run 50 of each step within 1% of
-                         per step                                             ``ICC_SUSTAINED`` (MEASURE)
-``icc_floor``            ``ICC_SUSTAINED`` below every plane's current at     floor pulses and every cap at R0, none
-                         point 0                                              with a reachable target or ``LOOP_EN``
-                                                                              clear
-``icc_backoff``          the back-off conditions of the specification         runs to settle within 50 after steps to
-                         (``SHIFT`` 3, ``ICC_SUSTAINED`` 400 to 480, LIMIT    1.25 and 1.5 times LIMIT, and the trips
-                         1.25 times the target, ``CAP_CURRENT`` 60 and 16,    (reported, no bound)
-                         ``BACKOFF`` 8)
-``icc_backoff_walk``     the same conditions, one step to 1.5 times LIMIT     the cap at most ``BACKOFF`` below Amax
-                                                                              in the cycle after every back-off, runs
-                                                                              to settle within 50, and the trips
-                                                                              (reported, no bound)
-``icc_backoff_window``   KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise with the cap
-                         run in turn, then a rise on stale planes             lowered in the next cycle, and none on a
-                                                                              stale plane
-``icc_backoff_held``     KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
-                         raising planes, then on free planes                  raising rise, 8 below the applied ratio
-                                                                              at once after a free one
-``icc_enable_commit``    KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
-                         tick of a table with another R15, then again after   160), not in force, on free and held
-                         a run with the loop off, on free and held planes     planes
-``icc_held``             load steps while each plane is held or raising,      cap and average unchanged while held,
-                         then released                                        settling after the release
-``icc_held_commit``      KP and KI 0 at R15 100, every plane held and one     cap at 100 and in force after a run with
-                         stale, a table with R15 240 at a tick, then 100      R15 240, out of force again at 100
-                         again
-``icc_tick_min``         ``TICK_CYCLES`` 1, 2, RL, RL + 1 and random          ticks taken and dropped by the model
-                                                                              against a count from the tick line, and
-                                                                              the design's runs
-``icc_reset``            reset in a peak state, in a run and at random, and   every state cleared
-                         resets under senders with a 64-cycle period
-``icc_random``           200 random changes of every field, tick period,      the per-cycle comparison only
-                         dwell, held and raising flags, table ratios, plant
-                         and period, with resets
-=======================  ===================================================  ==========================================
+===========================  ===================================================  ==========================================
+Test                         Stimulus                                             Checks beyond the per-cycle comparison
+===========================  ===================================================  ==========================================
+``icc_peak_hyst``            per plane, samples at LIMIT - 1, LIMIT, LIMIT -      the peak state after each sample and at
+                             HYST, one below it, LIMIT + 1, then 0 with HYST      edge 2 after each LIMIT or HYST change
+                             above LIMIT, and LIMIT lowered below and raised
+                             above the held sample
+``icc_unit_peak_latency``    toggles at random points of the cycle, setting and   ``peak_cap_active`` at edge 4 (MEASURE)
+                             clearing the state, three times per plane
+``icc_unit_stale``           no sample after reset, one sample, a plane that      stale and its event and status at the
+                             stops reporting during loop runs, then STALE 0       edge after the STALE-th tick, the peak
+                                                                                  source of a stale enabled plane, the
+                                                                                  end of stale at the next sample, frozen
+                                                                                  sample, average and cap
+``icc_enable``               currents above LIMIT and the target with every       no source active while disabled, only the
+                             plane disabled, each plane enabled alone, then       enabled plane's sources, caps at R15
+                             ``LOOP_EN`` cleared                                  with ``LOOP_EN`` clear
+``icc_settle``               the settling conditions of the specification at      runs to settle after each step within 50,
+                             ``SHIFT`` 2, 3 and 4 with the table's gains,         and the worst difference of the fixed-
+                             ``ICC_SUSTAINED`` 400 to 660, g stepped by 1.25,     point and double-precision averages
+                             0.8, 1.5 and 0.67 from a settled loop, 110 runs      from run 50 of each step within 1% of
+                             per step                                             ``ICC_SUSTAINED`` (MEASURE)
+``icc_floor``                ``ICC_SUSTAINED`` below every plane's current at     floor pulses and every cap at R0, none
+                             point 0                                              with a reachable target or ``LOOP_EN``
+                                                                                  clear
+``icc_backoff``              the back-off conditions of the specification         runs to settle within 50 after steps to
+                             (``SHIFT`` 3, ``ICC_SUSTAINED`` 400 to 480, LIMIT    1.25 and 1.5 times LIMIT, and the trips
+                             1.25 times the target, ``CAP_CURRENT`` 60 and 16,    (reported, no bound)
+                             ``BACKOFF`` 8)
+``icc_backoff_walk``         the same conditions, one step to 1.5 times LIMIT     the cap at most ``BACKOFF`` below Amax
+                                                                                  in the cycle after every back-off, runs
+                                                                                  to settle within 50, and the trips
+                                                                                  (reported, no bound)
+``icc_backoff_window``       KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise with the cap
+                             run in turn, then a rise on stale planes             lowered in the next cycle, and none on a
+                                                                                  stale plane
+``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
+                             raising planes, then on free planes                  raising rise, 8 below the applied ratio
+                                                                                  at once after a free one
+``icc_enable_commit``        KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
+                             tick of a table with another R15, then again after   160), not in force, on free and held
+                             a run with the loop off, on free and held planes     planes
+``icc_held``                 load steps while each plane is held or raising,      cap and average unchanged while held,
+                             then released                                        settling after the release
+``icc_held_commit``          KP and KI 0 at R15 100, every plane held and one     cap at 100 and in force after a run with
+                             stale, a table with R15 240 at a tick, then 100      R15 240, out of force again at 100
+                             again
+``icc_unit_tick_min``        ``TICK_CYCLES`` 1, 2, RL, RL + 1 and random          ticks taken and dropped by the model
+                                                                                  against a count from the tick line, and
+                                                                                  the design's runs
+``icc_unit_reset``           reset in a peak state, in a run and at random, and   every state cleared
+                             resets under senders with a 64-cycle period
+``icc_random``               200 random changes of every field, tick period,      the per-cycle comparison only
+                             dwell, held and raising flags, table ratios, plant
+                             and period, with resets
+===========================  ===================================================  ==========================================
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off

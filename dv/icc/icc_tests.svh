@@ -255,8 +255,8 @@
         end
       end
     end
-    tb_measure("icc_peak_latency_set", worst_set, PEAK_EDGE, "edges");
-    tb_measure("icc_peak_latency_clear", worst_clear, PEAK_EDGE, "edges");
+    tb_measure("icc_unit_peak_latency_set", worst_set, PEAK_EDGE, "edges");
+    tb_measure("icc_unit_peak_latency_clear", worst_clear, PEAK_EDGE, "edges");
   endtask
 
   // STALE
@@ -973,8 +973,8 @@
     found = 1'b1;
     case (name)
       "icc_peak_hyst": test_peak_hyst();
-      "icc_peak_latency": test_peak_latency();
-      "icc_stale": test_stale();
+      "icc_unit_peak_latency": test_peak_latency();
+      "icc_unit_stale": test_stale();
       "icc_enable": test_enable();
       "icc_settle": test_settle();
       "icc_floor": test_floor();
@@ -986,8 +986,8 @@
       "icc_enable_commit": test_enable_commit();
       "icc_held_commit": test_held_commit();
       "icc_held": test_held();
-      "icc_tick_min": test_tick_min();
-      "icc_reset": test_reset();
+      "icc_unit_tick_min": test_tick_min();
+      "icc_unit_reset": test_reset();
       "icc_random": test_random();
       default: found = 1'b0;
     endcase
