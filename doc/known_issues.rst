@@ -27,12 +27,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
 * ``icc_commit_fields`` (large): a core's ratio differs from the reference
   model at cycle 2570, before the first of the random commits. Not yet
   analysed.
-* ``icc_backoff_inputs`` (small): the limiter unit forms the back-off
-  ceiling from ``plane_ratio_max`` and ``BACKOFF`` of the back-off's own
-  cycle, not of the cycle before (Peak back-off), and lowers the cap to
-  146 where 192 is expected. The design is behind the specification.
-* ``icc_backoff_inputs`` (large): as for the small build.
-
 Missing features
 ----------------
 
