@@ -30,25 +30,50 @@ runner reads. A listed test still runs, and its failure is reported as known.
   for a ``COMMIT_DONE`` interrupt without a request, because its model runs
   two cycles behind the ports and still holds ``IRQ_EN`` at 1.
 * ``icc_telemetry`` (large): as for the small build.
-* ``icc_backoff_settle`` (small): the back-off settling target is missed
-  (97 runs after the step to 1.25 times LIMIT, target 50), and with a step
-  to 1.5 times LIMIT in a brake's release ramp the ramp does not end within
-  300 runs. Not yet analysed.
-* ``icc_backoff_settle`` (large): the back-off settling target is missed (74
-  runs at 1.25 and no settling within 100 runs at 1.5 times LIMIT, target
-  50), and the ramp does not end within 300 runs of the step. Not yet
-  analysed.
-* ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 159 to 162
-  in run 40 of a slow raise after PROCHOT_N, while ``PLANE_STATE`` still
-  shows the raise. Not yet analysed.
-* ``icc_loop_dvfs_raise`` (large): the caps hold through the raise, but
-  planes 5, 6 and 7 trip the peak limit 9, 10 and 1 times in the 40 runs
-  after it. Not yet analysed.
-* ``icc_commit_fields`` (small): after random commits of the limiter's
-  fields at taken and dropped ticks, ``ICC_STATE.AVERAGE`` differs from the
-  reference model from the sixth commit on. Not yet analysed.
-* ``icc_commit_fields`` (large): a core's ratio differs from the reference
-  model at cycle 2570, before the first of the random commits. Not yet
+* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). With
+  ``+ICC_RAMP=1`` the brake's ramp does not end within 300 runs of the step
+  (58 trips). The specification is at fault. The ramp's P (136) lies below
+  the loops' caps, so the brake holds every core and both planes are held.
+  The step makes the current at P trip the peak limit, a held plane gets no
+  back-off and its held runs leave the cap above P, and each trip closes the
+  ramp gate. The cores return to P after the dwell and trip again within
+  the gate's ``PERIOD``, so P never rises and the trips never end (Current
+  limiter, Peak back-off, and Ramp gate).
+* ``icc_backoff_settle`` (large): 100 runs at 1.25 times LIMIT (8142) and 64
+  at 1.5 (8143) against the target of 50, and the ramp as for the small
+  build (8145). The test is at fault first. It steps the load after 60 runs
+  of the start from R15 with LIMIT already at 1.25 times ``ICC_SUSTAINED``,
+  where several planes still trip, and reads the applied ratio of a plane
+  under ``CAP_CURRENT`` (60), so that plane's g steps to 11 or 13, outside 2
+  to 6 (Back-off settling asks for a step from a settled loop). The planes
+  that had settled came within 2% in about 20 runs. With the loop settled at
+  LIMIT 1023 and LIMIT lowered before the step, in a trial copy of the test,
+  8142 still took 58 runs, all on one plane whose back-offs are undone by
+  its next unheld run. Its average stays below ``ICC_SUSTAINED`` because
+  the first sample after each trip's hold is eligible while the plant's
+  code is the mean over its report period, which spans the hold. Whether
+  the specification's regulator model allows such a code is open.
+* ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 155 to 177
+  in run 40 of the raise. The test is at fault. It reads ``PLANE_STATE``
+  after each run and checks the cap in the same iteration that finds the
+  raise over (idle, ceiling 240), so it checks the first run after the
+  raise, which found the plane neither held nor raising and ran the
+  formulas on a positive error (Current limiter, Held plane).
+* ``icc_loop_dvfs_raise`` (large): planes trip the peak limit after the
+  raise (plane 0 11 times). The test starts from R15 with LIMIT at 1.25
+  times ``ICC_SUSTAINED`` and takes the caps after 60 runs as bound,
+  although plane 0 was still tripping (17 trips before PROCHOT_N). After
+  the raise its first eligible sample is low, as in ``icc_backoff_settle``,
+  the loop returns to R15 and back-off and loop alternate as before. The
+  test is at fault for the start, and the low sample is the open question
+  above.
+* ``icc_commit_fields`` (small): ``ICC_STATE[1].AVERAGE`` differs from the
+  reference model from commit 43, and core ratios from cycle 6725. Not yet
+  analysed. The model's held flags (``icc_hysteresis``) are not the cause,
+  because a trial copy of the model that forms them in every cycle fails
+  at the same commit.
+* ``icc_commit_fields`` (large): ``ICC_STATE[6].AVERAGE`` differs from the
+  model from commit 8 (344 against 354), as for the small build. Not yet
   analysed.
 
 Missing features
@@ -60,16 +85,15 @@ Missing features
   allocator, the allocator's latch of the current caps, ``STATUS.ICC_FLOOR``
   and its interrupt, or a residency high word above 0.
 * The current limiter's closed-loop tests at the top (``icc_loop.list``)
-  are in, and six of their rows fail (Failing tests). Their failures have
-  not been analysed, so it is not known yet whether the design or the
-  testbench is at fault.
+  are in, and six of their rows fail (Failing tests).
 
 Missed targets
 --------------
 
 * Back-off settling of the current limiter at the top (``icc_backoff_settle``):
-  74 to 100 runs or more against the target of 50. The unit bench meets it
-  (19 to 39 runs). Not yet analysed.
+  64 to 100 runs against the target of 50 on the large build, from a load
+  step taken before the loop had settled (Failing tests). The unit bench
+  meets it (19 to 39 runs).
 
 CI time
 -------
