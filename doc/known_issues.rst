@@ -46,13 +46,12 @@ runner reads. A listed test still runs, and its failure is reported as known.
   above.
 * ``icc_commit_fields`` (small): ``ICC_STATE[1].AVERAGE`` differs from the
   reference model from commit 43, and core ratios from cycle 6725. Not yet
-  analysed. The model's held flags (``icc_hysteresis``) are not the cause,
-  because a trial copy of the model that forms them in every cycle fails
-  at the same commit.
+  analysed. The reference model's held flags are not the cause, because
+  the test fails at the same commit with the model forming them in every
+  cycle.
 * ``icc_commit_fields`` (large): ``ICC_STATE[6].AVERAGE`` differs from the
   model from commit 8 (344 against 354), as for the small build. Not yet
   analysed.
-
 * ``icc_loop_settle`` (large): at ``SHIFT`` 2 (seed 8104) the fixed-point
   average differs from the double-precision copy by 1.25% of
   ``ICC_SUSTAINED`` against the target of 1%. It passed before the back-off
@@ -77,6 +76,9 @@ Missed targets
   64 to 100 runs against the target of 50 on the large build, from a load
   step taken before the loop had settled (Failing tests). The unit bench
   meets it (19 to 39 runs).
+* Quantization of the current loop against its double-precision copy at
+  the top (``icc_loop_settle``, large, ``SHIFT`` 2): 1.25% against the
+  target of 1% (Failing tests). The unit bench gives 0.22% to 0.46%.
 
 CI time
 -------
