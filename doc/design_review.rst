@@ -687,7 +687,7 @@ listed as failing in the known issues list is named there as well.
        ``SW_CAP`` on one plane does the same.
      - The allocator water-fills each core up to its own cap, which takes
        the plane's current cap and ``SW_CAP`` (Budget allocation).
-     - no test yet (known issues, Missing features)
+     - ``icc_alloc_caps``
    * - DR-67
      - high
      - V-F points 9 (0x60, 120), 12 (0x78, 180) and 15 (0x90, 240), KP 64,
@@ -697,7 +697,8 @@ listed as failing in the known issues list is named there as well.
        and when the ceiling rises the ratio doubles, past the peak limit.
      - No tracking to D'. While a raise is in flight the plane is held, and
        its runs leave the integrator and output alone (Held plane).
-     - ``icc_held`` (unit bench, raising flag)
+     - ``icc_held`` (unit bench, raising flag), ``icc_loop_dvfs_raise``
+       (failing, known issues)
    * - DR-68
      - high
      - Peak limit 600, ``HYST`` 20, ``ICC_SUSTAINED`` 500, ``CAP_CURRENT``
@@ -708,7 +709,8 @@ listed as failing in the known issues list is named there as well.
        ramp the gate closes in every period and the ramp never ends.
      - Peak back-off (Current limiter, Peak back-off), in the form that
        CL-01 and CL-10 give it.
-     - ``icc_backoff`` (unit bench)
+     - ``icc_backoff``, ``icc_backoff_walk`` (unit bench),
+       ``icc_backoff_settle`` (failing, known issues)
    * - DR-69
      - medium
      - Two more sources in stage 1 would take its minimum tree past eight
@@ -724,7 +726,7 @@ listed as failing in the known issues list is named there as well.
      - The run's length RL is stated, and a tick within it is dropped for
        the averages and the loops together. Every output changes at the
        end of cycle RL, before the power loops' report.
-     - ``icc_unit_tick_min`` (unit bench)
+     - ``icc_unit_tick_min`` (unit bench), ``icc_tick_min``
    * - BR-01
      - high
      - Large build at reset values, so the PROCHOT and brake caps are both
@@ -925,7 +927,8 @@ listed as failing in the known issues list is named there as well.
        and part of the own cap, the own duty and the allocator's cap. In
        force by the peak state it stays an event. The limiter gives the
        resolver both flags at edge 4.
-     - no test yet (known issues, Missing features)
+     - ``icc_stale``, ``icc_peak_trip`` (a stale plane's own limit at the
+       top), ``icc_backoff_window`` (unit bench)
    * - CL-03
      - medium
      - ``ICC_SUSTAINED`` 700 with g of 4 to 6 and a step of 1.5 asks for
@@ -946,7 +949,7 @@ listed as failing in the known issues list is named there as well.
      - A run of an enabled loop whose previous run found it not enabled, or
        the first run since reset, starts from ``I = R15 << 8`` and u = R15
        with its own R15.
-     - no test yet (known issues, Missing features)
+     - ``icc_enable_commit`` (unit bench), ``icc_telemetry``
    * - CL-05
      - medium
      - The design's back-off flag was cleared by every write, not at the
@@ -980,7 +983,7 @@ listed as failing in the known issues list is named there as well.
      - A run latches every plane's cap once, in the cycle after its start,
        and a changed cap starts a run or waits, with ``ALLOC_OVERRUN``, as
        a changed budget does.
-     - no test yet (known issues, Missing features)
+     - ``icc_alloc_caps``
    * - CL-09
      - medium
      - R15 100 and u 100, not in force. A table commit with R15 240 at a
@@ -1023,4 +1026,4 @@ listed as failing in the known issues list is named there as well.
        ten counters and slots 10 to 15 as reading 0.
      - A low-word read of slots 0 to 11 loads the high-word latch. Slots
        12 to 15 read 0 in both words and leave the latch unchanged.
-     - no test yet (known issues, Missing features)
+     - ``icc_telemetry``
