@@ -47,6 +47,12 @@ taken exactly; an event cap below the own
 cap sets the hold and window bits with the
 own cap as the usable ratio, and a clear
 hold bit gives the applied ratio
+the current peak source is in force in         kpu_icc and         2 planes, 1 core each, sustained   smtbmc yices     k-induction, k=5   pass
+cycle k + 1 exactly when ``EN`` was set in     kpu_resolve         loop cut
+cycle k and the peak state or stale flag of
+k + 1 is set, and every core of its plane
+has its ratio and duty target at or below
+``CAP_CURRENT`` 3 cycles later
 every frame with a steady duty d and slot      kpu_duty            start slot 31, SLOT_CYCLES 0 to 3  smtbmc yices     200 cycles         pass
 length k enables exactly d times k cycles
 request starts only with the synchronized      kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass
@@ -128,6 +134,17 @@ Assumptions and models
   the hold and the sustained cap in the own cap. A lemma on the stage 0
   shared minimum is proved beside the checks, because without it the
   seven-input minimum kept the solver past the proof's time-out.
+* Current peak (limiter proof). The sustained loop's cap and its in-force
+  flag are cut to free values in every cycle, so the proof holds for any cap
+  the loop can give. The harness models the capture, the stale count, the
+  peak state and the stale flag from the interface specification (Current
+  limiter, Capture and validity and Peak limit). The toggle holds its level
+  in reset and in the first three cycles after it, where the plane's
+  synchronizers still fill and a change cannot be told from the level
+  present when reset ends. Lemmas tie the model's capture, code and stale
+  count to the plane's registers, so the induction step starts from a
+  reachable state. The check reads the resolver's duty target, not
+  ``core_clk_en``, whose frames the duty proof covers.
 * Event-log RAM. The RAM is replaced by a stub that keeps the write port and
   returns any read data, so the proofs judge what is written, not what is
   read back.
@@ -160,6 +177,9 @@ What is left out
 * The resolver proof has one core, so the per-plane fan-out of the shared caps
   and the plane need tree are checked in simulation only, as is the cause
   vector.
+* The limiter proof leaves out the sustained loop, the back-off and the
+  cores' enables. The duty against ``CAP_CURRENT`` on ``core_clk_en`` is
+  checked in simulation only, by the limiter caps checker.
 * The register proof shows that nothing but a commit moves an active copy. The
   value that a commit loads is checked in simulation only.
 * Window reads, entry stamps and the residency counters of telemetry, and the
@@ -191,6 +211,8 @@ event entries and order            ``a_written_once``, ``a_write_has_arrival``,
 drop count                         ``a_drop_count`` (telemetry)
 active copies and commit           ``a_active_only_at_commit``, ``a_commit_on_interval``,
                                    ``a_commit_at_first_interval`` (register)
+current peak source                ``a_peak_in_force``, ``a_peak_ratio``, ``a_peak_duty``
+                                   (limiter caps)
 brake present caps                 ``a_ratio_rise``, ``a_duty_rise``, ``a_ratio_in_force``,
                                    ``a_duty_in_force``, ``a_ratio_fall``, ``a_duty_fall``,
                                    ``a_rest_when_idle``, ``a_next_ratio``, ``a_next_duty``

@@ -14,6 +14,7 @@ FORMAL_JOBS := \
   telem_log-entries \
   dvfs-ratio \
   resolve \
+  icc \
   dvfs-handshake \
   dvfs-vid_lead \
   reg \
