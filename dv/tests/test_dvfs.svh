@@ -3357,8 +3357,8 @@
                    dv_last_fault_ok(z, others, value, r - 1, clear, limit),
                    $sformatf("%s: plane %0d PLANE_STATE 0x%08h in cycle %0d (limit + %0d, clear + %0d)", why, z,
                              reads[i].data, r, r - limit, r - clear));
-          tb_check(value inside {model_fault[r][k][0], model_fault[r][k][1], model_fault[r - 1][k][0],
-                                 model_fault[r - 1][k][1]},
+          tb_check(value == model_fault[r][k][0] || value == model_fault[r][k][1] ||
+                   value == model_fault[r - 1][k][0] || value == model_fault[r - 1][k][1],
                    $sformatf("%s: plane %0d fault flag %0b in cycle %0d, model %b", why, z, value, r,
                              model_fault[r][k]));
         end
