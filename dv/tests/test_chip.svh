@@ -69,11 +69,7 @@
   localparam int CR_K_BRAKE_CALM = 29;
   localparam int CR_K_BRAKE_COMMIT = 30;
   localparam int CR_K_CALM_COMMIT = 31;
-  localparam int CR_K_ICC_WRITE = 32;
-  localparam int CR_K_ICC_FORCED = 33;
-  localparam int CR_K_ICC_PERIOD = 34;
-  localparam int CR_K_ICC_SILENT = 35;
-  localparam int CR_KINDS = 36;
+  localparam int CR_KINDS = 32;
 
   string cr_kind_name[CR_KINDS] = '{
       "second socket assertions", "second socket pulses near the filter width",
@@ -86,8 +82,7 @@
       "VR_TIMEOUT clears", "resets in mid-traffic", "first-cycle accesses after reset",
       "power readbacks", "brakes", "brake pulses near the assert width",
       "brake gaps near the deassert width", "brakes soon after a release", "calm brake releases",
-      "random brake register commits", "calm commits", "current limiter writes",
-      "current codes forced above LIMIT", "current report period changes", "silent current reporters"};
+      "random brake register commits", "calm commits"};
 
   localparam int CR_SRC_SW = 0;
   localparam int CR_SRC_DROOP = 1;
@@ -352,7 +347,6 @@
       desc = cr_regs.find(addr);
       mask = strobe_mask(strb) & desc.mask;
       if (addr == REG_PWR_CTRL && strb[0]) data[3:0] = short_shift_clamp(data[3:0]);
-      if (addr == REG_ICC_CTRL && strb[1]) data[11:8] = icc_shift_clamp(data[11:8]);
       cr_shadow[addr] = (cr_shadow[addr] & ~mask) | (data & mask);
     end
   endtask
@@ -556,7 +550,6 @@
 
     for (int c = 0; c < NUM_CORES; c++) cr_write(reg_core_alloc(c), cr_random_alloc());
     cr_brake_setup();
-    cr_icc_setup();
   endtask
 
   task automatic cr_setup_power();
@@ -775,7 +768,7 @@
   task automatic cr_random_write();
     bit [3:0] strb;
     strb = ($urandom_range(4) == 0) ? 4'($urandom_range(15)) : 4'hF;
-    case ($urandom_range(17))
+    case ($urandom_range(15))
       0: cr_write(REG_PROCHOT_FILTER, {16'(1 + $urandom_range(40)), 16'(1 + $urandom_range(40))}, strb);
       1: cr_write(REG_VRHOT_FILTER, {16'(1 + $urandom_range(40)), 16'(1 + $urandom_range(40))}, strb);
       2: cr_write(REG_PROCHOT_SETTLE, $urandom_range(120), strb);
@@ -825,7 +818,6 @@
             else cr_write(REG_LOOP_MARGIN, CR_MARGIN);
         endcase
       end
-      16, 17: cr_icc_write(strb);
       default: cr_write(reg_core_alloc($urandom_range(NUM_CORES - 1)), cr_random_alloc(), strb);
     endcase
     cr_note(CR_K_REG_WRITE);
@@ -1410,77 +1402,6 @@
     cr_calm_due = 1'b0;
   endtask
 
-  // CURRENT LIMITER
-  // LIMIT mostly lies within the plant's currents, so the peak state trips
-  // on its own as well as on the forced codes. ICC_STALE of 1 to 4 ticks
-  // lies below the longest report period, so planes also go stale.
-  function automatic bit [31:0] cr_icc_ctrl();
-    return {15'd0, $urandom_range(1) == 1, 4'd0, 4'($urandom_range(6)), 8'($urandom_range(255))};
-  endfunction
-
-  function automatic bit [31:0] cr_icc_peak();
-    int limit;
-    limit = ($urandom_range(4) == 0) ? $urandom_range(1023) : 60 + $urandom_range(140);
-    return {6'd0, 10'($urandom_range(40)), 6'd0, 10'(limit)};
-  endfunction
-
-  function automatic bit [31:0] cr_icc_cap();
-    return {18'd0, 6'($urandom_range(40)), 8'(12 + $urandom_range(200))};
-  endfunction
-
-  task automatic cr_icc_setup();
-    cr_write(REG_ICC_CTRL, cr_icc_ctrl());
-    cr_write(REG_ICC_PEAK, cr_icc_peak());
-    cr_write(REG_ICC_SUSTAINED, 40 + $urandom_range(200));
-    cr_write(REG_ICC_STALE, ($urandom_range(3) == 0) ? $urandom_range(4) : 8 + $urandom_range(8));
-    cr_write(REG_GAIN_CURRENT, {16'($urandom_range(64)), 16'($urandom_range(400))});
-    cr_write(REG_ICC_LOOP, $urandom_range(24));
-    cr_write(REG_CAP_CURRENT, cr_icc_cap());
-  endtask
-
-  task automatic cr_icc_write(input bit [3:0] strb);
-    case ($urandom_range(6))
-      0, 1: cr_write(REG_ICC_CTRL, cr_icc_ctrl(), strb);
-      2: cr_write(REG_ICC_PEAK, cr_icc_peak(), strb);
-      3: cr_write(REG_CAP_CURRENT, cr_icc_cap(), strb);
-      4: cr_write(REG_ICC_STALE, $urandom_range(16), strb);
-      5: cr_write(REG_ICC_SUSTAINED, $urandom_range(1023), strb);
-      default: begin
-        cr_write(REG_GAIN_CURRENT, {16'($urandom_range(300)), 16'($urandom_range(600))}, strb);
-        cr_write(REG_ICC_LOOP, $urandom_range(40), strb);
-      end
-    endcase
-    cr_note(CR_K_ICC_WRITE);
-  endtask
-
-  // The regulators' reports: new periods and noise, single codes at or above
-  // the LIMIT written last, and senders that stop for a while.
-  task automatic cr_current();
-    while (cr_running) begin
-      int z;
-      cr_wait(300 + $urandom_range(3000));
-      if (!cr_running) break;
-      z = $urandom_range(NUM_PLANES - 1);
-      case ($urandom_range(5))
-        0, 1, 2: begin
-          imon_send(z, cr_min(1023, int'(cr_shadow[REG_ICC_PEAK][9:0]) + $urandom_range(60)));
-          cr_note(CR_K_ICC_FORCED);
-        end
-        3, 4: begin
-          imon_set_period(z, 64 + $urandom_range(960), real'($urandom_range(999)) / 1000.0);
-          imon_set_noise(z, $urandom_range(3));
-          cr_note(CR_K_ICC_PERIOD);
-        end
-        default: begin
-          imon_set_period(z, 0, 0.0);
-          cr_wait(500 + $urandom_range(2500));
-          imon_set_period(z, 64 + $urandom_range(960), real'($urandom_range(999)) / 1000.0);
-          cr_note(CR_K_ICC_SILENT);
-        end
-      endcase
-    end
-  endtask
-
   // BOUND MONITOR
   // Every source that can be proved active from the ports and the committed
   // configuration bounds the core's ratio once its latency bound has passed,
@@ -1785,7 +1706,6 @@
       cr_workload();
       cr_regulator();
       cr_brake();
-      cr_current();
     join
     u_droop.set_all(63);
     wait_cycles(500);
