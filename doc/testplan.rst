@@ -1632,6 +1632,13 @@ residency read during a fold                                  ``telem_read_race`
 brake from idle, again in a ramp, EN cleared in force         tests of ``brake.list``
 ramp step, saturating step, closed and held-off ticks, end    tests of ``brake.list``
 brake cap lowered in force, in a ramp, at rest                tests of ``brake.list``
+limiter peak assert and release on every plane                ``icc_peak_trip``, ``chip_random``
+limiter stale on an enabled and on a disabled plane           ``icc_stale``, ``chip_random``
+limiter back-off, dropped tick, floor flag                    ``icc_backoff_settle``, tests of
+                                                              ``brake.list`` (ticks), ``icc_floor_flag``
+current peak and current caps each the sole winner and tied   tests of ``icc_top.list`` and
+                                                              ``icc_loop.list``
+residency slots 10 and 11 counting                            ``icc_telemetry``
 ============================================================  ==========================================
 
 Current limiter at the top

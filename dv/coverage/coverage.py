@@ -86,6 +86,14 @@ COVER_ROWS = [
      ["cp_brake_step", "cp_brake_step_saturates", "cp_brake_gate_closed_tick",
       "cp_brake_held_off_tick", "cp_brake_ramp_end"]),
     ("brake cap lowered in force, in a ramp, at rest", ["cp_brake_lowered_*"]),
+    ("limiter peak assert and release on every plane",
+     ["cp_icc_peak_assert_*", "cp_icc_peak_release_*"]),
+    ("limiter stale on an enabled and on a disabled plane", ["cp_icc_stale_*"]),
+    ("limiter back-off, dropped tick, floor flag",
+     ["cp_icc_backoff", "cp_icc_tick_dropped", "cp_icc_floor"]),
+    ("current peak and current caps each the sole winner and tied",
+     ["cp_icc_sole_*", "cp_icc_tied_*"]),
+    ("residency slots 10 and 11 counting", ["cp_icc_slot_*"]),
 ]
 
 

@@ -434,6 +434,89 @@ module kpu_cover_brake (
 
 endmodule
 
+// Current limiter.
+module kpu_cover_icc #(
+    parameter integer NUM_CORES  = 128,
+    parameter integer NUM_PLANES = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  NUM_PLANES-1:0] plane_en,
+    input logic [  NUM_PLANES-1:0] peak_assert,
+    input logic [  NUM_PLANES-1:0] peak_release,
+    input logic [  NUM_PLANES-1:0] stale,
+    input logic [  NUM_PLANES-1:0] backoff,
+    input logic                    tick,
+    input logic                    run_start,
+    input logic                    floor_set,
+    input logic [NUM_CORES*11-1:0] core_cause,
+    input logic                    cfg_residency_en
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kpu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PEAK STATE ON EVERY PLANE
+  // The planes seen so far are kept through resets, so a run that resets
+  // in mid-traffic still counts the planes of its earlier segments.
+  logic [NUM_PLANES-1:0] assert_seen = '0;
+  logic [NUM_PLANES-1:0] release_seen = '0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert_seen  <= assert_seen | peak_assert;
+      release_seen <= release_seen | peak_release;
+    end
+  end
+
+  cp_icc_peak_assert_every_plane: cover property (@(posedge clk) disable iff (!rst_n)
+      &(assert_seen | peak_assert));
+  cp_icc_peak_release_every_plane: cover property (@(posedge clk) disable iff (!rst_n)
+      &(release_seen | peak_release));
+
+  // STALE AND BACK-OFF
+  cp_icc_stale_enabled: cover property (@(posedge clk) disable iff (!rst_n) |(stale & plane_en));
+  cp_icc_stale_disabled: cover property (@(posedge clk) disable iff (!rst_n) |(stale & ~plane_en));
+  cp_icc_backoff: cover property (@(posedge clk) disable iff (!rst_n) |backoff);
+
+  // RUNS
+  cp_icc_tick_dropped: cover property (@(posedge clk) disable iff (!rst_n) tick && !run_start);
+  cp_icc_floor: cover property (@(posedge clk) disable iff (!rst_n) floor_set);
+
+  // CAUSE BITS AND RESIDENCY SLOTS
+  logic [1:0] sole_seen;
+  logic [1:0] tie_seen;
+  logic [1:0] slot_seen;
+
+  always_comb begin
+    logic [CAUSE_W-1:0] cause;
+    int others;
+    sole_seen = '0;
+    tie_seen  = '0;
+    slot_seen = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cause = core_cause[core*CAUSE_W+:CAUSE_W];
+      // Ratio and duty sources only, as for the other sources' tie.
+      others = $countones(cause[CAUSE_THERMTRIP:CAUSE_PROCHOT]) + int'(cause[CAUSE_BRAKE]);
+      if (cause == CAUSE_W'(1 << CAUSE_CURRENT_PEAK)) sole_seen[0] = 1'b1;
+      if (cause == CAUSE_W'(1 << CAUSE_CURRENT)) sole_seen[1] = 1'b1;
+      if (cause[CAUSE_CURRENT_PEAK] && others + int'(cause[CAUSE_CURRENT]) >= 1) tie_seen[0] = 1'b1;
+      if (cause[CAUSE_CURRENT] && others + int'(cause[CAUSE_CURRENT_PEAK]) >= 1) tie_seen[1] = 1'b1;
+      if (cfg_residency_en && cause[CAUSE_CURRENT_PEAK]) slot_seen[0] = 1'b1;
+      if (cfg_residency_en && cause[CAUSE_CURRENT]) slot_seen[1] = 1'b1;
+    end
+  end
+
+  `KPU_COVER_BIT(cp_icc_sole_current_peak, sole_seen, 0)
+  `KPU_COVER_BIT(cp_icc_sole_current, sole_seen, 1)
+  `KPU_COVER_BIT(cp_icc_tied_current_peak, tie_seen, 0)
+  `KPU_COVER_BIT(cp_icc_tied_current, tie_seen, 1)
+  `KPU_COVER_BIT(cp_icc_slot_current_peak, slot_seen, 0)
+  `KPU_COVER_BIT(cp_icc_slot_current, slot_seen, 1)
+
+endmodule
+
 bind kpu_top kpu_cover #(
     .NUM_CORES (NUM_CORES),
     .NUM_PLANES(NUM_PLANES)
@@ -465,6 +548,24 @@ bind kpu_top kpu_cover #(
     .cfg_loss_trip_en          (cfg_loss_trip_en),
     .trip_two_votes            (u_sensor.trip_two_votes),
     .zone_lost                 (u_sensor.zone_lost)
+);
+
+bind kpu_top kpu_cover_icc #(
+    .NUM_CORES (NUM_CORES),
+    .NUM_PLANES(NUM_PLANES)
+) u_cover_icc (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .plane_en        (cfg_icc_en),
+    .peak_assert     (evt_icc_peak_assert),
+    .peak_release    (evt_icc_peak_release),
+    .stale           (icc_stale),
+    .backoff         (u_icc.backoff),
+    .tick            (tick),
+    .run_start       (u_icc.u_loop.run_start),
+    .floor_set       (sts_icc_floor),
+    .core_cause      (core_cause),
+    .cfg_residency_en(cfg_residency_en)
 );
 
 bind kpu_resolve_raise kpu_cover_raise #(
