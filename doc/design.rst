@@ -120,14 +120,17 @@ Stage       Register
 ==========  ====================================================================
 0           input and broadcast registers of every source and cap, and
             per plane the lowest of the PROCHOT, VRHOT, thermal,
-            THERMTRIP and brake caps with flags of which ones set it, the
-            lowest of the PROCHOT, VRHOT and thermal caps alone, the
-            ceiling, its top flag and the ratio of accepted point 15
+            THERMTRIP, brake, current peak and current caps with flags of
+            which ones set it, the lowest of the PROCHOT, VRHOT, thermal
+            and event current peak caps alone, the ceiling, its top flag,
+            the own ratio limit of the plane (lowest of the ratio of
+            accepted point 15, the current cap and a stale-only peak
+            ratio) and its own duty limit (stale-only peak duty or 32)
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the own duty), own cap (lowest of power cap,
-            software cap and point 15), and per plane the flag of other
-            events below the brake's caps
+            software cap and the plane's own ratio limit), and per plane
+            the flag of other events below the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
@@ -411,6 +414,17 @@ the cores (the floors and class headroom, 12 steps of the search for the
 level, and the final pass with the leftover units), 187 cycles in the large
 build and 89 in the small one.
 
+Each core's cap is bounded by its software cap, by R15 and by its plane's
+sustained current cap, besides ``MAX``. The rule ``max(floor, min(max(MAX,
+floor), SW_CAP ratio, R15, current cap))`` equals ``max(floor, min(MAX,
+SW_CAP ratio, R15, current cap))``, because a ``MAX`` below the floor makes
+both sides the floor. The lanes take the lower of the four in stage 1,
+after the group select, and register it in place of ``MAX``. Stage 2 then
+keeps one compare against the floor for the cap, as before, so its path
+(the level product and the head) is not lengthened, and the run keeps its
+length. Stage 1 held only the AND-OR select, which leaves room for the two
+compare levels.
+
 Runs start only at a budget report of the loops (``budget_valid``), and the
 first pass starts in the next cycle. A report starts a run when its budget
 differs from that of the last run, when the current cap of some plane in
@@ -444,12 +458,23 @@ keep their old values until the commit's run ends. At the stated tick
 lengths (above L, interface specification, Burst limit) every run ends before
 the next tick, and no commit meets one.
 
+A plane's current cap reads 255 while the source "current" is not in force.
+The run reads the caps in its first pass cycle, when group 0 is selected,
+and holds them in ``read_cap_reg`` for the later groups and passes. The
+compare for a new run takes the live caps against the run's caps, which in
+that first cycle are the live ones themselves, so a report there finds no
+change. A changed cap during a run waits and sets ``ALLOC_OVERRUN`` as a
+changed budget does. Until the current limiter is placed in ``kpu_top``,
+the caps are tied out of force there, so this start never fires.
+
 The ratio of V-F point 0 changes two cycles after a commit that loads an
 accepted table. Each lane reads it in its second stage, which for group 0 is
 the second cycle of a run, and the commit's run starts in the cycle after the
 commit at the earliest, so it reads the new ratio. No other run can see the
 change, since the commit discards any run in progress. The allocator
-therefore needs no restart for a change of point 0.
+therefore needs no restart for a change of point 0. Point 15 comes from the
+same register of the accepted table and is read in stage 1, in the first
+cycle of a run, which is again no earlier than the new table.
 
 A report that differs from the budget of the run in progress, or in whose
 cycle a plane's current cap differs from the latched one, and that comes
@@ -482,12 +507,56 @@ Telemetry
 ~~~~~~~~~
 
 Twelve RAM banks hold the residency counters of every core, one bank per
-slot. A sweep folds the twelve pre-counters of one core per step, and a
-window read takes the next fold slot, so every core is folded at least once
-in 164 cycles (large build). The pre-counters are 8 bits in the large build
-and 5 in the small. The event log keeps one pending bit per source (414 in
-the large build and 74 in the small) and picks the lowest in two levels of
-32-bit groups.
+slot. Slots 0 to 7 count cause bits 0 to 7, slot 8 the cycles with none of
+the eleven bits set, slot 9 the brake's bit 8, and slots 10 and 11 the
+current limiter's bits 9 (current peak) and 10 (current). A sweep folds the
+twelve pre-counters of one core per step, so the slot count sets the width
+of the fold and the number of banks but not the sweep's period.
+
+A low-word read of a counter takes the next fold slot for its own core, and
+the sweep stands still in that cycle. Such reads fold at most once in seven
+cycles. The register unit decodes the read in its setup cycle s, the
+telemetry unit takes it at s + 1 and issues the fold at s + 2, the sum
+returns at s + 5, ``win_ready`` rises at s + 6, and the next setup cycle is
+s + 7 at the earliest. With N cores, the sweep therefore comes back to a
+core within R cycles, the smallest R with R >= N + ceil(R / 7). A core that
+the sweep passes over, because a fold of it is in flight or a read of it is
+waiting, is folded by that read at most two cycles before or after the
+pass. Two folds of a core are at most R + 4 cycles apart, and a pre-counter
+counts at most that many cycles.
+
+=========  =====  ============  ==============  ===========  ===========
+Build      N      Sweep period  Between folds   RTL bound    Pre-counter
+=========  =====  ============  ==============  ===========  ===========
+large      128    150           154             164          8 bits
+small      16     19            23              24           5 bits
+=========  =====  ============  ==============  ===========  ===========
+
+The RTL sizes the pre-counters from the rounder bound N + N / 4 + 4, which
+covers R + 4 for every build of 12 or more cores and gives the same widths.
+The telemetry checker asserts that no core goes longer than a pre-counter's
+full scale between folds. The pre-counters take 12,288 flops in the large
+build and 960 in the small.
+
+Each bank of the large build holds 128 counters of 48 bits (6,144 bits),
+above the RAM wrapper's flop limit, so it is one ``fakeregfile_128x64``
+macro. With the event log's two ``fakeregfile_64x64``, the large build has
+14 macros, twelve of 128 by 64 and two of 64 by 64. The small build's banks
+hold 768 bits each and stay in flops, so the small build keeps its two
+macros.
+
+The event log keeps one pending bit per source and picks the lowest in two
+levels of 32-bit groups. The sources are ordered by event code and then by
+index, so the current limiter's three events (codes 0x60 to 0x62, one
+source per plane each) come after the commit's. With C cores, P planes and
+S sensors there are 14 + 10P + 3S + C sources:
+
+=========  ===================  ================  ======
+Build      Without the limiter  With the limiter  Groups
+=========  ===================  ================  ======
+large      390                  414               13
+small      68                   74                3
+=========  ===================  ================  ======
 
 Cycle budgets
 -------------
@@ -845,35 +914,38 @@ clk, rst_n             in     1                    clock and synchronous reset
 tick                   in     1                    timebase tick
 vr_imon                in     NUM_PLANES*10        regulator current codes, from the pins
 vr_imon_toggle         in     NUM_PLANES           regulator toggles, from the pins
-cfg_icc_en             in     NUM_PLANES           active ``ICC_CTRL.EN``
-cfg_icc_shift          in     4                    active ``ICC_CTRL.SHIFT``, 2 to 4
-cfg_icc_loop_en        in     1                    active ``ICC_CTRL.LOOP_EN``
-cfg_icc_limit          in     10                   active ``ICC_PEAK.LIMIT``
-cfg_icc_hyst           in     10                   active ``ICC_PEAK.HYST``
-cfg_icc_sustained      in     10                   active ``ICC_SUSTAINED``
-cfg_icc_stale          in     16                   active ``ICC_STALE``
-cfg_icc_kp             in     16                   active ``GAIN_CURRENT.KP``
-cfg_icc_ki             in     16                   active ``GAIN_CURRENT.KI``
-cfg_icc_backoff        in     8                    active ``ICC_LOOP.BACKOFF``
-table_ratio_low        in     8                    R0, ratio of accepted point 0
-table_ratio_top        in     8                    R15, ratio of accepted point 15
+icc_en                 in     NUM_PLANES           active ``ICC_CTRL.EN``
+icc_shift              in     4                    active ``ICC_CTRL.SHIFT``, 2 to 4
+icc_loop_en            in     1                    active ``ICC_CTRL.LOOP_EN``
+icc_limit              in     10                   active ``ICC_PEAK.LIMIT``
+icc_hyst               in     10                   active ``ICC_PEAK.HYST``
+icc_sustained          in     10                   active ``ICC_SUSTAINED``
+icc_stale_ticks        in     16                   active ``ICC_STALE``
+icc_kp                 in     16                   active ``GAIN_CURRENT.KP``
+icc_ki                 in     16                   active ``GAIN_CURRENT.KI``
+icc_backoff            in     8                    active ``ICC_LOOP.BACKOFF``
+point0_ratio           in     8                    R0, ratio of accepted point 0
+point15_ratio          in     8                    R15, ratio of accepted point 15
 plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
-plane_applied_max      in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
-peak_active            out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
+peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
+peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
+                                                   and peak)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
-current_active         out    NUM_PLANES           sustained source in force (u below R15)
-plane_peak             out    NUM_PLANES           peak state, whatever ``EN`` holds
-plane_stale            out    NUM_PLANES           stale flag
-plane_valid            out    NUM_PLANES           a sample since reset and not stale
-plane_sample           out    NUM_PLANES*10        held sample
-plane_average          out    NUM_PLANES*10        integer part of the average
-sts_icc_peak           out    1                    some plane's peak state rose
-sts_icc_stale          out    1                    some plane became stale
-sts_icc_floor          out    1                    a run's unclamped output fell below R0
-evt_peak_assert        out    NUM_PLANES           peak state rose
-evt_peak_release       out    NUM_PLANES           peak state fell
-evt_stale              out    NUM_PLANES           stale flag rose
+current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
+peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
+imon_stale             out    NUM_PLANES           stale flag
+imon_valid             out    NUM_PLANES           a sample since reset and not stale
+imon_sample            out    NUM_PLANES*10        held sample
+imon_average           out    NUM_PLANES*10        integer part of the average
+status_peak_set        out    1                    some plane's peak state rose
+status_stale_set       out    1                    some plane became stale
+status_floor_set       out    1                    a run's unclamped output fell below R0
+event_peak_assert      out    NUM_PLANES           peak state rose
+event_peak_release     out    NUM_PLANES           peak state fell
+event_stale            out    NUM_PLANES           stale flag rose
+run_busy               out    1                    a loop run is in progress, cycles 1 to RL
 =====================  =====  ===================  ================================================
 
 Every output is a register. The status and event outputs are one-cycle
@@ -899,8 +971,8 @@ Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
 3           held sample, eligibility bit, stale count
-4           peak state, stale and valid flags, peak source active, event
-            and status pulses
+4           peak state, stale and valid flags, peak source and peak event
+            flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
 6           stage 1 targets
 7           stage 2, ``m_clk_ratio`` and cause bit 9
@@ -980,6 +1052,21 @@ an enabled loop without it takes ``R15 << 8`` in place of the integrator
 read, and when it is held or frozen it writes ``R15 << 8`` and R15 as the
 run of a disabled loop does.
 
+The last plane's u is formed in 2P + 6 itself, so its minimum with the
+backed-off u compares the backed-off u with each candidate of the clamp
+(R0, R15 and the unclamped whole part) beside the clamp's compares. The
+back-off's own minimum compares u with each candidate of the lowered
+integrator in the same way, so neither minimum follows the multiplier,
+the 28-bit add or the clamp.
+
+Each plane registers its back-off ceiling ``max(0, Amax - BACKOFF)`` in
+every cycle, and a back-off in cycle c takes the ceiling formed in cycle
+c - 1. The saturated subtract does not fit in the cycle of the back-off,
+ahead of its minima and the output write. A back-off in cycle c therefore
+takes the highest ``m_clk_ratio`` of cycle c - 2 (small) or c - 3 (large)
+and ``BACKOFF`` as active in cycle c - 1. Every other cycle of the unit is
+as above.
+
 Resolver
 ~~~~~~~~
 
@@ -1006,6 +1093,56 @@ sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
 source is in force by the stale flag alone, 255 otherwise (Budget
 allocator). No resolver latency changes.
 
+The current source has no duty cap, so the header gives the duty merge its
+own count, ``SHARED_DUTY_SOURCES``, one below ``SHARED_SOURCES``, and the
+current source keeps the last index. The cause vector is ``CAUSE_W``, 11
+bits, in the resolver, its checkers and the top. Until telemetry takes the
+two new bits, the top passes it bits 8 to 0 of every core.
+
+The resolver gives the limiter three outputs per plane:
+
+===================  ============  ==============================================
+Output               Width         Cycle
+===================  ============  ==============================================
+``plane_held``       NUM_PLANES    OR of the plane's h, in the cycle of h
+``plane_raising``    NUM_PLANES    sequencer ceiling register below the plane
+                                   need register and its top flag clear, in the
+                                   cycle of both registers
+``plane_ratio_max``  NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
+                                   cycle late (small) or two (large)
+===================  ============  ==============================================
+
+The two flags are not registered in the resolver, because the
+specification takes them in the cycle of h and of the ceiling register,
+and the limiter registers them on its side. The raise flag uses the
+sequencer's ceiling register rather than the resolver's stage 0 copy,
+which is one cycle late. Amax is a second maximum tree beside each plane
+need tree, with the same grouping and registers.
+
+In the stage 0 per-plane merge the six caps other than the brake's keep
+the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input
+AND and the AND-OR of the flagged inputs. The brake's next cap joins after
+that minimum through one compare each way and a select, and each other
+flag takes the compare as one more AND input. The flags and the minimum
+are those of the seven-input pairwise form, so no cycle or cause changes.
+The duty merge takes the brake's next duty in the same way.
+
+The brake's term is late, because the stepped candidate for the next P is
+formed in every cycle from ``BRAKE_RAMP.STEP`` and P through the zero
+select, an 8-bit add with its saturation and the minimum with
+``BRAKE_CAP.RATIO``, and only then selected. With the brake at the leaves
+of the pairwise tree, that chain fed six compares and the seven-input AND,
+and it missed the clock by 5.6 ps in synthesis of the large build. With
+the brake joining last and the limiter's back-off ceiling registered,
+``make synth`` gives a worst setup slack of +81.6 ps, on the limiter's
+clamp add (``u_icc.u_loop.clamp_sum_reg``), and neither path is among the
+40 worst endpoints. The limiter's caps come from its registers and the
+``CAP_CURRENT`` active copy. The stale-only term adds an AND and a select
+before one more 8-bit minimum on the own ratio limit, and a select on the
+own duty limit, both from flops. In stage 1 the own duty adds one 6-bit
+minimum ahead of the duty compare of the event flag, which is shallower
+than the own cap's two 8-bit minima beside it.
+
 Telemetry
 ~~~~~~~~~
 
@@ -1031,3 +1168,35 @@ Register unit
 write like ``SHORT_SHIFT``. ``STATUS`` and ``IRQ_EN`` grow to 20 bits,
 ``HW_STATE`` takes the peak states in bits 31 to 24, and ``ID`` reads
 revision 3. ``ICC_STATE`` is read from the unit's live outputs.
+
+The seven new shadowed registers sit in a module of their own,
+``kpu_reg_icc``, beside ``kpu_reg_file``, which is already past the size at
+which we split a module. It uses the same ``kpu_reg_rws`` cell and the
+common commit, so its active copies load in the same cycle as every other.
+The ``EN`` field has a flop only for the planes of the build. The APB slave
+decodes the new addresses, builds each plane's ``ICC_STATE`` word from the
+limiter's sample, valid, peak, stale, average and cap outputs, and ORs the
+peak states into the top byte of ``HW_STATE``. The three new status bits
+come in on ``sts_set`` with the others, one-cycle pulses from the limiter.
+
+=====================  =====  ===================  ==========================================
+Port of kpu_reg        Dir    Width                Meaning
+=====================  =====  ===================  ==========================================
+cfg_current_ratio      out    8                    active ``CAP_CURRENT.RATIO``, to the resolver
+cfg_current_duty       out    6                    active ``CAP_CURRENT.DUTY``, to the resolver
+cfg_icc_en ...         out    as in kpu_icc        active limiter fields, named as the
+cfg_icc_backoff                                    inputs of ``kpu_icc``
+sts_set                in     20                   status set pulses, bits 17 to 19 from
+                                                   ``sts_icc_peak``, ``sts_icc_stale`` and
+                                                   ``sts_icc_floor``
+sts_value              out    20                   ``STATUS``
+icc_sample             in     NUM_PLANES*10        ``plane_sample``
+icc_valid              in     NUM_PLANES           ``plane_valid``
+icc_peak               in     NUM_PLANES           ``plane_peak``, also to ``HW_STATE``
+icc_stale              in     NUM_PLANES           ``plane_stale``
+icc_average            in     NUM_PLANES*10        ``plane_average``
+icc_cap                in     NUM_PLANES*8         ``current_cap``
+=====================  =====  ===================  ==========================================
+
+Until the limiter is wired, ``kpu_top`` ties its state and status inputs
+to 0 and leaves the new configuration outputs open.

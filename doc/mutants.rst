@@ -30,15 +30,23 @@ timing the faster tests of the unit's list against the row. A row whose
 test took under 5 seconds kept it, because the compile of a changed copy
 takes longer than that, and a surviving row keeps its test.
 
-The last run, ``make mutants JOBS=2`` on eight cores shared with other
-test runs, gave 32 killed and 4 equivalent rows, none waived, in 127
-seconds. Row M034 went back to ``pwr_windup``, its first test, because the
-faster ``pwr_burst_dropped`` no longer kills it since the burst error is
-taken in budget units. Row M042 names ``reg_random`` from the register
-list, because no brake test programmed a BRAKE_CAP.DUTY above 32 when it
-was drawn. ``brake_duty_high``, written for it, kills it as well (``make
-mutants`` with the row's test set to it on a copy of the table), but takes
-longer than ``reg_random``, so the row keeps its test.
+The last run, ``make mutants JOBS=4`` on eight cores shared with other
+test runs, gave 41 killed and 4 equivalent rows and one waived row (M048),
+in 69 seconds. Rows M043 to M053 were drawn for the current limiter and
+committed before that run. Three of them survived the test they were drawn
+with and now name the fastest of the tests that killed them in trials on a copy of
+the design: M046 (``icc_backoff_window``, because the fault holds the
+back-off flags clear, with which ``icc_random`` passes), M049
+(``reg_access``, through the register checker's range check of
+ICC_CTRL.SHIFT) and M050 (``alloc_commit``, through the allocator checker's
+budget sum). M048 is waived until a test drives a current peak that lowers
+the duty alone during a brake ramp. Row M034 went back to ``pwr_windup``, its first test,
+because the faster ``pwr_burst_dropped`` no longer kills it since the burst
+error is taken in budget units. Row M042 names ``reg_random`` from the
+register list, because no brake test programmed a BRAKE_CAP.DUTY above 32
+when it was drawn. ``brake_duty_high``, written for it, kills it as well
+(``make mutants`` with the row's test set to it on a copy of the table),
+but takes longer than ``reg_random``, so the row keeps its test.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
@@ -60,8 +68,34 @@ No PWRBRK_N line of ``kpu_pin.v`` takes one of the operators, and the
 filter itself is the ``kpu_filter.v`` that unit pin already draws from, so
 unit brake gave rows in ``kpu_resolve_brake.v`` only. The first brake_reg
 row put the stuck value on the left of an ``assign``
-(``kpu_reg_apb.v:190``) and did not build, so it was dropped and one more
+(``kpu_reg_apb.v:206``) and did not build, so it was dropped and one more
 line was drawn, as the last line of the list shows.
+
+The current limiter came later still. Its folder ``rtl/icc/`` is unit icc,
+whose tests are those of the limiter's unit bench (``icc.list``), and its
+lines in other units are drawn as units of their own, as the brake's are:
+
+* icc_capture, the toggle capture ``kpu_capture.v`` that the limiter's
+  plane shares with the sensor channels
+* icc_resolve, the lines of ``kpu_resolve.v`` and ``kpu_resolve_slice.v``
+  that name the current peak or the current cap, ``peak_event``,
+  ``plane_held``, ``plane_raising`` or ``plane_ratio_max``
+* icc_reg, ``kpu_reg_icc.v`` and the lines of the register unit that name
+  the limiter (icc) or ``CAP_CURRENT``
+* icc_alloc, the allocator's lines that name the current cap, the software
+  cap or point 15
+* icc_telem, the limiter's event and residency slot lines in telemetry
+  (slots 10 and 11)
+
+``mutants.py`` takes the test of icc and icc_capture from the unit bench's
+list, and that of the other four from the limiter's top-level list where
+there is one. Otherwise ``draw`` must be given the test.
+
+The first icc_telem row (M051) again put the stuck value on the left of an
+``assign`` (``kpu_telem_residency.v:122``) and did not build. It was
+dropped, and one more line was drawn with that line skipped (``draw
+--skip``). The stuck-at operators now change only the right of an
+``assign``, so that later draws give no such row.
 
 Draws
 -----
@@ -86,50 +120,67 @@ Draws
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_resolve, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 * ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit brake_reg, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 2 CONTROL_LINES`` and ``shuf -n 2 OTHER_LINES`` for unit icc, then ``shuf -n 1 OPERATORS`` per line (4 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 1 OTHER_LINES`` for unit icc_resolve, then ``shuf -n 1 OPERATORS`` per line (2 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_reg, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_alloc, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_capture, then ``shuf -n 1 OPERATORS`` per line (1 rows)
+* ``shuf -n 1 CONTROL_LINES`` and ``shuf -n 0 OTHER_LINES`` for unit icc_telem, then ``shuf -n 1 OPERATORS`` per line (1 rows)
 
 Rows
 ----
 
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
-M001  reg            rtl/reg/kpu_reg_apb.v:192            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
-M002  reg            rtl/reg/kpu_reg_apb.v:613            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
+M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
+M002  reg            rtl/reg/kpu_reg_apb.v:684            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
 M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
 M004  reg            rtl/reg/kpu_reg_file.v:218           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access           killed
 M005  pin            rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_vrhot_latency    killed
 M006  pin            rtl/pin/kpu_pin.v:98                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          sensor_range         killed
 M007  pin            rtl/pin/kpu_filter.v:40              ``if (reached) begin``                                                                              ``if (!(reached)) begin``                                                                           sensor_range         killed
 M008  sensor         rtl/sensor/kpu_sensor_max.v:46       ``for (node = 1; node < LEAVES; node = node + 1) begin : g_node``                                   ``for (node = 2; node < LEAVES; node = node + 1) begin : g_node``                                   sensor_rc_random     killed
-M009  sensor         rtl/sensor/kpu_sensor_channel.v:178  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis    killed
-M010  sensor         rtl/sensor/kpu_sensor.v:249          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range         killed
-M011  sensor         rtl/sensor/kpu_sensor_channel.v:106  ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot    killed
+M009  sensor         rtl/sensor/kpu_sensor_channel.v:159  ``warm_set_reg <= valid_next && (clamped >= cfg_t0);``                                              ``warm_set_reg <= valid_next && (clamped > cfg_t0);``                                               sensor_hysteresis    killed
+M010  sensor         rtl/sensor/kpu_sensor.v:230          ``evt_hot_off_reg <= !therm_hot_next && therm_hot_reg;``                                            ``evt_hot_off_reg <= !therm_hot_next || therm_hot_reg;``                                            sensor_range         killed
+M011  sensor         rtl/sensor/kpu_sensor_channel.v:87   ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            sensor_stale_boot    killed
 M012  resolve        rtl/resolve/kpu_resolve_raise.v:50   ``if (dwell_done) begin``                                                                           ``if (!(dwell_done)) begin``                                                                        res_dwell            killed
 M013  resolve        rtl/resolve/kpu_resolve_max.v:19     ``max_ratio = (left > right) ? left : right;``                                                      ``max_ratio = right;``                                                                              dvfs_abandon         killed
 M016  duty           rtl/duty/kpu_duty.v:30               ``wire slot_done = cycle_run >= slot_cycles;``                                                      ``wire slot_done = cycle_run > slot_cycles;``                                                       res_thermtrip        killed
 M017  duty           rtl/duty/kpu_duty.v:42               ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            res_thermtrip        killed
 M018  droop          rtl/droop/kpu_droop.v:28             ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core``                                ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core``                                droop_latency        killed
-M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:74         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
-M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:124        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
+M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:76         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
+M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:133        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
 M022  dvfs           rtl/dvfs/kpu_dvfs_plane.v:362        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_boot            killed
 M023  power          rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power          rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate         killed
 M025  power          rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate         killed
 M027  loop           rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_dropped    killed
-M029  alloc          rtl/alloc/kpu_alloc_lanes.v:199      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
-M030  telem          rtl/telem/kpu_telem.v:212            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
-M031  telem          rtl/telem/kpu_telem_log.v:75         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 65 and 387 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
-M032  resolve        rtl/resolve/kpu_resolve.v:321        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
+M029  alloc          rtl/alloc/kpu_alloc_lanes.v:231      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
+M030  telem          rtl/telem/kpu_telem.v:220            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
+M031  telem          rtl/telem/kpu_telem_log.v:78         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 74 and 414 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
+M032  resolve        rtl/resolve/kpu_resolve.v:369        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop          rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
 M034  loop           rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
-M035  alloc          rtl/alloc/kpu_alloc.v:80             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
+M035  alloc          rtl/alloc/kpu_alloc.v:91             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
 M036  brake          rtl/resolve/kpu_resolve_brake.v:55   ``wire ramping = busy_reg && !in_force;``                                                           ``wire ramping = busy_reg || !in_force;``                                                           brake_droop          killed
 M037  brake          rtl/resolve/kpu_resolve_brake.v:57   ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``         ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? cfg_brake_duty : DUTY_FULL;``         brake_droop          killed
 M038  brake          rtl/resolve/kpu_resolve_brake.v:98   ``brake_duty_next  = duty_lower ? duty_capped : duty_reg;``                                         ``brake_duty_next  = duty_lower ? duty_reg : duty_capped;``                                         brake_reset          killed
-M040  brake_resolve  rtl/resolve/kpu_resolve.v:239        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
-M041  brake_telem    rtl/telem/kpu_telem_log.v:92         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
+M040  brake_resolve  rtl/resolve/kpu_resolve.v:277        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
+M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  =====================================================================================================================================================
+M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:593           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:561           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:490           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M047  icc_resolve    rtl/resolve/kpu_resolve.v:175        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
+M048  icc_resolve    rtl/resolve/kpu_resolve.v:177        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
+M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
+M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
+M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
+M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
 -------------------------------
@@ -181,7 +232,7 @@ ports, the design must be checked through a register as well, which
      - pslverr on every strobe pattern to a locked brake register, and the
        value written before the lock
      - the test's own writes, Lock groups
-     - ``kpu_reg_apb.v:304`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]``
+     - ``kpu_reg_apb.v:334`` BRAKE_CTRL ``map_locked = lock[LOCK_PIN]``
        to ``1'b0``
      - fails, test check "write to locked 0x0110 ... answered no pslverr"
        and the register checker, cycle 23
@@ -355,7 +406,7 @@ ports, the design must be checked through a register as well, which
      - reset values, field masks, C header, lock, STATUS.BRAKE, ``irq``
        with IRQ_EN bit 16, HW_STATE bits 5 and 6
      - register map, C header
-     - ``kpu_reg_apb.v:190`` HW_STATE.BRAKE_RAMP from ``hw_brake_ramp`` to
+     - ``kpu_reg_apb.v:206`` HW_STATE.BRAKE_RAMP from ``hw_brake_ramp`` to
        ``hw_brake``
      - fails, test check "line low with EN clear: HW_STATE 0x00000060,
        BRAKE 1 and BRAKE_RAMP 0 expected", cycle 682

@@ -1430,6 +1430,169 @@ alone with two planes, to 40 cycles (the formal notes). The rules that
 hold the cores at or below P and Q are not proved and are checked in
 simulation only.
 
+Current limiter unit
+--------------------
+
+We verify ``kpu_icc`` on its own in a unit testbench, ``dv/icc/tb_icc.sv``,
+against a bit-exact model written from the Current limiter section of the
+interface specification (``dv/env/kpu_icc_model.svh``). The model steps at
+every rising edge on the inputs as they stand there and predicts every
+output of the unit: peak source and peak event, current cap and its source
+flag, peak state, valid, stale, held sample, average, the three status
+pulses, the three event pulses per plane and ``run_busy``. The testbench compares all of
+them in every cycle and stops at the first mismatch with its cycle, plane,
+expected and seen value. A cycle watchdog ends a hung run. The same class
+carries a double-precision copy of the loop for the quantization bound, and
+can be taken into the top-level reference model.
+
+The regulator current plant (``dv/plant/kpu_imon_model.sv``) sends each
+plane's code by the contract of the sensor channel, at its own period of 64
+to 1,024 cycles and a phase that drifts against ``clk``, with every pin
+change kept clear of the clock edges. A test sets the current directly, or
+turns on the plant, whose current is g times the applied ratio and duty plus
+a leakage, with a uniform noise of up to 2 codes per sample. In closed loop
+a resolver stand-in gives each plane the lowest of its demand and the caps
+in force behind three stages, applies a higher target only after
+``DWELL`` cycles (the raise rule with ``HYST`` 1), and drives the plane's
+held flag from a binding event cap until the plane has caught up. The peak
+source in force through the stale flag alone is an own limit there, not an
+event. Ticks come from a counter with the timebase's phase.
+
+The unit bench is the test runner's second bench. Its list folder is
+``dv/icc/``, beside ``dv/tests/`` of the chip bench, and ``make test`` runs
+the rows of both in one batch, in which each bench compiles once for each
+build (8 and 2 planes). Its rows follow the same rules as every other test:
+the known issues list, the batch's wall-clock limit, the durations in
+``dv/tests/durations.txt`` and the summary line ``N passed, N failed``.
+``make test LIST=icc`` runs the unit bench alone, ``TEST=icc_settle`` one
+of its tests, and ``RTL`` points both benches at another RTL folder.
+
+===========================  ===================================================  ==========================================
+Test                         Stimulus                                             Checks beyond the per-cycle comparison
+===========================  ===================================================  ==========================================
+``icc_peak_hyst``            per plane, samples at LIMIT - 1, LIMIT, LIMIT -      the peak state after each sample and at
+                             HYST, one below it, LIMIT + 1, then 0 with HYST      edge 2 after each LIMIT or HYST change
+                             above LIMIT, and LIMIT lowered below and raised
+                             above the held sample
+``icc_unit_peak_latency``    toggles at random points of the cycle, setting and   ``peak_cap_active`` at edge 4 (MEASURE)
+                             clearing the state, three times per plane
+``icc_unit_stale``           no sample after reset, one sample, a plane that      stale and its event and status at the
+                             stops reporting during loop runs, then STALE 0       edge after the STALE-th tick, the peak
+                                                                                  source of a stale enabled plane, the
+                                                                                  end of stale at the next sample, frozen
+                                                                                  sample, average and cap
+``icc_enable``               currents above LIMIT and the target with every       no source active while disabled, only the
+                             plane disabled, each plane enabled alone, then       enabled plane's sources, caps at R15
+                             ``LOOP_EN`` cleared                                  with ``LOOP_EN`` clear
+``icc_settle``               the settling conditions of the specification at      runs to settle after each step within 50,
+                             ``SHIFT`` 2, 3 and 4 with the table's gains,         and the worst difference of the fixed-
+                             ``ICC_SUSTAINED`` 400 to 660, g stepped by 1.25,     point and double-precision averages
+                             0.8, 1.5 and 0.67 from a settled loop, 110 runs      from run 50 of each step within 1% of
+                             per step                                             ``ICC_SUSTAINED`` (MEASURE)
+``icc_floor``                ``ICC_SUSTAINED`` below every plane's current at     floor pulses and every cap at R0, none
+                             point 0                                              with a reachable target or ``LOOP_EN``
+                                                                                  clear
+``icc_backoff``              the back-off conditions of the specification         runs to settle within 50 after steps to
+                             (``SHIFT`` 3, ``ICC_SUSTAINED`` 400 to 480, LIMIT    1.25 and 1.5 times LIMIT, and the trips
+                             1.25 times the target, ``CAP_CURRENT`` 60 and 16,    (reported, no bound)
+                             ``BACKOFF`` 8)
+``icc_backoff_walk``         the same conditions, one step to 1.5 times LIMIT     the cap at most ``BACKOFF`` below Amax
+                                                                                  in the cycle after every back-off, runs
+                                                                                  to settle within 50, and the trips
+                                                                                  (reported, no bound)
+``icc_backoff_window``       KP 0, a LIMIT commit placed at every cycle of a      a back-off at every rise with the cap
+                             run in turn, then a rise on stale planes             lowered in the next cycle, and none on a
+                                                                                  stale plane
+``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
+                             raising planes, then on free planes                  raising rise, 8 below the applied ratio
+                                                                                  at once after a free one
+``icc_enable_commit``        KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
+                             tick of a table with another R15, then again after   160), not in force, on free and held
+                             a run with the loop off, on free and held planes     planes
+``icc_held``                 load steps while each plane is held or raising,      cap and average unchanged while held,
+                             then released                                        settling after the release
+``icc_held_commit``          KP and KI 0 at R15 100, every plane held and one     cap at 100 and in force after a run with
+                             stale, a table with R15 240 at a tick, then 100      R15 240, out of force again at 100
+                             again
+``icc_unit_tick_min``        ``TICK_CYCLES`` 1, 2, RL, RL + 1 and random          ticks taken and dropped by the model
+                                                                                  against a count from the tick line, and
+                                                                                  the design's runs
+``icc_unit_reset``           reset in a peak state, in a run and at random, and   every state cleared
+                             resets under senders with a 64-cycle period
+``icc_random``               200 random changes of every field, tick period,      the per-cycle comparison only
+                             dwell, held and raising flags, table ratios, plant
+                             and period, with resets
+===========================  ===================================================  ==========================================
+
+One choice of the testbench goes beyond the specification. ``run_busy`` is
+modelled high from the cycle after a taken tick to cycle RL. The back-off
+tests let the loops settle before they lower LIMIT, because a plane whose
+current is above LIMIT when its loop is enabled starts from R15 under the
+peak cap.
+
+The bench needs the unit's peak event output, so it does not compile on an
+RTL without it. On the RTL with that output, the back-off that lowers the
+output at once and the other rules above, all 44 rows of both builds
+matched the model in every cycle. The settling took 9 to 14 runs, the
+quantization difference was 0.22% to 0.46%, the back-off settling took 19
+to 39 runs, with 3 to 31 trips per step, and the peak path took 4 edges.
+
+Current limiter, closed loop
+----------------------------
+
+These tests close the current loops at the top, through the regulator
+current plant of the testbench, the resolver, the sequencer and the
+allocator, with the scoreboard comparing every core's ratio and enable and
+the tests comparing ``ICC_STATE`` and ``STATUS`` bits 17 to 19 with the
+reference model around each read. The plant's current is a leakage plus g
+times the mean of ratio, enable and activity, at the VID over the boot VID,
+with a noise of up to 2 codes. Unless a row says otherwise, the settling
+conditions of the specification apply: ``TICK_CYCLES`` and ``DWELL`` 425,
+``HYST`` 1, ``CAP_CURRENT`` 60 and 16, ``BACKOFF`` 8, ``ICC_PEAK.HYST`` 16, a
+table from R0 20 to R15 240 with the boot VID on every point of ratio 80 or
+more, and ``ICC_STALE`` by the rule of the regulator telemetry. The list is
+``dv/tests/icc_loop.list``.
+
+=======================  ===================================================  ==========================================
+Test                     Stimulus                                             Checks
+=======================  ===================================================  ==========================================
+``icc_loop_settle``      ``SHIFT`` 2 and 4 with the table's gains,            runs to settle within 2% after each
+                         ``ICC_SUSTAINED`` 400 to 660, settled ratios 150     step, target 50, and the fixed-point
+                         to 180, g stepped by 1.25, 0.8, 1.5 and 0.67         against the double-precision average
+                         through the workload's activity, 100 runs a step     from run 50, target 1% (MEASURE)
+                         (the large build splits the steps over two rows)
+``icc_floor_flag``       ``ICC_SUSTAINED`` 30, below the leakage alone,       ``ICC_FLOOR`` and ``irq`` set, every cap
+                         then cleared, then 1000                              and core at R0, set again by the next
+                                                                              run, clear with the limit above
+``icc_alloc_caps``       sustained power loop and allocator on, plane 0       ``PWR_LONG`` within 2% of
+                         held by its current loop, the cores of plane 1       ``PL_SUSTAINED`` inside 50 intervals
+                         (half of them in the small build) by ``SW_CAP``      (MEASURE), own caps bound, the free cores
+                         70, demand step from idle                            above the mean share
+``icc_loop_dvfs_raise``  LIMIT 1.25 times ``ICC_SUSTAINED``, PROCHOT_N        caps unchanged through the raise, no
+                         until every plane lowers to point 0's VID, release   peak trip in the 40 runs after it
+                         with a regulator slew of 2,000 cycles a VID step
+``icc_backoff_settle``   back-off settling conditions, steps to 1.25 and      trips (MEASURE, no target), runs to
+                         1.5 times LIMIT; with ``+ICC_RAMP=1`` the step to    settle within 2% inside 50; the ramp
+                         1.5 inside the release ramp of a 20-tick brake       ends within 300 runs of the step
+``icc_tick_min``         ``TICK_CYCLES`` 16, every power loop, the            dropped ticks of the limiter against
+                         allocator and every current loop on, demand step     the model, none in the small build and
+                                                                              every other one in the large build
+                                                                              (count printed)
+``icc_loop_pulses``      PROCHOT_N, VRHOT_N of plane 0 and PWRBRK_N pulses    every held plane's cap unchanged in the
+                         of 1,800 cycles on settled loops                     runs of the pulse and until its cores
+                                                                              are back
+``icc_commit_fields``    80 commits of random values of every limiter field   ``ICC_STATE`` and the status bits after
+                         at ``TICK_CYCLES`` 8 (small) or 16 (large) and       each commit, and commits counted at
+                         ``INTERVAL_TICKS`` 3                                 taken and at dropped ticks
+=======================  ===================================================  ==========================================
+
+The double-precision copy of the loop closes its own loop on the same plant,
+workload and noise draws, at its real output. ``icc_loop_settle``,
+``icc_floor_flag``, ``icc_alloc_caps``, ``icc_tick_min`` and
+``icc_loop_pulses`` pass on both builds. The settling took 12 to 31 runs
+and the quantization difference was 0.23% to 0.66%. The failing rows are
+in the known issues.
+
 Design review findings
 ----------------------
 
@@ -1469,4 +1632,74 @@ residency read during a fold                                  ``telem_read_race`
 brake from idle, again in a ramp, EN cleared in force         tests of ``brake.list``
 ramp step, saturating step, closed and held-off ticks, end    tests of ``brake.list``
 brake cap lowered in force, in a ramp, at rest                tests of ``brake.list``
+limiter peak assert and release on every plane                ``icc_peak_trip``, ``chip_random``
+limiter stale on an enabled and on a disabled plane           ``icc_stale``, ``chip_random``
+limiter back-off, dropped tick, floor flag                    ``icc_backoff_settle``, tests of
+                                                              ``brake.list`` (ticks), ``icc_floor_flag``
+current peak and current caps each the sole winner and tied   tests of ``icc_top.list`` and
+                                                              ``icc_loop.list``
+residency slots 10 and 11 counting                            ``icc_telemetry``
 ============================================================  ==========================================
+
+Current limiter at the top
+--------------------------
+
+These tests drive the regulator current telemetry of ``tb_top`` per plane
+and check the limiter through the top's ports and registers. The
+scoreboard compares every cycle with the reference model, and each test
+also checks the outcome that the interface specification states. Cycles
+are counted as the scoreboard counts its samples, so a toggle first seen
+in cycle c has its edge 1 at the end of cycle c, and a commit at boundary
+b has its edge 1 at the end of b.
+
+==========================  ==========================================================
+Test                        Stimulus and checks
+==========================  ==========================================================
+``icc_peak_trip``           trip and release of plane 0 within the bound, a plane
+                            whose regulator stops reporting capped once stale, the
+                            limiter's readbacks against the model
+``icc_peak_latency``        a code above ``LIMIT`` on one plane, idle, during
+                            register writes, two cycles before a commit, during a
+                            regulator lowering, during a brake ramp, during a
+                            limiter run and during an allocator run; ratio and
+                            enable of every core of the plane within 10 cycles,
+                            every other core unchanged, worst case printed
+``icc_hysteresis``          samples at ``LIMIT - 1``, ``LIMIT``, ``LIMIT - HYST`` and
+                            one below, ``HYST`` above ``LIMIT``, a commit that
+                            raises the release level (state still set in cycle
+                            b + 1) and one that lowers ``LIMIT`` below the held
+                            sample (state clear in b + 1, cores capped in b + 5 and
+                            b + 6)
+``icc_stale``               every regulator silent from reset; no core capped
+                            before the stale flag, the flag in cycle 8 * 425 + 1,
+                            the enabled plane capped 3 and 4 cycles later,
+                            ``STATUS.ICC_STALE`` and ``irq`` one and two cycles
+                            after the flag, event 0x62 per plane, the end of stale
+                            at a sample, and each plane enabled alone (edges 5
+                            and 6)
+``icc_commit_latency``      ``CAP_CURRENT`` lowered under a stale plane's peak source
+                            (edges 4 and 5) and ``LIMIT`` lowered to a held sample
+                            (edges 5 and 6)
+``icc_locks``               the power group refuses every ``ICC_*`` register and
+                            ``GAIN_CURRENT`` but not ``CAP_CURRENT``, the resolver
+                            group refuses ``CAP_CURRENT``, each with ``pslverr``
+                            and no change
+``icc_reset``               reset in mid-peak, in a limiter run and with every plane
+                            toggling through it, each followed by an access in the
+                            first cycle after reset and the reset readbacks
+``icc_telemetry``           ``ID`` revision 3, a peak and its back-off on the last
+                            plane, its stale state, events 0x60 to 0x62 with their
+                            index, ``STATUS`` bits 17 and 18 through ``IRQ_EN``,
+                            ``HW_STATE`` and ``ICC_STATE`` per plane, residency
+                            slots 9 to 12 of the first and last plane
+==========================  ==========================================================
+
+The latency conditions are those that the specification lists for the
+peak path, and each is placed before the trip from stated cycles (the
+commit boundary from the register model, the limiter run from its tick,
+the allocator run from cycle 40 after the tick). Both builds measure 7
+cycles to the ratio and 8 to the enable in every condition, against the
+bound of 10.
+
+``STATUS.ICC_FLOOR`` and a residency high word above 0 are not reached by
+these tests.

@@ -12,4 +12,5 @@
 -F loop/loop.f
 -F alloc/alloc.f
 -F telem/telem.f
+-F icc/icc.f
 kpu_top.v

@@ -33,6 +33,10 @@ module kpu_top #(
     input  wire [  NUM_PLANES-1:0] m_vr_ack,
     input  wire [  NUM_PLANES-1:0] vrhot_n_i,
 
+    // regulator current telemetry, one channel per plane
+    input wire [NUM_PLANES*10-1:0] vr_imon,
+    input wire [   NUM_PLANES-1:0] vr_imon_toggle,
+
     // temperature sensor channels
     input wire [NUM_SENSORS*10-1:0] sensor_code,
     input wire [   NUM_SENSORS-1:0] sensor_toggle,
@@ -192,6 +196,7 @@ module kpu_top #(
   wire [NUM_PLANES*VID_W-1:0] plane_vid;
   wire [NUM_PLANES*32-1:0] plane_state;
   wire [RATIO_W-1:0] floor_ratio;
+  wire [RATIO_W-1:0] point15_ratio;
   wire evt_vf_reject;
   wire [NUM_PLANES-1:0] evt_vr_timeout;
   wire [NUM_PLANES-1:0] evt_dvfs_raised;
@@ -217,6 +222,40 @@ module kpu_top #(
   wire evt_power_floor;
   wire evt_alloc_overrun;
 
+  // CURRENT LIMITER
+  wire [RATIO_W-1:0] cfg_current_ratio;
+  wire [DUTY_W-1:0] cfg_current_duty;
+  wire [NUM_PLANES-1:0] cfg_icc_en;
+  wire [ICC_SHIFT_W-1:0] cfg_icc_shift;
+  wire cfg_icc_loop_en;
+  wire [IMON_W-1:0] cfg_icc_limit;
+  wire [IMON_W-1:0] cfg_icc_hyst;
+  wire [IMON_W-1:0] cfg_icc_sustained;
+  wire [STALE_W-1:0] cfg_icc_stale;
+  wire [GAIN_W-1:0] cfg_icc_kp;
+  wire [GAIN_W-1:0] cfg_icc_ki;
+  wire [RATIO_W-1:0] cfg_icc_backoff;
+
+  wire [NUM_PLANES-1:0] plane_held;
+  wire [NUM_PLANES-1:0] plane_raising;
+  wire [NUM_PLANES*RATIO_W-1:0] plane_ratio_max;
+
+  wire [NUM_PLANES-1:0] peak_cap_active;
+  wire [NUM_PLANES-1:0] peak_event;
+  wire [NUM_PLANES*RATIO_W-1:0] current_cap;
+  wire [NUM_PLANES-1:0] current_cap_active;
+  wire [NUM_PLANES-1:0] icc_peak;
+  wire [NUM_PLANES-1:0] icc_valid;
+  wire [NUM_PLANES-1:0] icc_stale;
+  wire [NUM_PLANES*IMON_W-1:0] icc_sample;
+  wire [NUM_PLANES*IMON_W-1:0] icc_average;
+  wire sts_icc_peak;
+  wire sts_icc_stale;
+  wire sts_icc_floor;
+  wire [NUM_PLANES-1:0] evt_icc_peak_assert;
+  wire [NUM_PLANES-1:0] evt_icc_peak_release;
+  wire [NUM_PLANES-1:0] evt_icc_stale;
+
   // STATUS SET PULSES
   wire [STATUS_W-1:0] sts_set;
 
@@ -237,6 +276,10 @@ module kpu_top #(
   assign sts_set[STS_EVENT_DROP]    = evt_drop;
   assign sts_set[STS_PROCHOT_DRIVE] = evt_drive_on;
   assign sts_set[STS_BRAKE]         = evt_brake_assert;
+
+  assign sts_set[STS_ICC_PEAK]      = sts_icc_peak;
+  assign sts_set[STS_ICC_STALE]     = sts_icc_stale;
+  assign sts_set[STS_ICC_FLOOR]     = sts_icc_floor;
 
   // REGISTER UNIT
   kpu_reg #(
@@ -308,6 +351,11 @@ module kpu_top #(
       .cfg_slot_cycles           (cfg_slot_cycles),
       .cfg_sw_ratio              (cfg_sw_ratio),
       .cfg_sw_duty               (cfg_sw_duty),
+      // read by the resolver once its current sources are wired
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cfg_current_ratio         (cfg_current_ratio),
+      .cfg_current_duty          (cfg_current_duty),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cfg_vf_vid                (cfg_vf_vid),
       .cfg_vf_ratio              (cfg_vf_ratio),
       .cfg_dvfs_hold             (cfg_dvfs_hold),
@@ -332,6 +380,18 @@ module kpu_top #(
       .cfg_core_max              (cfg_core_max),
       .cfg_core_weight           (cfg_core_weight),
       .cfg_core_class            (cfg_core_class),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cfg_icc_en                (cfg_icc_en),
+      .cfg_icc_shift             (cfg_icc_shift),
+      .cfg_icc_loop_en           (cfg_icc_loop_en),
+      .cfg_icc_limit             (cfg_icc_limit),
+      .cfg_icc_hyst              (cfg_icc_hyst),
+      .cfg_icc_sustained         (cfg_icc_sustained),
+      .cfg_icc_stale             (cfg_icc_stale),
+      .cfg_icc_kp                (cfg_icc_kp),
+      .cfg_icc_ki                (cfg_icc_ki),
+      .cfg_icc_backoff           (cfg_icc_backoff),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cfg_residency_en          (cfg_residency_en),
       .cfg_log_en                (cfg_log_en),
       .sts_set                   (sts_set),
@@ -362,6 +422,12 @@ module kpu_top #(
       .chip_budget               ({16'h0, chip_budget}),
       .log_status                (log_status),
       .log_dropped               (log_dropped),
+      .icc_sample                (icc_sample),
+      .icc_valid                 (icc_valid),
+      .icc_peak                  (icc_peak),
+      .icc_stale                 (icc_stale),
+      .icc_average               (icc_average),
+      .icc_cap                   (current_cap),
       .win_req                   (win_req),
       .win_addr                  (win_addr),
       .win_rdata                 (win_rdata),
@@ -450,6 +516,48 @@ module kpu_top #(
       .evt_sensor_high (evt_sensor_high)
   );
 
+  // CURRENT LIMITER
+  kpu_icc #(
+      .NUM_PLANES(NUM_PLANES)
+  ) u_icc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .vr_imon           (vr_imon),
+      .vr_imon_toggle    (vr_imon_toggle),
+      .tick              (tick),
+      .icc_en            (cfg_icc_en),
+      .icc_shift         (cfg_icc_shift),
+      .icc_loop_en       (cfg_icc_loop_en),
+      .icc_limit         (cfg_icc_limit),
+      .icc_hyst          (cfg_icc_hyst),
+      .icc_sustained     (cfg_icc_sustained),
+      .icc_stale_ticks   (cfg_icc_stale),
+      .icc_kp            (cfg_icc_kp),
+      .icc_ki            (cfg_icc_ki),
+      .icc_backoff       (cfg_icc_backoff),
+      .point0_ratio      (floor_ratio),
+      .point15_ratio     (point15_ratio),
+      .plane_held        (plane_held),
+      .plane_raising     (plane_raising),
+      .plane_ratio_max   (plane_ratio_max),
+      .peak_cap_active   (peak_cap_active),
+      .peak_event        (peak_event),
+      .current_cap       (current_cap),
+      .current_cap_active(current_cap_active),
+      .peak_state        (icc_peak),
+      .imon_valid        (icc_valid),
+      .imon_stale        (icc_stale),
+      .imon_sample       (icc_sample),
+      .imon_average      (icc_average),
+      .status_peak_set   (sts_icc_peak),
+      .status_stale_set  (sts_icc_stale),
+      .status_floor_set  (sts_icc_floor),
+      .event_peak_assert (evt_icc_peak_assert),
+      .event_peak_release(evt_icc_peak_release),
+      .event_stale       (evt_icc_stale),
+      .run_busy          ()
+  );
+
   // THROTTLE RESOLVER
   kpu_resolve #(
       .NUM_CORES (NUM_CORES),
@@ -480,6 +588,15 @@ module kpu_top #(
       .cfg_ramp_duty_step (cfg_ramp_duty_step),
       .brake_ramp         (brake_ramp),
       .evt_brake_ramp_end (evt_brake_ramp_end),
+      .peak_cap_active    (peak_cap_active),
+      .peak_event         (peak_event),
+      .current_cap        (current_cap),
+      .current_cap_active (current_cap_active),
+      .cfg_current_ratio  (cfg_current_ratio),
+      .cfg_current_duty   (cfg_current_duty),
+      .plane_held         (plane_held),
+      .plane_ratio_max    (plane_ratio_max),
+      .plane_raising      (plane_raising),
       .m_clk_ack          (m_clk_ack),
       .cfg_prochot_ratio  (cfg_prochot_ratio),
       .cfg_prochot_duty   (cfg_prochot_duty),
@@ -560,6 +677,7 @@ module kpu_top #(
       .plane_vid        (plane_vid),
       .plane_state      (plane_state),
       .floor_ratio      (floor_ratio),
+      .point15_ratio    (point15_ratio),
       .evt_vf_reject    (evt_vf_reject),
       .evt_vr_timeout   (evt_vr_timeout),
       .evt_dvfs_raised  (evt_dvfs_raised),
@@ -597,7 +715,8 @@ module kpu_top #(
   kpu_telem #(
       .NUM_CORES  (NUM_CORES),
       .NUM_PLANES (NUM_PLANES),
-      .NUM_SENSORS(NUM_SENSORS)
+      .NUM_SENSORS(NUM_SENSORS),
+      .CAUSE_WIDTH(CAUSE_W)
   ) u_telem (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -630,6 +749,9 @@ module kpu_top #(
       .evt_vf_reject      (evt_vf_reject),
       .evt_dvfs_raised    (evt_dvfs_raised),
       .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .evt_peak_assert    (evt_icc_peak_assert),
+      .evt_peak_release   (evt_icc_peak_release),
+      .evt_imon_stale     (evt_icc_stale),
       .win_req            (win_req),
       .win_addr           (win_addr),
       .win_rdata          (win_rdata),
@@ -677,22 +799,47 @@ module kpu_top #(
   );
 
   // BUDGET ALLOCATOR
+  // A plane's current cap for the water-fill is its sustained cap while in
+  // force, lowered to CAP_CURRENT while the stale flag alone holds the plane.
+  wire [NUM_PLANES*RATIO_W-1:0] alloc_current_cap;
+  wire [NUM_PLANES-1:0] alloc_current_active;
+
+  genvar plane;
+  generate
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_alloc_cap
+      wire stale_only = peak_cap_active[plane] && !peak_event[plane];
+      wire [RATIO_W-1:0] sustained = current_cap_active[plane] ?
+          current_cap[plane*RATIO_W+:RATIO_W] : RATIO_MAX;
+      wire [RATIO_W-1:0] stale_cap = stale_only ? cfg_current_ratio : RATIO_MAX;
+
+      assign alloc_current_cap[plane*RATIO_W+:RATIO_W] =
+          (stale_cap < sustained) ? stale_cap : sustained;
+      assign alloc_current_active[plane] = current_cap_active[plane] || stale_only;
+    end
+  endgenerate
+
+
   kpu_alloc #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES (NUM_CORES),
+      .NUM_PLANES(NUM_PLANES)
   ) u_alloc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .commit           (commit),
-      .budget_valid     (budget_valid),
-      .chip_budget      (chip_budget),
-      .cfg_alloc_en     (cfg_alloc_en),
-      .cfg_core_min     (cfg_core_min),
-      .cfg_core_max     (cfg_core_max),
-      .cfg_core_weight  (cfg_core_weight),
-      .cfg_core_class   (cfg_core_class),
-      .floor_ratio      (floor_ratio),
-      .power_ratio      (power_ratio),
-      .evt_alloc_overrun(evt_alloc_overrun)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .commit            (commit),
+      .budget_valid      (budget_valid),
+      .chip_budget       (chip_budget),
+      .cfg_alloc_en      (cfg_alloc_en),
+      .cfg_core_min      (cfg_core_min),
+      .cfg_core_max      (cfg_core_max),
+      .cfg_core_weight   (cfg_core_weight),
+      .cfg_core_class    (cfg_core_class),
+      .cfg_sw_ratio      (cfg_sw_ratio),
+      .floor_ratio       (floor_ratio),
+      .point15_ratio     (point15_ratio),
+      .current_cap       (alloc_current_cap),
+      .current_cap_active(alloc_current_active),
+      .power_ratio       (power_ratio),
+      .evt_alloc_overrun (evt_alloc_overrun)
   );
 
 endmodule

@@ -2,15 +2,16 @@
 module kpu_telem #(
     parameter integer NUM_CORES   = 128,
     parameter integer NUM_PLANES  = 8,
-    parameter integer NUM_SENSORS = 64
+    parameter integer NUM_SENSORS = 64,
+    parameter integer CAUSE_WIDTH = 11
 ) (
     input wire clk,
     input wire rst_n,
     input wire commit,
 
     // timebase and causes
-    input wire [           63:0] usec,
-    input wire [NUM_CORES*9-1:0] core_cause,
+    input wire [                     63:0] usec,
+    input wire [NUM_CORES*CAUSE_WIDTH-1:0] core_cause,
 
     // active configuration
     input wire cfg_residency_en,
@@ -41,6 +42,9 @@ module kpu_telem #(
     input wire                   evt_vf_reject,
     input wire [ NUM_PLANES-1:0] evt_dvfs_raised,
     input wire [ NUM_PLANES-1:0] evt_dvfs_lowered,
+    input wire [ NUM_PLANES-1:0] evt_peak_assert,
+    input wire [ NUM_PLANES-1:0] evt_peak_release,
+    input wire [ NUM_PLANES-1:0] evt_imon_stale,
 
     // window reads from the register unit (bits 1:0 of the byte address are ignored)
     input  wire        win_req,
@@ -104,7 +108,8 @@ module kpu_telem #(
   wire [31:0] log_data;
 
   kpu_telem_residency #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES  (NUM_CORES),
+      .CAUSE_WIDTH(CAUSE_WIDTH)
   ) u_residency (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -153,6 +158,9 @@ module kpu_telem #(
       .evt_vf_reject      (evt_vf_reject),
       .evt_dvfs_raised    (evt_dvfs_raised),
       .evt_dvfs_lowered   (evt_dvfs_lowered),
+      .evt_peak_assert    (evt_peak_assert),
+      .evt_peak_release   (evt_peak_release),
+      .evt_imon_stale     (evt_imon_stale),
       .read_req           (log_open),
       .read_entry         (addr_reg[9:4]),
       .read_word          (addr_reg[3:2]),
@@ -164,7 +172,7 @@ module kpu_telem #(
   );
 
   // RESPONSE
-  // Slots 10 to 15 read 0 in both words and leave the high-word latch alone.
+  // Slots 12 to 15 read 0 in both words and leave the high-word latch alone.
   reg        respond;
   reg [31:0] respond_data;
   reg        respond_err;
