@@ -67,7 +67,18 @@ Missing features
   allocator, the allocator's latch of the current caps, ``STATUS.ICC_FLOOR``
   and its interrupt, or a residency high word above 0.
 * The current limiter's closed-loop tests at the top (``icc_loop.list``)
-  are in, and six of their rows fail (Failing tests).
+  are in, and seven of their rows fail (Failing tests).
+* Release 1.2, the current limiter, is not complete. Besides the failing
+  tests and missed targets below, a brake's release ramp can stall under
+  repeated peak trips (Failing tests, ``icc_backoff_settle``), a fault of
+  the specification's back-off and ramp gate rules that is not yet fixed.
+  ``make pnr``, ``make gatesim``, ``make release`` and ``make
+  coverage-full`` have not been run on the limiter's RTL.
+* ``chip_random`` does not yet drive the limiter. A stimulus of random
+  limiter writes, forced codes and report periods was written and taken
+  out again, because under the coverage build one run failed the power
+  cap check of the allocator ("power caps changed without an expected
+  allocator run") and the cause was not found.
 
 Missed targets
 --------------
@@ -146,6 +157,20 @@ the lanes stay far below the machine's 23 GB.
 Weaknesses
 ----------
 
+* The current limiter's eligibility rule takes the first sample captured
+  after a hold. The testbench's regulator reports the mean current over its
+  report period, which can span the hold, so that sample reads low, and on
+  one plane of ``icc_backoff_settle`` the loop's next run undoes each
+  back-off. The interface specification does not say whether a regulator's
+  code may be such a mean. A rule that takes a sample only when the plane
+  was not held since the previous capture would close this, and is not in
+  the specification yet.
+* Mutation row M048 (``peak_event`` stuck at 0 in the resolver's gate
+  compare) is waived: it shows only when a current peak lowers the duty
+  alone during a brake ramp, and no test drives that yet.
+* The limiter's unit testbench is not in ``make coverage``, which measures
+  the top-level runs of the small build only. The top-level runs reach
+  ``kpu_icc`` through ``icc_top.list`` and ``icc_loop.list``.
 * The brake proof is bounded to 40 cycles and covers the present caps
   alone. The cores are held at or below P and Q by the brake checker in
   simulation only.
