@@ -164,33 +164,36 @@ Results
 -------
 
 The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
-``.ci/run`` on a clean clone of the release 1.1 tree, with the small
-build's runs (the entries of ``left_out.txt`` left out). Every unit is at
-90% or more of its lines and of its branches and every cover point row was
-hit, the brake's three rows included.
+``.ci/run`` on a clean clone of the tree with the current limiter, with the
+small build's runs (the entries of ``left_out.txt`` left out). Every unit is
+at 90% or more of its lines and of its branches and every cover point row
+was hit, the current limiter's five rows included.
 
 ========  ===============  ======  ========  ===============  ======  ========
 Unit      Lines            %       Excluded  Branches         %       Excluded
 ========  ===============  ======  ========  ===============  ======  ========
-alloc     227 / 228        99.6    0         61 / 62          98.4    0
-common    16 / 16          100.0   0         8 / 8            100.0   0
+alloc     243 / 244        99.6    0         73 / 74          98.6    0
+common    31 / 31          100.0   0         14 / 14          100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      193 / 196        98.5    0         61 / 64          95.3    0
-loop      466 / 470        99.1    30        246 / 248        99.2    2
+icc       258 / 258        100.0   0         144 / 144        100.0   0
+loop      463 / 470        98.5    30        244 / 248        98.4    2
 macros    0 / 0            n/a     9         0 / 0            n/a     6
 pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
-reg       344 / 345        99.7    17        77 / 78          98.7    6
-resolve   213 / 213        100.0   0         98 / 98          100.0   0
-sensor    91 / 92          98.9    8         29 / 30          96.7    0
-telem     250 / 252        99.2    0         62 / 62          100.0   0
-total     2093 / 2106      99.4    64        719 / 728        98.8    14
+reg       377 / 378        99.7    17        83 / 84          98.8    6
+resolve   215 / 215        100.0   0         108 / 108        100.0   0
+sensor    76 / 77          98.7    8         23 / 24          95.8    0
+telem     253 / 255        99.2    0         62 / 62          100.0   0
+top       4 / 4            100.0   0         6 / 6            100.0   0
+total     2406 / 2422      99.3    64        895 / 906        98.8    14
 ========  ===============  ======  ========  ===============  ======  ========
 
-``make coverage-full`` on the release 1.1 tree (328 runs, both builds,
-every entry, 3,739 s of wall time and 19,883 CPU s on six cores, with a
-two-core ``.ci/run`` on the other two) gave 2,103 of 2,120 lines (99.2%)
+``make coverage-full`` has not been run with the current limiter. On the
+release 1.1 tree (328 runs, both builds, every entry, 3,739 s of wall time
+and 19,883 CPU s on six cores, with a two-core ``.ci/run`` on the other
+two) it gave 2,103 of 2,120 lines (99.2%)
 and 724 of 732 branches (98.9%), with every unit at 95.3% or more and every
 cover point row hit, the brake's included. The waiver of the 128-word RAM
 model is not judged stale when only the small build is measured.
