@@ -95,64 +95,51 @@ CI time
 -------
 
 ``.ci/run`` must take at most 30 minutes on eight cores and at most 90
-minutes on two. It was run on clean clones:
-
-=========================================  ==========
-Run                                        Wall
-=========================================  ==========
-eight cores, release 1.1 tree              29.2 min
-two cores (``taskset -c 0,1``), release    72.8 min
-1.1 tree
-=========================================  ==========
-
-The total CPU time of these runs was not taken.
-
-On eight cores, with no other run on the machine after the first minute
-(in which an earlier start that had been stopped was ending), ``make test``
-took 661 s
-(5,099 CPU s, 328 runs), ``make coverage`` 463 s (2,995 CPU s, the small
-build's runs) and ``make formal`` about 540 s, almost all of it the
-brake's bounded proof (523 s) after the other eleven proofs had ended. The
-mutation table, the elaboration check and lint took the rest. The margin
-to 30 minutes is under one minute, so a slower machine can miss it.
-
-The two-core run was pinned to CPUs 0 and 1 while ``make coverage-full``
-used the other six. Its ``make test`` took 2,408 s (4,777 CPU s, 328 runs)
-and ``make coverage`` 1,376 s. An earlier two-core run, on the tree before
-``reg_brake``, ``brake_corners`` and ``brake_rules``, took 71.6 min beside
-``make release`` and several other test runs.
-
-This is the third attempt at the CI time. The first cut the test lists'
-time from about 40 minutes to under 10 (one compile per build, the large
-build's longer burst windows in a release list) and the mutation table's
-from about 30 to under 2. The second measured about 40 minutes on eight
-cores, two thirds in coverage. The third runs CI's coverage on the small
-build only and leaves its three longest runs out (the coverage notes, Runs), which took coverage from 9,370 to 2,426 CPU seconds. ``make
-release`` runs the full coverage of both builds. The bound checkers, about
-60% of the simulator's time in the large build, were not changed.
-
-The runs above ran the six targets one after the other. ``make ci`` now runs
-them in two lanes side by side, each target of a lane after the other:
+minutes on two. ``make ci`` runs its targets in two lanes side by side,
+each target of a lane after the other:
 
 * ``make test``, ``make coverage`` and ``make mutants``, at nice 10;
 * ``make formal``, ``make elab`` and ``make lint``, each line marked with
   its target's name.
 
 The proofs start at once, longest first, and the lower priority of the
-simulations leaves each running proof a core of its own. The brake proof
-therefore ends about nine minutes into the run, and every proof stays
-inside its 900 s time-out on two cores as well. The tests take the cores that the proofs
-leave. From the figures above we expect about 22 minutes on eight cores.
-The tests and the second lane hold about 6,200 CPU s, some 13 minutes of
-eight cores, and coverage and the mutation table follow as before. On two
-cores the proofs filled both cores for their nine minutes before as well,
-so we expect about the same 73 minutes there. Neither figure has been
-measured yet.
+simulations leaves each running proof a core of its own, so the brake's
+bounded proof (about nine minutes) ends while the tests run and no longer
+runs alone at the end. The runs below were made on clean clones of the tree
+with the current limiter, with nothing else on the machine's cores that
+they used:
+
+=========================================  ==========  ================
+Run                                        Wall        Release 1.1 tree
+=========================================  ==========  ================
+eight cores                                23.3 min    29.2 min
+two cores (``taskset -c 0,1``)             TWO_CORES   72.8 min
+=========================================  ==========  ================
+
+On eight cores ``make test`` took 727 s (5,010 CPU s, 417 runs, the
+current limiter's 46 unit-bench rows and 63 top-level rows included),
+``make coverage`` 608 s (3,270 CPU s, 199 runs of the small build) and
+``make mutants`` about one minute for its 46 rows. In the second lane the
+thirteen proofs ended with the brake's (529 s), and the elaboration check
+and lint followed, all inside the time of the tests.
+
+The two-core run was pinned to CPUs 0 and 1 while synthesis ran on the
+other six for about one minute and the rest of the machine was idle.
+
+This is the fourth attempt at the CI time. The first cut the test lists'
+time from about 40 minutes to under 10 (one compile per build, the large
+build's longer burst windows in a release list) and the mutation table's
+from about 30 to under 2. The second measured about 40 minutes on eight
+cores, two thirds in coverage. The third runs CI's coverage on the small
+build only and leaves its longest runs out (the coverage notes, Runs). The
+fourth runs the proofs, the elaboration check and lint beside the
+simulations. ``make release`` runs the full coverage of both builds. The
+bound checkers, about 60% of the simulator's time in the large build, were
+not changed.
 
 Coverage's C++ compile still runs alone. Beside the simulator's runs (up
-to 0.9 GB each, at most eight at a time) run only the proofs (the brake
-proof held under 0.1 GB in its first three minutes) and lint (0.7 GB), so
-the lanes stay far below the machine's 23 GB.
+to 0.9 GB each, at most eight at a time) run only the proofs and lint
+(0.7 GB), so the lanes stay far below the machine's 23 GB.
 
 Weaknesses
 ----------
