@@ -72,8 +72,8 @@ Missing features
   tests and missed targets below, a brake's release ramp can stall under
   repeated peak trips (Failing tests, ``icc_backoff_settle``), a fault of
   the specification's back-off and ramp gate rules that is not yet fixed.
-  ``make pnr``, ``make gatesim``, ``make release`` and ``make
-  coverage-full`` have not been run on the limiter's RTL.
+  ``make release`` and ``make coverage-full`` have not been run on the
+  limiter's RTL.
 * ``chip_random`` does not yet drive the limiter. A stimulus of random
   limiter writes, forced codes and report periods was written and taken
   out again, because under the coverage build one run failed the power

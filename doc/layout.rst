@@ -55,25 +55,30 @@ the limits.
 Results
 -------
 
-Measured with ``make pnr`` on six cores shared with other jobs, on the RTL
-with the power brake:
+Measured with ``make pnr`` on six cores (the other two ran a pinned
+``.ci/run``), on the RTL with the current limiter. The last column is the
+earlier run on the RTL with the power brake and without the limiter.
 
-======================================  =================
-Figure                                  Small build
-======================================  =================
-cells (without fill and tap cells)      135,692
-cell area                               19,315.8 um2
-utilization of the core                 47.6 %
-routed signal nets                      141,844 (0 unrouted)
-router DRC violations                   0
-worst setup slack, WC                   +256.8 ps
-worst hold slack, WC                    +44.3 ps
-worst setup slack, BC                   +618.6 ps
-worst hold slack, BC                    +12.2 ps
-equivalence with the RTL                proved
-runtime, synthesis and layout           5.6 min
-runtime, equivalence                    2.0 min
-======================================  =================
+======================================  =================  =================
+Figure                                  Small build        Before limiter
+======================================  =================  =================
+cells (without fill and tap cells)      149,879            135,692
+cell area                               21,192.3 um2       19,315.8 um2
+utilization of the core                 47.6 %             47.6 %
+routed signal nets                      156,237 (0         141,844 (0
+                                        unrouted)          unrouted)
+router DRC violations                   0                  0
+worst setup slack, WC                   +364.3 ps          +256.8 ps
+worst hold slack, WC                    +39.8 ps           +44.3 ps
+worst setup slack, BC                   +706.8 ps          +618.6 ps
+worst hold slack, BC                    +15.2 ps           +12.2 ps
+equivalence with the RTL                proved             proved
+runtime, synthesis and layout           2.6 min            5.6 min
+runtime, equivalence                    0.8 min            2.0 min
+======================================  =================  =================
+
+The worst paths below were read on the run before the limiter and have not
+been read again.
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
