@@ -123,8 +123,9 @@ current limiter's 46 unit-bench rows and 63 top-level rows included),
 thirteen proofs ended with the brake's (529 s), and the elaboration check
 and lint followed, all inside the time of the tests.
 
-The two-core run was pinned to CPUs 0 and 1 while synthesis ran on the
-other six for about one minute and the rest of the machine was idle.
+The two-core run was pinned to CPUs 0 and 1. In its first quarter hour,
+synthesis, the small build's layout and the netlist runs used the other six
+cores for about six minutes, and the machine was otherwise idle.
 
 This is the fourth attempt at the CI time. The first cut the test lists'
 time from about 40 minutes to under 10 (one compile per build, the large
