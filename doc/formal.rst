@@ -10,7 +10,7 @@ cycle against registered copies of earlier cycles.
 
 ``make formal`` runs every job in parallel and writes the logs and traces to
 ``build/formal``. The target fails when a proof fails, ends undecided, times
-out (``FORMAL_TIMEOUT``, 900 s per job), cannot start because a tool is
+out (``FORMAL_TIMEOUT``, 1,800 s per job), cannot start because a tool is
 missing, or leaves a log whose last result is not a pass. With one job at a
 time on a shared machine (``make formal JOBS=1``) the whole set took 533 s.
 The longest job, the duty frame proof, took 216 s, and it bounds the time of

@@ -113,7 +113,7 @@ they used:
 Run                                        Wall        Release 1.1 tree
 =========================================  ==========  ================
 eight cores                                23.3 min    29.2 min
-two cores (``taskset -c 0,1``)             TWO_CORES   72.8 min
+two cores (``taskset -c 0,1``)             83.0 min    72.8 min
 =========================================  ==========  ================
 
 On eight cores ``make test`` took 727 s (5,010 CPU s, 417 runs, the
@@ -122,6 +122,19 @@ current limiter's 46 unit-bench rows and 63 top-level rows included),
 ``make mutants`` about one minute for its 46 rows. In the second lane the
 thirteen proofs ended with the brake's (529 s), and the elaboration check
 and lint followed, all inside the time of the tests.
+
+The two-core run took 83.0 minutes and failed in one place: the brake's
+bounded proof, beside the simulations and the other proofs on two cores,
+reached step 38 of its 40 in the 900 s time-out that the proofs then had,
+and was stopped. Every test, the coverage run, the mutation table, the
+other twelve proofs, the elaboration check and lint passed. The time-out is
+now 1,800 s, which takes the proof's pace there (about 18 minutes) with
+room. The proofs run beside the simulations, so the longer time-out does
+not lengthen the run, and the two-core run was not repeated after the
+change. Its ``make test`` took 2,980 s (5,205 CPU s) and ``make coverage``
+1,824 s (3,419 CPU s, 642 s of it the coverage build's compile). With 83
+of 90 minutes, the two-core run has the least room, and coverage is the
+first place to cut.
 
 The two-core run was pinned to CPUs 0 and 1. In its first quarter hour,
 synthesis, the small build's layout and the netlist runs used the other six

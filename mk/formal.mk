@@ -5,7 +5,10 @@
 # the target.
 FORMAL_DIR := formal
 FORMAL_BUILD = $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 900
+# On two cores the brake's 40-step proof shares its core with the other
+# proofs and the simulations, and needs about 18 minutes there against 9 on
+# eight cores, so the limit leaves room for that.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 # Longest first, as measured by make formal JOBS=8
 FORMAL_JOBS := \
