@@ -334,12 +334,16 @@ build. Its bits above the build's plane count, the ``ICC_CTRL.EN`` bits
 above it, and the ``DROOP_EN`` bits of cores beyond the build's count, are
 not defined: they read 0 and ignore writes. The ``HW_STATE`` bits of
 ``VRHOT``, ``ZONE_WARM`` and ``ICC_PEAK`` above the build's plane count read
-0. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``,
+0. Both words of ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` exist in both
+builds. Bits of sensors beyond the build's count read 0 and ignore writes.
+``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``,
 ``PLANE_STATE`` and ``ICC_STATE`` show live hardware state and have no reset
 value of their own.
 ``HW_STATE.PROCHOT_EXT`` is the external PROCHOT state as the resolver sees it
-(held asserted while driving and blanking), and ``PROCHOT_DRIVE`` is
-``prochot_n_oe``. ``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
+(held asserted while driving and blanking), ``HW_STATE.VRHOT`` bit z is
+plane z's filtered VRHOT_N state gated by its ``PIN_CTRL.VRHOT_EN`` bit, as
+the resolver sees it, and ``PROCHOT_DRIVE`` is ``prochot_n_oe``.
+``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
 code, and that of a sensor above ``HIGH`` reads 1023.
 
 Status bits
@@ -348,42 +352,56 @@ Status bits
 ``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. It is
 registered, so it follows a change of either register one cycle later.
 
-===  =================  ==========================================================
-Bit  Name               Set when
-===  =================  ==========================================================
-0    COMMIT_DONE        a commit loaded the active registers
-1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts
-2    VRHOT              the filtered VRHOT_N state of any plane asserts
-3    ZONE_WARM          any zone crosses threshold 0
-4    THERM_HOT          the chip crosses threshold 1
-5    THERMTRIP          the thermal trip latches
-6    SENSOR_STALE       any sensor becomes stale
-7    SENSOR_LOW         any sensor reads below range
-8    SENSOR_HIGH        any sensor reads above range
-9    DROOP_HEAVY        any core enters a heavy droop
-10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
-11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
-                        allocator run in progress, or a report in whose cycle
-                        a plane's current cap differs from the one that the
-                        run read, came before the run's last cycle (Budget
-                        allocation)
-12   VR_TIMEOUT         a regulator handshake phase timed out
-13   VF_REJECT          a committed V-F table was not monotone and was refused
-14   EVENT_DROP         an event was dropped from the event log
-15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N
-16   BRAKE              the filtered PWRBRK_N state asserts, whatever
+The last column gives the first cycle in which a read returns the bit
+set. A register field or port there stands for the first cycle in which it
+shows the change that sets the bit, a report cycle is the first in which
+``CHIP_BUDGET`` shows a reported budget (Control loops), and a drop cycle is
+one in which a source fires while its pending bit is set (Telemetry).
+
+===  =================  ==============================================  =================================
+Bit  Name               Set when                                        Reads set from
+===  =================  ==============================================  =================================
+0    COMMIT_DONE        a commit loaded the active registers            commit cycle + 1
+1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts   ``HW_STATE.PROCHOT_EXT`` + 1
+2    VRHOT              a bit of ``HW_STATE.VRHOT`` sets: a plane's     ``HW_STATE.VRHOT`` + 1
+                        filtered VRHOT_N state asserts with its
+                        ``VRHOT_EN`` bit set, or a commit sets that
+                        bit while the state is asserted
+3    ZONE_WARM          any zone crosses threshold 0                    ``HW_STATE.ZONE_WARM`` + 1
+4    THERM_HOT          the chip crosses threshold 1                    ``HW_STATE.THERM_HOT`` + 1
+5    THERMTRIP          the thermal trip latches                        ``HW_STATE.THERMTRIP`` + 1, with
+                                                                        ``thermtrip_n`` low
+6    SENSOR_STALE       any sensor becomes stale                        ``SENSOR_VALUE.STALE`` + 1
+7    SENSOR_LOW         any sensor reads below range                    ``SENSOR_VALUE.LOW`` + 1
+8    SENSOR_HIGH        any sensor reads above range                    ``SENSOR_VALUE.HIGH`` + 1
+9    DROOP_HEAVY        any core enters a heavy droop                   edge 3 (Droop response)
+10   POWER_FLOOR        a loop sits at the floor budget and still asks  report cycle + 1
+                        for less
+11   ALLOC_OVERRUN      a reported chip budget that differs from that   report cycle + 2
+                        of the allocator run in progress, or a report
+                        in whose cycle a plane's current cap differs
+                        from the one that the run read, came before
+                        the run's last cycle (Budget allocation)
+12   VR_TIMEOUT         a regulator handshake phase timed out           ``PLANE_STATE.FAULT`` + 1
+13   VF_REJECT          a committed V-F table was not monotone and      commit cycle + 3
+                        was refused
+14   EVENT_DROP         an event was dropped from the event log         drop cycle + 2; ``LOG_DROPPED``
+                                                                        counts the drop from drop cycle
+                                                                        + 4
+15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N            ``prochot_n_oe`` + 1
+16   BRAKE              the filtered PWRBRK_N state asserts, whatever   ``HW_STATE.BRAKE`` + 1
                         ``BRAKE_CTRL.EN`` holds
-17   ICC_PEAK           any plane's current peak state sets, whatever
+17   ICC_PEAK           any plane's current peak state sets, whatever   ``HW_STATE.ICC_PEAK`` + 1
                         ``ICC_CTRL.EN`` holds
-18   ICC_STALE          any plane's current telemetry becomes stale, whatever
-                        ``ICC_CTRL.EN`` holds
-19   ICC_FLOOR          a current loop's run that applies the loop's
-                        formulas has an unclamped output below R0 (Current
-                        limiter, Sustained loop)
-===  =================  ==========================================================
+18   ICC_STALE          any plane's current telemetry becomes stale,    ``ICC_STATE.STALE`` + 1
+                        whatever ``ICC_CTRL.EN`` holds
+19   ICC_FLOOR          a current loop's run that applies the loop's    tick of the run + RL + 2
+                        formulas has an unclamped output below R0
+                        (Current limiter, Sustained loop)
+===  =================  ==============================================  =================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
-on the cycle a sensor enters that condition, together with the summary bit.
+in the same cycle as the summary bit.
 
 Field rules
 ~~~~~~~~~~~
@@ -2270,3 +2288,7 @@ Code    Event                 Index
 0x61    current peak release  plane
 0x62    current stale         plane
 ======  ====================  =======================================
+
+The VRHOT assert and release events follow ``HW_STATE.VRHOT``, so a commit
+that sets a ``VRHOT_EN`` bit while its plane's filtered state is asserted
+logs an assert, and one that clears such a bit logs a release.
