@@ -586,16 +586,17 @@ Each core has an 11-bit cause vector for telemetry, bit positions as in the
 shared header: droop 0, PROCHOT 1, VRHOT 2, thermal 3, power 4, software 5,
 THERMTRIP 6, ceiling 7, brake 8, current peak 9, current 10. A source's bit is set when it is active and
 its ratio cap equals T with T below 255, or its duty cap equals the target duty
-with that duty below 32. The droop bit is also set while the core's skip
-request is high. The ceiling bit is set when the ceiling is below D. A core
-with no bit set is unthrottled, which includes a core whose D still waits out a
+with that duty below 32. The droop bit is also set in every cycle in which
+``core_skip`` is high. The ceiling bit is set when the ceiling is below D. A
+core with no bit set is unthrottled, which includes a core whose D still waits out a
 dwell below every cap. The cause vector is registered with ``m_clk_ratio``.
 
 The per-plane need sent to the DVFS sequencer is the highest no-droop desired
 ratio D' of the plane's cores, one cycle after D' in the small build and two in
 the large build. D' is formed by the raise rule from the target without the
-droop cap, so every other cap, both current caps included, lowers it. A new ``DWELL`` or ``HYST`` applies from the cycle after the
-commit. After reset, D, D' and DD hold for two cycles while the first targets
+droop cap, so every other cap, both current caps included, lowers it. A
+new ``DWELL`` or ``HYST`` applies from the second cycle after the commit.
+After reset, D, D' and DD hold for two cycles while the first targets
 pass stages 0 and 1. A core is settled at the earliest three cycles after its
 ratio changes.
 
@@ -785,8 +786,8 @@ are until reset.
 
 While no other source raises a core's target and its plane is not in its
 fault state, every rise of the core's applied ratio during the ramp is at
-most ``STEP + H - 1``, and every rise of its duty at most ``DUTY_STEP``
-(each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
+most ``STEP + max(H, 1) - 1``, and every rise of its duty at most
+``DUTY_STEP`` (each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
 since the previous step, counted from the cycle of the catch-up bits that
 opened the gate for it, because a commit that lowers ``HYST`` while the
 cores sit within the old hysteresis below P lifts them by nearly the old
@@ -1487,6 +1488,7 @@ each unit reads its fields from there:
   to or below a valid value. It ends when a threshold or hysteresis puts its
   release level above every valid value of the zone (or of the chip), and
   an end of chip hot drops ``prochot_n_oe`` at edge 4.
+* The resolver takes ``DWELL`` and ``HYST`` at edge 2 (Cause vector).
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
