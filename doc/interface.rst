@@ -1572,7 +1572,9 @@ the sequencer has committed to.
   VID returns to the acknowledged VID. The acknowledge completes the lowering
   as for a raise.
 * Timeout: each wait for the acknowledge to rise or to fall has a limit of
-  ``DVFS_TIMEOUT`` ticks (0 acts as 1). On a timeout ``m_vr_req`` drops, the
+  ``DVFS_TIMEOUT`` ticks (0 acts as 1), and runs out in the first cycle in
+  which its count of ticks, that cycle's tick included, is at or above the
+  limit. On a timeout ``m_vr_req`` drops, the
   acknowledged VID becomes the lower of itself and the requested VID, the plane
   enters its fault state and ``STATUS.VR_TIMEOUT`` is set. The plane leaves the
   fault state when software clears ``STATUS.VR_TIMEOUT``. It then waits for the
@@ -1639,7 +1641,8 @@ fault state. A need that falls and rises again, or a lowering that is
 abandoned and started again, therefore does not restart it while the
 acknowledge stays high. As for every other limit, a tick in the first cycle
 of the count counts, and the limit runs out in the cycle in which a
-waiting request finds the count at ``DVFS_TIMEOUT`` or above (0 acts as 1),
+waiting request finds the count, that cycle's tick included, at
+``DVFS_TIMEOUT`` or above (0 acts as 1),
 which includes the cycle after a commit lowers ``DVFS_TIMEOUT`` to the count
 or below. A low acknowledge seen in the cycle in which the limit runs out
 wins, and the request goes ahead as usual. The limit runs out whether or
@@ -1695,12 +1698,14 @@ abandon seen at A to the ceiling register                     A + 2       A + 2
 synchronized acknowledge high at a to the ceiling register    a + 2       a + 2
 table commit in cycle C to the ceiling register               C + 3       C + 3
 table commit in cycle C to the need VID                       C + 3       C + 3
-lowering from tick T to ``m_vr_vid`` and ``m_vr_req``         T+6, T+7    T+6, T+7
+lowering from tick T to ``m_vr_vid`` and ``m_vr_req``,        T+6, T+7    T+6, T+7
+ceiling register falls
+the same, ceiling register keeps its value                    T+4, T+5    T+4, T+5
 ============================================================  ==========  ==========
 
 The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
-request is made once every core of the plane has been seen settled since the
-clamp began and every ratio is at or below the new ceiling.
+rows are for a plane whose cores stay settled at ratios at or below the new
+ceiling.
 
 The sequencer looks the plane need up in the accepted table when the need
 reaches it. From cycle C + 3 on, the need VID therefore comes from the new
