@@ -497,7 +497,8 @@ Reset
 single clock domain. While ``rst_n`` is low, ``s_apb_pready`` is low and no APB
 transfer is accepted. A transfer in its access phase when ``rst_n`` falls is
 dropped and has no effect. The first cycle after ``rst_n`` rises can start a
-transfer, and it completes as usual.
+transfer, and it completes as usual. Reset ends at the first rising edge of
+``clk`` with ``rst_n`` high.
 
 Reset gives: every register at its reset value, ``COMMIT.PENDING`` and
 ``LOCK`` clear, ``STATUS`` clear, the timebase and microsecond counter at 0,
@@ -933,9 +934,9 @@ code on ``vr_imon[z]`` is captured as the plane's held sample at edge 3.
 The peak state, the stale flag, the validity and the peak source's two
 flags (in force, and in force by the peak state) are registered at edge 4.
 
-* A toggle level already present when reset ends is not a sample, as for
-  the temperature sensors. The first sample is the first toggle change
-  after reset.
+* The toggle level sampled at the edge at which reset ends (Reset) is not a
+  sample, so a change before that edge is not a sample. The first sample is
+  the first toggle change after it.
 * A plane is valid from its first sample until it becomes stale, and again
   from its next sample. Before its first sample it is invalid, its peak
   state is clear and ``ICC_STATE.SAMPLE`` reads 0.
@@ -1375,8 +1376,18 @@ Other units
 Temperature sensors
 ~~~~~~~~~~~~~~~~~~~
 
-* A toggle level already present when reset ends is not a sample. The first
-  sample is the first toggle change after reset.
+* The toggle level sampled at the edge at which reset ends (Reset) is not a
+  sample, so a change before that edge is not a sample. The first sample is
+  the first toggle change after it.
+* Counting as edge 1 the first rising edge after ``sensor_toggle[s]``
+  changes, the toggle passes two synchronizer flops (edges 1 and 2) and the
+  code is captured at edge 3. The trimmed code, VALID, LOW and HIGH of
+  ``SENSOR_VALUE`` change at edge 4, with the sensor's threshold compares,
+  and the zone warm, chip hot and trip states at edge 5. After a commit of
+  ``SENSOR_TRIM`` or ``SENSOR_RANGE`` they change at edge 2 and the states
+  at edge 3. ``SENSOR_VALUE.STALE`` is the stale flag.
+* The stale count and flag follow the rule of the current telemetry
+  (Current limiter, Capture and validity), with ``STALE_TICKS``.
 * The trimmed code is the captured code plus the signed trim, saturated to
   0 and 1023.
 * A sensor is invalid before its first sample after reset, when no sample has
@@ -1440,6 +1451,10 @@ commit cycle of a threshold that sets a state      affected cores' ratio       6
 commit cycle of a threshold that moves chip hot    prochot_n_oe                4       4
 commit cycle of a threshold that trips             thermtrip_n                 4       4
 commit cycle of a threshold that trips             every core's enable low     7       7
+commit cycle of ``TRIP_EN`` or ``LOSS_TRIP_EN``    thermtrip_n                 3       3
+that trips
+commit cycle of ``TRIP_EN`` or ``LOSS_TRIP_EN``    every core's enable low     6       6
+that trips
 commit cycle that sets ``DROOP_EN`` in a droop     that core's core_skip       3       3
 commit cycle that sets ``DROOP_EN`` below HEAVY    that core's ratio           5       5
 commit cycle of ``EN`` that puts the brake in      every core's m_clk_ratio    4       4
@@ -1488,6 +1503,16 @@ each unit reads its fields from there:
   to or below a valid value. It ends when a threshold or hysteresis puts its
   release level above every valid value of the zone (or of the chip), and
   an end of chip hot drops ``prochot_n_oe`` at edge 4.
+* A sensor's stale flag and VALID are registered with its threshold
+  compares, so the flag reaches the zone warm, chip hot and trip states one
+  edge after it is set, one edge sooner than a captured code: counting as
+  edge 1 the end of the tick cycle at which the stale count reaches
+  ``STALE_TICKS``, or a commit that lowers ``STALE_TICKS`` to the count or
+  below, the flag and VALID change at edge 2 and the states at edge 3, as
+  for a threshold commit.
+* ``TRIP_EN`` and ``LOSS_TRIP_EN`` act at the trip latch, on the votes and
+  the validity that the sensors already hold, so a commit of either that
+  trips latches the trip at edge 2 and drives ``thermtrip_n`` low at edge 3.
 * The resolver takes ``DWELL`` and ``HYST`` at edge 2 (Cause vector).
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
