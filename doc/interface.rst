@@ -334,12 +334,16 @@ build. Its bits above the build's plane count, the ``ICC_CTRL.EN`` bits
 above it, and the ``DROOP_EN`` bits of cores beyond the build's count, are
 not defined: they read 0 and ignore writes. The ``HW_STATE`` bits of
 ``VRHOT``, ``ZONE_WARM`` and ``ICC_PEAK`` above the build's plane count read
-0. ``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``,
+0. Both words of ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` exist in both
+builds. Bits of sensors beyond the build's count read 0 and ignore writes.
+``HW_STATE``, ``SENSOR_VALUE``, ``ZONE_MAX``, ``CHIP_MAX``,
 ``PLANE_STATE`` and ``ICC_STATE`` show live hardware state and have no reset
 value of their own.
 ``HW_STATE.PROCHOT_EXT`` is the external PROCHOT state as the resolver sees it
-(held asserted while driving and blanking), and ``PROCHOT_DRIVE`` is
-``prochot_n_oe``. ``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
+(held asserted while driving and blanking), ``HW_STATE.VRHOT`` bit z is
+plane z's filtered VRHOT_N state gated by its ``PIN_CTRL.VRHOT_EN`` bit, as
+the resolver sees it, and ``PROCHOT_DRIVE`` is ``prochot_n_oe``.
+``SENSOR_VALUE`` of a stale sensor keeps its last trimmed
 code, and that of a sensor above ``HIGH`` reads 1023.
 
 Status bits
@@ -348,42 +352,56 @@ Status bits
 ``irq`` is high while any bit of ``STATUS & IRQ_EN`` is set. It is
 registered, so it follows a change of either register one cycle later.
 
-===  =================  ==========================================================
-Bit  Name               Set when
-===  =================  ==========================================================
-0    COMMIT_DONE        a commit loaded the active registers
-1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts
-2    VRHOT              the filtered VRHOT_N state of any plane asserts
-3    ZONE_WARM          any zone crosses threshold 0
-4    THERM_HOT          the chip crosses threshold 1
-5    THERMTRIP          the thermal trip latches
-6    SENSOR_STALE       any sensor becomes stale
-7    SENSOR_LOW         any sensor reads below range
-8    SENSOR_HIGH        any sensor reads above range
-9    DROOP_HEAVY        any core enters a heavy droop
-10   POWER_FLOOR        a loop sits at the floor budget and still asks for less
-11   ALLOC_OVERRUN      a reported chip budget that differs from that of the
-                        allocator run in progress, or a report in whose cycle
-                        a plane's current cap differs from the one that the
-                        run read, came before the run's last cycle (Budget
-                        allocation)
-12   VR_TIMEOUT         a regulator handshake phase timed out
-13   VF_REJECT          a committed V-F table was not monotone and was refused
-14   EVENT_DROP         an event was dropped from the event log
-15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N
-16   BRAKE              the filtered PWRBRK_N state asserts, whatever
+The last column gives the first cycle in which a read returns the bit
+set. A register field or port there stands for the first cycle in which it
+shows the change that sets the bit, a report cycle is the first in which
+``CHIP_BUDGET`` shows a reported budget (Control loops), and a drop cycle is
+one in which a source fires while its pending bit is set (Telemetry).
+
+===  =================  ==============================================  =================================
+Bit  Name               Set when                                        Reads set from
+===  =================  ==============================================  =================================
+0    COMMIT_DONE        a commit loaded the active registers            commit cycle + 1
+1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts   ``HW_STATE.PROCHOT_EXT`` + 1
+2    VRHOT              a bit of ``HW_STATE.VRHOT`` sets: a plane's     ``HW_STATE.VRHOT`` + 1
+                        filtered VRHOT_N state asserts with its
+                        ``VRHOT_EN`` bit set, or a commit sets that
+                        bit while the state is asserted
+3    ZONE_WARM          any zone crosses threshold 0                    ``HW_STATE.ZONE_WARM`` + 1
+4    THERM_HOT          the chip crosses threshold 1                    ``HW_STATE.THERM_HOT`` + 1
+5    THERMTRIP          the thermal trip latches                        ``HW_STATE.THERMTRIP`` + 1, with
+                                                                        ``thermtrip_n`` low
+6    SENSOR_STALE       any sensor becomes stale                        ``SENSOR_VALUE.STALE`` + 1
+7    SENSOR_LOW         any sensor reads below range                    ``SENSOR_VALUE.LOW`` + 1
+8    SENSOR_HIGH        any sensor reads above range                    ``SENSOR_VALUE.HIGH`` + 1
+9    DROOP_HEAVY        any core enters a heavy droop                   edge 3 (Droop response)
+10   POWER_FLOOR        a loop sits at the floor budget and still asks  report cycle + 1
+                        for less
+11   ALLOC_OVERRUN      a reported chip budget that differs from that   report cycle + 2
+                        of the allocator run in progress, or a report
+                        in whose cycle a plane's current cap differs
+                        from the one that the run read, came before
+                        the run's last cycle (Budget allocation)
+12   VR_TIMEOUT         a regulator handshake phase timed out           ``PLANE_STATE.FAULT`` + 1
+13   VF_REJECT          a committed V-F table was not monotone and      commit cycle + 3
+                        was refused
+14   EVENT_DROP         an event was dropped from the event log         drop cycle + 2; ``LOG_DROPPED``
+                                                                        counts the drop from drop cycle
+                                                                        + 4
+15   PROCHOT_DRIVE      this chip started to drive PROCHOT_N            ``prochot_n_oe`` + 1
+16   BRAKE              the filtered PWRBRK_N state asserts, whatever   ``HW_STATE.BRAKE`` + 1
                         ``BRAKE_CTRL.EN`` holds
-17   ICC_PEAK           any plane's current peak state sets, whatever
+17   ICC_PEAK           any plane's current peak state sets, whatever   ``HW_STATE.ICC_PEAK`` + 1
                         ``ICC_CTRL.EN`` holds
-18   ICC_STALE          any plane's current telemetry becomes stale, whatever
-                        ``ICC_CTRL.EN`` holds
-19   ICC_FLOOR          a current loop's run that applies the loop's
-                        formulas has an unclamped output below R0 (Current
-                        limiter, Sustained loop)
-===  =================  ==========================================================
+18   ICC_STALE          any plane's current telemetry becomes stale,    ``ICC_STATE.STALE`` + 1
+                        whatever ``ICC_CTRL.EN`` holds
+19   ICC_FLOOR          a current loop's run that applies the loop's    tick of the run + RL + 2
+                        formulas has an unclamped output below R0
+                        (Current limiter, Sustained loop)
+===  =================  ==============================================  =================================
 
 The per-sensor registers ``STALE_STS``, ``LOW_STS`` and ``HIGH_STS`` are set
-on the cycle a sensor enters that condition, together with the summary bit.
+in the same cycle as the summary bit.
 
 Field rules
 ~~~~~~~~~~~
@@ -479,7 +497,8 @@ Reset
 single clock domain. While ``rst_n`` is low, ``s_apb_pready`` is low and no APB
 transfer is accepted. A transfer in its access phase when ``rst_n`` falls is
 dropped and has no effect. The first cycle after ``rst_n`` rises can start a
-transfer, and it completes as usual.
+transfer, and it completes as usual. Reset ends at the first rising edge of
+``clk`` with ``rst_n`` high.
 
 Reset gives: every register at its reset value, ``COMMIT.PENDING`` and
 ``LOCK`` clear, ``STATUS`` clear, the timebase and microsecond counter at 0,
@@ -568,16 +587,17 @@ Each core has an 11-bit cause vector for telemetry, bit positions as in the
 shared header: droop 0, PROCHOT 1, VRHOT 2, thermal 3, power 4, software 5,
 THERMTRIP 6, ceiling 7, brake 8, current peak 9, current 10. A source's bit is set when it is active and
 its ratio cap equals T with T below 255, or its duty cap equals the target duty
-with that duty below 32. The droop bit is also set while the core's skip
-request is high. The ceiling bit is set when the ceiling is below D. A core
-with no bit set is unthrottled, which includes a core whose D still waits out a
+with that duty below 32. The droop bit is also set in every cycle in which
+``core_skip`` is high. The ceiling bit is set when the ceiling is below D. A
+core with no bit set is unthrottled, which includes a core whose D still waits out a
 dwell below every cap. The cause vector is registered with ``m_clk_ratio``.
 
 The per-plane need sent to the DVFS sequencer is the highest no-droop desired
 ratio D' of the plane's cores, one cycle after D' in the small build and two in
 the large build. D' is formed by the raise rule from the target without the
-droop cap, so every other cap, both current caps included, lowers it. A new ``DWELL`` or ``HYST`` applies from the cycle after the
-commit. After reset, D, D' and DD hold for two cycles while the first targets
+droop cap, so every other cap, both current caps included, lowers it. A
+new ``DWELL`` or ``HYST`` applies from the second cycle after the commit.
+After reset, D, D' and DD hold for two cycles while the first targets
 pass stages 0 and 1. A core is settled at the earliest three cycles after its
 ratio changes.
 
@@ -767,8 +787,8 @@ are until reset.
 
 While no other source raises a core's target and its plane is not in its
 fault state, every rise of the core's applied ratio during the ramp is at
-most ``STEP + H - 1``, and every rise of its duty at most ``DUTY_STEP``
-(each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
+most ``STEP + max(H, 1) - 1``, and every rise of its duty at most
+``DUTY_STEP`` (each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
 since the previous step, counted from the cycle of the catch-up bits that
 opened the gate for it, because a commit that lowers ``HYST`` while the
 cores sit within the old hysteresis below P lifts them by nearly the old
@@ -914,9 +934,9 @@ code on ``vr_imon[z]`` is captured as the plane's held sample at edge 3.
 The peak state, the stale flag, the validity and the peak source's two
 flags (in force, and in force by the peak state) are registered at edge 4.
 
-* A toggle level already present when reset ends is not a sample, as for
-  the temperature sensors. The first sample is the first toggle change
-  after reset.
+* The toggle level sampled at the edge at which reset ends (Reset) is not a
+  sample, so a change before that edge is not a sample. The first sample is
+  the first toggle change after it.
 * A plane is valid from its first sample until it becomes stale, and again
   from its next sample. Before its first sample it is invalid, its peak
   state is clear and ``ICC_STATE.SAMPLE`` reads 0.
@@ -1356,8 +1376,18 @@ Other units
 Temperature sensors
 ~~~~~~~~~~~~~~~~~~~
 
-* A toggle level already present when reset ends is not a sample. The first
-  sample is the first toggle change after reset.
+* The toggle level sampled at the edge at which reset ends (Reset) is not a
+  sample, so a change before that edge is not a sample. The first sample is
+  the first toggle change after it.
+* Counting as edge 1 the first rising edge after ``sensor_toggle[s]``
+  changes, the toggle passes two synchronizer flops (edges 1 and 2) and the
+  code is captured at edge 3. The trimmed code, VALID, LOW and HIGH of
+  ``SENSOR_VALUE`` change at edge 4, with the sensor's threshold compares,
+  and the zone warm, chip hot and trip states at edge 5. After a commit of
+  ``SENSOR_TRIM`` or ``SENSOR_RANGE`` they change at edge 2 and the states
+  at edge 3. ``SENSOR_VALUE.STALE`` is the stale flag.
+* The stale count and flag follow the rule of the current telemetry
+  (Current limiter, Capture and validity), with ``STALE_TICKS``.
 * The trimmed code is the captured code plus the signed trim, saturated to
   0 and 1023.
 * A sensor is invalid before its first sample after reset, when no sample has
@@ -1421,6 +1451,10 @@ commit cycle of a threshold that sets a state      affected cores' ratio       6
 commit cycle of a threshold that moves chip hot    prochot_n_oe                4       4
 commit cycle of a threshold that trips             thermtrip_n                 4       4
 commit cycle of a threshold that trips             every core's enable low     7       7
+commit cycle of ``TRIP_EN`` or ``LOSS_TRIP_EN``    thermtrip_n                 3       3
+that trips
+commit cycle of ``TRIP_EN`` or ``LOSS_TRIP_EN``    every core's enable low     6       6
+that trips
 commit cycle that sets ``DROOP_EN`` in a droop     that core's core_skip       3       3
 commit cycle that sets ``DROOP_EN`` below HEAVY    that core's ratio           5       5
 commit cycle of ``EN`` that puts the brake in      every core's m_clk_ratio    4       4
@@ -1469,6 +1503,17 @@ each unit reads its fields from there:
   to or below a valid value. It ends when a threshold or hysteresis puts its
   release level above every valid value of the zone (or of the chip), and
   an end of chip hot drops ``prochot_n_oe`` at edge 4.
+* A sensor's stale flag and VALID are registered with its threshold
+  compares, so the flag reaches the zone warm, chip hot and trip states one
+  edge after it is set, one edge sooner than a captured code: counting as
+  edge 1 the end of the tick cycle at which the stale count reaches
+  ``STALE_TICKS``, or a commit that lowers ``STALE_TICKS`` to the count or
+  below, the flag and VALID change at edge 2 and the states at edge 3, as
+  for a threshold commit.
+* ``TRIP_EN`` and ``LOSS_TRIP_EN`` act at the trip latch, on the votes and
+  the validity that the sensors already hold, so a commit of either that
+  trips latches the trip at edge 2 and drives ``thermtrip_n`` low at edge 3.
+* The resolver takes ``DWELL`` and ``HYST`` at edge 2 (Cause vector).
 * A ``DROOP_EN`` bit applies to the droop state register at edge 2, for a
   set bit as for a cleared one, so a core whose margin is already below
   LIGHT or HEAVY skips from edge 3 and, below HEAVY, is capped from edge 5.
@@ -1552,7 +1597,9 @@ the sequencer has committed to.
   VID returns to the acknowledged VID. The acknowledge completes the lowering
   as for a raise.
 * Timeout: each wait for the acknowledge to rise or to fall has a limit of
-  ``DVFS_TIMEOUT`` ticks (0 acts as 1). On a timeout ``m_vr_req`` drops, the
+  ``DVFS_TIMEOUT`` ticks (0 acts as 1), and runs out in the first cycle in
+  which its count of ticks, that cycle's tick included, is at or above the
+  limit. On a timeout ``m_vr_req`` drops, the
   acknowledged VID becomes the lower of itself and the requested VID, the plane
   enters its fault state and ``STATUS.VR_TIMEOUT`` is set. The plane leaves the
   fault state when software clears ``STATUS.VR_TIMEOUT``. It then waits for the
@@ -1619,7 +1666,8 @@ fault state. A need that falls and rises again, or a lowering that is
 abandoned and started again, therefore does not restart it while the
 acknowledge stays high. As for every other limit, a tick in the first cycle
 of the count counts, and the limit runs out in the cycle in which a
-waiting request finds the count at ``DVFS_TIMEOUT`` or above (0 acts as 1),
+waiting request finds the count, that cycle's tick included, at
+``DVFS_TIMEOUT`` or above (0 acts as 1),
 which includes the cycle after a commit lowers ``DVFS_TIMEOUT`` to the count
 or below. A low acknowledge seen in the cycle in which the limit runs out
 wins, and the request goes ahead as usual. The limit runs out whether or
@@ -1675,12 +1723,14 @@ abandon seen at A to the ceiling register                     A + 2       A + 2
 synchronized acknowledge high at a to the ceiling register    a + 2       a + 2
 table commit in cycle C to the ceiling register               C + 3       C + 3
 table commit in cycle C to the need VID                       C + 3       C + 3
-lowering from tick T to ``m_vr_vid`` and ``m_vr_req``         T+6, T+7    T+6, T+7
+lowering from tick T to ``m_vr_vid`` and ``m_vr_req``,        T+6, T+7    T+6, T+7
+ceiling register falls
+the same, ceiling register keeps its value                    T+4, T+5    T+4, T+5
 ============================================================  ==========  ==========
 
 The ceiling register reaches ``m_clk_ratio`` two cycles later. The lowering
-request is made once every core of the plane has been seen settled since the
-clamp began and every ratio is at or below the new ceiling.
+rows are for a plane whose cores stay settled at ratios at or below the new
+ceiling.
 
 The sequencer looks the plane need up in the accepted table when the need
 reaches it. From cycle C + 3 on, the need VID therefore comes from the new
@@ -2270,3 +2320,7 @@ Code    Event                 Index
 0x61    current peak release  plane
 0x62    current stale         plane
 ======  ====================  =======================================
+
+The VRHOT assert and release events follow ``HW_STATE.VRHOT``, so a commit
+that sets a ``VRHOT_EN`` bit while its plane's filtered state is asserted
+logs an assert, and one that clears such a bit logs a release.
