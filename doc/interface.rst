@@ -362,7 +362,11 @@ one in which a source fires while its pending bit is set (Telemetry).
 Bit  Name               Set when                                        Reads set from
 ===  =================  ==============================================  =================================
 0    COMMIT_DONE        a commit loaded the active registers            commit cycle + 1
-1    PROCHOT_EXT        the filtered external PROCHOT_N state asserts   ``HW_STATE.PROCHOT_EXT`` + 1
+1    PROCHOT_EXT        ``HW_STATE.PROCHOT_EXT`` sets, which includes   ``HW_STATE.PROCHOT_EXT`` + 1
+                        the start of the chip's own drive in the input
+                        modes and a mode commit while the line is
+                        asserted, but not an assertion inside the drive
+                        or blanking window
 2    VRHOT              a bit of ``HW_STATE.VRHOT`` sets: a plane's     ``HW_STATE.VRHOT`` + 1
                         filtered VRHOT_N state asserts with its
                         ``VRHOT_EN`` bit set, or a commit sets that
@@ -382,7 +386,8 @@ Bit  Name               Set when                                        Reads se
                         in whose cycle a plane's current cap differs
                         from the one that the run read, came before
                         the run's last cycle (Budget allocation)
-12   VR_TIMEOUT         a regulator handshake phase timed out           ``PLANE_STATE.FAULT`` + 1
+12   VR_TIMEOUT         a regulator handshake phase, or a wait for a    ``PLANE_STATE.FAULT`` + 1
+                        low acknowledge, timed out
 13   VF_REJECT          a committed V-F table was not monotone and      commit cycle + 3
                         was refused
 14   EVENT_DROP         an event was dropped from the event log         drop cycle + 2; ``LOG_DROPPED``
