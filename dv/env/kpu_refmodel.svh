@@ -210,6 +210,8 @@ class kpu_refmodel;
   bit sampled[];
   int stale_count[];
   bit stale[];
+  bit sensor_low[];
+  bit sensor_high[];
   int value[];
   bit valid[];
   bit zone_warm[];
@@ -375,6 +377,8 @@ class kpu_refmodel;
     sampled = new[num_sensors];
     stale_count = new[num_sensors];
     stale = new[num_sensors];
+    sensor_low = new[num_sensors];
+    sensor_high = new[num_sensors];
     value = new[num_sensors];
     valid = new[num_sensors];
     zone_warm = new[num_planes];
@@ -783,6 +787,8 @@ class kpu_refmodel;
       sampled[s] = 1'b0;
       stale_count[s] = 0;
       stale[s] = 1'b0;
+      sensor_low[s] = 1'b0;
+      sensor_high[s] = 1'b0;
       value[s] = 0;
       valid[s] = 1'b0;
     end
@@ -1337,8 +1343,10 @@ class kpu_refmodel;
       tv = code_reg[i] + trim[i];
       if (tv < 0) tv = 0;
       if (tv > 1023) tv = 1023;
-      valid[i] = sampled[i] && !stale[i] && tv >= range_low;
-      value[i] = (tv > range_high) ? 1023 : tv;
+      sensor_low[i] = sampled[i] && tv < range_low;
+      sensor_high[i] = sampled[i] && tv > range_high && !sensor_low[i];
+      valid[i] = sampled[i] && !stale[i] && !sensor_low[i];
+      value[i] = sensor_high[i] ? 1023 : tv;
     end
 
     // SENSOR CAPTURE AND STALE COUNT
@@ -1403,6 +1411,11 @@ class kpu_refmodel;
         shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
       end
     end
+  endfunction
+
+  // SENSOR_VALUE as a read returns it after the last step
+  function bit [31:0] sensor_word(int s);
+    return {12'd0, sensor_high[s], sensor_low[s], stale[s], valid[s], 6'd0, 10'(value[s])};
   endfunction
 
   // CURRENT LIMITER
