@@ -1098,6 +1098,100 @@
     tb_check(thermtrip_n === 1'b0, "two sensors clamped to full scale did not trip at TRIP 1000");
   endtask
 
+  // SENSOR_RANGE_CROSSED
+  // LOW is committed above HIGH, so a code between them is both low and high
+  // and must read as low only. The other sensors sit below both limits.
+  localparam int PS_EV_SENSOR_LOW = 8'h16;
+  localparam int PS_EV_SENSOR_HIGH = 8'h17;
+
+  task automatic ps_count_logged(input int from, input int code, input int index,
+                                 output int count);
+    bit [31:0] data;
+    int next;
+    count = 0;
+    reg_read(REG_LOG_STATUS, data);
+    next = data[5:0];
+    for (int e = from; e != next; e = (e + 1) % 64) begin
+      reg_read(reg_event_log(e) + 16'd8, data);
+      if (data[7:0] == code && data[23:16] == index) count++;
+    end
+  endtask
+
+  // The status bits and log entries expected are those of the flags that the
+  // code raises, so a flag already set gives none.
+  task automatic ps_crossed_case(input int s, input int code, input bit [31:0] expected,
+                                 input bit low_rise, input bit high_rise, input string what);
+    bit [31:0] data;
+    int from;
+    int count;
+
+    ps_clear_status();
+    reg_write(ps_sts_reg(REG_LOW_STS0, s), 32'(1) << (s % 32));
+    reg_write(ps_sts_reg(REG_HIGH_STS0, s), 32'(1) << (s % 32));
+    reg_read(REG_LOG_STATUS, data);
+    from = data[5:0];
+    u_sensors.send(s, code);
+    wait_cycles(20);
+
+    reg_read(reg_sensor_value(s), data);
+    tb_check(sb.model.sensor_word(s) == expected,
+             $sformatf("%s: model gives SENSOR_VALUE[%0d] 0x%08h, expected 0x%08h", what, s,
+                       sb.model.sensor_word(s), expected));
+    tb_check(data == sb.model.sensor_word(s),
+             $sformatf("%s: SENSOR_VALUE[%0d] 0x%08h, expected 0x%08h", what, s, data,
+                       sb.model.sensor_word(s)));
+    ps_check_sts(REG_LOW_STS0, s, low_rise, {what, ": LOW_STS"});
+    ps_check_sts(REG_HIGH_STS0, s, high_rise, {what, ": HIGH_STS"});
+    reg_read(REG_STATUS, data);
+    tb_check(data[STS_SENSOR_LOW] == low_rise,
+             $sformatf("%s: STATUS.SENSOR_LOW %0b, expected %0b", what, data[STS_SENSOR_LOW],
+                       low_rise));
+    tb_check(data[STS_SENSOR_HIGH] == high_rise,
+             $sformatf("%s: STATUS.SENSOR_HIGH %0b, expected %0b", what, data[STS_SENSOR_HIGH],
+                       high_rise));
+    ps_count_logged(from, PS_EV_SENSOR_LOW, s, count);
+    tb_check(count == low_rise, $sformatf("%s: %0d sensor-low events of sensor %0d, expected %0d",
+                                          what, count, s, low_rise));
+    ps_count_logged(from, PS_EV_SENSOR_HIGH, s, count);
+    tb_check(count == high_rise, $sformatf("%s: %0d sensor-high events of sensor %0d, expected %0d",
+                                           what, count, s, high_rise));
+  endtask
+
+  task automatic sensor_range_crossed();
+    int s;
+    int code;
+
+    sb_start();
+    u_prochot.set_rise_cycles(0);
+    reg_write(REG_IRQ_EN, 32'h1);
+    reg_write(REG_TIMEBASE, ps_pair(PS_TICK, 1));
+    reg_write(REG_RESOLVE_CTRL, ps_pair(1, 1));
+    ps_sb_commit();
+    ps_wait_steady();
+    ps_sensors_start(150);
+
+    reg_write(REG_SENSOR_RANGE, ps_pair(300, 200));
+    ps_sb_commit();
+    wait_cycles(2 * PS_PERIOD + NUM_SENSORS);
+
+    // BOTH LIMITS
+    ps_crossed_case(0, 250, 32'h0004_00FA, 1'b0, 1'b0, "code 250 from below both limits");
+
+    // ONE LIMIT
+    ps_crossed_case(0, 350, 32'h0009_03FF, 1'b0, 1'b1, "code 350 above both limits");
+    ps_crossed_case(0, 150, 32'h0004_0096, 1'b1, 1'b0, "code 150 below both limits");
+    ps_crossed_case(0, 350, 32'h0009_03FF, 1'b0, 1'b1, "code 350 again");
+
+    // BOTH LIMITS FROM HIGH
+    ps_crossed_case(0, 250, 32'h0004_00FA, 1'b1, 1'b0, "code 250 from above both limits");
+
+    do s = $urandom_range(0, NUM_SENSORS - 1); while (s == 0);
+    code = $urandom_range(201, 299);
+    ps_crossed_case(s, code, 32'h0004_0000 | 32'(code), 1'b0, 1'b0,
+                    $sformatf("code %0d between the limits", code));
+    sb_finish("sensor_range_crossed");
+  endtask
+
   task automatic sensor_stale_zone();
     int ticks;
     int z;
@@ -1676,6 +1770,7 @@
       "pin_width_commit": pin_width_commit();
       "sensor_drive_latency": sensor_drive_latency();
       "sensor_range": sensor_range();
+      "sensor_range_crossed": sensor_range_crossed();
       "sensor_stale_zone": sensor_stale_zone();
       "sensor_stale_boot": sensor_stale_boot();
       "sensor_trip_two": sensor_trip_two();
