@@ -57,11 +57,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   ``ICC_SUSTAINED`` against the target of 1%. It passed before the back-off
   ceiling was registered and the reference model's held flags were formed
   in every cycle. Not yet analysed.
-* ``sensor_range_crossed`` (small): with LOW 300 above HIGH 200, code 250
-  reads 0x000C03FF in place of 0x000400FA, and sets ``HIGH_STS``,
-  ``STATUS.SENSOR_HIGH`` and a sensor-high event. The sensor channel's high
-  flag is not gated by its low flag (Temperature sensors).
-* ``sensor_range_crossed`` (large): as for the small build.
 
 Missing features
 ----------------

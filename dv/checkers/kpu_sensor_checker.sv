@@ -289,9 +289,14 @@ module kpu_sensor_checker #(
   for (genvar s = 0; s < NUM_SENSORS; s++) begin : g_sensor
     a_high_stays_valid :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        sensor_high[s] && !sensor_stale[s] && !sensor_low[s] |->
+        sensor_high[s] && !sensor_stale[s] |->
         sensor_valid[s] && sensor_value[s*TEMP_W+:TEMP_W] == TEMP_FULL_SCALE)
     else $error("sensor %0d above range is not valid at full scale", s);
+
+    a_low_over_high :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        sensor_low[s] |-> !sensor_high[s])
+    else $error("sensor %0d flagged both low and high", s);
 
     a_invalid_when_flagged :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)

@@ -112,7 +112,7 @@ module kpu_sensor_channel (
   assign trimmed = trim_under ? {TEMP_W{1'b0}} : trim_over ? TEMP_FULL_SCALE : trim_sum[TEMP_W-1:0];
 
   assign below_range = sampled && (trimmed < cfg_range_low);
-  assign above_range = sampled && (trimmed > cfg_range_high);
+  assign above_range = sampled && (trimmed > cfg_range_high) && !below_range;
   assign clamped = above_range ? TEMP_FULL_SCALE : trimmed;
 
   assign stale_next = (cfg_stale_ticks != {STALE_W{1'b0}}) && (stale_count_reg >= cfg_stale_ticks);
