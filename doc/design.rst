@@ -112,6 +112,10 @@ Edge        Register
 The zone maximum is kept off the drive path. A zone is hot when any valid
 sensor of it is at or above T, which is exactly when its maximum is.
 
+The clamp and the high flag of edge 4 are gated by the low flag. With LOW
+above HIGH, a code between them is therefore low only, and it raises no
+high status bit or event.
+
 Resolver and duty path
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -101,6 +101,7 @@ limit lowered mid-count                  ``pin_width_commit``
 PIN_CTRL and VRHOT_EN commit latencies   ``pin_ctrl_commit``
 crossing to PROCHOT_N and THERMTRIP_N    ``sensor_drive_latency``
 range clamp and low sensors              ``sensor_range``
+LOW above HIGH, code both low and high   ``sensor_range_crossed``
 stale sensors and zone loss              ``sensor_stale_zone``, ``sensor_stale_boot``
 two-of-N trip                            ``sensor_trip_two``
 thresholds with hysteresis               ``sensor_hysteresis``
