@@ -1711,7 +1711,10 @@ counted twice.
   shifts that round towards minus infinity. T is the zone maximum of zone z, or
   1023 when the zone has no valid sensor.
 * Leakage is computed from the temperature and VID sampled at the tick that
-  opens window n, and is 0 for the first window after reset.
+  opens window n, and is 0 for the first window after reset. The temperature
+  of zone z is ``ZONE_MAX[z]`` as a read in the tick cycle returns it.
+  ``ZONE_MAX`` follows the sensors' threshold compare stage, which
+  ``SENSOR_VALUE`` shows, by one cycle, and ``CHIP_MAX`` by two.
 * Chip power of window n: ``P = min(2^24 - 1, (D >> 8) + sum of leak over
   planes)``. The first window starts in the first cycle after reset.
 * A commit at a tick loads the active copies at the end of the tick cycle,
@@ -1726,9 +1729,9 @@ counted twice.
   tick that comes 40 or fewer cycles after the last tick they took.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
-  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated 10
-  cycles after the tick that closes window n (latency 10 in the convention
-  above, within the bound of 16).
+  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8`` of window n
+  from cycle T + 9, T being the cycle of the tick that closes window n. The
+  bound is cycle T + 15.
 
 Control loops
 ~~~~~~~~~~~~~
@@ -1745,10 +1748,10 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst power error ``ep = PL_BURST -
   Sp`` and temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is
-  valid). Sp is the short average predicted one tick ahead, ``max(0,
-  2*PWR_SHORT - previous PWR_SHORT)``, where the previous value is that of
-  the power estimate's previous tick, whether the loops took that tick or
-  not.
+  valid), with ``CHIP_MAX`` as a read in the tick cycle returns it. Sp is
+  the short average predicted one tick ahead, ``max(0, 2*PWR_SHORT -
+  previous PWR_SHORT)``, where the previous value is that of the power
+  estimate's previous tick, whether the loops took that tick or not.
 * The burst loop works on its error in budget units. The power per unit
   of enabled ratio is that of the short average, ``D / (E / N)`` with
   ``D = S - Lk``, where E and N are those of the headroom limit below, S
