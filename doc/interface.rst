@@ -1726,7 +1726,9 @@ counted twice.
   and ``LEAK_TABLE`` that the commit loads.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
   outside the specified range of the power path. The control loops drop a
-  tick that comes 40 or fewer cycles after the last tick they took.
+  tick that comes 40 or fewer cycles after the last tick they took, so at
+  ``TICK_CYCLES`` of 21 to 40 they take every second tick, and at 16 to 20
+  every third.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
   ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8`` of window n
@@ -1741,10 +1743,14 @@ floor budget F is the sum over cores of ``max(MIN, R0)``, where R0 is the ratio
 of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 ``max(MAX, max(MIN, R0))``.
 
-* The burst loop runs at every tick, the sustained and temperature loops at
-  every tick that is also an interval boundary. All run on the averages of the
-  window that the tick closes. The budget is reported 40 cycles after the
-  tick, and the integrators are updated by cycle 42.
+* The burst loop runs at every tick that the loops take, the sustained and
+  temperature loops at every such tick that is also an interval boundary.
+  All run on the averages of the window that the tick closes. The budget is
+  reported 40 cycles after the tick, and the integrators are updated by
+  cycle 42.
+* The sustained and temperature loops are specified for ``TICK_CYCLES`` of
+  41 or more. Below that they run only at interval boundaries that fall on
+  ticks the loops take, which can be none.
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst power error ``ep = PL_BURST -
   Sp`` and temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is
@@ -1811,7 +1817,8 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   from every core's ``MIN`` and ``MAX`` and from R0. A commit at a tick that
   the loops drop therefore changes nothing in the run in progress, and acts
   from the next tick that the loops take. This holds over the specified
-  range of ``TICK_CYCLES``, 16 or more. The hold's residual is not a
+  range of ``TICK_CYCLES``, 16 or more for the burst loop and 41 or more
+  for the sustained and temperature loops. The hold's residual is not a
   setting of a run. It moves at every tick of the power estimate with the
   ``LONG_SHIFT`` of its window (Hold during throttle events), and a run uses
   the residual d of its own tick, after that tick's update, as it uses the
