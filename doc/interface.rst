@@ -1873,7 +1873,11 @@ event hold bit h, registered with ``m_clk_ratio`` and 0 after reset:
   accepted point 15, or when the plane is in its fault state. The
   sequencer registers this flag with its ceiling register, and the point
   15 ratio of the own cap with it, all from the table that the ceiling
-  register uses, so a table commit in cycle C changes them at C + 3.
+  register uses, so a table commit in cycle C changes them at C + 3. The
+  fault term is taken from the state that the same edge enters, so the
+  flag is set from the edge at which the plane enters its fault state, and
+  the plane counts as caught up from there. The flag acts on h as the
+  ceiling register acts on ``m_clk_ratio``, two cycles later.
 
 Each core also keeps a window bit w, set in every cycle in which h is
 set and cleared in the cycle after each tick of the power estimate, so w in
