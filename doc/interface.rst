@@ -2010,8 +2010,8 @@ most KP 240 and KI 16, ``PL_BURST`` from 8,000 to 30,000, a flat
 ``PL_BURST`` and whose unconstrained power is above it, the budget settles
 at every accepted ``SHORT_SHIFT`` (4 to 7) on both builds. From 16 times
 ``2^SHORT_SHIFT`` ticks after the last workload step, two consecutive
-budgets differ by at most 2% of C. While ``PL_BURST`` is above the power of
-the floor budget, every budget is also above F and below C.
+budgets differ by at most 2% of C. From then on, while ``PL_BURST`` is above
+the power of the floor budget, every budget is also above F and below C.
 
 Burst limit
 ~~~~~~~~~~~
@@ -2181,8 +2181,8 @@ starts no run of its own:
   or 133 (small) and more, every commit is bounded.
 * Several commits before one report give one run, with the latest
   configuration.
-* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
-  commit and discards a run in progress, and no run starts while it is
+* Clearing ``ALLOC_EN`` sets every power cap to 255 from the cycle after the
+  commit cycle and discards a run in progress, and no run starts while it is
   clear. A commit that sets it gives one run as above, and the caps stay at
   255 until that run ends.
 * The ratio of accepted V-F point 0 changes only through a commit that
