@@ -1829,6 +1829,74 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   core at a low ratio) keeps B at F plus its proportional term, above A plus
   the margin. The integrator still does not wind up.
 
+Settling of the power limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After a workload step, ``PWR_LONG`` settles within 2% of ``PL_SUSTAINED``
+inside 50 intervals. The target is specified under these conditions, on
+both builds:
+
+* ``TICK_CYCLES`` 425, ``INTERVAL_TICKS`` 1, ``SHORT_SHIFT`` 4,
+  ``LONG_SHIFT`` 4, ``LOOP_EN`` with the sustained and burst loops,
+  ``ALLOC_EN`` set, sustained KP 600 and KI 192, burst KP 480 and KI 32,
+  and ``PL_SUSTAINED``, ``PL_BURST`` and ``LOOP_MARGIN`` of 250, 300 and 1
+  times ``NUM_CORES``.
+* A V-F table with point i at ratio ``16 + floor(239 * i / 15)`` and VID
+  0x40, so no plane changes voltage, R0 is 16 and R15 255. ``DWELL`` 4,
+  ``HYST`` 0 and every ``PWR_WEIGHT`` 16. Every other register keeps its
+  reset value, so F and C are 16 and 255 times ``NUM_CORES`` and no other
+  source throttles.
+* ``LEAK_GRID`` with ``TEMP_BASE`` 160, ``TEMP_SHIFT`` 6, ``VID_BASE`` 0 and
+  ``VID_SHIFT`` 5, and ``LEAK_TABLE`` entry ``8v + t`` at ``2 * (4 + 3t +
+  v)`` times the number of cores per plane.
+* The workload at level s gives every core a demand per activity class of
+  s times (8, 6, 4, 2), rounded to the nearest integer and limited to 15.
+  In every cycle in which its ``core_clk_en`` is high, a core's activity of
+  a class is its demand times ``m_clk_ratio / 255``, with the remainder
+  carried to the next cycle, and it is 0 in the other cycles.
+* The thermal plant makes each zone a first-order RC section above 40 C,
+  with 0.5 C/W and a time constant of 4,000 cycles. At every tick it is
+  driven with 0.08 W for every unit of the window's dynamic term that the
+  zone's cores drew, divided by the number of cores in the zone. Every
+  sensor reports its zone's temperature once a tick, near the middle of the
+  window. No zone reaches ``THERM_T0``.
+* The workload stays at level 0 for 16 ticks and then steps to the levels
+  1.0, 1.6, 0.8, 2.0 and 1.2, each step 100 cycles after a tick and each
+  level held for 60 intervals. Every level draws more than ``PL_SUSTAINED``
+  at C.
+* Settling is counted in intervals from the first tick after the step, on
+  ``PWR_LONG`` as read after each tick. It settles at the first interval
+  after which it stays within 2% of ``PL_SUSTAINED`` until the next step.
+
+Loop quantization
+^^^^^^^^^^^^^^^^^
+
+The double-precision copy of the loops runs the same averages, leakage,
+errors, headroom limit, PI updates, tracking and budget rule in real
+arithmetic, with no truncation and a real budget. The chip budget and the
+long average of the fixed-point loops stay within 1% of the copy's, in
+percent of the copy's value (the long average once that is 1 or more),
+under these conditions in the small build:
+
+* The settings, V-F table and leakage of the settling conditions above,
+  with one loop enabled at a time, first the sustained and then the burst
+  loop.
+* Each copy closes its own loop on the same plant. The dynamic term of a
+  window is the level's power per ratio unit times the applied sum, E is
+  the applied sum times 425 and N is 425. The power per ratio unit of level
+  s is ``16 * 425 * W / (256 * 255)``, where W is the sum of the level's
+  four rounded demands, here not limited to 15. The applied sum of the fixed-point loops is the sum of the allocator's
+  caps for their last budget, and that of the copy is its own last budget.
+  At the n-th tick of a level every zone reads ``200 + (3n mod 97)`` and
+  every plane's VID is 0x40.
+* Both copies start from reset with the applied sum at C and run the
+  levels 0.2, 1.0, 1.6, 0.8, 2.0 and 1.2 of the workload, 120 ticks each.
+* The copy then runs beside the design in the closed loop of the settling
+  conditions, with both loops enabled, on the design's own windows. It is
+  started from the fixed-point state after 4 ticks at level 0.5, and the
+  levels 1.0, 1.6, 0.8, 2.0 and 1.2 follow for 25 ticks each. There only
+  the long average is compared.
+
 Hold during throttle events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1973,6 +2041,42 @@ the unheld share of its integral gain until the event ends. The power
 brake holds every core as PROCHOT does, and through its ramp a core stays
 held while the brake's ratio cap is below its own cap or the brake's duty
 cap below its own duty.
+
+Budget across an event
+^^^^^^^^^^^^^^^^^^^^^^
+
+The budget reported by the first loop run whose tick comes after an
+event's release at the pin is within 2% of C of the budget reported by the
+last run whose tick came before its assertion at the pin. At
+``INTERVAL_TICKS`` 1, ``PWR_LONG`` is within 2% of ``PL_SUSTAINED`` at every
+interval from at most 50 intervals after the release, and at
+``INTERVAL_TICKS`` 1,000 at every tick from the 64th to the 200th after it.
+The band starts late there because the event takes its own power out of the
+long average, and at ``LONG_SHIFT`` 4 only (15/16)^64, 1.6%, of that dip is
+left after 64 ticks. Both targets are specified under these conditions, on
+both builds:
+
+* The settings, V-F table, leakage, workload and thermal plant of the
+  settling conditions (Control loops, Settling of the power limit), at a
+  steady workload level of 1.6, once ``PWR_LONG`` has been within 2% of
+  ``PL_SUSTAINED`` at 10 consecutive intervals at ``INTERVAL_TICKS`` 1.
+* One event holds cores for three ticks, centred on a tick at which the
+  sustained loop runs. At ``INTERVAL_TICKS`` 1,000 that value is committed
+  once the loop has settled at 1, and the centre tick is the first boundary
+  after the commit.
+* The event is one of these, with the cap of its source at ratio 16, the
+  ratio of accepted point 0, and duty 16:
+
+  - The other socket drives PROCHOT_N low from 637 cycles before to 637
+    cycles after the centre tick, with ``PIN_CTRL`` and
+    ``PROCHOT_FILTER`` at their reset values.
+  - ``vrhot_n_i[0]`` is low over the same cycles, with ``VRHOT_FILTER`` at
+    its reset value.
+  - The sensors of zone 0 report code 390, between ``THERM_T0`` and
+    ``THERM_T1``, in the windows that close at the tick before the centre
+    tick, at the centre tick and at the tick after it. The event is
+    asserted and released at the pin with the first warm and the first
+    cool report.
 
 Headroom limit
 ~~~~~~~~~~~~~~
