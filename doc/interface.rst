@@ -1766,7 +1766,10 @@ counted twice.
   shifts that round towards minus infinity. T is the zone maximum of zone z, or
   1023 when the zone has no valid sensor.
 * Leakage is computed from the temperature and VID sampled at the tick that
-  opens window n, and is 0 for the first window after reset.
+  opens window n, and is 0 for the first window after reset. The temperature
+  of zone z is ``ZONE_MAX[z]`` as a read in the tick cycle returns it.
+  ``ZONE_MAX`` follows the sensors' threshold compare stage, which
+  ``SENSOR_VALUE`` shows, by one cycle, and ``CHIP_MAX`` by two.
 * Chip power of window n: ``P = min(2^24 - 1, (D >> 8) + sum of leak over
   planes)``. The first window starts in the first cycle after reset.
 * A commit at a tick loads the active copies at the end of the tick cycle,
@@ -1778,12 +1781,14 @@ counted twice.
   and ``LEAK_TABLE`` that the commit loads.
 * The estimate is exact for ``TICK_CYCLES`` of 16 or more. A shorter tick is
   outside the specified range of the power path. The control loops drop a
-  tick that comes 40 or fewer cycles after the last tick they took.
+  tick that comes 40 or fewer cycles after the last tick they took, so at
+  ``TICK_CYCLES`` of 21 to 40 they take every second tick, and at 16 to 20
+  every third.
 * The averages hold 8 fraction bits: ``S = S + (((P << 8) - S) >>> SHORT_SHIFT)``
   and ``L = L + (((P << 8) - L) >>> LONG_SHIFT)``, both 0 after reset.
-  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8``, updated 10
-  cycles after the tick that closes window n (latency 10 in the convention
-  above, within the bound of 16).
+  ``PWR_SHORT`` and ``PWR_LONG`` show ``S >> 8`` and ``L >> 8`` of window n
+  from cycle T + 9, T being the cycle of the tick that closes window n. The
+  bound is cycle T + 15.
 
 Control loops
 ~~~~~~~~~~~~~
@@ -1793,17 +1798,21 @@ floor budget F is the sum over cores of ``max(MIN, R0)``, where R0 is the ratio
 of accepted V-F point 0, and the ceiling budget C is the sum over cores of
 ``max(MAX, max(MIN, R0))``.
 
-* The burst loop runs at every tick, the sustained and temperature loops at
-  every tick that is also an interval boundary. All run on the averages of the
-  window that the tick closes. The budget is reported 40 cycles after the
-  tick, and the integrators are updated by cycle 42.
+* The burst loop runs at every tick that the loops take, the sustained and
+  temperature loops at every such tick that is also an interval boundary.
+  All run on the averages of the window that the tick closes. The budget is
+  reported 40 cycles after the tick, and the integrators are updated by
+  cycle 42.
+* The sustained and temperature loops are specified for ``TICK_CYCLES`` of
+  41 or more. Below that they run only at interval boundaries that fall on
+  ticks the loops take, which can be none.
 * Errors, each saturated to a signed 16-bit value:
   sustained ``PL_SUSTAINED - PWR_LONG``, burst power error ``ep = PL_BURST -
   Sp`` and temperature ``TEMP_TARGET - CHIP_MAX`` (1023 when no sensor is
-  valid). Sp is the short average predicted one tick ahead, ``max(0,
-  2*PWR_SHORT - previous PWR_SHORT)``, where the previous value is that of
-  the power estimate's previous tick, whether the loops took that tick or
-  not.
+  valid), with ``CHIP_MAX`` as a read in the tick cycle returns it. Sp is
+  the short average predicted one tick ahead, ``max(0, 2*PWR_SHORT -
+  previous PWR_SHORT)``, where the previous value is that of the power
+  estimate's previous tick, whether the loops took that tick or not.
 * The burst loop works on its error in budget units. The power per unit
   of enabled ratio is that of the short average, ``D / (E / N)`` with
   ``D = S - Lk``, where E and N are those of the headroom limit below, S
@@ -1863,7 +1872,8 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   from every core's ``MIN`` and ``MAX`` and from R0. A commit at a tick that
   the loops drop therefore changes nothing in the run in progress, and acts
   from the next tick that the loops take. This holds over the specified
-  range of ``TICK_CYCLES``, 16 or more. The hold's residual is not a
+  range of ``TICK_CYCLES``, 16 or more for the burst loop and 41 or more
+  for the sustained and temperature loops. The hold's residual is not a
   setting of a run. It moves at every tick of the power estimate with the
   ``LONG_SHIFT`` of its window (Hold during throttle events), and a run uses
   the residual d of its own tick, after that tick's update, as it uses the
@@ -1873,6 +1883,74 @@ of accepted V-F point 0, and the ceiling budget C is the sum over cores of
   applied sum A is below F (for example while the software caps hold every
   core at a low ratio) keeps B at F plus its proportional term, above A plus
   the margin. The integrator still does not wind up.
+
+Settling of the power limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After a workload step, ``PWR_LONG`` settles within 2% of ``PL_SUSTAINED``
+inside 50 intervals. The target is specified under these conditions, on
+both builds:
+
+* ``TICK_CYCLES`` 425, ``INTERVAL_TICKS`` 1, ``SHORT_SHIFT`` 4,
+  ``LONG_SHIFT`` 4, ``LOOP_EN`` with the sustained and burst loops,
+  ``ALLOC_EN`` set, sustained KP 600 and KI 192, burst KP 480 and KI 32,
+  and ``PL_SUSTAINED``, ``PL_BURST`` and ``LOOP_MARGIN`` of 250, 300 and 1
+  times ``NUM_CORES``.
+* A V-F table with point i at ratio ``16 + floor(239 * i / 15)`` and VID
+  0x40, so no plane changes voltage, R0 is 16 and R15 255. ``DWELL`` 4,
+  ``HYST`` 0 and every ``PWR_WEIGHT`` 16. Every other register keeps its
+  reset value, so F and C are 16 and 255 times ``NUM_CORES`` and no other
+  source throttles.
+* ``LEAK_GRID`` with ``TEMP_BASE`` 160, ``TEMP_SHIFT`` 6, ``VID_BASE`` 0 and
+  ``VID_SHIFT`` 5, and ``LEAK_TABLE`` entry ``8v + t`` at ``2 * (4 + 3t +
+  v)`` times the number of cores per plane.
+* The workload at level s gives every core a demand per activity class of
+  s times (8, 6, 4, 2), rounded to the nearest integer and limited to 15.
+  In every cycle in which its ``core_clk_en`` is high, a core's activity of
+  a class is its demand times ``m_clk_ratio / 255``, with the remainder
+  carried to the next cycle, and it is 0 in the other cycles.
+* The thermal plant makes each zone a first-order RC section above 40 C,
+  with 0.5 C/W and a time constant of 4,000 cycles. At every tick it is
+  driven with 0.08 W for every unit of the window's dynamic term that the
+  zone's cores drew, divided by the number of cores in the zone. Every
+  sensor reports its zone's temperature once a tick, near the middle of the
+  window. No zone reaches ``THERM_T0``.
+* The workload stays at level 0 for 16 ticks and then steps to the levels
+  1.0, 1.6, 0.8, 2.0 and 1.2, each step 100 cycles after a tick and each
+  level held for 60 intervals. Every level draws more than ``PL_SUSTAINED``
+  at C.
+* Settling is counted in intervals from the first tick after the step, on
+  ``PWR_LONG`` as read after each tick. It settles at the first interval
+  after which it stays within 2% of ``PL_SUSTAINED`` until the next step.
+
+Loop quantization
+^^^^^^^^^^^^^^^^^
+
+The double-precision copy of the loops runs the same averages, leakage,
+errors, headroom limit, PI updates, tracking and budget rule in real
+arithmetic, with no truncation and a real budget. The chip budget and the
+long average of the fixed-point loops stay within 1% of the copy's, in
+percent of the copy's value (the long average once that is 1 or more),
+under these conditions in the small build:
+
+* The settings, V-F table and leakage of the settling conditions above,
+  with one loop enabled at a time, first the sustained and then the burst
+  loop.
+* Each copy closes its own loop on the same plant. The dynamic term of a
+  window is the level's power per ratio unit times the applied sum, E is
+  the applied sum times 425 and N is 425. The power per ratio unit of level
+  s is ``16 * 425 * W / (256 * 255)``, where W is the sum of the level's
+  four rounded demands, here not limited to 15. The applied sum of the fixed-point loops is the sum of the allocator's
+  caps for their last budget, and that of the copy is its own last budget.
+  At the n-th tick of a level every zone reads ``200 + (3n mod 97)`` and
+  every plane's VID is 0x40.
+* Both copies start from reset with the applied sum at C and run the
+  levels 0.2, 1.0, 1.6, 0.8, 2.0 and 1.2 of the workload, 120 ticks each.
+* The copy then runs beside the design in the closed loop of the settling
+  conditions, with both loops enabled, on the design's own windows. It is
+  started from the fixed-point state after 4 ticks at level 0.5, and the
+  levels 1.0, 1.6, 0.8, 2.0 and 1.2 follow for 25 ticks each. There only
+  the long average is compared.
 
 Hold during throttle events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1918,7 +1996,11 @@ event hold bit h, registered with ``m_clk_ratio`` and 0 after reset:
   accepted point 15, or when the plane is in its fault state. The
   sequencer registers this flag with its ceiling register, and the point
   15 ratio of the own cap with it, all from the table that the ceiling
-  register uses, so a table commit in cycle C changes them at C + 3.
+  register uses, so a table commit in cycle C changes them at C + 3. The
+  fault term is taken from the state that the same edge enters, so the
+  flag is set from the edge at which the plane enters its fault state, and
+  the plane counts as caught up from there. The flag acts on h as the
+  ceiling register acts on ``m_clk_ratio``, two cycles later.
 
 Each core also keeps a window bit w, set in every cycle in which h is
 set and cleared in the cycle after each tick of the power estimate, so w in
@@ -2015,6 +2097,42 @@ brake holds every core as PROCHOT does, and through its ramp a core stays
 held while the brake's ratio cap is below its own cap or the brake's duty
 cap below its own duty.
 
+Budget across an event
+^^^^^^^^^^^^^^^^^^^^^^
+
+The budget reported by the first loop run whose tick comes after an
+event's release at the pin is within 2% of C of the budget reported by the
+last run whose tick came before its assertion at the pin. At
+``INTERVAL_TICKS`` 1, ``PWR_LONG`` is within 2% of ``PL_SUSTAINED`` at every
+interval from at most 50 intervals after the release, and at
+``INTERVAL_TICKS`` 1,000 at every tick from the 64th to the 200th after it.
+The band starts late there because the event takes its own power out of the
+long average, and at ``LONG_SHIFT`` 4 only (15/16)^64, 1.6%, of that dip is
+left after 64 ticks. Both targets are specified under these conditions, on
+both builds:
+
+* The settings, V-F table, leakage, workload and thermal plant of the
+  settling conditions (Control loops, Settling of the power limit), at a
+  steady workload level of 1.6, once ``PWR_LONG`` has been within 2% of
+  ``PL_SUSTAINED`` at 10 consecutive intervals at ``INTERVAL_TICKS`` 1.
+* One event holds cores for three ticks, centred on a tick at which the
+  sustained loop runs. At ``INTERVAL_TICKS`` 1,000 that value is committed
+  once the loop has settled at 1, and the centre tick is the first boundary
+  after the commit.
+* The event is one of these, with the cap of its source at ratio 16, the
+  ratio of accepted point 0, and duty 16:
+
+  - The other socket drives PROCHOT_N low from 637 cycles before to 637
+    cycles after the centre tick, with ``PIN_CTRL`` and
+    ``PROCHOT_FILTER`` at their reset values.
+  - ``vrhot_n_i[0]`` is low over the same cycles, with ``VRHOT_FILTER`` at
+    its reset value.
+  - The sensors of zone 0 report code 390, between ``THERM_T0`` and
+    ``THERM_T1``, in the windows that close at the tick before the centre
+    tick, at the centre tick and at the tick after it. The event is
+    asserted and released at the pin with the first warm and the first
+    cool report.
+
 Headroom limit
 ~~~~~~~~~~~~~~
 
@@ -2051,8 +2169,8 @@ most KP 240 and KI 16, ``PL_BURST`` from 8,000 to 30,000, a flat
 ``PL_BURST`` and whose unconstrained power is above it, the budget settles
 at every accepted ``SHORT_SHIFT`` (4 to 7) on both builds. From 16 times
 ``2^SHORT_SHIFT`` ticks after the last workload step, two consecutive
-budgets differ by at most 2% of C. While ``PL_BURST`` is above the power of
-the floor budget, every budget is also above F and below C.
+budgets differ by at most 2% of C. From then on, while ``PL_BURST`` is above
+the power of the floor budget, every budget is also above F and below C.
 
 Burst limit
 ~~~~~~~~~~~
@@ -2222,8 +2340,8 @@ starts no run of its own:
   or 133 (small) and more, every commit is bounded.
 * Several commits before one report give one run, with the latest
   configuration.
-* Clearing ``ALLOC_EN`` sets every power cap to 255 from the edge after the
-  commit and discards a run in progress, and no run starts while it is
+* Clearing ``ALLOC_EN`` sets every power cap to 255 from the cycle after the
+  commit cycle and discards a run in progress, and no run starts while it is
   clear. A commit that sets it gives one run as above, and the caps stay at
   255 until that run ends.
 * The ratio of accepted V-F point 0 changes only through a commit that
