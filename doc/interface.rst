@@ -365,8 +365,8 @@ Bit  Name               Set when                                        Reads se
 1    PROCHOT_EXT        ``HW_STATE.PROCHOT_EXT`` sets, which includes   ``HW_STATE.PROCHOT_EXT`` + 1
                         the start of the chip's own drive in the input
                         modes and a mode commit while the line is
-                        asserted, but not an assertion inside the drive
-                        or blanking window
+                        asserted, but not an assertion inside the
+                        drive or blanking window
 2    VRHOT              a bit of ``HW_STATE.VRHOT`` sets: a plane's     ``HW_STATE.VRHOT`` + 1
                         filtered VRHOT_N state asserts with its
                         ``VRHOT_EN`` bit set, or a commit sets that
