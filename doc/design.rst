@@ -217,8 +217,8 @@ then weighted by four multipliers and accumulated per tick window, five stages
 in all, with the window boundary delayed to match. The weights travel with
 the activity through the first three stages, so each cycle is weighted with
 its own active copy. One leakage datapath of nine stages serves the planes in
-turn after each tick. The averages take three stages and show 10 cycles after
-the tick. Their shifts are registered in the tick cycle, before a commit at
+turn after each tick. The averages take three stages and show from cycle
+T + 9, T being the tick cycle. Their shifts are registered in the tick cycle, before a commit at
 that tick loads new ones.
 
 Control loops
