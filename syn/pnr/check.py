@@ -3,7 +3,12 @@ import argparse
 import sys
 
 CORNERS = ("WC", "BC")
-KEYS = ["cells", "area", "utilization", "nets", "unrouted", "drc"]
+GAPS = {
+    "inputs_without_delay": "inputs without a minimum or maximum delay",
+    "outputs_without_delay": "outputs without a minimum or maximum delay",
+    "unconstrained_endpoints": "unconstrained timing endpoints",
+}
+KEYS = ["cells", "area", "utilization", "nets", "unrouted", "drc", *GAPS]
 KEYS += [f"{kind}_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
 
 
@@ -42,13 +47,16 @@ def main():
     values = {key: number(figures, key) for key in KEYS}
     for key, value in values.items():
         if value is None:
-            failures.append(f"{key}: missing from the summary")
+            failures.append(f"{key}: missing or unparsed in the summary")
 
     # LIMITS
     if values["unrouted"] is not None and values["unrouted"] != 0:
         failures.append(f"{values['unrouted']:.0f} nets not routed")
     if values["drc"] is not None and values["drc"] != 0:
         failures.append(f"{values['drc']:.0f} router DRC violations")
+    for key, text in GAPS.items():
+        if values[key] is not None and values[key] != 0:
+            failures.append(f"{values[key]:.0f} {text}")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             slack = values[f"{kind}_{corner}"]
@@ -80,6 +88,8 @@ def main():
         ("utilization (%)", shown("utilization", 1)),
         ("routed nets", f"{shown('nets')} ({shown('unrouted')} unrouted)"),
         ("router DRC violations", shown("drc")),
+        ("inputs, outputs without delay", f"{shown('inputs_without_delay')}, {shown('outputs_without_delay')}"),
+        ("unconstrained endpoints", shown("unconstrained_endpoints")),
     ]
     for corner in CORNERS:
         rows.append((f"worst setup slack {corner} (ps)", shown(f"setup_{corner}", 1)))

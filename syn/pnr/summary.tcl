@@ -87,4 +87,33 @@ foreach corner $::env(CORNERS) {
     > $reports/paths_hold_$corner.rpt
 }
 
+# CONSTRAINT GAPS
+# check_setup writes one warning a kind with its count, then the ports or
+# pins behind it. Any other line leaves the figure unparsed. It runs after
+# the slack reports, so that no message of the timing update lands in its
+# file.
+proc constraint_gaps {option file} {
+  file delete -force $file
+  check_setup -verbose $option > $file
+  if {![file exists $file]} {
+    return missing
+  }
+  set handle [open $file r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set count 0
+  foreach line $lines {
+    if {[regexp {^Warning: There (?:is|are) ([0-9]+) } $line -> found]} {
+      incr count $found
+    } elseif {$line ne "" && ![regexp {^\s} $line]} {
+      return unparsed
+    }
+  }
+  return $count
+}
+
+puts $summary "inputs_without_delay [constraint_gaps -no_input_delay $reports/check_inputs.txt]"
+puts $summary "outputs_without_delay [constraint_gaps -no_output_delay $reports/check_outputs.txt]"
+puts $summary "unconstrained_endpoints [constraint_gaps -unconstrained_endpoints $reports/check_endpoints.txt]"
+
 close $summary
