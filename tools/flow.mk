@@ -92,7 +92,9 @@ SYN_THREADS ?= $(JOBS)
 SYN = gatesyn
 SYN_SCRIPT = tools/synth.tcl
 # arguments: parameters, file list, constraints, output folder
-SYN_CMD = $(SYN) $(SYN_SCRIPT) -top kpu_top -list $(2) -sdc $(3) -out $(4) \
+# The run record makes a constraint that synthesis cannot apply end the run
+# with exit 2 (SDC-002), where it would otherwise only warn.
+SYN_CMD = $(SYN) --run-record $(4)/run.json $(SYN_SCRIPT) -top kpu_top -list $(2) -sdc $(3) -out $(4) \
   -threads $(SYN_THREADS) $(foreach p,$(1),-param $(p)) \
   $(foreach l,$(SYN_LIBS),-lib $(l)) $(foreach d,$(SYN_DONT_USE),-dont_use '$(d)')
 
@@ -119,3 +121,6 @@ tools-versions:
 
 # cell count, area and slack lines of the synthesis log $(1)
 SYN_SUMMARY = grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(1)
+# file of the synthesis folder $(1) with the worst setup slack and the total
+# negative slack in ps, one "name value" line each
+SYN_SLACK = $(1)/slack.txt

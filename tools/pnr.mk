@@ -2,9 +2,11 @@ PNR_TOOLS := gatesyn laypnr eqcheck
 
 # LAYOUT SYNTHESIS
 # Same libraries, cell exclusions and constraints as SYN_CMD. The flags form
-# is used because it also writes the inner stages that guide the proof.
+# is used because it also writes the inner stages that guide the proof. The
+# run record fails the run on a constraint that it cannot apply, as in
+# SYN_CMD.
 # arguments: parameters, file list, constraints, output folder
-PNR_SYN_CMD = gatesyn --top kpu_top -F $(2) $(addprefix -G ,$(1)) \
+PNR_SYN_CMD = gatesyn --run-record $(4)/run.json --top kpu_top -F $(2) $(addprefix -G ,$(1)) \
   $(addprefix --lib ,$(SYN_LIBS)) $(foreach d,$(SYN_DONT_USE),--dont-use '$(d)') \
   --sdc $(3) --reset rst_n --same-polarity --threads $(SYN_THREADS) \
   --stages $(4)/stages --stat $(4)/stat.txt -o $(4)/kpu_top.v

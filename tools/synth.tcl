@@ -81,8 +81,14 @@ write_netlist $out_dir/$top.v
 # REPORTS
 report_cell_usage
 report_results
-set report [open $out_dir/worst_slack.txt w]
-puts $report "[worst_slack -max] ps"
+
+# SLACK FIGURES
+# In ps. The worst slack is 1e30 when no path is timed, written as none.
+set worst [worst_slack -max]
+if {$worst >= 1e30} { set worst none }
+set report [open $out_dir/slack.txt w]
+puts $report "worst_setup_slack $worst"
+puts $report "total_negative_slack [total_negative_slack -max]"
 close $report
 
 # PATH REPORT
