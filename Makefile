@@ -113,13 +113,16 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools-check
 	  || { echo "elab $*: FAILED (log $(BUILD)/elab/$*.log)"; exit 1; }
 
 # SYNTHESIS
-# Full-size large build at the slow corner, outside ci
+# Full-size large build at the slow corner, outside ci. It fails on a
+# negative worst setup slack, a non-zero total negative slack, or a figure
+# that is missing or unparsed.
 synth: tools-check syn-libs-check
+	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
 	$(call SYN_CMD,$(PARAMS_large),$(RTL)/kpu.f,syn/kpu.sdc,$(BUILD)/synth) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
 	@$(call SYN_SUMMARY,$(BUILD)/synth/synth.log)
-	@echo "worst setup slack: $$(cat $(BUILD)/synth/worst_slack.txt)"
+	@python3 syn/check_slack.py $(call SYN_SLACK,$(BUILD)/synth)
 
 # MUTATION TESTS
 mutants: tools-check
