@@ -16,9 +16,11 @@ flow takes it whole in a few minutes, so it is not split into units.
 * the equivalence proof of the routed netlist against the RTL
 
 The target fails when any net is left unrouted, the router reports a DRC
-violation, the worst setup or hold slack is negative at either corner, the
-proof does not end in a pass, or any figure is missing from the summary. It
-also fails at once when a tool or ``$FLOW_HOME`` is missing. The tools that
+violation, an input or output lacks a minimum or maximum delay, a timing
+endpoint is unconstrained, the worst setup or hold slack is negative at
+either corner, the proof does not end in a pass, or any figure is missing or
+unparsed in the summary. It also fails at once when a tool or
+``$FLOW_HOME`` is missing. The tools that
 run each step are listed in the tools notes, Steps. Gate-level simulation of
 the synthesized netlist is a target of its own, ``make gatesim`` (see below).
 
@@ -49,36 +51,61 @@ Variable                Value                                       Reason
 ``syn/pnr/summary.tcl`` runs after the final report and writes
 ``summary.txt``, the worst paths at each corner (``paths_setup_WC.rpt`` and
 the like) and the worst slack per path group into the flow's reports folder.
+It also runs the timer's constraint check three times, for inputs without a
+minimum or maximum delay, for outputs without one and for unconstrained
+endpoints, and writes each count with the ports or pins behind it
+(``check_inputs.txt``, ``check_outputs.txt`` and ``check_endpoints.txt``).
+A line of the check in any other form makes its count unparsed.
 ``syn/pnr/check.py`` reads the summary, prints the table below and applies
 the limits.
+
+The constraint counts were tried on the routed design of the run below,
+timed again against planted copies of the constraints. Each copy failed the
+limits:
+
+=============================================  ===================================
+Copy                                           Counted
+=============================================  ===================================
+constraints without the limiter's ports        22 inputs (``vr_imon``,
+                                               ``vr_imon_toggle``)
+``m_clk_ack`` left out of its group            16 inputs
+no minimum delay on the asynchronous inputs    116 inputs
+``irq`` left out of the outputs                1 output, 1 endpoint
+check output replaced by a line of another     unparsed, all three
+form
+=============================================  ===================================
+
+A copy of the summary without the endpoint count failed as missing. The
+unplanted constraints gave the figures of the run, with all three counts at
+0.
 
 Results
 -------
 
-Measured with ``make pnr`` on six cores (the other two ran a pinned
-``.ci/run``), on the RTL with the current limiter. The last column is the
-earlier run on the RTL with the power brake and without the limiter.
+Measured with ``make pnr`` on four cores, on the present RTL with the
+current limiter and the constraints of ``syn/kpu.sdc`` (Timing exceptions).
+The last column is the earlier run on the RTL with the power brake and
+without the limiter, whose constraints left ``sensor_code`` untimed.
 
 ======================================  =================  =================
 Figure                                  Small build        Before limiter
 ======================================  =================  =================
-cells (without fill and tap cells)      149,879            135,692
-cell area                               21,192.3 um2       19,315.8 um2
-utilization of the core                 47.6 %             47.6 %
-routed signal nets                      156,237 (0         141,844 (0
+cells (without fill and tap cells)      152,119            135,692
+cell area                               21,368.2 um2       19,315.8 um2
+utilization of the core                 47.9 %             47.6 %
+routed signal nets                      158,480 (0         141,844 (0
                                         unrouted)          unrouted)
 router DRC violations                   0                  0
-worst setup slack, WC                   +364.3 ps          +256.8 ps
-worst hold slack, WC                    +39.8 ps           +44.3 ps
-worst setup slack, BC                   +706.8 ps          +618.6 ps
-worst hold slack, BC                    +15.2 ps           +12.2 ps
+inputs and outputs without a delay,     0, 0, 0            not checked
+unconstrained endpoints
+worst setup slack, WC                   +273.7 ps          +256.8 ps
+worst hold slack, WC                    +45.9 ps           +44.3 ps
+worst setup slack, BC                   +615.5 ps          +618.6 ps
+worst hold slack, BC                    +11.5 ps           +12.2 ps
 equivalence with the RTL                proved             proved
-runtime, synthesis and layout           2.6 min            5.6 min
-runtime, equivalence                    0.8 min            2.0 min
+runtime, synthesis and layout           2.4 min            5.6 min
+runtime, equivalence                    0.6 min            2.0 min
 ======================================  =================  =================
-
-The worst paths below were read on the run before the limiter and have not
-been read again.
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
@@ -90,8 +117,30 @@ of hold there, so the flow places hold buffers in front of it.
 Timing exceptions
 -----------------
 
-The layout adds none. The only exception is the false path from the
-asynchronous inputs in ``syn/kpu.sdc``, whose reason is given there.
+Every input has a minimum and a maximum delay and a driving cell, the
+asynchronous inputs included. The layout adds no exception, and
+``syn/kpu.sdc`` holds two, each with its reason:
+
+* a false path from the pins that reach only the first flop of a two-flop
+  synchronizer (``prochot_n_i``, ``pwrbrk_n_i``, ``vrhot_n_i``,
+  ``m_vr_ack``, ``sensor_toggle`` and ``vr_imon_toggle``)
+* a maximum delay of one clock period from the bundled codes
+  (``sensor_code`` and ``vr_imon``), counted from the input delay and
+  without clock latency. Their capture flop loads a code on the third edge
+  after its toggle reaches the synchronizer, two periods or more after the
+  code has settled at the pins.
+
+The codes' hold is timed against the minimum input delay, as for the other
+inputs, so the flow places hold buffers on their paths (11 on the worst
+``sensor_code`` path and 12 on the worst ``vr_imon`` path). The codes' worst
+slacks in the run above are:
+
+================  =====================  ====================
+Code              setup slack, WC        hold slack, BC
+================  =====================  ====================
+``sensor_code``   +1,236.8 ps            +65.5 ps
+``vr_imon``       +1,271.1 ps            +76.4 ps
+================  =====================  ====================
 
 Equivalence
 -----------
@@ -117,25 +166,37 @@ Synthesis of the large build
 ----------------------------
 
 ``make synth`` synthesizes the large build at the slow corner with the same
-libraries, exclusions and constraints, and is not laid out. Measured with
-``make synth`` on the same RTL as the layout above:
+libraries, exclusions and constraints, and is not laid out. It fails on a
+negative worst setup slack, a total negative slack other than 0, a slack
+figure that is missing or unparsed, and a constraint that synthesis cannot
+apply. Measured with ``make synth`` on four threads, on the present RTL with
+the current limiter and the constraints above:
 
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   394,171
-registers                               73,326
-cell area                               57,057 um2
-worst setup slack, WC                   +56.5 ps
+cells                                   424,224
+registers                               78,007
+cell area                               61,473 um2
+worst setup slack, WC                   +34.4 ps
 total negative slack                    0
+runtime                                 23 s
 ======================================  =================
 
 The worst setup path runs inside the headroom limit (``u_loop.u_headroom``),
-from its energy register into the partial product register
-``high_low_reg``. The next paths, at +128 ps and more, are in the same
-products and in the hold's decay (``u_loop.u_hold``). None of the 40 worst
-endpoints that synthesis lists, down to +212.7 ps, is in the resolver, so
-the brake's path from the timebase tick through stage 0 keeps more.
+from its net register into the partial product register ``low_high_reg``.
+The next two, at +88.6 ps and +90.0 ps, end in ``high_low_reg`` of the same
+products and in the current limiter's clamp sum
+(``u_icc.u_loop.clamp_sum_reg``). The first endpoint in the resolver is a
+plane's ``shared_duty_reg``, at +126.9 ps from ``u_pin.prochot_ext_reg``.
+No path from a bundled code is among the 40 worst endpoints that synthesis
+lists, down to +165.2 ps.
+
+The check failed, as it should, on copies of the slack figures with a
+negative worst slack, a total of -3.0 ps, a missing line, and a figure that
+is not a number. Two copies of the tree also failed ``make synth``, one with
+the clock at 1,500 ps (worst setup slack -275.1 ps) and one whose code bound
+used an option that synthesis does not take.
 
 The headroom limit's products were split into smaller ones and its
 divider's subtract made a carry-select when the loops were first closed.
@@ -206,8 +267,8 @@ The define ``KPU_NETLIST`` adapts the testbench to a flat netlist:
   value. A test in which the allocator caps a core therefore fails on the
   netlist by a mismatch rather than passing unchecked.
 
-``make gatesim`` took 3.9 min on the RTL with the brake, on a machine shared
-with other jobs, the tests running one after another.
+``make gatesim`` took 37 s on the netlist of the layout run above, the tests
+running one after another.
 
 Not run
 -------
