@@ -1846,6 +1846,143 @@
     sb_finish("alloc_overrun");
   endtask
 
+  // ALLOC_OVERRUN_CANCEL
+  // Only the sustained loop runs, at KP alone and LONG_SHIFT 0, so each
+  // report follows the power of the window that its tick closes: C for an
+  // idle window and below C for a busy one, the limit being half of the busy
+  // power. Ticks of 42 cycles put three reports inside one run. The first
+  // case goes idle, busy, idle from a busy start, so the busy report waits
+  // and the idle one after it cancels the wait. The second goes busy, idle,
+  // idle from an idle start, so the waiting run starts in the last cycle of
+  // the busy one's run.
+  localparam int CANCEL_TICK = 42;
+  localparam int CANCEL_WATCH = 5 * CANCEL_TICK + 2 * PWR_ALLOC_CYCLES + 16;
+
+  // Activity of the next three windows, each set in the cycle after the
+  // tick that opens it. Returns the tick that opens the first.
+  task automatic alloc_cancel_windows(input int levels[3], output longint unsigned opened);
+    foreach (levels[i]) begin
+      pwr_after_tick(0);
+      if (i == 0) opened = pwr_model.last_tick_cycle;
+      u_workload.set_all(levels[i]);
+    end
+  endtask
+
+  // Counts the model's run starts and the switches of the power caps.
+  task automatic alloc_cancel_watch(output longint unsigned starts[$], output int switches);
+    longint unsigned last_start;
+    bit [NUM_CORES*8-1:0] last_caps;
+    last_start = pwr_model.run_start;
+    last_caps = dut.power_ratio;
+    switches = 0;
+    repeat (CANCEL_WATCH) begin
+      @(posedge clk);
+      if (pwr_model.run_start != last_start) begin
+        last_start = pwr_model.run_start;
+        starts.push_back(last_start);
+      end
+      if (dut.power_ratio !== last_caps) begin
+        last_caps = dut.power_ratio;
+        switches++;
+      end
+    end
+  endtask
+
+  task automatic alloc_cancel_case(input string what, input int levels[3], input bit cancelled);
+    kpu_power_tick earlier, window[3];
+    longint unsigned opened, report;
+    longint unsigned starts[$];
+    int ceiling, overruns, switches, wrong;
+    bit [31:0] status;
+
+    ceiling = pwr_model.ceiling_budget();
+    reg_write(REG_STATUS, 32'hFFFF);
+    overruns = pwr_model.overruns;
+    fork
+      alloc_cancel_windows(levels, opened);
+      alloc_cancel_watch(starts, switches);
+    join
+
+    // Budgets of the windows
+    void'(pwr_model.tick_before(opened, earlier));
+    for (int i = 0; i < 3; i++) begin
+      bit found;
+      found = pwr_model.tick_before(opened + longint'((i + 1) * CANCEL_TICK), window[i]);
+      tb_check(found && window[i].cycle == opened + longint'((i + 1) * CANCEL_TICK) && window[i].ran,
+               $sformatf("%s: window %0d has no taken tick %0d cycles after cycle %0d", what, i,
+                         (i + 1) * CANCEL_TICK, opened));
+    end
+    tb_info($sformatf("%s: C %0d, budgets %0d before, then %0d, %0d and %0d", what, ceiling,
+                      earlier.budget, window[0].budget, window[1].budget, window[2].budget));
+    if (cancelled)
+      tb_check(earlier.budget < ceiling && window[0].budget == ceiling &&
+               window[1].budget < ceiling && window[2].budget == ceiling,
+               $sformatf("%s: the windows did not report C, less, C", what));
+    else
+      tb_check(earlier.budget == ceiling && window[0].budget < ceiling &&
+               window[1].budget == ceiling && window[2].budget == ceiling,
+               $sformatf("%s: the windows did not report less, C, C", what));
+    report = window[0].cycle + kpu_power_model::BUDGET_LATENCY;
+    tb_check(window[2].cycle + kpu_power_model::BUDGET_LATENCY < report + PWR_ALLOC_CYCLES - 1,
+             $sformatf("%s: the third report is not inside the run", what));
+
+    // Runs of the model
+    tb_check(starts.size() == (cancelled ? 1 : 2) && starts[0] == report,
+             $sformatf("%s: the model starts %0d runs, the first at cycle %0d, report at %0d", what,
+                       starts.size(), (starts.size() > 0) ? starts[0] : 0, report));
+    if (!cancelled && starts.size() == 2)
+      tb_check(starts[1] == report + PWR_ALLOC_CYCLES - 1,
+               $sformatf("%s: the waiting run starts at cycle %0d, the run before it at %0d", what,
+                         starts[1], report));
+    // Without the cancel every report before the run's last cycle counts.
+    tb_check(pwr_model.overruns - overruns ==
+             (cancelled ? 1 : (PWR_ALLOC_CYCLES - 2) / CANCEL_TICK),
+             $sformatf("%s: the model counts %0d overruns", what, pwr_model.overruns - overruns));
+
+    // Power caps and ALLOC_OVERRUN
+    begin
+      string cycles;
+      cycles = "";
+      foreach (starts[i]) cycles = {cycles, $sformatf(" %0d", starts[i])};
+      tb_info($sformatf("%s: reports at cycles %0d, %0d and %0d, runs started at%s, %0d overruns",
+                        what, report, report + CANCEL_TICK, report + 2 * CANCEL_TICK, cycles,
+                        pwr_model.overruns - overruns));
+    end
+    tb_check(switches == starts.size(),
+             $sformatf("%s: power caps switched %0d times for %0d runs", what, switches,
+                       starts.size()));
+    wrong = 0;
+    for (int c = 0; c < NUM_CORES; c++) if (dut.power_ratio[c*8+:8] != 8'(pwr_model.caps[c])) wrong++;
+    tb_check(wrong == 0, $sformatf("%s: %0d power caps off the model's allocation", what, wrong));
+    reg_read(REG_STATUS, status);
+    tb_check(status[STS_ALLOC_OVERRUN] == (pwr_model.overruns > overruns),
+             $sformatf("%s: ALLOC_OVERRUN %0d, model overruns %0d", what, status[STS_ALLOC_OVERRUN],
+                       pwr_model.overruns - overruns));
+    alloc_check_caps(what);
+  endtask
+
+  task automatic alloc_overrun_cancel();
+    int busy_power;
+    busy_power = CANCEL_TICK * NUM_CORES * 8;  // activity 8 at weight 64 in every class
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    pwr_base_config(CANCEL_TICK, 1);
+    reg_write(REG_PWR_WEIGHT, {4{8'd64}});
+    reg_write(REG_PWR_CTRL, pwr_ctrl(4, 0, 1, 1'b1));
+    reg_write(REG_PL_SUSTAINED, busy_power / 2);
+    reg_write(REG_GAIN_SUSTAINED, pwr_gain(128, 0));
+    reg_write(REG_LOOP_MARGIN, 32'hFFFF);
+    pwr_commit();
+    u_workload.set_all(8);
+    pwr_watch(8);
+
+    alloc_cancel_case("equal report cancels the waiting run", '{0, 8, 0}, 1'b1);
+    alloc_cancel_case("waiting run taken", '{8, 0, 0}, 1'b0);
+    pwr_watch(2);
+    pwr_watch_report(1'b1);
+    sb_finish("alloc_overrun_cancel");
+  endtask
+
   // ALLOC_COMMIT_RUN
   // Commits that land while an allocator run is in progress. The sustained
   // loop runs alone at zero gains with LOOP_MARGIN above every budget, so
@@ -2477,6 +2614,7 @@
       "alloc_commit_dropped": alloc_commit_dropped();
       "alloc_burst_commit": alloc_burst_commit();
       "alloc_overrun": alloc_overrun();
+      "alloc_overrun_cancel": alloc_overrun_cancel();
       "alloc_commit_run": alloc_commit_run();
       "loop_commit_dropped": loop_commit_dropped();
       default: found = 1'b0;
