@@ -89,6 +89,25 @@ module kpu_alloc_checker #(
     else if (running && run_age == 1) read_caps <= live_caps;
   end
 
+  // WAITING RUN
+  // A report before the last cycle of a run leaves a run waiting when its
+  // budget or a current cap differs from the run's, and cancels the waiting
+  // run when both are equal. The caps are compared with the live ones in the
+  // cycle that the run reads them.
+  logic                    waiting;
+  logic [NUM_PLANES*8-1:0] run_caps;
+  logic                    report_in_run;
+  logic                    report_differs;
+
+  assign run_caps = (run_age == 1) ? live_caps : read_caps;
+  assign report_in_run = running && run_age < RunCycles - 1 && budget_valid;
+  assign report_differs = chip_budget != run_budget || live_caps != run_caps;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || commit || !cfg_alloc_en || start) waiting <= 1'b0;
+    else if (report_in_run) waiting <= report_differs;
+  end
+
   // REFERENCE ALLOCATION
   // Written from the allocation rules: floors and caps, the class walk from 3
   // down, the water level found bit by bit, and the leftover in core order.
@@ -312,7 +331,8 @@ module kpu_alloc_checker #(
   else $error("a new budget %0d found the allocator idle and started no run", chip_budget);
 
   a_start_has_reason :
-  assert property (armed >= 2 && start |-> budget_valid || late_report || running)
+  assert property (armed >= 2 && start |-> budget_valid || late_report ||
+      (running && run_age == RunCycles - 1 && waiting))
   else $error("a run started with no report, commit or waiting budget");
 
   a_start_on_new_current_cap :
@@ -354,10 +374,13 @@ module kpu_alloc_checker #(
   assert property (armed >= 2 && evt_alloc_overrun |-> report_gap < RunCycles)
   else $error("ALLOC_OVERRUN set with reports %0d cycles apart", report_gap);
 
+  a_overrun_waits :
+  assert property (evt_alloc_overrun |-> waiting)
+  else $error("ALLOC_OVERRUN set with no run waiting");
+
   a_overrun_runs_again :
-  assert property (evt_alloc_overrun |-> ##[0:RunCycles] (start || $past(
-      start
-  ) || commit || !cfg_alloc_en))
+  assert property (cfg_alloc_en && !commit && running && run_age == RunCycles - 1 && waiting
+      |-> start)
   else $error("the budget that arrived during a run was never taken");
 
 endmodule
