@@ -150,6 +150,7 @@ commit starts one run at the report      ``alloc_commit``, ``alloc_commit_stream
                                          ``alloc_commit_dropped``
 burst step with a commit at its tick     ``alloc_burst_commit``
 overrun boundary and chained runs        ``alloc_overrun``
+waiting run cancelled by equal report    ``alloc_overrun_cancel``
 commit during an allocator run           ``alloc_commit_run``
 residency counters                       ``telem_residency``, ``telem_read_race``,
                                          ``telem_carry``
@@ -783,6 +784,45 @@ The burst loop runs at KP 480 and KI 32, the closed-loop gains of the power
 tests. The plant draws about two power units per budget unit, so these
 give the loop on its error in budget units the gain that the loop on the
 power error had at KP 240 and KI 16.
+
+Budget allocation
+-----------------
+
+``alloc_overrun_cancel`` checks that a report equal to the running budget
+cancels a run that waits for the end of the run in progress, on both
+builds. Only the sustained loop is enabled, with KP 128, KI 0,
+``LONG_SHIFT`` 0 and ``LOOP_MARGIN`` 65,535, so each report follows the
+power of the window that its tick closes and tracking never acts. Every
+class weight is 64, a busy window has activity 8 in every class of every
+core and an idle one 0, and ``PL_SUSTAINED`` is half of the busy window's
+power. An idle window therefore reports C, and a busy one a budget below
+C. With ``TICK_CYCLES`` 42 and ``INTERVAL_TICKS`` 1 every tick is taken,
+and the second and third reports after the one that starts a run come
+before its last cycle (88 small, 186 large). The activity of each window
+is set in the cycle after the tick that opens it.
+
+==========  ==============  ==============  ================================
+Case        Before          Windows         Expected
+==========  ==============  ==============  ================================
+cancel      busy            idle, busy,     one run, at the first report
+                            idle
+taken       idle            busy, idle,     two runs, the second in the
+                            idle            last cycle of the first
+==========  ==============  ==============  ================================
+
+The rules are:
+
+* The power model gives the budgets of the windows, the cycles at which
+  runs start and the number of overruns. The budgets must follow the
+  case's pattern, and every report that differs from the running budget
+  before the run's last cycle counts one overrun, so the cancel case
+  counts one.
+* The power caps switch once for each run that the model starts, and end
+  on the model's allocation, as do the cores' ratios.
+* ``STATUS.ALLOC_OVERRUN`` is set after each case, as the model's overruns
+  say.
+* The scoreboard compares the allocator output in every cycle with the
+  power model.
 
 Commits during allocator runs
 -----------------------------
