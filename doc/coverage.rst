@@ -151,12 +151,13 @@ entry of the large build at ``SHORT_SHIFT`` 4 (seeds 407, 408 and 421), those
 of the small build at ``SHORT_SHIFT`` 4 to 7 (seeds 401 to 406, 420 and 434
 to 436, and ``pwr_burst_leak`` 438), and the three longest small build runs
 that remained (``pwr_burst_quiet`` 445, ``alloc_burst_commit`` 387 and
-``pwr_burst_alone`` 437, 300 to 650 CPU seconds each). Their tick windows
+``pwr_burst_alone`` 437, 300 to 650 CPU seconds each), and ``pwr_burst_leak``
+430, left out to make room for the current limiter's brake rows. Their tick windows
 run 0.5 to 4 million cycles each, which costs minutes of CPU time per run in
 Verilator, and ``make test`` runs them in the simulator anyway. The burst
 loop's RTL is the same in both builds, and the shorter windows and the
 other burst tests (``pwr_burst_first_tick``, ``pwr_burst_floor``,
-``pwr_burst_headroom``, ``pwr_burst_leak``, ``pwr_burst_dropped``) still
+``pwr_burst_headroom``, ``pwr_burst_dropped``) still
 run it. The limits hold without them (see "Results"). The script checks
 that every left-out entry is in a list, and ``report.txt`` names them.
 
