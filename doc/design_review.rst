@@ -40,7 +40,10 @@ The current limiter's architecture was reviewed before its specification
 was written and gave DR-66 to DR-70. Its specification was then reviewed
 from the requirements and the specification alone, working cases through
 it on both builds, and gave CL-01 to CL-11. CL-12 and CL-13 were found
-while the limiter's RTL and unit bench were written.
+while the limiter's RTL and unit bench were written. CL-14 was found by the
+limiter's back-off settling test with a brake. Its fix, a back-off on a plane
+held by the brake alone, was reviewed from the requirements and the changed
+specification before its tests were written, and gave CL-15 to CL-19.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -1027,3 +1030,62 @@ listed as failing in the known issues list is named there as well.
      - A low-word read of slots 0 to 11 loads the high-word latch. Slots
        12 to 15 read 0 in both words and leave the latch unchanged.
      - ``icc_telemetry``
+   * - CL-14
+     - high
+     - ``TICK_CYCLES`` and ``DWELL`` 425, ``ICC_SUSTAINED`` 600, ``LIMIT``
+       700, ``CAP_CURRENT`` 60, ``BRAKE_CAP`` 136, ``PERIOD`` 10, ``STEP``
+       8. A load step during a brake takes the current at P to about 730.
+       The brake holds every core, so every plane is held and gets no
+       back-off, each trip closes the ramp gate, and the cores trip again
+       at P after each dwell. P never rises, for 320 ticks in the small
+       build.
+     - A held plane still backs off when its held sample was taken with
+       every core caught up under the brake (Current limiter, Peak
+       back-off). The cap then falls below P, the brake no longer holds the
+       plane, and the ramp goes on.
+     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds),
+       ``icc_backoff_brake`` (unit bench)
+   * - CL-15
+     - high
+     - The first rule judged the catch-up bits in the cycle of the rise.
+       A sample toggled just after the cores reached P still shows the
+       current at the ratio before the brake, so a rise two to four
+       cycles later backs the loop off to P - ``BACKOFF``, and with the
+       reset caps to R0, for the whole brake.
+     - Each sample carries a brake bit, the AND of the caught-up flag over
+       every cycle since the previous capture, and the back-off of a held
+       plane needs it.
+     - ``icc_backoff_brake`` (unit bench)
+   * - CL-16
+     - high
+     - A plane whose loop is not enabled (or with ``BACKOFF`` 0 while Q is
+       below 32) trips at P after each dwell, so the gate never stays open
+       for ``PERIOD`` ticks and the ramp does not end while the load lasts.
+     - None in the design. Back-off settling states that the ramp ends
+       under repeated trips only through the back-off, and the case is in
+       the known issues.
+     - no test
+   * - CL-17
+     - high
+     - A sample at or above ``LIMIT``, then the telemetry stops. A stale
+       plane keeps comparing its held sample, so the peak state stays set
+       and, as a throttle event, closes the ramp gate until reset, against
+       the rule that lost telemetry never holds a brake ramp.
+     - While the plane is stale its peak source is in force by the stale
+       flag alone, an own limit, whatever the peak state.
+     - ``icc_stale_peak`` (unit bench)
+   * - CL-18
+     - medium
+     - A commit that enables a loop at a taken tick, with a back-off in the
+       first enabled run: the start of the loop at R15 and the rule that a
+       back-off stands against a held run gave two outcomes.
+     - The outcome is given in Limiter requests that meet.
+     - text only
+   * - CL-19
+     - low
+     - The ramp length of Back-off settling left out the ticks that a dwell
+       spanning a tick costs, Q's steps and the raises, and several
+       sentences still said that only an unheld plane backs off.
+     - The length is a lower bound with those terms, and the sentences
+       name the brake bit.
+     - text only
