@@ -1085,9 +1085,21 @@ and the loop settles from below.
 * Let c be the first cycle in which the plane's peak state is set after a
   cycle in which it was clear. A back-off takes place in cycle c when the
   plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
-  plane is not stale in cycle c and it is not held in cycle c (Held
-  plane). A rise on a held plane comes from a sample taken while another
-  event or a raise held the cores, so it gives no back-off.
+  plane is not stale in cycle c, its raise flag of cycle c is clear, and
+  either its held flag of cycle c is clear or the plane has caught up
+  under the brake in cycle c. A rise on a plane that another event or a
+  raise holds comes from a sample taken while they held the cores, so it
+  gives no back-off.
+* The plane has caught up under the brake in cycle c when P is below 255
+  or Q below 32 in cycle c, and the ramp gate's catch-up bit (Ramp gate)
+  of every core of the plane is set in cycle c - 1 (small build) or c - 2
+  (large build), the bits that the gate's reduction over the plane holds
+  in cycle c. The brake holds every core for as long as it is active, but
+  its cores have then caught up with P and no other event holds them
+  below P or Q, so the sample shows the current that they draw under the
+  brake. Without this term, a load that trips the peak limit at P would
+  close the ramp gate at every trip while the held plane's cap stayed
+  above P, and the ramp would never end.
 * At the end of cycle c the integrator becomes
   ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
   output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
@@ -1270,6 +1282,29 @@ That is 6 at 1.25 and 9 at 1.5 at r 180, Lk 100 and ``ICC_SUSTAINED``
 400, and 3 and 5 at r 100 with no leakage. Trips come a sample period,
 the dwell and up to one more sample period apart, about 1 to 5 runs.
 
+The step of 1.5 times ``LIMIT`` is also made with the brake, under the
+same conditions and from a loop settled before the brake, in two cases:
+
+* A 20-tick brake with ``BRAKE_CAP`` at its reset value (ratio 8, duty
+  16) and ``BRAKE_RAMP`` with ``PERIOD`` 4, ``STEP`` 32 and ``DUTY_STEP``
+  4. The step comes two runs after ``HW_STATE.BRAKE_RAMP`` is first read
+  set, so the cores trip the peak limit at P while the ramp climbs.
+* A 20-tick brake with ``BRAKE_CAP`` ratio 136 and duty 32 and
+  ``BRAKE_RAMP`` with ``PERIOD`` 10, ``STEP`` 8 and ``DUTY_STEP`` 2, and
+  g stepped in the middle of the brake so that the current at P is 1.5
+  times ``LIMIT``. The cores trip at P while the brake is in force.
+
+In both, the brake holds every plane until a trip backs its cap off below
+P, after which the plane is no longer held and settles as above. Each
+trip closes the ramp gate for the ticks until the cores have caught up,
+and the trips end once the caps are below the current at ``LIMIT``. The
+ramp without trips takes ``ceil((255 - P) / STEP)`` periods, 32 and 150
+ticks, and each trip adds at most ``PERIOD`` ticks and the trip's own
+hold of about 1 to 5 runs. The ramp must end within 300 runs of the step,
+and the average must then settle within 2% of ``ICC_SUSTAINED`` inside 50
+runs of the ramp's end, by the measure above. The length of the ramp and
+the number of trips are measured and reported, and are not targets.
+
 Quantization
 ^^^^^^^^^^^^
 
@@ -1326,8 +1361,8 @@ of a run                                                result and Ib, and the o
                                                         the run's u and ub
 back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
                                                         takes the lower of the run's u and ub
-peak rise while the plane is stale, held or its loop    no back-off
-is off
+peak rise while the plane is stale, raising, held      no back-off
+and not caught up under the brake, or its loop is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
 commit at a taken tick that enables a loop and loads a  the run starts from the new R15, with I at
 table with another R15                                  ``R15 << 8`` and u at R15
