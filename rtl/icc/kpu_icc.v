@@ -21,6 +21,7 @@ module kpu_icc #(
     point15_ratio,
     plane_held,
     plane_raising,
+    plane_brake_caught_up,
     plane_ratio_max,
     peak_cap_active,
     peak_event,
@@ -68,6 +69,7 @@ module kpu_icc #(
   // planes
   input wire [NUM_PLANES-1:0] plane_held;
   input wire [NUM_PLANES-1:0] plane_raising;
+  input wire [NUM_PLANES-1:0] plane_brake_caught_up;
   input wire [NUM_PLANES*RATIO_W-1:0] plane_ratio_max;
 
   // caps
@@ -110,6 +112,8 @@ module kpu_icc #(
           .plane_en        (icc_en[plane]),
           .loop_en         (icc_loop_en),
           .held            (plane_held[plane] || plane_raising[plane]),
+          .raising         (plane_raising[plane]),
+          .brake_caught_up (plane_brake_caught_up[plane]),
           .cfg_limit       (icc_limit),
           .cfg_hyst        (icc_hyst),
           .cfg_stale_ticks (icc_stale_ticks),

@@ -8,6 +8,8 @@ module kpu_icc_plane (
     plane_en,
     loop_en,
     held,
+    raising,
+    brake_caught_up,
     cfg_limit,
     cfg_hyst,
     cfg_stale_ticks,
@@ -41,6 +43,8 @@ module kpu_icc_plane (
   input wire plane_en;
   input wire loop_en;
   input wire held;  // an event hold or a raise in flight
+  input wire raising;  // a raise in flight
+  input wire brake_caught_up;  // every core caught up with the brake's caps
   input wire [IMON_W-1:0] cfg_limit;
   input wire [IMON_W-1:0] cfg_hyst;
   input wire [STALE_W-1:0] cfg_stale_ticks;
@@ -166,6 +170,9 @@ module kpu_icc_plane (
   // and which is neither stale nor held, the loop lowers its integrator and
   // output to the plane's highest applied ratio less BACKOFF. A held plane
   // is left alone because its applied ratio may be another event's cap.
+  // A plane whose cores have caught up with the brake's caps, with no other
+  // event below them, still backs off, because a trip at P would otherwise
+  // close the ramp gate again and again and the ramp would never end.
   wire [  RATIO_W:0] ceiling_diff;
   reg  [RATIO_W-1:0] ceiling_reg;
 
@@ -182,7 +189,8 @@ module kpu_icc_plane (
     end
   end
 
-  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !held;
+  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !raising &&
+      (!held || brake_caught_up);
   assign backoff_ceiling = ceiling_reg;
 
 endmodule

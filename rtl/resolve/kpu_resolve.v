@@ -43,6 +43,7 @@ module kpu_resolve #(
     output wire [  NUM_PLANES-1:0] plane_held,
     output wire [NUM_PLANES*8-1:0] plane_ratio_max,
     output wire [  NUM_PLANES-1:0] plane_raising,
+    output wire [  NUM_PLANES-1:0] plane_brake_caught_up,
 
     // clock generator acknowledge
     input wire [NUM_CORES-1:0] m_clk_ack,
@@ -497,6 +498,12 @@ module kpu_resolve #(
       end
 
       assign plane_caught_up[plane] = plane_reg;
+
+      // CAUGHT UP UNDER THE BRAKE
+      // The limiter reads the plane's register beside P and Q of the same
+      // cycle, so it sees the catch-up bits one cycle before the gate does.
+      assign plane_brake_caught_up[plane] =
+          plane_reg && ((brake_ratio < RATIO_MAX) || (brake_duty < DUTY_FULL));
     end
   endgenerate
 
