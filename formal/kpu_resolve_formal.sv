@@ -95,6 +95,7 @@ module kpu_resolve_formal (
       .plane_held         (plane_held),
       .plane_ratio_max    (plane_ratio_max),
       .plane_raising      (),
+      .plane_brake_caught_up(),
       .m_clk_ack          (m_clk_ack),
       .cfg_prochot_ratio  (cfg_prochot_ratio),
       .cfg_prochot_duty   (cfg_prochot_duty),

@@ -13,6 +13,7 @@ module kpu_icc_checker #(
     input logic [             7:0] point15_ratio,
     input logic [  NUM_PLANES-1:0] plane_held,
     input logic [  NUM_PLANES-1:0] plane_raising,
+    input logic [  NUM_PLANES-1:0] plane_brake_caught_up,
     input logic [NUM_PLANES*8-1:0] plane_ratio_max,
 
     input logic [  NUM_PLANES-1:0] peak_cap_active,
@@ -122,15 +123,16 @@ module kpu_icc_checker #(
 
   // BACK-OFF
   // A back-off is due in the first cycle of a peak state on a plane whose
-  // loop is enabled and that is neither stale nor held. Its window in a run
-  // runs from the plane's integrator read in cycle 6 + 2z to the last
-  // cycle.
+  // loop is enabled, that is neither stale nor raising, and that is not held
+  // or has caught up under the brake. Its window in a run runs from the
+  // plane's integrator read in cycle 6 + 2z to the last cycle.
   logic [NUM_PLANES-1:0] backoff;
   logic [NUM_PLANES-1:0] backoff_prev;
   logic [NUM_PLANES-1:0] backoff_window;
   logic [7:0] ceiling_prev;  // R15 that a back-off judges against
 
-  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~(plane_held | plane_raising);
+  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~plane_raising &
+      (~plane_held | plane_brake_caught_up);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,30 +276,31 @@ endmodule
 bind kpu_icc kpu_icc_checker #(
     .NUM_PLANES(NUM_PLANES)
 ) u_icc_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .tick              (tick),
-    .icc_en            (icc_en),
-    .icc_loop_en       (icc_loop_en),
-    .icc_backoff       (icc_backoff),
-    .point0_ratio      (point0_ratio),
-    .point15_ratio     (point15_ratio),
-    .plane_held        (plane_held),
-    .plane_raising     (plane_raising),
-    .plane_ratio_max   (plane_ratio_max),
-    .peak_cap_active   (peak_cap_active),
-    .peak_event        (peak_event),
-    .current_cap       (current_cap),
-    .current_cap_active(current_cap_active),
-    .peak_state        (peak_state),
-    .imon_valid        (imon_valid),
-    .imon_stale        (imon_stale),
-    .status_peak_set   (status_peak_set),
-    .status_stale_set  (status_stale_set),
-    .status_floor_set  (status_floor_set),
-    .event_peak_assert (event_peak_assert),
-    .event_peak_release(event_peak_release),
-    .event_stale       (event_stale),
-    .run_busy          (run_busy),
-    .run_start         (u_loop.run_start)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .tick                 (tick),
+    .icc_en               (icc_en),
+    .icc_loop_en          (icc_loop_en),
+    .icc_backoff          (icc_backoff),
+    .point0_ratio         (point0_ratio),
+    .point15_ratio        (point15_ratio),
+    .plane_held           (plane_held),
+    .plane_raising        (plane_raising),
+    .plane_brake_caught_up(plane_brake_caught_up),
+    .plane_ratio_max      (plane_ratio_max),
+    .peak_cap_active      (peak_cap_active),
+    .peak_event           (peak_event),
+    .current_cap          (current_cap),
+    .current_cap_active   (current_cap_active),
+    .peak_state           (peak_state),
+    .imon_valid           (imon_valid),
+    .imon_stale           (imon_stale),
+    .status_peak_set      (status_peak_set),
+    .status_stale_set     (status_stale_set),
+    .status_floor_set     (status_floor_set),
+    .event_peak_assert    (event_peak_assert),
+    .event_peak_release   (event_peak_release),
+    .event_stale          (event_stale),
+    .run_busy             (run_busy),
+    .run_start            (u_loop.run_start)
 );

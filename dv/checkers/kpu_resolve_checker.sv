@@ -378,6 +378,8 @@ module kpu_resolve_cap_checker #(
     input logic [             7:0] cfg_trip_ratio,
     input logic [             7:0] brake_ratio_next,
     input logic [             5:0] brake_duty_next,
+    input logic [             7:0] brake_ratio,
+    input logic [             5:0] brake_duty,
     input logic [ NUM_CORES*8-1:0] cfg_sw_ratio,
     input logic [ NUM_CORES*6-1:0] cfg_sw_duty,
     input logic [ NUM_CORES*8-1:0] m_clk_ratio,
@@ -397,6 +399,8 @@ module kpu_resolve_cap_checker #(
     input logic [   NUM_CORES-1:0] core_hold,
     input logic [ NUM_CORES*8-1:0] usable_ratio,
     input logic [  NUM_PLANES-1:0] plane_event_below,
+    input logic [   NUM_CORES-1:0] core_caught_up,
+    input logic [  NUM_PLANES-1:0] plane_brake_caught_up,
     input logic [  NUM_PLANES-1:0] plane_held,
     input logic [NUM_PLANES*8-1:0] plane_ratio_max,
     input logic [  NUM_PLANES-1:0] plane_raising
@@ -687,6 +691,21 @@ module kpu_resolve_cap_checker #(
 
     always_ff @(posedge clk) below_back <= {below_back[0], below_brake};
 
+    // Caught up under the brake: every core's catch-up bit TreeStages cycles
+    // back, with P and Q of this cycle.
+    logic caught_up_back[TreeStages];
+
+    always_ff @(posedge clk) begin
+      caught_up_back[0] <= &core_caught_up[First+:CoresPerPlane];
+      for (int i = 1; i < TreeStages; i++) caught_up_back[i] <= caught_up_back[i-1];
+    end
+
+    a_brake_caught_up :
+    assert property (run >= TreeStages |-> plane_brake_caught_up[plane] ==
+        ((brake_ratio < NoRatioCap || brake_duty < NoDutyCap) && caught_up_back[TreeStages-1]))
+    else $error("plane %0d: caught up under the brake %0d with P %0d, Q %0d", plane,
+                plane_brake_caught_up[plane], brake_ratio, brake_duty);
+
     a_peak_event_in_force :
     assert property (peak_event[plane] |-> peak_cap_active[plane])
     else $error("plane %0d: current peak event flag without the source in force", plane);
@@ -742,6 +761,8 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .cfg_trip_ratio   (cfg_trip_ratio),
     .brake_ratio_next (brake_ratio_next),
     .brake_duty_next  (brake_duty_next),
+    .brake_ratio      (brake_ratio),
+    .brake_duty       (brake_duty),
     .cfg_sw_ratio     (cfg_sw_ratio),
     .cfg_sw_duty      (cfg_sw_duty),
     .m_clk_ratio      (m_clk_ratio),
@@ -759,6 +780,8 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .core_hold         (core_hold),
     .usable_ratio      (usable_ratio),
     .plane_event_below (plane_event_below),
+    .core_caught_up    (core_caught_up),
+    .plane_brake_caught_up(plane_brake_caught_up),
     .plane_held        (plane_held),
     .plane_ratio_max   (plane_ratio_max),
     .plane_raising     (plane_raising)

@@ -726,7 +726,8 @@
 
   // BACK-OFF AT ONCE
   // With the check on, a rise of the peak state on a plane whose loop is
-  // enabled and that is neither stale nor held must show the plane's cap,
+  // enabled, that is neither stale nor raising, and that is not held or has
+  // caught up under the brake, must show the plane's cap,
   // from the next cycle, at most BACKOFF below the Amax input, both as
   // they were in the cycle before the rise's first cycle, or at point 0.
   bit backoff_check_on = 1'b0;
@@ -747,8 +748,8 @@
                            cap_of(z), backoff_bound[z]));
       backoff_due[z] = 1'b0;
       if (backoff_check_on && rst_n && peak_state[z] === 1'b1 && peak_state_q[z] === 1'b0 &&
-          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_held[z] === 1'b0 &&
-          plane_raising[z] === 1'b0) begin
+          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_raising[z] === 1'b0 &&
+          (plane_held[z] === 1'b0 || plane_brake_caught_up[z] === 1'b1)) begin
         int amax;
         amax = int'(ratio_max_q[z*8+:8]);
         backoff_bound[z] = amax - int'(backoff_in_q);
@@ -852,6 +853,65 @@
     expect_caps(192, 1'b1, "after a free rise");
     wait_runs(2);
     expect_caps(192, 1'b1, "two runs after a free rise");
+  endtask
+
+  // BACK-OFF UNDER THE BRAKE
+  // A held plane backs off when it has caught up under the brake in the
+  // first cycle of its peak state, c. The flag is set for one cycle only,
+  // in c - 1, c + 1 and c in turn, and with a raise in flight in c. Only the
+  // flag in c without a raise lowers the cap.
+  task automatic brake_rise(input int offset, input bit raise, input int cap,
+                            input string what);
+    int unsigned rises_before[NUM_PLANES];
+    for (int z = 0; z < NUM_PLANES; z++) rises_before[z] = model.peak_rises[z];
+    // The stand-in passes the forced flag on one edge later, and the peak
+    // state sets at the second edge after the write of LIMIT.
+    @(posedge clk);
+    if (offset == -1) caught_up_force <= '1;
+    @(posedge clk);
+    icc_limit <= 10'd250;
+    caught_up_force <= (offset == 0) ? '1 : '0;
+    @(posedge clk);
+    caught_up_force <= (offset == 1) ? '1 : '0;
+    if (raise) plane_raising <= '1;
+    @(posedge clk);
+    caught_up_force <= '0;
+    plane_raising <= '0;
+    @(posedge clk);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(model.peak_rises[z] == rises_before[z] + 1,
+               $sformatf("plane %0d: %0d peak rises %s, expected 1", z,
+                         model.peak_rises[z] - rises_before[z], what));
+    wait_cycles(4);
+    expect_caps(cap, cap < TABLE_R15, what);
+    wait_runs(2);
+    expect_caps(cap, cap < TABLE_R15, {what, ", two runs on"});
+    icc_limit <= 10'd1023;
+    wait_cycles(6);
+  endtask
+
+  task automatic test_backoff_brake();
+    fixed_loop(300, TABLE_R15);
+    backoff_check_on = 1'b1;
+    @(posedge clk);
+    held_force <= '1;
+    wait_cycles(3);
+    expect_caps(TABLE_R15, 1'b0, "before any trip");
+    brake_rise(-1, 1'b0, TABLE_R15, "with the flag in the cycle before the rise");
+    brake_rise(1, 1'b0, TABLE_R15, "with the flag in the cycle after the rise");
+    brake_rise(0, 1'b1, TABLE_R15, "with the flag and a raise in flight");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(model.backoffs[z] == 0 && backoffs_seen[z] == 0,
+               $sformatf("plane %0d backed off without the flag in the rise's cycle", z));
+
+    // Caught up in the rise's cycle: 200 - 8 at once
+    brake_rise(0, 1'b0, 192, "with the flag in the rise's cycle");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(backoffs_seen[z] == 1,
+               $sformatf("plane %0d: %0d back-offs under the brake, expected 1", z,
+                         backoffs_seen[z]));
+    @(posedge clk);
+    held_force <= '0;
   endtask
 
   // BACK-OFF INPUTS OF THE CYCLE BEFORE
@@ -982,6 +1042,7 @@
       "icc_backoff_window": test_backoff_window();
       "icc_backoff_walk": test_backoff_walk();
       "icc_backoff_held": test_backoff_held();
+      "icc_backoff_brake": test_backoff_brake();
       "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();
       "icc_held_commit": test_held_commit();

@@ -39,6 +39,7 @@ module tb_icc;
   logic [7:0]               point15_ratio = 8'd250;
   logic [NUM_PLANES-1:0]    plane_held = '0;
   logic [NUM_PLANES-1:0]    plane_raising = '0;
+  logic [NUM_PLANES-1:0]    plane_brake_caught_up = '0;
   logic [NUM_PLANES*8-1:0]  plane_ratio_max = '0;
 
   wire [NUM_PLANES*10-1:0]  vr_imon;
@@ -83,6 +84,7 @@ module tb_icc;
       .point15_ratio     (point15_ratio),
       .plane_held        (plane_held),
       .plane_raising     (plane_raising),
+      .plane_brake_caught_up(plane_brake_caught_up),
       .plane_ratio_max   (plane_ratio_max),
       .peak_cap_active   (peak_cap_active),
       .peak_event        (peak_event),
@@ -143,13 +145,17 @@ module tb_icc;
   // the same rule without hysteresis. The peak source in force through the
   // stale flag alone is an own limit of the core, and through the peak
   // state an event. The plane is held from a binding event cap until its
-  // ratio has caught up with the target without it. Otherwise the test
-  // drives the plane's highest ratio and its flags.
+  // ratio has caught up with the target without it. The brake's ratio cap
+  // P is one more event, and the plane has caught up under it while P is
+  // below 255, the core has caught up with its target and the current peak
+  // does not hold it below P. Otherwise the test drives the plane's highest
+  // ratio and its flags.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
   int cap_ratio = 8;  // CAP_CURRENT.RATIO
   int cap_duty = 16;  // CAP_CURRENT.DUTY
+  int brake_cap = 255;  // P
   int ratio_drive[NUM_PLANES];
   int target[NUM_PLANES];
   int target_duty[NUM_PLANES];
@@ -162,6 +168,7 @@ module tb_icc;
   int duty_low[NUM_PLANES];
   bit event_hold[NUM_PLANES];
   bit [NUM_PLANES-1:0] held_force = '0;
+  bit [NUM_PLANES-1:0] caught_up_force = '0;
 
   initial begin
     for (int z = 0; z < NUM_PLANES; z++) begin
@@ -183,12 +190,14 @@ module tb_icc;
   always @(posedge clk) begin
     for (int z = 0; z < NUM_PLANES; z++) begin
       int t, o, d;
+      bit caught_up;
       // stage 0: caps of the cycle
       o = demand[z];
       if (current_cap_active[z] && int'(current_cap[z*8+:8]) < o) o = int'(current_cap[z*8+:8]);
       if (peak_cap_active[z] && !peak_event[z] && cap_ratio < o) o = cap_ratio;
       t = o;
       if (peak_event[z] && cap_ratio < t) t = cap_ratio;
+      if (brake_cap < t) t = brake_cap;
       d = (peak_cap_active[z] && cap_duty < 32) ? cap_duty : 32;
 
       // stage 1: raise rule on the targets of stage 0
@@ -226,6 +235,9 @@ module tb_icc;
       end
       if (target[z] < own[z]) event_hold[z] = 1'b1;
       else if (desired[z] >= own[z] && desired_duty[z] >= target_duty[z]) event_hold[z] = 1'b0;
+      caught_up = brake_cap < 255 && desired[z] >= target[z] &&
+          desired_duty[z] >= target_duty[z] &&
+          !(peak_event[z] && (cap_ratio < brake_cap || cap_duty < 32));
       target[z] = t;
       target_duty[z] = d;
       own[z] = o;
@@ -234,10 +246,12 @@ module tb_icc;
       if (resolver_on) begin
         plane_ratio_max[z*8+:8] <= 8'(desired[z]);
         plane_held[z] <= event_hold[z] || held_force[z];
+        plane_brake_caught_up[z] <= caught_up;
         imon.set_duty(z, real'(desired_duty[z]) / 32.0);
       end else begin
         plane_ratio_max[z*8+:8] <= 8'(ratio_drive[z]);
         plane_held[z] <= held_force[z];
+        plane_brake_caught_up[z] <= caught_up_force[z];
       end
     end
   end
@@ -309,14 +323,28 @@ module tb_icc;
     if ($isunknown(seen) || int'(seen) != expected) mismatch(plane, name, expected, seen);
   endtask
 
+  // The limiter model takes no brake catch-up flag. A peak rise on a held
+  // plane with that flag set can back off in the design alone, so from then
+  // until the next reset that plane's cap is judged by the bench's own
+  // back-off check and the test's cap checks, not by the model.
+  // The marking shares the compare's process, because one more process would
+  // change every later process's random seed and so the tests' draws.
+  bit [NUM_PLANES-1:0] cap_unmodelled = '0;
+  logic [NUM_PLANES-1:0] peak_state_seen = '0;
+
   always @(negedge clk) begin
+    if (!rst_n) cap_unmodelled = '0;
+    else cap_unmodelled |= peak_state & ~peak_state_seen & plane_held & plane_brake_caught_up;
+    peak_state_seen = peak_state;
     if (sb_armed && model != null) begin
       tb_checks++;
       for (int z = 0; z < NUM_PLANES; z++) begin
         compare_bit(z, "peak_cap_active", model.out.peak_cap_active[z], peak_cap_active[z]);
         compare_bit(z, "peak_event", model.out.peak_event[z], peak_event[z]);
-        compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
-        compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
+        if (!cap_unmodelled[z]) begin
+          compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
+          compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
+        end
         compare_bit(z, "peak_state", model.out.peak[z], peak_state[z]);
         compare_bit(z, "imon_valid", model.out.valid[z], imon_valid[z]);
         compare_bit(z, "imon_stale", model.out.stale[z], imon_stale[z]);
