@@ -928,6 +928,7 @@ point0_ratio           in     8                    R0, ratio of accepted point 0
 point15_ratio          in     8                    R15, ratio of accepted point 15
 plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
+plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
@@ -962,6 +963,18 @@ of cycle k, as the interface specification gives them (Current limiter,
 Held plane). Amax is registered from a maximum tree over the plane's
 ``m_clk_ratio`` with the stages of the plane need tree (one in the small
 build, two in the large).
+
+The unit ORs the held and raise flags into one held bit, which decides the
+eligibility of a sample and the held row of a run. The back-off takes the
+two flags apart, because it must still act on a plane that only the brake
+holds. The brake holds every core for as long as it is active, so without
+that exception a load that trips the peak limit at P would leave the cap
+above P, close the ramp gate at every trip, and the ramp would never end.
+A back-off therefore needs the raise flag clear and either the held flag
+clear or the plane's caught-up flag from the resolver set. The flag is an
+AND of registers with two short compares and arrives beside the held
+flag, which already comes through the OR of the plane's h registers, so
+it adds no depth to the back-off.
 
 Peak path
 ~~~~~~~~~
@@ -1099,25 +1112,41 @@ current source keeps the last index. The cause vector is ``CAUSE_W``, 11
 bits, in the resolver, its checkers and the top. Until telemetry takes the
 two new bits, the top passes it bits 8 to 0 of every core.
 
-The resolver gives the limiter three outputs per plane:
+The resolver gives the limiter four outputs per plane:
 
-===================  ============  ==============================================
-Output               Width         Cycle
-===================  ============  ==============================================
-``plane_held``       NUM_PLANES    OR of the plane's h, in the cycle of h
-``plane_raising``    NUM_PLANES    sequencer ceiling register below the plane
-                                   need register and its top flag clear, in the
-                                   cycle of both registers
-``plane_ratio_max``  NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
-                                   cycle late (small) or two (large)
-===================  ============  ==============================================
+=========================  ============  ==============================================
+Output                     Width         Cycle
+=========================  ============  ==============================================
+``plane_held``             NUM_PLANES    OR of the plane's h, in the cycle of h
+``plane_raising``          NUM_PLANES    sequencer ceiling register below the plane
+                                         need register and its top flag clear, in the
+                                         cycle of both registers
+``plane_ratio_max``        NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
+                                         cycle late (small) or two (large)
+``plane_brake_caught_up``  NUM_PLANES    the ramp gate's per-plane register (the
+                                         catch-up bits of the plane's cores, one cycle
+                                         late in the small build and two in the
+                                         large) with P below 255 or Q below 32, in
+                                         the cycle of the register, P and Q
+=========================  ============  ==============================================
 
-The two flags are not registered in the resolver, because the
+The held and raise flags are not registered in the resolver, because the
 specification takes them in the cycle of h and of the ceiling register,
 and the limiter registers them on its side. The raise flag uses the
 sequencer's ceiling register rather than the resolver's stage 0 copy,
 which is one cycle late. Amax is a second maximum tree beside each plane
 need tree, with the same grouping and registers.
+
+The caught-up flag reuses the gate's reduction rather than a tree of its
+own. The limiter reads the plane's register of the Ramp gate table (the
+AND of 8 cores in the small build and of the plane's groups in the large)
+one cycle before the brake's AND over the planes, so the flag of cycle c
+holds the gate bits of cycle c - 1 (small) or c - 2 (large), which is the
+timing that the interface specification gives (Current limiter, Peak
+back-off). The gate bit already clears while PROCHOT, VRHOT, a thermal cap
+or a current peak in force by the peak state holds the plane below P or
+Q, so a plane that another event holds below the brake's caps never backs
+off through the flag.
 
 In the stage 0 per-plane merge the six caps other than the brake's keep
 the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input

@@ -1506,6 +1506,11 @@ Test                         Stimulus                                           
 ``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
                              raising planes, then on free planes                  raising rise, 8 below the applied ratio
                                                                                   at once after a free one
+``icc_backoff_brake``        KP and KI 0 at R15, every plane held, a rise with    cap unchanged at R15 unless the flag is
+                             the brake's caught-up flag set for one cycle, in     set in the rise's first cycle with no
+                             the cycle before the rise's first cycle, the cycle   raise, 8 below the applied ratio at once
+                             after it, in it with a raise in flight, and in it    then
+                             alone
 ``icc_enable_commit``        KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
                              tick of a table with another R15, then again after   160), not in force, on free and held
                              a run with the loop off, on free and held planes     planes
@@ -1523,6 +1528,11 @@ Test                         Stimulus                                           
                              dwell, held and raising flags, table ratios, plant
                              and period, with resets
 ===========================  ===================================================  ==========================================
+
+The limiter model takes no caught-up flag, so after a back-off that only
+that flag allows, the bench stops comparing that plane's cap with the model
+until the next reset, and the bench's own back-off check and the test's cap
+checks judge it.
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
