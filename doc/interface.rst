@@ -935,6 +935,13 @@ flags (in force, and in force by the peak state) are registered at edge 4.
 * Each captured sample carries an eligibility bit, set when the plane is
   not held (Held plane) in the cycle in which the sample is captured.
   Only eligible samples enter the average.
+* Each captured sample also carries a brake bit, set when the plane has
+  caught up under the brake (Peak back-off) in every cycle from the cycle
+  after the previous capture up to and including the cycle of this
+  capture. The first sample after reset has it clear. The regulator
+  reports on its own schedule, so the bit says whether the cores ran at
+  their caps under the brake over the whole interval that the code can
+  describe.
 
 Peak limit
 ^^^^^^^^^^
@@ -959,13 +966,15 @@ without waiting for a new one, and changes the state at edge 2.
   ``CAP_CURRENT.RATIO`` and ``CAP_CURRENT.DUTY``. An enabled plane that
   cannot see its current therefore fails safe, and an invalid plane that
   has not yet become stale is not capped.
-* The source is in force by the peak state when the peak state is set,
-  stale or not, and it is then a throttle event (Hold during throttle
-  events, Ramp gate). In force by the stale flag alone (peak state clear)
-  it is an own limit of the plane's cores, like ``SW_CAP``, because a
-  plane whose telemetry is lost must not hold the power loops or a brake
-  ramp for as long as it stays lost. Both flags of cycle k + 1 reach the
-  resolver together.
+* The source is in force by the peak state when the peak state is set
+  and the plane is not stale, and it is then a throttle event (Hold during
+  throttle events, Ramp gate). While the plane is stale the source is in
+  force by the stale flag alone, whatever its peak state, and it is an
+  own limit of the plane's cores, like ``SW_CAP``, because a plane whose
+  telemetry is lost must not hold the power loops or a brake ramp for as
+  long as it stays lost. A stale plane keeps the peak state that its held
+  sample gives, but that state no longer makes the source an event. Both
+  flags of cycle k + 1 reach the resolver together.
 * Path: synchronizer (edges 1, 2), capture (3), compare and state (4),
   resolver stage 0 (5), stage 1 (6), stage 2 and ``m_clk_ratio`` (7), duty
   modulator and ``core_clk_en`` (8). The bound is 10 cycles from the
@@ -1057,10 +1066,10 @@ walk the cap down.
   still takes an eligible sample.
 * A sample captured while the plane is held is not eligible, so the
   average holds through an event and through a raise and takes the first
-  sample captured after them. The sample that trips the peak limit was
-  captured before the trip and is eligible, so the average rises towards
-  the tripping current, while the samples under the peak cap and during
-  the dwell that follows are not.
+  sample captured after them. On a plane that no other event holds, the
+  sample that trips the peak limit was captured before the trip and is
+  eligible, so the average rises towards the tripping current, while the
+  samples under the peak cap and during the dwell that follows are not.
 
 The current peak in force by the peak state is one of the hold's events.
 A trip sets h, and so holds the plane, from the cycle in which
@@ -1077,29 +1086,31 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled and that is not held, the integrator and the
-output are therefore lowered at once to ``BACKOFF`` below the plane's
-applied ratio, so repeated trips walk the cap down by ``BACKOFF`` a trip
-and the loop settles from below.
+plane whose loop is enabled and that is not held, or whose cores ran at
+their caps under the brake while the tripping sample was taken, the
+integrator and the output are therefore lowered at once to ``BACKOFF``
+below the plane's applied ratio, so repeated trips walk the cap down by
+``BACKOFF`` a trip and the loop settles from below.
 
 * Let c be the first cycle in which the plane's peak state is set after a
   cycle in which it was clear. A back-off takes place in cycle c when the
   plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
   plane is not stale in cycle c, its raise flag of cycle c is clear, and
-  either its held flag of cycle c is clear or the plane has caught up
-  under the brake in cycle c. A rise on a plane that another event or a
-  raise holds comes from a sample taken while they held the cores, so it
-  gives no back-off.
-* The plane has caught up under the brake in cycle c when P is below 255
-  or Q below 32 in cycle c, and the ramp gate's catch-up bit (Ramp gate)
-  of every core of the plane is set in cycle c - 1 (small build) or c - 2
+  either its held flag of cycle c is clear or the brake bit of its held
+  sample in cycle c is set (Capture and validity). A rise on a plane that
+  another event or a raise holds comes from a sample taken while they
+  held the cores, so it gives no back-off.
+* The plane has caught up under the brake in cycle k when P is below 255
+  or Q below 32 in cycle k, and the ramp gate's catch-up bit (Ramp gate)
+  of every core of the plane is set in cycle k - 1 (small build) or k - 2
   (large build), the bits that the gate's reduction over the plane holds
-  in cycle c. The brake holds every core for as long as it is active, but
-  its cores have then caught up with P and no other event holds them
-  below P or Q, so the sample shows the current that they draw under the
-  brake. Without this term, a load that trips the peak limit at P would
-  close the ramp gate at every trip while the held plane's cap stayed
-  above P, and the ramp would never end.
+  in cycle k. The brake holds a core while P is below its own cap or Q
+  below its own duty, for as long as it is active. Cores that have caught
+  up under it run at their targets with no other event below P or Q, so
+  a sample whose brake bit is set shows the current that they draw under
+  the brake. Without this term, a load that trips the peak limit at P
+  would close the ramp gate at every trip while the held plane's cap
+  stayed above P, and the ramp would never end.
 * At the end of cycle c the integrator becomes
   ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
   output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
@@ -1294,16 +1305,25 @@ same conditions and from a loop settled before the brake, in two cases:
   g stepped in the middle of the brake so that the current at P is 1.5
   times ``LIMIT``. The cores trip at P while the brake is in force.
 
-In both, the brake holds every plane until a trip backs its cap off below
-P, after which the plane is no longer held and settles as above. Each
-trip closes the ramp gate for the ticks until the cores have caught up,
-and the trips end once the caps are below the current at ``LIMIT``. The
-ramp without trips takes ``ceil((255 - P) / STEP)`` periods, 32 and 150
-ticks, and each trip adds at most ``PERIOD`` ticks and the trip's own
-hold of about 1 to 5 runs. The ramp must end within 300 runs of the step,
+In both, the brake holds every plane until a trip at P backs its cap
+off below P. The plane is then no longer held once Q has reached 32, and
+settles as above. Each trip closes the ramp gate for the ticks until the
+cores have caught up, and the trips end once the caps are below the
+current at ``LIMIT``. The ramp takes at least ``max(ceil((255 - P) /
+STEP), ceil((32 - Q) / DUTY_STEP))`` periods, 32 and 150 ticks, one tick
+more for each step that lifts the cores after a dwell that spans a tick,
+and the raises of the planes' voltage. Each trip adds at most ``PERIOD``
+ticks and the trip's own hold of about 1 to 5 runs. The ramp must end
+within 300 runs of the step,
 and the average must then settle within 2% of ``ICC_SUSTAINED`` inside 50
 runs of the ramp's end, by the measure above. The length of the ramp and
 the number of trips are measured and reported, and are not targets.
+
+The ramp ends under repeated trips only through the back-off. A plane
+whose loop is not enabled, or whose ``BACKOFF`` is 0 while Q is below 32,
+trips again at P after each dwell, so the gate never stays open for
+``PERIOD`` ticks and P and Q stay where they are until the load falls
+below ``LIMIT`` at P.
 
 Quantization
 ^^^^^^^^^^^^
@@ -1344,16 +1364,17 @@ commit that lowers ``ICC_STALE`` to the count or below  stale from edge 2
 peak state set and plane stale together                 one peak source, with one cap; each flag has
                                                         its own event and status bit, and the source
                                                         stays in force until both have cleared. It
-                                                        is a throttle event until the peak state
-                                                        clears, and an own limit after that
+                                                        is an own limit while the plane is stale,
+                                                        and a throttle event when a sample ends the
+                                                        stale flag with the peak state still set
 enabled plane stale with its peak state clear           the cores are capped at ``CAP_CURRENT`` as an
                                                         own limit: h stays clear, the ramp gate does
                                                         not wait on it, and the allocator caps the
                                                         plane's cores at ``CAP_CURRENT.RATIO``
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
-                                                        rise when the loop is enabled and the plane
-                                                        not held
+                                                        rise by the rule of Peak back-off, which
+                                                        judges the held sample's brake bit
 commit that raises the release level above the held     peak state clears at edge 2, and the cores
 sample                                                  follow the raise rule
 back-off of plane z in cycle 6 + 2z, 7 + 2z or 8 + 2z   the integrator takes the lower of the run's
@@ -1361,8 +1382,8 @@ of a run                                                result and Ib, and the o
                                                         the run's u and ub
 back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
                                                         takes the lower of the run's u and ub
-peak rise while the plane is stale, raising, held      no back-off
-and not caught up under the brake, or its loop is off
+peak rise while the plane is stale or raising, held    no back-off
+with the sample's brake bit clear, or its loop is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
 commit at a taken tick that enables a loop and loads a  the run starts from the new R15, with I at
 table with another R15                                  ``R15 << 8`` and u at R15
