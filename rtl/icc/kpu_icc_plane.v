@@ -56,7 +56,7 @@ module kpu_icc_plane (
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
-  output wire peak_event;  // peak source in force through the peak state
+  output wire peak_event;  // peak source in force through the peak state, not stale
   output wire evt_peak_assert;
   output wire evt_peak_release;
   output wire evt_stale;
@@ -90,6 +90,25 @@ module kpu_icc_plane (
       eligible_reg <= 1'b0;
     end else if (sample_strobe) begin
       eligible_reg <= !held;
+    end
+  end
+
+  // BRAKE BIT
+  // A sample may describe any cycle since the previous capture, so it counts
+  // as taken under the brake only when the cores sat at the brake's caps for
+  // that whole interval. The first sample after reset never does.
+  reg brake_interval_reg;
+  reg brake_sample_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      brake_interval_reg <= 1'b0;
+      brake_sample_reg   <= 1'b0;
+    end else if (sample_strobe) begin
+      brake_interval_reg <= 1'b1;
+      brake_sample_reg   <= brake_interval_reg && brake_caught_up;
+    end else begin
+      brake_interval_reg <= brake_interval_reg && brake_caught_up;
     end
   end
 
@@ -146,7 +165,7 @@ module kpu_icc_plane (
       peak_reg <= peak_next;
       stale_reg <= stale_next;
       peak_cap_active_reg <= plane_en && (peak_next || stale_next);
-      peak_event_reg <= plane_en && peak_next;
+      peak_event_reg <= plane_en && peak_next && !stale_next;
       evt_peak_assert_reg <= peak_rise;
       evt_peak_release_reg <= !peak_next && peak_reg;
       evt_stale_reg <= stale_rise;
@@ -170,9 +189,10 @@ module kpu_icc_plane (
   // and which is neither stale nor held, the loop lowers its integrator and
   // output to the plane's highest applied ratio less BACKOFF. A held plane
   // is left alone because its applied ratio may be another event's cap.
-  // A plane whose cores have caught up with the brake's caps, with no other
-  // event below them, still backs off, because a trip at P would otherwise
-  // close the ramp gate again and again and the ramp would never end.
+  // A held plane still backs off when its sample was taken with the cores
+  // at the brake's caps and no other event below them, because a trip at P
+  // would otherwise close the ramp gate again and again and the ramp would
+  // never end.
   wire [  RATIO_W:0] ceiling_diff;
   reg  [RATIO_W-1:0] ceiling_reg;
 
@@ -190,7 +210,7 @@ module kpu_icc_plane (
   end
 
   assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !raising &&
-      (!held || brake_caught_up);
+      (!held || brake_sample_reg);
   assign backoff_ceiling = ceiling_reg;
 
 endmodule
