@@ -248,6 +248,35 @@ module kpu_icc_formal (
   end
 
   wire [1:0] in_force = en_prev & (peak_model | stale_model);
+  wire [1:0] by_peak = en_prev & peak_model & ~stale_model;
+
+  // BRAKE BIT AND BACK-OFF
+  // A sample's brake bit is set when the plane was caught up under the
+  // brake in every cycle after the previous capture up to its own.
+  reg [1:0] brake_broken;  // flag clear once since the last capture
+  reg [1:0] brake_bit;
+  reg [1:0] peak_prev;
+
+  always @(posedge clk) begin
+    for (z = 0; z < PLANES; z = z + 1) begin
+      if (!rst_n) begin
+        brake_broken[z] <= 1'b1;
+        brake_bit[z] <= 1'b0;
+        peak_prev[z] <= 1'b0;
+      end else begin
+        if (capture[z]) begin
+          brake_bit[z] <= !brake_broken[z] && plane_brake_caught_up[z];
+          brake_broken[z] <= 1'b0;
+        end else if (!plane_brake_caught_up[z]) begin
+          brake_broken[z] <= 1'b1;
+        end
+        peak_prev[z] <= peak_model[z];
+      end
+    end
+  end
+
+  wire [1:0] backoff_model = peak_model & ~peak_prev & icc_en & {2{icc_loop_en}} & ~stale_model &
+      ~plane_raising & (~plane_held | brake_bit);
 
   // CAPS THREE CYCLES BACK
   reg [1:0] in_force_back[1:LATENCY];
@@ -285,19 +314,26 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.u_capture.code_reg == code[1]);
       assert (u_icc.g_plane[0].u_plane.stale_count_reg == stale_count[0]);
       assert (u_icc.g_plane[1].u_plane.stale_count_reg == stale_count[1]);
+      assert (u_icc.g_plane[0].u_plane.brake_interval_reg == !brake_broken[0]);
+      assert (u_icc.g_plane[1].u_plane.brake_interval_reg == !brake_broken[1]);
+      assert (u_icc.g_plane[0].u_plane.brake_sample_reg == brake_bit[0]);
+      assert (u_icc.g_plane[1].u_plane.brake_sample_reg == brake_bit[1]);
     end
   end
 
   // CHECKS
   // The source is in force in cycle k + 1 exactly when EN was set in cycle k
   // and the peak state or stale flag of cycle k + 1 is set, and every core
-  // of an in-force plane is at or below CAP_CURRENT three cycles later.
+  // of an in-force plane is at or below CAP_CURRENT three cycles later. It
+  // is an event only while the plane is not stale.
   always @(*) begin
     if (rst_n) begin
       assert (peak_state == peak_model);
       assert (imon_stale == stale_model);
       assert (peak_cap_active == in_force);
-      assert (peak_event == (en_prev & peak_model));
+      assert (peak_event == by_peak);
+      assert (u_icc.g_plane[0].u_plane.backoff == backoff_model[0]);
+      assert (u_icc.g_plane[1].u_plane.backoff == backoff_model[1]);
     end
     if (rst_n && in_force_back[LATENCY][0]) begin
       assert (m_clk_ratio[7:0] <= ratio_cap_back[LATENCY]);

@@ -135,9 +135,11 @@ module kpu_icc_cap_checker #(
   else $error("peak source in force %b, expected %b (EN %b, peak %b, stale %b)", peak_cap_active,
               in_force, en_prev, peak_model, stale_model);
 
+  wire [NUM_PLANES-1:0] by_peak = en_prev & peak_model & ~stale_model;
+
   a_peak_event :
-  assert property (((peak_event ^ (en_prev & peak_model)) & judged) == '0)
-  else $error("peak source by the peak state %b, expected %b", peak_event, en_prev & peak_model);
+  assert property (((peak_event ^ by_peak) & judged) == '0)
+  else $error("peak source by the peak state %b, expected %b", peak_event, by_peak);
 
   // RUNS OF THE SOURCE
   // A run in force that began with a new sample is judged at the toggle

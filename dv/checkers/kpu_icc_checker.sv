@@ -6,6 +6,7 @@ module kpu_icc_checker #(
     input logic rst_n,
     input logic tick,
 
+    input logic [  NUM_PLANES-1:0] vr_imon_toggle,
     input logic [  NUM_PLANES-1:0] icc_en,
     input logic                    icc_loop_en,
     input logic [             7:0] icc_backoff,
@@ -121,18 +122,62 @@ module kpu_icc_checker #(
     end
   end
 
+  // CAPTURE
+  // Edges 1 and 2 synchronize the toggle and edge 3 captures the code. The
+  // first toggle level after reset only fills the synchronizer.
+  logic [NUM_PLANES-1:0] toggle_one;
+  logic [NUM_PLANES-1:0] toggle_two;
+  logic [NUM_PLANES-1:0] toggle_three;
+  logic [NUM_PLANES-1:0] capture;  // code captured at the end of this cycle
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      toggle_one   <= '0;
+      toggle_two   <= '0;
+      toggle_three <= '0;
+    end else begin
+      toggle_one   <= vr_imon_toggle;
+      toggle_two   <= toggle_one;
+      toggle_three <= toggle_two;
+    end
+  end
+
+  assign capture = (settled == '1) ? toggle_two ^ toggle_three : '0;
+
+  // BRAKE BIT
+  // Set on a sample when the plane was caught up under the brake in every
+  // cycle after the previous capture up to and including its own.
+  logic [NUM_PLANES-1:0] brake_broken;  // flag clear once since the last capture
+  logic [NUM_PLANES-1:0] brake_bit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      brake_broken <= '1;
+      brake_bit    <= '0;
+    end else begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (capture[plane]) begin
+          brake_bit[plane]    <= !brake_broken[plane] && plane_brake_caught_up[plane];
+          brake_broken[plane] <= 1'b0;
+        end else if (!plane_brake_caught_up[plane]) begin
+          brake_broken[plane] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // BACK-OFF
   // A back-off is due in the first cycle of a peak state on a plane whose
   // loop is enabled, that is neither stale nor raising, and that is not held
-  // or has caught up under the brake. Its window in a run runs from the
-  // plane's integrator read in cycle 6 + 2z to the last cycle.
+  // or holds a sample with its brake bit set. Its window in a run runs from
+  // the plane's integrator read in cycle 6 + 2z to the last cycle.
   logic [NUM_PLANES-1:0] backoff;
   logic [NUM_PLANES-1:0] backoff_prev;
   logic [NUM_PLANES-1:0] backoff_window;
   logic [7:0] ceiling_prev;  // R15 that a back-off judges against
 
   assign backoff = event_peak_assert & loop_on & ~imon_stale & ~plane_raising &
-      (~plane_held | plane_brake_caught_up);
+      (~plane_held | brake_bit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,8 +276,8 @@ module kpu_icc_checker #(
   else $error("peak_cap_active %b with peak %b, stale %b", peak_cap_active, peak_state, imon_stale);
 
   a_peak_event :
-  assert property (settled == '1 |-> peak_event == (en_prev & peak_state))
-  else $error("peak_event %b with peak %b", peak_event, peak_state);
+  assert property (settled == '1 |-> peak_event == (en_prev & peak_state & ~imon_stale))
+  else $error("peak_event %b with peak %b, stale %b", peak_event, peak_state, imon_stale);
 
   // A plane has had a sample once it has been valid.
   logic [NUM_PLANES-1:0] sampled;
@@ -279,6 +324,7 @@ bind kpu_icc kpu_icc_checker #(
     .clk                  (clk),
     .rst_n                (rst_n),
     .tick                 (tick),
+    .vr_imon_toggle       (vr_imon_toggle),
     .icc_en               (icc_en),
     .icc_loop_en          (icc_loop_en),
     .icc_backoff          (icc_backoff),

@@ -726,8 +726,8 @@
 
   // BACK-OFF AT ONCE
   // With the check on, a rise of the peak state on a plane whose loop is
-  // enabled, that is neither stale nor raising, and that is not held or has
-  // caught up under the brake, must show the plane's cap,
+  // enabled, that is neither stale nor raising, and that is not held or
+  // holds a sample with its brake bit set, must show the plane's cap,
   // from the next cycle, at most BACKOFF below the Amax input, both as
   // they were in the cycle before the rise's first cycle, or at point 0.
   bit backoff_check_on = 1'b0;
@@ -749,7 +749,7 @@
       backoff_due[z] = 1'b0;
       if (backoff_check_on && rst_n && peak_state[z] === 1'b1 && peak_state_q[z] === 1'b0 &&
           icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_raising[z] === 1'b0 &&
-          (plane_held[z] === 1'b0 || plane_brake_caught_up[z] === 1'b1)) begin
+          (plane_held[z] === 1'b0 || brake_bit[z] === 1'b1)) begin
         int amax;
         amax = int'(ratio_max_q[z*8+:8]);
         backoff_bound[z] = amax - int'(backoff_in_q);
@@ -856,24 +856,47 @@
   endtask
 
   // BACK-OFF UNDER THE BRAKE
-  // A held plane backs off when it has caught up under the brake in the
-  // first cycle of its peak state, c. The flag is set for one cycle only,
-  // in c - 1, c + 1 and c in turn, and with a raise in flight in c. Only the
-  // flag in c without a raise lowers the cap.
-  task automatic brake_rise(input int offset, input bit raise, input int cap,
-                            input string what);
+  // A held plane backs off when its held sample has the brake bit set. The
+  // senders are stopped and every plane gets two samples, the second of
+  // which is held at the rise of the peak state in cycle c. The flag is
+  // forced from c - 1 to c + 1 only (around), from before the first sample
+  // to c + 1 but clear for one cycle between the samples (gap), or from
+  // before the first sample to c + 1 (whole). Only the whole flag without a
+  // raise in flight lowers the cap.
+  localparam int FLAG_AROUND = 0;
+  localparam int FLAG_GAP = 1;
+  localparam int FLAG_WHOLE = 2;
+
+  task automatic brake_rise(input int flag, input bit raise, input int cap, input string what);
     int unsigned rises_before[NUM_PLANES];
     for (int z = 0; z < NUM_PLANES; z++) rises_before[z] = model.peak_rises[z];
+
+    // two samples
+    @(posedge clk);
+    if (flag != FLAG_AROUND) caught_up_force <= '1;
+    wait_cycles(4);
+    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
+    wait_cycles(16);
+    if (flag == FLAG_GAP) begin
+      caught_up_force <= '0;
+      @(posedge clk);
+      caught_up_force <= '1;
+    end
+    wait_cycles(16);
+    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
+    wait_cycles(16);
+
     // The stand-in passes the forced flag on one edge later, and the peak
     // state sets at the second edge after the write of LIMIT.
     @(posedge clk);
-    if (offset == -1) caught_up_force <= '1;
+    caught_up_force <= '1;
     @(posedge clk);
     icc_limit <= 10'd250;
-    caught_up_force <= (offset == 0) ? '1 : '0;
     @(posedge clk);
-    caught_up_force <= (offset == 1) ? '1 : '0;
     if (raise) plane_raising <= '1;
+    @(negedge clk);
+    tb_check(brake_bit == ((flag == FLAG_WHOLE) ? all_planes() : '0),
+             $sformatf("brake bits %b of the held samples %s", brake_bit, what));
     @(posedge clk);
     caught_up_force <= '0;
     plane_raising <= '0;
@@ -892,26 +915,78 @@
 
   task automatic test_backoff_brake();
     fixed_loop(300, TABLE_R15);
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
     backoff_check_on = 1'b1;
     @(posedge clk);
     held_force <= '1;
-    wait_cycles(3);
+    wait_cycles(100);
     expect_caps(TABLE_R15, 1'b0, "before any trip");
-    brake_rise(-1, 1'b0, TABLE_R15, "with the flag in the cycle before the rise");
-    brake_rise(1, 1'b0, TABLE_R15, "with the flag in the cycle after the rise");
-    brake_rise(0, 1'b1, TABLE_R15, "with the flag and a raise in flight");
+    brake_rise(FLAG_AROUND, 1'b0, TABLE_R15, "with the flag from c - 1 to c + 1 only");
+    brake_rise(FLAG_GAP, 1'b0, TABLE_R15, "with the flag clear for one cycle of the interval");
+    brake_rise(FLAG_WHOLE, 1'b1, TABLE_R15, "with the flag over the interval and a raise");
     for (int z = 0; z < NUM_PLANES; z++)
       tb_check(model.backoffs[z] == 0 && backoffs_seen[z] == 0,
-               $sformatf("plane %0d backed off without the flag in the rise's cycle", z));
+               $sformatf("plane %0d backed off without the brake bit or with a raise", z));
 
-    // Caught up in the rise's cycle: 200 - 8 at once
-    brake_rise(0, 1'b0, 192, "with the flag in the rise's cycle");
+    // Flag over the held sample's interval: 200 - 8 at once
+    brake_rise(FLAG_WHOLE, 1'b0, 192, "with the flag over the sample's interval");
     for (int z = 0; z < NUM_PLANES; z++)
       tb_check(backoffs_seen[z] == 1,
                $sformatf("plane %0d: %0d back-offs under the brake, expected 1", z,
                          backoffs_seen[z]));
     @(posedge clk);
     held_force <= '0;
+  endtask
+
+  // STALE PEAK
+  // A stale plane whose held sample keeps its peak state set stays capped,
+  // but its peak source is an own limit and no event. A sample that ends
+  // the stale flag with the peak state still set makes it an event again.
+  task automatic test_stale_peak();
+    int stale_cycles[NUM_PLANES];
+    int ticks_stale;
+    tick_cycles = 40;
+    @(posedge clk);
+    icc_stale_ticks <= 16'd6;
+    icc_en <= '1;
+    set_limit(250, 16);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      stale_cycles[z] = 0;
+      send_wait(z, 300 + 10 * z);
+    end
+    wait_cycles(2);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(peak_state[z] === 1'b1 && peak_event[z] === 1'b1 && imon_stale[z] === 1'b0,
+               $sformatf("plane %0d after its sample: peak %0b event %0b stale %0b", z,
+                         peak_state[z], peak_event[z], imon_stale[z]));
+
+    // No more samples: every plane goes stale and stays so for 20 ticks
+    ticks_stale = 0;
+    while (ticks_stale < 20) begin
+      @(negedge clk);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        tb_check(peak_state[z] === 1'b1 && peak_cap_active[z] === 1'b1,
+                 $sformatf("plane %0d cycle %0d: peak %0b in force %0b", z, cycle,
+                           peak_state[z], peak_cap_active[z]));
+        tb_check(peak_event[z] === !imon_stale[z],
+                 $sformatf("plane %0d cycle %0d: peak event %0b with stale %0b", z, cycle,
+                           peak_event[z], imon_stale[z]));
+        if (imon_stale[z] === 1'b1) stale_cycles[z]++;
+      end
+      if (imon_stale === all_planes() && tick === 1'b1) ticks_stale++;
+    end
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(stale_cycles[z] >= 19 * tick_cycles,
+               $sformatf("plane %0d stale for %0d cycles only", z, stale_cycles[z]));
+
+    // A sample at the peak ends the stale flag and the event returns
+    for (int z = 0; z < NUM_PLANES; z++) send_wait(z, 300);
+    wait_cycles(2);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(peak_state[z] === 1'b1 && peak_event[z] === 1'b1 && imon_stale[z] === 1'b0 &&
+               peak_cap_active[z] === 1'b1,
+               $sformatf("plane %0d after the stale flag: peak %0b event %0b stale %0b", z,
+                         peak_state[z], peak_event[z], imon_stale[z]));
   endtask
 
   // BACK-OFF INPUTS OF THE CYCLE BEFORE
@@ -1043,6 +1118,7 @@
       "icc_backoff_walk": test_backoff_walk();
       "icc_backoff_held": test_backoff_held();
       "icc_backoff_brake": test_backoff_brake();
+      "icc_stale_peak": test_stale_peak();
       "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();
       "icc_held_commit": test_held_commit();

@@ -149,7 +149,8 @@ module tb_icc;
   // P is one more event, and the plane has caught up under it while P is
   // below 255, the core has caught up with its target and the current peak
   // does not hold it below P. Otherwise the test drives the plane's highest
-  // ratio and its flags.
+  // ratio and its flags. Each captured sample takes a brake bit, set when the
+  // flag was set in every cycle after the previous capture up to its own.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -169,6 +170,12 @@ module tb_icc;
   bit event_hold[NUM_PLANES];
   bit [NUM_PLANES-1:0] held_force = '0;
   bit [NUM_PLANES-1:0] caught_up_force = '0;
+  bit [NUM_PLANES-1:0] toggle_one = '0;
+  bit [NUM_PLANES-1:0] toggle_two = '0;
+  bit [NUM_PLANES-1:0] toggle_three = '0;
+  int prime_cycles = 0;  // cycles since reset, up to the synchronizer's depth
+  bit [NUM_PLANES-1:0] brake_interval = '0;
+  bit [NUM_PLANES-1:0] brake_bit = '0;  // of the held sample
 
   initial begin
     for (int z = 0; z < NUM_PLANES; z++) begin
@@ -253,7 +260,22 @@ module tb_icc;
         plane_held[z] <= held_force[z];
         plane_brake_caught_up[z] <= caught_up_force[z];
       end
+
+      // brake bit, from the toggle of the pin and the flag of this cycle
+      if (!rst_n) begin
+        brake_interval[z] = 1'b0;
+        brake_bit[z] = 1'b0;
+      end else if (prime_cycles >= 3 && toggle_two[z] != toggle_three[z]) begin
+        brake_bit[z] = brake_interval[z] && plane_brake_caught_up[z];
+        brake_interval[z] = 1'b1;
+      end else begin
+        brake_interval[z] = brake_interval[z] && plane_brake_caught_up[z];
+      end
+      toggle_three[z] = rst_n ? toggle_two[z] : 1'b0;
+      toggle_two[z] = rst_n ? toggle_one[z] : 1'b0;
+      toggle_one[z] = rst_n ? vr_imon_toggle[z] : 1'b0;
     end
+    prime_cycles = !rst_n ? 0 : (prime_cycles < 3) ? prime_cycles + 1 : 3;
   end
 
   // SCOREBOARD
@@ -324,23 +346,27 @@ module tb_icc;
   endtask
 
   // The limiter model takes no brake catch-up flag. A peak rise on a held
-  // plane with that flag set can back off in the design alone, so from then
-  // until the next reset that plane's cap is judged by the bench's own
-  // back-off check and the test's cap checks, not by the model.
-  // The marking shares the compare's process, because one more process would
-  // change every later process's random seed and so the tests' draws.
+  // plane whose sample has its brake bit set can back off in the design
+  // alone, so from then until the next reset that plane's cap is judged by
+  // the bench's own back-off check and the test's cap checks, not by the
+  // model. The marking shares the compare's process, because one more
+  // process would change every later process's random seed and so the
+  // tests' draws.
+  // The model still makes a stale plane's peak state an event, so the
+  // peak event is expected clear while the plane is stale.
   bit [NUM_PLANES-1:0] cap_unmodelled = '0;
   logic [NUM_PLANES-1:0] peak_state_seen = '0;
 
   always @(negedge clk) begin
     if (!rst_n) cap_unmodelled = '0;
-    else cap_unmodelled |= peak_state & ~peak_state_seen & plane_held & plane_brake_caught_up;
+    else cap_unmodelled |= peak_state & ~peak_state_seen & plane_held & brake_bit;
     peak_state_seen = peak_state;
     if (sb_armed && model != null) begin
       tb_checks++;
       for (int z = 0; z < NUM_PLANES; z++) begin
         compare_bit(z, "peak_cap_active", model.out.peak_cap_active[z], peak_cap_active[z]);
-        compare_bit(z, "peak_event", model.out.peak_event[z], peak_event[z]);
+        compare_bit(z, "peak_event", model.out.peak_event[z] && !model.out.stale[z],
+                    peak_event[z]);
         if (!cap_unmodelled[z]) begin
           compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
           compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
