@@ -931,8 +931,8 @@ plane_raising          in     NUM_PLANES           ceiling below the plane need 
 plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
-peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
-                                                   and peak)
+peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
+                                                   peak and not stale)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
 current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
 peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
@@ -953,7 +953,11 @@ Every output is a register. The status and event outputs are one-cycle
 pulses registered with the state they report. Beside the peak source's
 flag, the unit gives the resolver a second flag per plane, set while the
 source is in force by the peak state, registered with the first at edge
-4 from the next peak state and the active ``EN``.
+4 from the next peak state, the next stale flag and the active ``EN``.
+The stale flag masks it, because a stale plane keeps the peak state of
+its held sample and would otherwise stay a throttle event, and hold a
+brake ramp, for as long as its telemetry is lost. While stale, the source
+is an own limit through the first flag alone.
 
 The resolver sends both flags without a register. The held flag is the
 OR of the h registers of the plane's slices, and the raise flag compares
@@ -971,10 +975,28 @@ holds. The brake holds every core for as long as it is active, so without
 that exception a load that trips the peak limit at P would leave the cap
 above P, close the ramp gate at every trip, and the ramp would never end.
 A back-off therefore needs the raise flag clear and either the held flag
-clear or the plane's caught-up flag from the resolver set. The flag is an
-AND of registers with two short compares and arrives beside the held
-flag, which already comes through the OR of the plane's h registers, so
-it adds no depth to the back-off.
+clear or the brake bit of the held sample set.
+
+The brake bit is formed from the resolver's caught-up flag over the whole
+interval that the sample can describe, because the regulator reports on
+its own schedule and a sample captured before the cores reached P would
+otherwise back the loop off to ``P - BACKOFF``. Two registers per plane
+hold it:
+
+======================  ==========================================================
+Register                Content
+======================  ==========================================================
+``brake_interval_reg``  AND of the flag over the cycles since the last capture,
+                        set at each capture and clear after reset
+``brake_sample_reg``    brake bit of the held sample, the interval register AND
+                        the flag of the capture cycle, loaded at edge 3 with the
+                        sample
+======================  ==========================================================
+
+The interval register is clear after reset, so the first sample after
+reset has its bit clear. The back-off reads ``brake_sample_reg`` beside
+the held flag, which comes through the OR of the plane's h registers, so
+the bit adds no depth to the back-off.
 
 Peak path
 ~~~~~~~~~
@@ -983,7 +1005,7 @@ Peak path
 Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
-3           held sample, eligibility bit, stale count
+3           held sample, eligibility and brake bits, stale count
 4           peak state, stale and valid flags, peak source and peak event
             flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
@@ -1100,7 +1122,7 @@ the stale flag alone, is ever below the own cap or the own duty, so they
 can never make the flag set, and the flag needs no separate minimum of
 the events. The three-input minimum of other events against the brake's
 caps takes the current peak as a fourth input, gated by the second flag,
-so a stale plane whose peak state is clear never closes the ramp gate.
+so a stale plane never closes the ramp gate.
 The allocator's current cap of a plane is the lower of u while the
 sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
 source is in force by the stale flag alone, 255 otherwise (Budget
@@ -1145,8 +1167,8 @@ holds the gate bits of cycle c - 1 (small) or c - 2 (large), which is the
 timing that the interface specification gives (Current limiter, Peak
 back-off). The gate bit already clears while PROCHOT, VRHOT, a thermal cap
 or a current peak in force by the peak state holds the plane below P or
-Q, so a plane that another event holds below the brake's caps never backs
-off through the flag.
+Q, so a plane that another event holds below the brake's caps during a
+sample's interval never backs off through that sample's brake bit.
 
 In the stage 0 per-plane merge the six caps other than the brake's keep
 the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input

@@ -1382,9 +1382,16 @@ of a run                                                result and Ib, and the o
                                                         the run's u and ub
 back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
                                                         takes the lower of the run's u and ub
-peak rise while the plane is stale or raising, held    no back-off
+peak rise while the plane is stale or raising, held     no back-off
 with the sample's brake bit clear, or its loop is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
+back-off of plane z after a commit that enables its     the first run writes ``R15 << 8`` and R15 as
+loop, up to the end of the first enabled run, when      a run that applies the formulas writes its
+that run is held or frozen                              result: a back-off before cycle 6 + 2z of
+                                                        the run, including one before its tick, is
+                                                        replaced by R15, and one from cycle 6 + 2z
+                                                        to RL meets the run as in the two rows of a
+                                                        back-off in a run above
 commit at a taken tick that enables a loop and loads a  the run starts from the new R15, with I at
 table with another R15                                  ``R15 << 8`` and u at R15
 sample captured in the cycle of a run's cycle 1         the run takes the sample held in cycle 1,

@@ -1506,11 +1506,17 @@ Test                         Stimulus                                           
 ``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
                              raising planes, then on free planes                  raising rise, 8 below the applied ratio
                                                                                   at once after a free one
-``icc_backoff_brake``        KP and KI 0 at R15, every plane held, a rise with    cap unchanged at R15 unless the flag is
-                             the brake's caught-up flag set for one cycle, in     set in the rise's first cycle with no
-                             the cycle before the rise's first cycle, the cycle   raise, 8 below the applied ratio at once
-                             after it, in it with a raise in flight, and in it    then
-                             alone
+``icc_backoff_brake``        KP and KI 0 at R15, every plane held, senders        the brake bits of the held samples, cap
+                             stopped, two samples then a rise, with the brake's   unchanged at R15 unless the flag covers
+                             caught-up flag set from the cycle before the rise's  the held sample's interval with no raise,
+                             first cycle to the cycle after it, over the held     8 below the applied ratio at once then
+                             sample's interval but clear for one cycle of it,
+                             over the interval with a raise in flight, and over
+                             the interval alone
+``icc_stale_peak``           KP and KI 0, every plane enabled, one sample above   peak event clear in every cycle in which
+                             LIMIT, no sample for 20 ticks after the plane is     the plane is stale and set otherwise,
+                             stale, then one more sample above LIMIT              peak state set and source in force
+                                                                                  throughout
 ``icc_enable_commit``        KP and KI 0, the loop enabled from reset at the      the run's cap at the new R15 (240, 200,
                              tick of a table with another R15, then again after   160), not in force, on free and held
                              a run with the loop off, on free and held planes     planes
@@ -1530,9 +1536,13 @@ Test                         Stimulus                                           
 ===========================  ===================================================  ==========================================
 
 The limiter model takes no caught-up flag, so after a back-off that only
-that flag allows, the bench stops comparing that plane's cap with the model
-until the next reset, and the bench's own back-off check and the test's cap
-checks judge it.
+a held sample's brake bit allows, the bench stops comparing that plane's
+cap with the model until the next reset, and the bench's own back-off
+check and the test's cap checks judge it. The bench forms the brake bit
+itself from the toggle pins and the flag, by the rule of Capture and
+validity. The model still makes the peak state of a stale plane an event,
+so the bench expects the peak event clear while the model's stale flag is
+set and takes the model's peak event otherwise.
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
