@@ -932,10 +932,11 @@ point0_ratio           in     8                    R0, ratio of accepted point 0
 point15_ratio          in     8                    R15, ratio of accepted point 15
 plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
 plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
+plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
-peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled
-                                                   and peak)
+peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
+                                                   peak and not stale)
 current_cap            out    NUM_PLANES*8         loop output u, the sustained ratio cap
 current_cap_active     out    NUM_PLANES           sustained source in force (u below R15)
 peak_state             out    NUM_PLANES           peak state, whatever ``EN`` holds
@@ -956,7 +957,11 @@ Every output is a register. The status and event outputs are one-cycle
 pulses registered with the state they report. Beside the peak source's
 flag, the unit gives the resolver a second flag per plane, set while the
 source is in force by the peak state, registered with the first at edge
-4 from the next peak state and the active ``EN``.
+4 from the next peak state, the next stale flag and the active ``EN``.
+The stale flag masks it, because a stale plane keeps the peak state of
+its held sample and would otherwise stay a throttle event, and hold a
+brake ramp, for as long as its telemetry is lost. While stale, the source
+is an own limit through the first flag alone.
 
 The resolver sends both flags without a register. The held flag is the
 OR of the h registers of the plane's slices, and the raise flag compares
@@ -967,6 +972,36 @@ Held plane). Amax is registered from a maximum tree over the plane's
 ``m_clk_ratio`` with the stages of the plane need tree (one in the small
 build, two in the large).
 
+The unit ORs the held and raise flags into one held bit, which decides the
+eligibility of a sample and the held row of a run. The back-off takes the
+two flags apart, because it must still act on a plane that only the brake
+holds. The brake holds every core for as long as it is active, so without
+that exception a load that trips the peak limit at P would leave the cap
+above P, close the ramp gate at every trip, and the ramp would never end.
+A back-off therefore needs the raise flag clear and either the held flag
+clear or the brake bit of the held sample set.
+
+The brake bit is formed from the resolver's caught-up flag over the whole
+interval that the sample can describe, because the regulator reports on
+its own schedule and a sample captured before the cores reached P would
+otherwise back the loop off to ``P - BACKOFF``. Two registers per plane
+hold it:
+
+======================  ==========================================================
+Register                Content
+======================  ==========================================================
+``brake_interval_reg``  AND of the flag over the cycles since the last capture,
+                        set at each capture and clear after reset
+``brake_sample_reg``    brake bit of the held sample, the interval register AND
+                        the flag of the capture cycle, loaded at edge 3 with the
+                        sample
+======================  ==========================================================
+
+The interval register is clear after reset, so the first sample after
+reset has its bit clear. The back-off reads ``brake_sample_reg`` beside
+the held flag, which comes through the OR of the plane's h registers, so
+the bit adds no depth to the back-off.
+
 Peak path
 ~~~~~~~~~
 
@@ -974,7 +1009,7 @@ Peak path
 Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
-3           held sample, eligibility bit, stale count
+3           held sample, eligibility and brake bits, stale count
 4           peak state, stale and valid flags, peak source and peak event
             flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
@@ -1091,7 +1126,7 @@ the stale flag alone, is ever below the own cap or the own duty, so they
 can never make the flag set, and the flag needs no separate minimum of
 the events. The three-input minimum of other events against the brake's
 caps takes the current peak as a fourth input, gated by the second flag,
-so a stale plane whose peak state is clear never closes the ramp gate.
+so a stale plane never closes the ramp gate.
 The allocator's current cap of a plane is the lower of u while the
 sustained source is in force and ``CAP_CURRENT.RATIO`` while the peak
 source is in force by the stale flag alone, 255 otherwise (Budget
@@ -1103,25 +1138,41 @@ current source keeps the last index. The cause vector is ``CAUSE_W``, 11
 bits, in the resolver, its checkers and the top. Until telemetry takes the
 two new bits, the top passes it bits 8 to 0 of every core.
 
-The resolver gives the limiter three outputs per plane:
+The resolver gives the limiter four outputs per plane:
 
-===================  ============  ==============================================
-Output               Width         Cycle
-===================  ============  ==============================================
-``plane_held``       NUM_PLANES    OR of the plane's h, in the cycle of h
-``plane_raising``    NUM_PLANES    sequencer ceiling register below the plane
-                                   need register and its top flag clear, in the
-                                   cycle of both registers
-``plane_ratio_max``  NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
-                                   cycle late (small) or two (large)
-===================  ============  ==============================================
+=========================  ============  ==============================================
+Output                     Width         Cycle
+=========================  ============  ==============================================
+``plane_held``             NUM_PLANES    OR of the plane's h, in the cycle of h
+``plane_raising``          NUM_PLANES    sequencer ceiling register below the plane
+                                         need register and its top flag clear, in the
+                                         cycle of both registers
+``plane_ratio_max``        NUM_PLANES*8  highest ``m_clk_ratio`` of the plane, one
+                                         cycle late (small) or two (large)
+``plane_brake_caught_up``  NUM_PLANES    the ramp gate's per-plane register (the
+                                         catch-up bits of the plane's cores, one cycle
+                                         late in the small build and two in the
+                                         large) with P below 255 or Q below 32, in
+                                         the cycle of the register, P and Q
+=========================  ============  ==============================================
 
-The two flags are not registered in the resolver, because the
+The held and raise flags are not registered in the resolver, because the
 specification takes them in the cycle of h and of the ceiling register,
 and the limiter registers them on its side. The raise flag uses the
 sequencer's ceiling register rather than the resolver's stage 0 copy,
 which is one cycle late. Amax is a second maximum tree beside each plane
 need tree, with the same grouping and registers.
+
+The caught-up flag reuses the gate's reduction rather than a tree of its
+own. The limiter reads the plane's register of the Ramp gate table (the
+AND of 8 cores in the small build and of the plane's groups in the large)
+one cycle before the brake's AND over the planes, so the flag of cycle c
+holds the gate bits of cycle c - 1 (small) or c - 2 (large), which is the
+timing that the interface specification gives (Current limiter, Peak
+back-off). The gate bit already clears while PROCHOT, VRHOT, a thermal cap
+or a current peak in force by the peak state holds the plane below P or
+Q, so a plane that another event holds below the brake's caps during a
+sample's interval never backs off through that sample's brake bit.
 
 In the stage 0 per-plane merge the six caps other than the brake's keep
 the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input

@@ -63,6 +63,7 @@ module kpu_icc_formal (
 
   wire [ 1:0] plane_held;
   wire [ 1:0] plane_raising;
+  wire [ 1:0] plane_brake_caught_up;
   wire [15:0] plane_ratio_max;
   wire [ 1:0] peak_cap_active;
   wire [ 1:0] peak_event;
@@ -76,103 +77,105 @@ module kpu_icc_formal (
   kpu_icc #(
       .NUM_PLANES(PLANES)
   ) u_icc (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .vr_imon           (vr_imon),
-      .vr_imon_toggle    (vr_imon_toggle),
-      .tick              (tick),
-      .icc_en            (icc_en),
-      .icc_shift         (icc_shift),
-      .icc_loop_en       (icc_loop_en),
-      .icc_limit         (icc_limit),
-      .icc_hyst          (icc_hyst),
-      .icc_sustained     (icc_sustained),
-      .icc_stale_ticks   (icc_stale_ticks),
-      .icc_kp            (icc_kp),
-      .icc_ki            (icc_ki),
-      .icc_backoff       (icc_backoff),
-      .point0_ratio      (point0_ratio),
-      .point15_ratio     (point15_ratio),
-      .plane_held        (plane_held),
-      .plane_raising     (plane_raising),
-      .plane_ratio_max   (plane_ratio_max),
-      .peak_cap_active   (peak_cap_active),
-      .peak_event        (peak_event),
-      .current_cap       (current_cap),
-      .current_cap_active(current_cap_active),
-      .peak_state        (peak_state),
-      .imon_valid        (),
-      .imon_stale        (imon_stale),
-      .imon_sample       (),
-      .imon_average      (),
-      .status_peak_set   (),
-      .status_stale_set  (),
-      .status_floor_set  (),
-      .event_peak_assert (),
-      .event_peak_release(),
-      .event_stale       (),
-      .run_busy          ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .vr_imon              (vr_imon),
+      .vr_imon_toggle       (vr_imon_toggle),
+      .tick                 (tick),
+      .icc_en               (icc_en),
+      .icc_shift            (icc_shift),
+      .icc_loop_en          (icc_loop_en),
+      .icc_limit            (icc_limit),
+      .icc_hyst             (icc_hyst),
+      .icc_sustained        (icc_sustained),
+      .icc_stale_ticks      (icc_stale_ticks),
+      .icc_kp               (icc_kp),
+      .icc_ki               (icc_ki),
+      .icc_backoff          (icc_backoff),
+      .point0_ratio         (point0_ratio),
+      .point15_ratio        (point15_ratio),
+      .plane_held           (plane_held),
+      .plane_raising        (plane_raising),
+      .plane_brake_caught_up(plane_brake_caught_up),
+      .plane_ratio_max      (plane_ratio_max),
+      .peak_cap_active      (peak_cap_active),
+      .peak_event           (peak_event),
+      .current_cap          (current_cap),
+      .current_cap_active   (current_cap_active),
+      .peak_state           (peak_state),
+      .imon_valid           (),
+      .imon_stale           (imon_stale),
+      .imon_sample          (),
+      .imon_average         (),
+      .status_peak_set      (),
+      .status_stale_set     (),
+      .status_floor_set     (),
+      .event_peak_assert    (),
+      .event_peak_release   (),
+      .event_stale          (),
+      .run_busy             ()
   );
 
   kpu_resolve #(
       .NUM_CORES (PLANES),
       .NUM_PLANES(PLANES)
   ) u_resolve (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .prochot_ext        (prochot_ext),
-      .vrhot              (vrhot),
-      .zone_warm          (zone_warm),
-      .therm_hot          (therm_hot),
-      .thermtrip          (thermtrip),
-      .droop_skip         (droop_skip),
-      .droop_heavy        (droop_heavy),
-      .power_ratio        (power_ratio),
-      .plane_ceiling      (plane_ceiling),
-      .plane_ceiling_top  (plane_ceiling_top),
-      .plane_top_ratio    (plane_top_ratio),
-      .tick               (tick),
-      .brake              (brake),
-      .cfg_brake_en       (cfg_brake_en),
-      .cfg_brake_ratio    (cfg_brake_ratio),
-      .cfg_brake_duty     (cfg_brake_duty),
-      .brake_ratio_lowered(brake_ratio_lowered),
-      .brake_duty_lowered (brake_duty_lowered),
-      .cfg_ramp_period    (cfg_ramp_period),
-      .cfg_ramp_step      (cfg_ramp_step),
-      .cfg_ramp_duty_step (cfg_ramp_duty_step),
-      .brake_ramp         (),
-      .evt_brake_ramp_end (),
-      .peak_cap_active    (peak_cap_active),
-      .peak_event         (peak_event),
-      .current_cap        (current_cap),
-      .current_cap_active (current_cap_active),
-      .cfg_current_ratio  (cfg_current_ratio),
-      .cfg_current_duty   (cfg_current_duty),
-      .plane_held         (plane_held),
-      .plane_ratio_max    (plane_ratio_max),
-      .plane_raising      (plane_raising),
-      .m_clk_ack          (m_clk_ack),
-      .cfg_prochot_ratio  (cfg_prochot_ratio),
-      .cfg_prochot_duty   (cfg_prochot_duty),
-      .cfg_vrhot_ratio    (cfg_vrhot_ratio),
-      .cfg_vrhot_duty     (cfg_vrhot_duty),
-      .cfg_thermal_ratio  (cfg_thermal_ratio),
-      .cfg_thermal_duty   (cfg_thermal_duty),
-      .cfg_droop_ratio    (cfg_droop_ratio),
-      .cfg_trip_ratio     (cfg_trip_ratio),
-      .cfg_sw_ratio       (cfg_sw_ratio),
-      .cfg_sw_duty        (cfg_sw_duty),
-      .cfg_dwell          (cfg_dwell),
-      .cfg_hyst           (cfg_hyst),
-      .m_clk_ratio        (m_clk_ratio),
-      .core_duty          (core_duty),
-      .core_skip          (),
-      .core_cause         (),
-      .plane_need_ratio   (),
-      .core_settled       (),
-      .usable_ratio       (),
-      .core_window        ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .prochot_ext          (prochot_ext),
+      .vrhot                (vrhot),
+      .zone_warm            (zone_warm),
+      .therm_hot            (therm_hot),
+      .thermtrip            (thermtrip),
+      .droop_skip           (droop_skip),
+      .droop_heavy          (droop_heavy),
+      .power_ratio          (power_ratio),
+      .plane_ceiling        (plane_ceiling),
+      .plane_ceiling_top    (plane_ceiling_top),
+      .plane_top_ratio      (plane_top_ratio),
+      .tick                 (tick),
+      .brake                (brake),
+      .cfg_brake_en         (cfg_brake_en),
+      .cfg_brake_ratio      (cfg_brake_ratio),
+      .cfg_brake_duty       (cfg_brake_duty),
+      .brake_ratio_lowered  (brake_ratio_lowered),
+      .brake_duty_lowered   (brake_duty_lowered),
+      .cfg_ramp_period      (cfg_ramp_period),
+      .cfg_ramp_step        (cfg_ramp_step),
+      .cfg_ramp_duty_step   (cfg_ramp_duty_step),
+      .brake_ramp           (),
+      .evt_brake_ramp_end   (),
+      .peak_cap_active      (peak_cap_active),
+      .peak_event           (peak_event),
+      .current_cap          (current_cap),
+      .current_cap_active   (current_cap_active),
+      .cfg_current_ratio    (cfg_current_ratio),
+      .cfg_current_duty     (cfg_current_duty),
+      .plane_held           (plane_held),
+      .plane_ratio_max      (plane_ratio_max),
+      .plane_raising        (plane_raising),
+      .plane_brake_caught_up(plane_brake_caught_up),
+      .m_clk_ack            (m_clk_ack),
+      .cfg_prochot_ratio    (cfg_prochot_ratio),
+      .cfg_prochot_duty     (cfg_prochot_duty),
+      .cfg_vrhot_ratio      (cfg_vrhot_ratio),
+      .cfg_vrhot_duty       (cfg_vrhot_duty),
+      .cfg_thermal_ratio    (cfg_thermal_ratio),
+      .cfg_thermal_duty     (cfg_thermal_duty),
+      .cfg_droop_ratio      (cfg_droop_ratio),
+      .cfg_trip_ratio       (cfg_trip_ratio),
+      .cfg_sw_ratio         (cfg_sw_ratio),
+      .cfg_sw_duty          (cfg_sw_duty),
+      .cfg_dwell            (cfg_dwell),
+      .cfg_hyst             (cfg_hyst),
+      .m_clk_ratio          (m_clk_ratio),
+      .core_duty            (core_duty),
+      .core_skip            (),
+      .core_cause           (),
+      .plane_need_ratio     (),
+      .core_settled         (),
+      .usable_ratio         (),
+      .core_window          ()
   );
 
   // RESET IN THE FIRST CYCLE
@@ -245,6 +248,35 @@ module kpu_icc_formal (
   end
 
   wire [1:0] in_force = en_prev & (peak_model | stale_model);
+  wire [1:0] by_peak = en_prev & peak_model & ~stale_model;
+
+  // BRAKE BIT AND BACK-OFF
+  // A sample's brake bit is set when the plane was caught up under the
+  // brake in every cycle after the previous capture up to its own.
+  reg [1:0] brake_broken;  // flag clear once since the last capture
+  reg [1:0] brake_bit;
+  reg [1:0] peak_prev;
+
+  always @(posedge clk) begin
+    for (z = 0; z < PLANES; z = z + 1) begin
+      if (!rst_n) begin
+        brake_broken[z] <= 1'b1;
+        brake_bit[z] <= 1'b0;
+        peak_prev[z] <= 1'b0;
+      end else begin
+        if (capture[z]) begin
+          brake_bit[z] <= !brake_broken[z] && plane_brake_caught_up[z];
+          brake_broken[z] <= 1'b0;
+        end else if (!plane_brake_caught_up[z]) begin
+          brake_broken[z] <= 1'b1;
+        end
+        peak_prev[z] <= peak_model[z];
+      end
+    end
+  end
+
+  wire [1:0] backoff_model = peak_model & ~peak_prev & icc_en & {2{icc_loop_en}} & ~stale_model &
+      ~plane_raising & (~plane_held | brake_bit);
 
   // CAPS THREE CYCLES BACK
   reg [1:0] in_force_back[1:LATENCY];
@@ -282,19 +314,26 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.u_capture.code_reg == code[1]);
       assert (u_icc.g_plane[0].u_plane.stale_count_reg == stale_count[0]);
       assert (u_icc.g_plane[1].u_plane.stale_count_reg == stale_count[1]);
+      assert (u_icc.g_plane[0].u_plane.brake_interval_reg == !brake_broken[0]);
+      assert (u_icc.g_plane[1].u_plane.brake_interval_reg == !brake_broken[1]);
+      assert (u_icc.g_plane[0].u_plane.brake_sample_reg == brake_bit[0]);
+      assert (u_icc.g_plane[1].u_plane.brake_sample_reg == brake_bit[1]);
     end
   end
 
   // CHECKS
   // The source is in force in cycle k + 1 exactly when EN was set in cycle k
   // and the peak state or stale flag of cycle k + 1 is set, and every core
-  // of an in-force plane is at or below CAP_CURRENT three cycles later.
+  // of an in-force plane is at or below CAP_CURRENT three cycles later. It
+  // is an event only while the plane is not stale.
   always @(*) begin
     if (rst_n) begin
       assert (peak_state == peak_model);
       assert (imon_stale == stale_model);
       assert (peak_cap_active == in_force);
-      assert (peak_event == (en_prev & peak_model));
+      assert (peak_event == by_peak);
+      assert (u_icc.g_plane[0].u_plane.backoff == backoff_model[0]);
+      assert (u_icc.g_plane[1].u_plane.backoff == backoff_model[1]);
     end
     if (rst_n && in_force_back[LATENCY][0]) begin
       assert (m_clk_ratio[7:0] <= ratio_cap_back[LATENCY]);
