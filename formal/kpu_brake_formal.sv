@@ -19,8 +19,11 @@ module kpu_brake_formal (
   localparam integer GATE_DEPTH = 2;
   localparam integer HOLD_OFF = GATE_DEPTH + 2;
 
-  wire [7:0] brake_ratio_next;
-  wire [5:0] brake_duty_next;
+  wire [7:0] brake_ratio_hold;
+  wire [5:0] brake_duty_hold;
+  wire [7:0] brake_ratio_step;
+  wire [5:0] brake_duty_step;
+  wire       brake_boundary;
   wire [7:0] brake_ratio;
   wire [5:0] brake_duty;
 
@@ -41,13 +44,19 @@ module kpu_brake_formal (
       .cfg_ramp_step     (cfg_ramp_step),
       .cfg_ramp_duty_step(cfg_ramp_duty_step),
       .plane_caught_up   (plane_caught_up),
-      .brake_ratio_next  (brake_ratio_next),
-      .brake_duty_next   (brake_duty_next),
+      .brake_ratio_hold  (brake_ratio_hold),
+      .brake_duty_hold   (brake_duty_hold),
+      .brake_ratio_step  (brake_ratio_step),
+      .brake_duty_step   (brake_duty_step),
+      .brake_boundary    (brake_boundary),
       .brake_ratio       (brake_ratio),
       .brake_duty        (brake_duty),
       .brake_ramp        (),
       .evt_ramp_end      ()
   );
+
+  wire [7:0] brake_ratio_next = brake_boundary ? brake_ratio_step : brake_ratio_hold;
+  wire [5:0] brake_duty_next = brake_boundary ? brake_duty_step : brake_duty_hold;
 
   // RESET IN THE FIRST CYCLE
   reg first = 1'b1;

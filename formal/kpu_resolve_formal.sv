@@ -125,8 +125,8 @@ module kpu_resolve_formal (
 
   // The brake's present caps are taken as the brake unit gives them to
   // stage 0, and enter the checks below as one more chip source.
-  wire [7:0] brake_cap = dut.brake_ratio_next;
-  wire [5:0] brake_duty_cap = dut.brake_duty_next;
+  wire [7:0] brake_cap = dut.u_brake.brake_ratio_next;
+  wire [5:0] brake_duty_cap = dut.u_brake.brake_duty_next;
 
   // RESET IN THE FIRST CYCLE
   reg        first = 1'b1;

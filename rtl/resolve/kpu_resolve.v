@@ -123,8 +123,11 @@ module kpu_resolve #(
   // POWER BRAKE
   // Stage 0 takes the next P and Q, so a load at an assertion or a commit
   // costs no cycle and the brake keeps the latency of PROCHOT.
-  wire [RATIO_W-1:0] brake_ratio_next;
-  wire [DUTY_W-1:0] brake_duty_next;
+  wire [RATIO_W-1:0] brake_ratio_hold;
+  wire [DUTY_W-1:0] brake_duty_hold;
+  wire [RATIO_W-1:0] brake_ratio_step;
+  wire [DUTY_W-1:0] brake_duty_step;
+  wire brake_boundary;
   wire [RATIO_W-1:0] brake_ratio;
   wire [DUTY_W-1:0] brake_duty;
   wire [NUM_PLANES-1:0] plane_caught_up;
@@ -146,8 +149,11 @@ module kpu_resolve #(
       .cfg_ramp_step     (cfg_ramp_step),
       .cfg_ramp_duty_step(cfg_ramp_duty_step),
       .plane_caught_up   (plane_caught_up),
-      .brake_ratio_next  (brake_ratio_next),
-      .brake_duty_next   (brake_duty_next),
+      .brake_ratio_hold  (brake_ratio_hold),
+      .brake_duty_hold   (brake_duty_hold),
+      .brake_ratio_step  (brake_ratio_step),
+      .brake_duty_step   (brake_duty_step),
+      .brake_boundary    (brake_boundary),
       .brake_ratio       (brake_ratio),
       .brake_duty        (brake_duty),
       .brake_ramp        (brake_ramp),
@@ -193,7 +199,7 @@ module kpu_resolve #(
       assign shared_caps[SHARED_THERMAL*RATIO_W+:RATIO_W] =
           thermal_on ? cfg_thermal_ratio : RATIO_MAX;
       assign shared_caps[SHARED_THERMTRIP*RATIO_W+:RATIO_W] = trip_cap;
-      assign shared_caps[SHARED_BRAKE*RATIO_W+:RATIO_W] = brake_ratio_next;
+      assign shared_caps[SHARED_BRAKE*RATIO_W+:RATIO_W] = brake_ratio_hold;
       assign shared_caps[SHARED_CURRENT_PEAK*RATIO_W+:RATIO_W] =
           peak_cap_active[plane] ? cfg_current_ratio : RATIO_MAX;
       assign shared_caps[SHARED_CURRENT*RATIO_W+:RATIO_W] = current_ratio_cap;
@@ -203,37 +209,93 @@ module kpu_resolve #(
       assign shared_duty_caps[SHARED_THERMAL*DUTY_W+:DUTY_W] =
           thermal_on ? thermal_duty : DUTY_FULL;
       assign shared_duty_caps[SHARED_THERMTRIP*DUTY_W+:DUTY_W] = trip_duty_cap;
-      assign shared_duty_caps[SHARED_BRAKE*DUTY_W+:DUTY_W] = brake_duty_next;
+      assign shared_duty_caps[SHARED_BRAKE*DUTY_W+:DUTY_W] = brake_duty_hold;
       assign shared_duty_caps[SHARED_CURRENT_PEAK*DUTY_W+:DUTY_W] =
           peak_cap_active[plane] ? current_duty : DUTY_FULL;
+
+      // The tick reaches the brake's caps late, so the minimum is formed for
+      // the caps with and without a ramp step, and the boundary selects last.
+      wire [SHARED_SOURCES*RATIO_W-1:0] step_caps;
+      wire [SHARED_DUTY_SOURCES*DUTY_W-1:0] step_duty_caps;
+      wire [SHARED_SOURCES-1:0] hold_ratio_low;
+      wire [SHARED_SOURCES-1:0] step_ratio_low;
+      wire [SHARED_DUTY_SOURCES-1:0] hold_duty_low;
+      wire [SHARED_DUTY_SOURCES-1:0] step_duty_low;
+      wire [RATIO_W-1:0] hold_ratio_min;
+      wire [RATIO_W-1:0] step_ratio_min;
+      wire [DUTY_W-1:0] hold_duty_min;
+      wire [DUTY_W-1:0] step_duty_min;
+      wire [SHARED_SOURCES-1:0] hold_ratio_capped;
+      wire [SHARED_SOURCES-1:0] step_ratio_capped;
+      wire [SHARED_DUTY_SOURCES-1:0] hold_duty_capped;
+      wire [SHARED_DUTY_SOURCES-1:0] step_duty_capped;
+
+      for (member = 0; member < SHARED_SOURCES; member = member + 1) begin : g_shared
+        if (member == SHARED_BRAKE) begin : g_brake
+          assign step_caps[member*RATIO_W+:RATIO_W] = brake_ratio_step;
+        end else begin : g_other
+          assign step_caps[member*RATIO_W+:RATIO_W] = shared_caps[member*RATIO_W+:RATIO_W];
+        end
+        assign hold_ratio_capped[member] = shared_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
+        assign step_ratio_capped[member] = step_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
+      end
+
+      for (member = 0; member < SHARED_DUTY_SOURCES; member = member + 1) begin : g_shared_duty
+        if (member == SHARED_BRAKE) begin : g_brake
+          assign step_duty_caps[member*DUTY_W+:DUTY_W] = brake_duty_step;
+        end else begin : g_other
+          assign step_duty_caps[member*DUTY_W+:DUTY_W] = shared_duty_caps[member*DUTY_W+:DUTY_W];
+        end
+        assign hold_duty_capped[member] = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
+        assign step_duty_capped[member] = step_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
+      end
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED_SOURCES),
           .VALUE_W(RATIO_W),
           .LATE   (SHARED_BRAKE)
-      ) u_shared_ratio (
+      ) u_hold_ratio (
           .values (shared_caps),
-          .lowest (ratio_low),
-          .minimum(ratio_min)
+          .lowest (hold_ratio_low),
+          .minimum(hold_ratio_min)
+      );
+
+      kpu_resolve_lowest #(
+          .INPUTS (SHARED_SOURCES),
+          .VALUE_W(RATIO_W),
+          .LATE   (SHARED_BRAKE)
+      ) u_step_ratio (
+          .values (step_caps),
+          .lowest (step_ratio_low),
+          .minimum(step_ratio_min)
       );
 
       kpu_resolve_lowest #(
           .INPUTS (SHARED_DUTY_SOURCES),
           .VALUE_W(DUTY_W),
           .LATE   (SHARED_BRAKE)
-      ) u_shared_duty (
+      ) u_hold_duty (
           .values (shared_duty_caps),
-          .lowest (duty_low),
-          .minimum(duty_min)
+          .lowest (hold_duty_low),
+          .minimum(hold_duty_min)
       );
 
-      for (member = 0; member < SHARED_SOURCES; member = member + 1) begin : g_shared
-        assign ratio_capped[member] = shared_caps[member*RATIO_W+:RATIO_W] != RATIO_MAX;
-      end
+      kpu_resolve_lowest #(
+          .INPUTS (SHARED_DUTY_SOURCES),
+          .VALUE_W(DUTY_W),
+          .LATE   (SHARED_BRAKE)
+      ) u_step_duty (
+          .values (step_duty_caps),
+          .lowest (step_duty_low),
+          .minimum(step_duty_min)
+      );
 
-      for (member = 0; member < SHARED_DUTY_SOURCES; member = member + 1) begin : g_shared_duty
-        assign duty_capped[member] = shared_duty_caps[member*DUTY_W+:DUTY_W] != DUTY_FULL;
-      end
+      assign ratio_low = brake_boundary ? step_ratio_low : hold_ratio_low;
+      assign ratio_min = brake_boundary ? step_ratio_min : hold_ratio_min;
+      assign ratio_capped = brake_boundary ? step_ratio_capped : hold_ratio_capped;
+      assign duty_low = brake_boundary ? step_duty_low : hold_duty_low;
+      assign duty_min = brake_boundary ? step_duty_min : hold_duty_min;
+      assign duty_capped = brake_boundary ? step_duty_capped : hold_duty_capped;
 
       reg [RATIO_W-1:0] shared_ratio_reg;
       reg [SHARED_SOURCES-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255

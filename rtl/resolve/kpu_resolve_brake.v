@@ -22,8 +22,11 @@ module kpu_resolve_brake #(
     input wire [NUM_PLANES-1:0] plane_caught_up,
 
     // present caps P and Q
-    output reg  [7:0] brake_ratio_next,
-    output reg  [5:0] brake_duty_next,
+    output reg  [7:0] brake_ratio_hold,  // next P without a step
+    output reg  [5:0] brake_duty_hold,
+    output wire [7:0] brake_ratio_step,  // next P at a period boundary
+    output wire [5:0] brake_duty_step,
+    output wire       brake_boundary,
     output wire [7:0] brake_ratio,
     output wire [5:0] brake_duty,
 
@@ -84,21 +87,24 @@ module kpu_resolve_brake #(
   wire duty_lower = duty_lowered && !at_rest;
 
   always @* begin
-    brake_ratio_next = ratio_reg;
-    brake_duty_next  = duty_reg;
+    brake_ratio_hold = ratio_reg;
+    brake_duty_hold  = duty_reg;
     if (in_force) begin
-      brake_ratio_next = ratio_capped;
-      brake_duty_next  = duty_capped;
+      brake_ratio_hold = ratio_capped;
+      brake_duty_hold  = duty_capped;
     end else if (ramping) begin
-      if (boundary) begin
-        brake_ratio_next = ratio_lower ? ratio_stepped_capped : ratio_stepped;
-        brake_duty_next  = duty_lower ? duty_stepped_capped : duty_stepped;
-      end else begin
-        brake_ratio_next = ratio_lower ? ratio_capped : ratio_reg;
-        brake_duty_next  = duty_lower ? duty_capped : duty_reg;
-      end
+      brake_ratio_hold = ratio_lower ? ratio_capped : ratio_reg;
+      brake_duty_hold  = duty_lower ? duty_capped : duty_reg;
     end
   end
+
+  // A boundary only comes while ramping, so the stepped caps need no other
+  // term. Stage 0 forms its minimum for both and lets the tick select last.
+  assign brake_ratio_step = ratio_lower ? ratio_stepped_capped : ratio_stepped;
+  assign brake_duty_step = duty_lower ? duty_stepped_capped : duty_stepped;
+  assign brake_boundary = boundary;
+  wire [RATIO_W-1:0] brake_ratio_next = boundary ? brake_ratio_step : brake_ratio_hold;
+  wire [DUTY_W-1:0] brake_duty_next = boundary ? brake_duty_step : brake_duty_hold;
 
   wire ramp_done = (brake_ratio_next == RATIO_MAX) && (brake_duty_next == DUTY_FULL);
   wire ramp_next = ramping && !ramp_done;
