@@ -1868,6 +1868,7 @@
     end
   endtask
 
+`ifndef KPU_NETLIST
   // Counts the model's run starts and the switches of the power caps.
   task automatic alloc_cancel_watch(output longint unsigned starts[$], output int switches);
     longint unsigned last_start;
@@ -1982,6 +1983,13 @@
     pwr_watch_report(1'b1);
     sb_finish("alloc_overrun_cancel");
   endtask
+`else
+
+  // The power caps have no port in a netlist.
+  task automatic alloc_overrun_cancel();
+    tb_fail("the allocator output has no port in a netlist");
+  endtask
+`endif
 
   // ALLOC_COMMIT_RUN
   // Commits that land while an allocator run is in progress. The sustained
