@@ -82,29 +82,31 @@ unplanted constraints gave the figures of the run, with all three counts at
 Results
 -------
 
-Measured with ``make pnr`` on four cores, on the present RTL with the
-current limiter and the constraints of ``syn/kpu.sdc`` (Timing exceptions).
+Measured with ``make pnr`` on four cores, on the present RTL (the current
+limiter with the sensor range fix, the back-off under the brake and the
+stage 0 minimum for the brake's stepped caps) and the constraints of
+``syn/kpu.sdc`` (Timing exceptions).
 The last column is the earlier run on the RTL with the power brake and
 without the limiter, whose constraints left ``sensor_code`` untimed.
 
 ======================================  =================  =================
 Figure                                  Small build        Before limiter
 ======================================  =================  =================
-cells (without fill and tap cells)      152,119            135,692
-cell area                               21,368.2 um2       19,315.8 um2
-utilization of the core                 47.9 %             47.6 %
-routed signal nets                      158,480 (0         141,844 (0
+cells (without fill and tap cells)      153,122            135,692
+cell area                               21,491.3 um2       19,315.8 um2
+utilization of the core                 48.2 %             47.6 %
+routed signal nets                      159,482 (0         141,844 (0
                                         unrouted)          unrouted)
 router DRC violations                   0                  0
 inputs and outputs without a delay,     0, 0, 0            not checked
 unconstrained endpoints
-worst setup slack, WC                   +273.7 ps          +256.8 ps
-worst hold slack, WC                    +45.9 ps           +44.3 ps
-worst setup slack, BC                   +615.5 ps          +618.6 ps
-worst hold slack, BC                    +11.5 ps           +12.2 ps
+worst setup slack, WC                   +297.0 ps          +256.8 ps
+worst hold slack, WC                    +49.9 ps           +44.3 ps
+worst setup slack, BC                   +658.0 ps          +618.6 ps
+worst hold slack, BC                    +12.1 ps           +12.2 ps
 equivalence with the RTL                proved             proved
-runtime, synthesis and layout           2.4 min            5.6 min
-runtime, equivalence                    0.6 min            2.0 min
+runtime, synthesis and layout           2.2 min            5.6 min
+runtime, equivalence                    0.7 min            2.0 min
 ======================================  =================  =================
 
 The clock is 2353 ps at both corners, with the port delays of
@@ -133,7 +135,9 @@ asynchronous inputs included. The layout adds no exception, and
 The codes' hold is timed against the minimum input delay, as for the other
 inputs, so the flow places hold buffers on their paths (11 on the worst
 ``sensor_code`` path and 12 on the worst ``vr_imon`` path). The codes' worst
-slacks in the run above are:
+slacks were read in the first layout with these constraints, on the RTL
+before the sensor range fix and the back-off under the brake, and were not
+read again in the run above:
 
 ================  =====================  ====================
 Code              setup slack, WC        hold slack, BC
@@ -175,22 +179,23 @@ the current limiter and the constraints above:
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   424,224
-registers                               78,007
-cell area                               61,473 um2
-worst setup slack, WC                   +34.4 ps
+cells                                   424,913
+registers                               78,023
+cell area                               61,499 um2
+worst setup slack, WC                   +41.1 ps
 total negative slack                    0
-runtime                                 23 s
+runtime                                 25 s
 ======================================  =================
 
 The worst setup path runs inside the headroom limit (``u_loop.u_headroom``),
 from its net register into the partial product register ``low_high_reg``.
-The next two, at +88.6 ps and +90.0 ps, end in ``high_low_reg`` of the same
-products and in the current limiter's clamp sum
-(``u_icc.u_loop.clamp_sum_reg``). The first endpoint in the resolver is a
-plane's ``shared_duty_reg``, at +126.9 ps from ``u_pin.prochot_ext_reg``.
-No path from a bundled code is among the 40 worst endpoints that synthesis
-lists, down to +165.2 ps.
+The next two, at +87.5 ps and +100.5 ps, end in the current limiter's clamp
+sum (``u_icc.u_loop.clamp_sum_reg``). The first endpoint in the resolver is
+a plane's ``shared_duty_reg``, at +166.6 ps. No path from a bundled code is
+among the 40 worst endpoints that synthesis lists. Stage 0 forms its
+minimum for the brake's caps with and without a ramp step and lets the
+boundary select last, because the path from the timebase tick through the
+ramp step and a single minimum missed the clock by 114.5 ps.
 
 The check failed, as it should, on copies of the slack figures with a
 negative worst slack, a total of -3.0 ps, a missing line, and a figure that
@@ -267,7 +272,7 @@ The define ``KPU_NETLIST`` adapts the testbench to a flat netlist:
   value. A test in which the allocator caps a core therefore fails on the
   netlist by a mismatch rather than passing unchecked.
 
-``make gatesim`` took 37 s on the netlist of the layout run above, the tests
+``make gatesim`` took 48 s on the netlist of the layout run above, the tests
 running one after another.
 
 Not run
