@@ -805,10 +805,13 @@ Stage 0 takes the brake's cap from the next values of P and Q rather than
 from their registers, so a load at an assertion or a commit costs no cycle
 and the brake keeps PROCHOT's latency. The in-force term is the filter
 state AND ``EN``, both from flops. Every candidate for the next P and Q
-(held, capped, stepped, stepped and capped) is formed from registers, and
-the in-force term, the lowered flags and the period boundary only select
-among them, so the timebase's tick reaches stage 0 through a select and
-the lowest-of tree, which grows from four inputs to five. In synthesis of
+(held, capped, stepped, stepped and capped) is formed from registers. The
+brake unit gives stage 0 the next caps without a step and with one, and
+each plane forms its minimum, cause flags and capped flags for both. The
+period boundary, which carries the timebase's tick, selects between the two
+results last. With one minimum behind the boundary's select, the path from
+the tick's compare and its fan-out through the ramp step and the minimum
+missed the clock by 114.5 ps in ``make synth`` of the large build. In synthesis of
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
 output registers at 36 ps. In ``make synth`` of the large build with the
