@@ -69,11 +69,12 @@ Missing features
 * The current limiter's closed-loop tests at the top (``icc_loop.list``)
   are in, and seven of their rows fail (Failing tests).
 * Release 1.2, the current limiter, is not complete. Besides the failing
-  tests and missed targets below, a brake's release ramp can stall under
-  repeated peak trips (Failing tests, ``icc_backoff_settle``), a fault of
-  the specification's back-off and ramp gate rules that is not yet fixed.
-  ``make release`` and ``make coverage-full`` have not been run on the
-  limiter's RTL.
+  tests and missed targets below, a brake's release ramp can still stall
+  under repeated peak trips (Failing tests, ``icc_backoff_settle``, and
+  Weaknesses). A held plane now backs off when its sample was taken with
+  its cores at the brake's caps, but the rules of eligibility and of the
+  ramp gate leave two more causes open. ``make release`` and ``make
+  coverage-full`` have not been run on the limiter's RTL.
 * ``chip_random`` does not yet drive the limiter. A stimulus of random
   limiter writes, forced codes and report periods was written and taken
   out again, because under the coverage build one run failed the power
@@ -158,6 +159,33 @@ to 0.9 GB each, at most eight at a time) run only the proofs and lint
 Weaknesses
 ----------
 
+* A brake's ramp under repeated peak trips has two causes left. First, a
+  sample captured while the brake holds the plane is not eligible, even
+  with its brake bit set, so the average never takes the current that
+  trips at P. Once a back-off has taken the cap below P the plane is no
+  longer held, and its next runs answer an average that is still low by
+  raising the cap above P again, so the plane trips at P every few runs.
+  A rule that makes a sample eligible when the plane was not held, or had
+  caught up under the brake, in every cycle since the previous capture
+  would close this together with the mean over a hold below. Second, a
+  current loop that binds below P moves its cap by a unit from run to run.
+  At ``HYST`` 1 each rise of one unit counts towards a raise, so the
+  catch-up bits clear for the dwell and the gate closes at the next tick,
+  and the count seldom reaches ``PERIOD``. A gate that does not wait on a
+  core whose target lies below P through its own limits would close this.
+  Neither rule is in the specification yet. The case is the specification's
+  own, and the cores stay at or below P, so no limit is exceeded.
+* A plane whose loop is not enabled, or whose ``BACKOFF`` is 0 while Q is
+  below 32, trips again at P after each dwell when its load is above
+  ``LIMIT`` at P, so the ramp does not end while that load lasts (design
+  review CL-16). The specification states this under Back-off settling. No
+  test runs it.
+* A report that equals the running budget in the last cycle of an
+  allocator run, with a run waiting, is taken differently by the reference
+  model, which cancels the waiting run, and by the design, which starts it.
+  Budget allocation does not say which a report in the last cycle does, and
+  no test of the lists places one there. A directed trial at ``TICK_CYCLES``
+  44 in the small build showed the scoreboard's power cap check failing.
 * The current limiter's eligibility rule takes the first sample captured
   after a hold. The testbench's regulator reports the mean current over its
   report period, which can span the hold, so that sample reads low, and on
