@@ -1041,10 +1041,11 @@ listed as failing in the known issues list is named there as well.
        build.
      - A held plane still backs off when its held sample was taken with
        every core caught up under the brake (Current limiter, Peak
-       back-off). The cap then falls below P, the brake no longer holds the
-       plane, and the ramp goes on.
-     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds),
-       ``icc_backoff_brake`` (unit bench)
+       back-off), so the cap falls below P. This is not enough: the ramp
+       still stalls through the eligibility rule and the gate's wait on a
+       binding current loop (known issues, Weaknesses).
+     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds,
+       failing, known issues), ``icc_backoff_brake`` (unit bench)
    * - CL-15
      - high
      - The first rule judged the catch-up bits in the cycle of the rise.
