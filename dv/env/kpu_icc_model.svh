@@ -21,6 +21,7 @@ typedef struct {
   int         r15;
   bit [7:0]   held;
   bit [7:0]   raising;
+  bit [7:0]   brake_caught_up;  // caught up under the brake
   bit [63:0]  ratio_max;
 } kpu_icc_in;
 
@@ -264,10 +265,12 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is held in that cycle. The ceiling
-    // takes Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising or held in that cycle. A
+    // plane held while its cores have caught up under the brake still backs
+    // off. The ceiling takes Amax and BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.held[z] && !in.raising[z])
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
+          (!in.held[z] || in.brake_caught_up[z]))
         back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;

@@ -190,6 +190,7 @@ class kpu_refmodel;
   bit lower_ratio_due, lower_duty_due;
   bit sts_brake;
   bit gate_hist[8];             // every core caught up, newest first
+  bit [3:0] plane_caught[KPU_MAX_PLANES];  // every core of the plane caught up, newest at bit 0
   int present_hist[8];          // P and Q of each cycle, newest first
   bit gate_now;                 // gate of the last cycle stepped
   bit held_below[];             // per plane, another event below P or Q, formed with T
@@ -963,6 +964,7 @@ class kpu_refmodel;
     bit fault_main[KPU_MAX_PLANES], fault_alt[KPU_MAX_PLANES];
     int usable_total, unheld;
     bit caught_up;
+    bit [KPU_MAX_PLANES-1:0] plane_up;
 
     step_no++;
     brake_happened = 0;
@@ -1053,6 +1055,7 @@ class kpu_refmodel;
     usable_total = 0;
     unheld = 0;
     caught_up = 1'b1;
+    plane_up = '1;
 
     brake_step(tick);
 
@@ -1089,8 +1092,10 @@ class kpu_refmodel;
         end
         usable_total += hold[c] ? pend[7:0] : seen;
         if (!hold_window[c]) unheld++;
-        if (!(gate_pipe2[c] && (seen == d_out[c] || seen >= top_seen || fault_main[z])))
+        if (!(gate_pipe2[c] && (seen == d_out[c] || seen >= top_seen || fault_main[z]))) begin
           caught_up = 1'b0;
+          plane_up[z] = 1'b0;
+        end
       end
 
       d_out[c] = d_ratio[c];
@@ -1201,6 +1206,7 @@ class kpu_refmodel;
     end
     for (int k = 7; k > 0; k--) gate_hist[k] = gate_hist[k-1];
     gate_hist[0] = caught_up;
+    for (int z = 0; z < num_planes; z++) plane_caught[z] = {plane_caught[z][2:0], plane_up[z]};
 
     hold_step(tick, usable_total, unheld);
     icc_step(s, tick);
@@ -1552,6 +1558,7 @@ class kpu_refmodel;
     // are formed in every cycle, because a sample captured while a plane is
     // disabled keeps its eligibility for the runs after EN is set.
     in.raising = '0;
+    in.brake_caught_up = '0;
     for (int z = 0; z < num_planes; z++) begin
       int need, ceiling;
       flags[z] = 1'b0;
@@ -1559,11 +1566,15 @@ class kpu_refmodel;
         if (hold[c]) flags[z] = 1'b1;
       need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
-      if (dvfs_unit && ceiling < need && ceiling < path_ratio[15] && pl_state[z] != DV_FAULT)
-        flags[z] = 1'b1;
+      in.raising[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
+                      pl_state[z] != DV_FAULT;
+
+      // caught up under the brake, on P and Q of this cycle and the plane's
+      // catch-up bits one cycle (small) or two (large) before
+      in.brake_caught_up[z] = present_hist[0] != 255 * 64 + 32 && plane_caught[z][gate_lag - 1];
     end
     in.held = flags;
-    icc_held = flags;
+    icc_held = flags | in.raising;
 
     icc.step(in);
 
@@ -1620,6 +1631,7 @@ class kpu_refmodel;
       gate_hist[k] = 1'b0;
       present_hist[k] = 255 * 64 + 32;
     end
+    for (int z = 0; z < KPU_MAX_PLANES; z++) plane_caught[z] = '0;
     for (int z = 0; z < num_planes; z++) held_below[z] = 1'b0;
     for (int c = 0; c < num_cores; c++) begin
       gate_pipe1[c] = 0;

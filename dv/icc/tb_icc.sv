@@ -259,6 +259,7 @@ module tb_icc;
     in.en = '0;
     in.held = '0;
     in.raising = '0;
+    in.brake_caught_up = '0;
     in.imon[NUM_PLANES*10-1:0] = vr_imon;
     in.imon_toggle[NUM_PLANES-1:0] = vr_imon_toggle;
     in.tick = tick;
