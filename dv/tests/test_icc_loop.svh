@@ -610,9 +610,13 @@
   // Back-off settling conditions: SHIFT 3, ICC_SUSTAINED 400 to 480, LIMIT at
   // 1.25 times it. From a settled loop each plane's g steps so that its
   // current at the applied ratio is 1.25 (+ICC_TRIP=125) or 1.5 (150) times
-  // LIMIT, and the plant returns to its g between steps. With +ICC_RAMP=1
-  // the step of 1.5 comes inside a brake's release ramp, which must end.
-  localparam int TRIP_RAMP_LIMIT = 300;  // runs allowed for the ramp
+  // LIMIT, and the plant returns to its g between steps. +ICC_RAMP=1 and 2
+  // make the step of 1.5 with a 20-tick brake, in its release ramp or while
+  // it is in force, and the ramp must end before the loop settles.
+  localparam int TRIP_RAMP_LIMIT = 300;   // runs from the step to the ramp's end
+  localparam int TRIP_BRAKE_TICKS = 20;
+  localparam int TRIP_BRAKE_RATIO = 136;  // BRAKE_CAP of the brake in force
+  localparam int TRIP_SETTLED_RUNS = 16;  // runs inside 2% that count as settled
 
   task automatic icc_backoff_settle();
     string list;
@@ -632,24 +636,32 @@
     void'($value$plusargs("ICC_RAMP=%d", ramp));
 
     loop_gains(3);
-    loop_sustained = $urandom_range(480, 400);
+    // The brake in force sets g for the current at its ratio of 136. Up to
+    // an ICC_SUSTAINED of 435 that g stays within 6.
+    if (ramp == 2) loop_sustained = $urandom_range(435, 400);
+    else loop_sustained = $urandom_range(480, 400);
     loop_limit = (loop_sustained * 5 + 2) / 4;
     sb_start();
     loop_set_activity(LOOP_BASE_ACTIVITY);
     // At a ratio of 150 or more, g stays within 6 after the step to 1.5
     // times LIMIT, which is at most 900 codes.
     loop_plant(150, 180, 4.0);
-    reg_write(REG_BRAKE_RAMP, {2'd0, 6'd4, 8'd32, 6'd0, 10'd4});
-    loop_settle_config(32'h0);
+    if (ramp == 2) begin
+      reg_write(REG_BRAKE_CAP, {18'd0, 6'd32, 8'(TRIP_BRAKE_RATIO)});
+      reg_write(REG_BRAKE_RAMP, {2'd0, 6'd2, 8'd8, 6'd0, 10'd10});
+    end else begin
+      reg_write(REG_BRAKE_RAMP, {2'd0, 6'd4, 8'd32, 6'd0, 10'd4});
+    end
     tb_info($sformatf("ICC_SUSTAINED %0d, LIMIT %0d", loop_sustained, loop_limit));
     foreach (base_g[z]) base_g[z] = loop_g[z];
-    loop_wait_runs(LOOP_START_RUNS);
 
-    worst = 0;
-    quant = 0.0;
     if (ramp != 0) begin
-      icc_trip_in_ramp(base_g);
+      icc_trip_in_ramp(ramp);
     end else begin
+      loop_settle_config(32'h0);
+      loop_wait_runs(LOOP_START_RUNS);
+      worst = 0;
+      quant = 0.0;
       foreach (factors[i]) begin
         int unsigned trips[NUM_PLANES];
         int ratios[NUM_PLANES];
@@ -697,47 +709,116 @@
     end
   endtask
 
-  task automatic icc_trip_in_ramp(input real base_g[NUM_PLANES]);
-    int unsigned trips[NUM_PLANES];
-    int ratios[NUM_PLANES];
-    bit [31:0] data;
-    int waited, settle, most;
-    real quant;
-
-    // 20-tick brake, then the step once the ramp has begun
-    loop_applied(ratios);
-    u_pwrbrk.hold_low();
-    wait_cycles(20 * LOOP_TICK);
-    u_pwrbrk.hold_high();
+  // Runs until every plane's average has stayed within 2% of ICC_SUSTAINED
+  // for TRIP_SETTLED_RUNS runs, or `most` runs have passed.
+  task automatic loop_wait_settled(input int most, output bit settled);
+    int in_band, waited;
+    in_band = 0;
     waited = 0;
-    do begin
-      wait_cycles(20);
-      waited++;
-      reg_read(REG_HW_STATE, data);
-    end while (!data[6] && waited < 500);
-    tb_check(data[6], "the brake's ramp did not begin");
-    loop_wait_runs(2);
-    loop_trip_step(150, ratios, trips);
-
-    waited = 0;
-    do begin
+    while (in_band < TRIP_SETTLED_RUNS && waited < most) begin
+      bit all_in;
       loop_wait_runs(1);
       waited++;
+      all_in = 1'b1;
+      for (int z = 0; z < NUM_PLANES; z++)
+        if (loop_abs(loop_average(z) - real'(loop_sustained)) > 0.02 * real'(loop_sustained))
+          all_in = 1'b0;
+      in_band = all_in ? in_band + 1 : 0;
+    end
+    settled = in_band >= TRIP_SETTLED_RUNS;
+    tb_info($sformatf("loop settled for %0d runs after %0d", in_band, waited));
+  endtask
+
+  function automatic bit loop_ramp_on(input bit [31:0] hw_state);
+    return hw_state[6];
+  endfunction
+
+  // Case 1 steps the load two runs after BRAKE_RAMP is first read set, with
+  // the reset BRAKE_CAP, PERIOD 4, STEP 32 and DUTY_STEP 4. Case 2 steps it
+  // in the middle of the brake so that the current at P is 1.5 times LIMIT,
+  // with BRAKE_CAP 136 and 32, PERIOD 10, STEP 8 and DUTY_STEP 2. The loop
+  // comes down from R15 at LIMIT 1023, where nothing trips, and LIMIT is
+  // lowered once it has settled.
+  task automatic icc_trip_in_ramp(input int ramp);
+    int unsigned trips[NUM_PLANES];
+    int unsigned step_runs, ramp_runs;
+    int ratios[NUM_PLANES];
+    bit [31:0] data;
+    bit settled, ended;
+    int polls, to_end, length, settle, most;
+    real quant;
+
+    loop_limit = 1023;
+    loop_settle_config(32'h0);
+    loop_wait_settled(LOOP_START_RUNS, settled);
+    tb_check(settled, "the loop did not settle before the brake");
+    loop_limit = (loop_sustained * 5 + 2) / 4;
+    reg_write(REG_ICC_PEAK, {6'd0, 10'(LOOP_HYST), 6'd0, 10'(loop_limit)});
+    reg_commit();
+    loop_wait_runs(2);
+
+    // Brake, with the step inside it (case 2) or after its release (case 1)
+    loop_applied(ratios);
+    u_pwrbrk.hold_low();
+    if (ramp == 2) begin
+      wait_cycles(TRIP_BRAKE_TICKS / 2 * LOOP_TICK);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        tb_check(loop_plane_at(z, TRIP_BRAKE_RATIO),
+                 $sformatf("plane %0d not at the brake's ratio %0d before the step", z, TRIP_BRAKE_RATIO));
+        ratios[z] = TRIP_BRAKE_RATIO;
+      end
+      loop_trip_step(150, ratios, trips);
+      step_runs = sb.model.icc.runs_done;
+      wait_cycles(TRIP_BRAKE_TICKS / 2 * LOOP_TICK);
+    end else begin
+      wait_cycles(TRIP_BRAKE_TICKS * LOOP_TICK);
+    end
+    u_pwrbrk.hold_high();
+    polls = 0;
+    do begin
+      wait_cycles(20);
+      polls++;
       reg_read(REG_HW_STATE, data);
-    end while (data[6] && waited < TRIP_RAMP_LIMIT);
-    tb_check(!data[6], $sformatf("the brake's ramp did not end within %0d runs of the step",
-                                 TRIP_RAMP_LIMIT));
+    end while (!loop_ramp_on(data) && polls < 500);
+    tb_check(loop_ramp_on(data), "the brake's ramp did not begin");
+    ramp_runs = sb.model.icc.runs_done;
+    if (ramp != 2) begin
+      loop_wait_runs(2);
+      loop_trip_step(150, ratios, trips);
+      step_runs = sb.model.icc.runs_done;
+    end
+
+    // Ramp's end
+    do begin
+      loop_wait_runs(1);
+      reg_read(REG_HW_STATE, data);
+    end while (loop_ramp_on(data) && sb.model.icc.runs_done - step_runs < TRIP_RAMP_LIMIT);
+    ended = !loop_ramp_on(data);
+    to_end = sb.model.icc.runs_done - step_runs;
+    length = sb.model.icc.runs_done - ramp_runs;
     most = 0;
-    for (int z = 0; z < NUM_PLANES; z++)
-      if (sb.model.icc.peak_rises[z] - trips[z] > most) most = sb.model.icc.peak_rises[z] - trips[z];
-    $display("MEASURE icc back-off in a brake ramp, runs from the step to the ramp's end = %0d runs (not a target)",
-             waited);
-    $display("MEASURE icc back-off in a brake ramp, most trips of a plane = %0d (not a target)", most);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      trips[z] = sb.model.icc.peak_rises[z] - trips[z];
+      if (trips[z] > most) most = trips[z];
+      tb_check(trips[z] > 0, $sformatf("plane %0d did not trip the peak limit under the brake", z));
+    end
+    $display("MEASURE icc back-off with a brake (case %0d), runs from the step to the ramp's end = %0d runs (bound %0d)",
+             ramp, to_end, TRIP_RAMP_LIMIT);
+    $display("MEASURE icc back-off with a brake (case %0d), ramp length = %0d runs (not a target)", ramp,
+             length);
+    $display("MEASURE icc back-off with a brake (case %0d), most trips of a plane to the ramp's end = %0d (not a target)",
+             ramp, most);
+    tb_check(ended, $sformatf("the brake's ramp did not end within %0d runs of the step", TRIP_RAMP_LIMIT));
+    if (!ended) return;
+
+    // Settling after the ramp
     quant = 0.0;
     loop_window(LOOP_STEP_RUNS, settle, quant);
-    $display("MEASURE icc back-off in a brake ramp, runs to settle within 2%% after the ramp = %0d runs (not a target)",
-             settle);
-    tb_check(settle < LOOP_STEP_RUNS, "the loop did not settle after the ramp");
+    $display("MEASURE icc back-off with a brake (case %0d), runs to settle within 2%% after the ramp's end = %0d runs (bound %0d)",
+             ramp, settle, LOOP_SETTLE_TARGET);
+    tb_check(settle <= LOOP_SETTLE_TARGET,
+             $sformatf("case %0d settled %0d runs after the ramp's end, target %0d", ramp, settle,
+                       LOOP_SETTLE_TARGET));
   endtask
 
   // ICC_TICK_MIN
