@@ -273,7 +273,6 @@ module tb_icc;
     in.en = '0;
     in.held = '0;
     in.raising = '0;
-    in.brake_caught_up = '0;
     in.imon[NUM_PLANES*10-1:0] = vr_imon;
     in.imon_toggle[NUM_PLANES-1:0] = vr_imon_toggle;
     in.tick = tick;
@@ -291,6 +290,7 @@ module tb_icc;
     in.r15 = int'(point15_ratio);
     in.held[NUM_PLANES-1:0] = plane_held;
     in.raising[NUM_PLANES-1:0] = plane_raising;
+    in.brake_caught_up[NUM_PLANES-1:0] = plane_brake_caught_up;
     in.ratio_max[NUM_PLANES*8-1:0] = plane_ratio_max;
     return in;
   endfunction
@@ -324,28 +324,14 @@ module tb_icc;
     if ($isunknown(seen) || int'(seen) != expected) mismatch(plane, name, expected, seen);
   endtask
 
-  // The limiter model takes no brake catch-up flag. A peak rise on a held
-  // plane with that flag set can back off in the design alone, so from then
-  // until the next reset that plane's cap is judged by the bench's own
-  // back-off check and the test's cap checks, not by the model.
-  // The marking shares the compare's process, because one more process would
-  // change every later process's random seed and so the tests' draws.
-  bit [NUM_PLANES-1:0] cap_unmodelled = '0;
-  logic [NUM_PLANES-1:0] peak_state_seen = '0;
-
   always @(negedge clk) begin
-    if (!rst_n) cap_unmodelled = '0;
-    else cap_unmodelled |= peak_state & ~peak_state_seen & plane_held & plane_brake_caught_up;
-    peak_state_seen = peak_state;
     if (sb_armed && model != null) begin
       tb_checks++;
       for (int z = 0; z < NUM_PLANES; z++) begin
         compare_bit(z, "peak_cap_active", model.out.peak_cap_active[z], peak_cap_active[z]);
         compare_bit(z, "peak_event", model.out.peak_event[z], peak_event[z]);
-        if (!cap_unmodelled[z]) begin
-          compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
-          compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
-        end
+        compare_int(z, "current_cap", model.out.cap[z], {2'b00, current_cap[z*8+:8]});
+        compare_bit(z, "current_cap_active", model.out.cap_active[z], current_cap_active[z]);
         compare_bit(z, "peak_state", model.out.peak[z], peak_state[z]);
         compare_bit(z, "imon_valid", model.out.valid[z], imon_valid[z]);
         compare_bit(z, "imon_stale", model.out.stale[z], imon_stale[z]);
