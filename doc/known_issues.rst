@@ -7,29 +7,44 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). With
-  ``+ICC_RAMP=1`` the brake's ramp does not end within 300 runs of the step
-  (58 trips). The specification is at fault. The ramp's P (136) lies below
-  the loops' caps, so the brake holds every core and both planes are held.
-  The step makes the current at P trip the peak limit, a held plane gets no
-  back-off and its held runs leave the cap above P, and each trip closes the
-  ramp gate. The cores return to P after the dwell and trip again within
-  the gate's ``PERIOD``, so P never rises and the trips never end (Current
-  limiter, Peak back-off, and Ramp gate).
-* ``icc_backoff_settle`` (large): 100 runs at 1.25 times LIMIT (8142) and 64
-  at 1.5 (8143) against the target of 50, and the ramp as for the small
-  build (8145). The test is at fault first. It steps the load after 60 runs
-  of the start from R15 with LIMIT already at 1.25 times ``ICC_SUSTAINED``,
-  where several planes still trip, and reads the applied ratio of a plane
-  under ``CAP_CURRENT`` (60), so that plane's g steps to 11 or 13, outside 2
-  to 6 (Back-off settling asks for a step from a settled loop). The planes
-  that had settled came within 2% in about 20 runs. With the loop settled at
+* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). In
+  both brake cases (8144 with ``+ICC_RAMP=1``, 8146 with ``+ICC_RAMP=2``)
+  the ramp does not end within 300 runs of the step, and P stays at 136.
+  The design matches the reference model in every cycle, so the
+  specification is at fault (Back-off settling, Peak back-off, Held plane
+  and Ramp gate). A held plane that has caught up under the brake now backs
+  off to P - 8 (128), but the next unheld run of one plane (both in 8144)
+  raises its cap above P again, because its average stays far below
+  ``ICC_SUSTAINED`` (312 against 422 in 8146). The samples that trip at P
+  are captured while the brake holds the plane and are not eligible, and
+  the first sample after each trip's hold is the regulator's mean over a
+  report period that spans the hold at ``CAP_CURRENT``. Such a plane trips
+  at P every 3 to 5 runs (50 to 62 back-offs), and each trip closes the
+  ramp gate. In a trial copy of
+  the testbench whose regulator reports the current of the cycle of each
+  report, every plane backed off below P and settled, and 8144 ended 67
+  runs after the step and settled at once. 8146 still did not end, because
+  each rise of a settled loop's cap by one ratio unit keeps its cores in a
+  dwell at the next tick (``HYST`` 1, ``DWELL`` equal to ``TICK_CYCLES``),
+  which closes the gate, and such rises came about every ten runs against
+  a ``PERIOD`` of 10.
+* ``icc_backoff_settle`` (large): 100 runs at 1.25 times LIMIT (8142) and 59
+  at 1.5 (8143) against the target of 50, and both brake cases as for the
+  small build (8145 and 8147, one plane each with 42 and 45 back-offs to 128
+  while P stays at 136). In the trial copy above, 8145 reached P 232 in the
+  300 runs, and in 8147 the design's ratios of plane 6 differed from the
+  model (81 against 80, cycle 58259) as its cap rose past the ratio of point
+  4 (78), where the VID changes. That mismatch was not analysed. The steps
+  of 8142 and 8143 are at fault first. They come after 60 runs of the start
+  from R15 with LIMIT already at 1.25 times ``ICC_SUSTAINED``, where several
+  planes still trip, and read the applied ratio of a plane under
+  ``CAP_CURRENT`` (60), so that plane's g steps to 11 or 13, outside 2 to 6
+  (Back-off settling asks for a step from a settled loop). The planes that
+  had settled came within 2% in about 20 runs. With the loop settled at
   LIMIT 1023 and LIMIT lowered before the step, in a trial copy of the test,
   8142 still took 58 runs, all on one plane whose back-offs are undone by
-  its next unheld run. Its average stays below ``ICC_SUSTAINED`` because
-  the first sample after each trip's hold is eligible while the plant's
-  code is the mean over its report period, which spans the hold. Whether
-  the specification's regulator model allows such a code is open.
+  its next unheld run, for the reason of the low first sample given for the
+  small build.
 * ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 155 to 177
   in run 40 of the raise. The test is at fault. It reads ``PLANE_STATE``
   after each run and checks the cap in the same iteration that finds the
@@ -43,7 +58,7 @@ runner reads. A listed test still runs, and its failure is reported as known.
   the raise its first eligible sample is low, as in ``icc_backoff_settle``,
   the loop returns to R15 and back-off and loop alternate as before. The
   test is at fault for the start, and the low sample is the open question
-  above.
+  of the weaknesses below.
 * ``icc_commit_fields`` (small): ``ICC_STATE[1].AVERAGE`` differs from the
   reference model from commit 43, and core ratios from cycle 6725. Not yet
   analysed. The reference model's held flags are not the cause, because
@@ -67,13 +82,13 @@ Missing features
   allocator, the allocator's latch of the current caps, ``STATUS.ICC_FLOOR``
   and its interrupt, or a residency high word above 0.
 * The current limiter's closed-loop tests at the top (``icc_loop.list``)
-  are in, and seven of their rows fail (Failing tests).
+  are in, and 11 of their 25 rows fail (Failing tests).
 * Release 1.2, the current limiter, is not complete. Besides the failing
-  tests and missed targets below, a brake's release ramp can stall under
-  repeated peak trips (Failing tests, ``icc_backoff_settle``), a fault of
-  the specification's back-off and ramp gate rules that is not yet fixed.
-  ``make release`` and ``make coverage-full`` have not been run on the
-  limiter's RTL.
+  tests and missed targets below, a brake's release ramp still stalls under
+  repeated peak trips with the back-off of a plane that has caught up under
+  the brake (Failing tests, ``icc_backoff_settle``), a fault of the
+  specification that is not yet fixed. ``make release`` and
+  ``make coverage-full`` have not been run on the limiter's RTL.
 * ``chip_random`` does not yet drive the limiter. A stimulus of random
   limiter writes, forced codes and report periods was written and taken
   out again, because under the coverage build one run failed the power
@@ -84,9 +99,11 @@ Missed targets
 --------------
 
 * Back-off settling of the current limiter at the top (``icc_backoff_settle``):
-  64 to 100 runs against the target of 50 on the large build, from a load
-  step taken before the loop had settled (Failing tests). The unit bench
-  meets it (19 to 39 runs).
+  59 to 100 runs against the target of 50 on the large build, from a load
+  step taken before the loop had settled, and in both brake cases on both
+  builds a ramp that has not ended 300 runs after the step, against 300
+  (Failing tests). The unit bench meets the settling target (19 to 39
+  runs).
 * Quantization of the current loop against its double-precision copy at
   the top (``icc_loop_settle``, large, ``SHIFT`` 2): 1.25% against the
   target of 1% (Failing tests). The unit bench gives 0.22% to 0.46%.
@@ -162,10 +179,11 @@ Weaknesses
   after a hold. The testbench's regulator reports the mean current over its
   report period, which can span the hold, so that sample reads low, and on
   one plane of ``icc_backoff_settle`` the loop's next run undoes each
-  back-off. The interface specification does not say whether a regulator's
-  code may be such a mean. A rule that takes a sample only when the plane
-  was not held since the previous capture would close this, and is not in
-  the specification yet.
+  back-off. Under the brake it also keeps the ramp from ending. The
+  interface specification does not say whether a regulator's code may be
+  such a mean. A rule that takes a sample only when the plane was not held
+  since the previous capture would close this, and is not in the
+  specification yet.
 * Mutation row M048 (``peak_event`` stuck at 0 in the resolver's gate
   compare) is waived: it shows only when a current peak lowers the duty
   alone during a brake ramp, and no test drives that yet.

@@ -1572,8 +1572,13 @@ Test                     Stimulus                                             Ch
                          until every plane lowers to point 0's VID, release   peak trip in the 40 runs after it
                          with a regulator slew of 2,000 cycles a VID step
 ``icc_backoff_settle``   back-off settling conditions, steps to 1.25 and      trips (MEASURE, no target), runs to
-                         1.5 times LIMIT; with ``+ICC_RAMP=1`` the step to    settle within 2% inside 50; the ramp
-                         1.5 inside the release ramp of a 20-tick brake       ends within 300 runs of the step
+                         1.5 times LIMIT. With a 20-tick brake from a loop    settle within 2% inside 50. With a brake
+                         settled at LIMIT 1023, the step to 1.5 comes two     every plane trips, the ramp ends within
+                         runs into the ramp at the reset ``BRAKE_CAP``,       300 runs of the step and the average
+                         ``PERIOD`` 4 and ``STEP`` 32 (``+ICC_RAMP=1``), or   settles inside 50 runs of its end (ramp
+                         in the middle of the brake at ``BRAKE_CAP`` 136 and  length and trips MEASURE, no target)
+                         32, ``PERIOD`` 10 and ``STEP`` 8, with the current
+                         at P 1.5 times LIMIT (``+ICC_RAMP=2``)
 ``icc_tick_min``         ``TICK_CYCLES`` 16, every power loop, the            dropped ticks of the limiter against
                          allocator and every current loop on, demand step     the model, none in the small build and
                                                                               every other one in the large build
