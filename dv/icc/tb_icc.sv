@@ -149,7 +149,8 @@ module tb_icc;
   // P is one more event, and the plane has caught up under it while P is
   // below 255, the core has caught up with its target and the current peak
   // does not hold it below P. Otherwise the test drives the plane's highest
-  // ratio and its flags.
+  // ratio and its flags. Each captured sample takes a brake bit, set when the
+  // flag was set in every cycle after the previous capture up to its own.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -169,6 +170,12 @@ module tb_icc;
   bit event_hold[NUM_PLANES];
   bit [NUM_PLANES-1:0] held_force = '0;
   bit [NUM_PLANES-1:0] caught_up_force = '0;
+  bit [NUM_PLANES-1:0] toggle_one = '0;
+  bit [NUM_PLANES-1:0] toggle_two = '0;
+  bit [NUM_PLANES-1:0] toggle_three = '0;
+  int prime_cycles = 0;  // cycles since reset, up to the synchronizer's depth
+  bit [NUM_PLANES-1:0] brake_interval = '0;
+  bit [NUM_PLANES-1:0] brake_bit = '0;  // of the held sample
 
   initial begin
     for (int z = 0; z < NUM_PLANES; z++) begin
@@ -253,7 +260,22 @@ module tb_icc;
         plane_held[z] <= held_force[z];
         plane_brake_caught_up[z] <= caught_up_force[z];
       end
+
+      // brake bit, from the toggle of the pin and the flag of this cycle
+      if (!rst_n) begin
+        brake_interval[z] = 1'b0;
+        brake_bit[z] = 1'b0;
+      end else if (prime_cycles >= 3 && toggle_two[z] != toggle_three[z]) begin
+        brake_bit[z] = brake_interval[z] && plane_brake_caught_up[z];
+        brake_interval[z] = 1'b1;
+      end else begin
+        brake_interval[z] = brake_interval[z] && plane_brake_caught_up[z];
+      end
+      toggle_three[z] = rst_n ? toggle_two[z] : 1'b0;
+      toggle_two[z] = rst_n ? toggle_one[z] : 1'b0;
+      toggle_one[z] = rst_n ? vr_imon_toggle[z] : 1'b0;
     end
+    prime_cycles = !rst_n ? 0 : (prime_cycles < 3) ? prime_cycles + 1 : 3;
   end
 
   // SCOREBOARD
