@@ -86,6 +86,8 @@ class kpu_icc_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
+  bit brake_q[MAX_PLANES];         // brake bit of the held sample
+  bit brake_interval[MAX_PLANES];  // caught up under the brake since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -151,6 +153,8 @@ class kpu_icc_model;
       sample_q[z] = 0;
       sampled_q[z] = 1'b0;
       eligible_q[z] = 1'b0;
+      brake_q[z] = 1'b0;
+      brake_interval[z] = 1'b0;
       stale_count[z] = 0;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
@@ -265,12 +269,12 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is raising or held in that cycle. A
-    // plane held while its cores have caught up under the brake still backs
-    // off. The ceiling takes Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising or held in that cycle. A held
+    // plane still backs off when its held sample has the brake bit. The
+    // ceiling takes Amax and BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
       if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
-          (!in.held[z] || in.brake_caught_up[z]))
+          (!in.held[z] || brake_q[z]))
         back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
@@ -316,16 +320,22 @@ class kpu_icc_model;
     // CAPTURE STAGE AND STALE COUNT
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
+    // The brake bit takes the flag of every cycle from the one after the
+    // previous capture to the capture, and is clear on the first sample.
     for (int z = 0; z < num_planes; z++) begin
-      bit sampled_before;
+      bit sampled_before, brake_through;
       sampled_before = sampled_q[z];
+      brake_through = brake_interval[z] && in.brake_caught_up[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
         eligible_q[z] = !(in.held[z] || in.raising[z]);
+        brake_q[z] = brake_through;
+        brake_interval[z] = 1'b1;
         stale_count[z] = 0;
-      end else if (in.tick && stale_count[z] < STALE_MAX) begin
-        stale_count[z]++;
+      end else begin
+        brake_interval[z] = brake_through;
+        if (in.tick && stale_count[z] < STALE_MAX) stale_count[z]++;
       end
       t_prev[z] = t_sync2[z];
       t_sync2[z] = t_sync1[z];
@@ -343,7 +353,7 @@ class kpu_icc_model;
       out.peak[z] = peak_new[z];
       out.stale[z] = stale_new[z];
       out.peak_cap_active[z] = in.en[z] && (peak_new[z] || stale_new[z]);
-      out.peak_event[z] = in.en[z] && peak_new[z];
+      out.peak_event[z] = in.en[z] && peak_new[z] && !stale_new[z];
     end
     out.event_peak_assert = rise;
     out.event_peak_release = fall;

@@ -1480,13 +1480,13 @@ class kpu_refmodel;
   endfunction
 
   // Limiter caps in force in the cycle being stepped, as the resolver's
-  // stage 0 takes them. A peak source in force through the stale flag alone
-  // is an own limit of the plane's cores, not a throttle event.
+  // stage 0 takes them. The peak source of a stale plane is an own limit of
+  // the plane's cores, not a throttle event, whatever its peak state.
   function void icc_sources();
     icc_now = icc.out;
     for (int z = 0; z < num_planes; z++) begin
       icc_peak_force[z] = icc_now.peak_cap_active[z];
-      icc_peak_event[z] = icc_peak_force[z] && icc_now.peak[z];
+      icc_peak_event[z] = icc_now.peak_event[z];
       icc_own_cap[z] = icc_now.cap_active[z] ? icc_now.cap[z] : 255;
       icc_own_duty[z] = 32;
       if (icc_peak_force[z] && !icc_peak_event[z]) begin
@@ -1586,7 +1586,7 @@ class kpu_refmodel;
       caps.from = now + 1;
       for (int z = 0; z < KPU_MAX_PLANES; z++) begin
         caps.cap[z] = (z < num_planes && icc.out.cap_active[z]) ? icc.out.cap[z] : 255;
-        if (z < num_planes && icc.out.peak_cap_active[z] && !icc.out.peak[z])
+        if (z < num_planes && icc.out.peak_cap_active[z] && !icc.out.peak_event[z])
           caps.cap[z] = min2(caps.cap[z], icc_cap_ratio);
         if (caps.cap[z] != icc_cap_log[$].cap[z]) moved = 1'b1;
       end
