@@ -7,44 +7,46 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). In
-  both brake cases (8144 with ``+ICC_RAMP=1``, 8146 with ``+ICC_RAMP=2``)
-  the ramp does not end within 300 runs of the step, and P stays at 136.
-  The design matches the reference model in every cycle, so the
-  specification is at fault (Back-off settling, Peak back-off, Held plane
-  and Ramp gate). A held plane that has caught up under the brake now backs
-  off to P - 8 (128), but the next unheld run of one plane (both in 8144)
-  raises its cap above P again, because its average stays far below
-  ``ICC_SUSTAINED`` (312 against 422 in 8146). The samples that trip at P
-  are captured while the brake holds the plane and are not eligible, and
-  the first sample after each trip's hold is the regulator's mean over a
-  report period that spans the hold at ``CAP_CURRENT``. Such a plane trips
-  at P every 3 to 5 runs (50 to 62 back-offs), and each trip closes the
-  ramp gate. In a trial copy of
+* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). In both
+  brake cases (8144 with ``+ICC_RAMP=1``, 8146 with ``+ICC_RAMP=2``) the
+  ramp does not end within 300 runs of the step, and P stays at 136. The
+  design matches the reference model in every cycle, so the specification is
+  at fault (Back-off settling, Peak back-off, Held plane and Ramp gate). A
+  held plane backs off only on a sample whose brake bit is set, and the
+  sample that trips at P after a trip's hold also spans the cores' return
+  from ``CAP_CURRENT``, so its bit is clear and the plane trips again at P
+  after each dwell with no back-off. Where a back-off to P - 8 (128) does
+  take place, the plane's next unheld run raises its cap above P again,
+  because its average stays far below ``ICC_SUSTAINED`` (274 against 453 in
+  8144, 313 against 422 in 8146). The samples that trip at P are captured
+  while the brake holds the plane and are not eligible, and the first sample
+  after each hold is the regulator's mean over a report period that spans
+  the hold at ``CAP_CURRENT``. Such a plane trips at P every 3 to 5 runs (42
+  and 39 back-offs), and each trip closes the ramp gate. In a trial copy of
   the testbench whose regulator reports the current of the cycle of each
-  report, every plane backed off below P and settled, and 8144 ended 67
-  runs after the step and settled at once. 8146 still did not end, because
+  report, no ramp ended either. In 8144 a plane tripped 125 times at P with
+  no back-off, and in 8146 every plane backed off and settled below P, but
   each rise of a settled loop's cap by one ratio unit keeps its cores in a
   dwell at the next tick (``HYST`` 1, ``DWELL`` equal to ``TICK_CYCLES``),
-  which closes the gate, and such rises came about every ten runs against
-  a ``PERIOD`` of 10.
+  which closed the gate about every ten runs against a ``PERIOD`` of 10, and
+  P reached only 168.
 * ``icc_backoff_settle`` (large): 100 runs at 1.25 times LIMIT (8142) and 59
   at 1.5 (8143) against the target of 50, and both brake cases as for the
-  small build (8145 and 8147, one plane each with 42 and 45 back-offs to 128
-  while P stays at 136). In the trial copy above, 8145 reached P 232 in the
-  300 runs, and in 8147 the design's ratios of plane 6 differed from the
-  model (81 against 80, cycle 58259) as its cap rose past the ratio of point
-  4 (78), where the VID changes. That mismatch was not analysed. The steps
-  of 8142 and 8143 are at fault first. They come after 60 runs of the start
-  from R15 with LIMIT already at 1.25 times ``ICC_SUSTAINED``, where several
-  planes still trip, and read the applied ratio of a plane under
-  ``CAP_CURRENT`` (60), so that plane's g steps to 11 or 13, outside 2 to 6
-  (Back-off settling asks for a step from a settled loop). The planes that
-  had settled came within 2% in about 20 runs. With the loop settled at
-  LIMIT 1023 and LIMIT lowered before the step, in a trial copy of the test,
-  8142 still took 58 runs, all on one plane whose back-offs are undone by
-  its next unheld run, for the reason of the low first sample given for the
-  small build.
+  small build (8145 and 8147). In 8145 plane 7 trips at P every 3 runs with
+  no back-off and plane 4 winds up after each of its 41 back-offs, and in
+  8147 plane 5 winds up after 43. In the trial copy above, the design's
+  ratios of plane 6 in 8147 differed from the model (81 against 80, cycle
+  58259) as its cap rose past the ratio of point 4 (78), where the VID
+  changes. That mismatch was not analysed. The steps of 8142 and 8143 are at
+  fault first. They come after 60 runs of the start from R15 with LIMIT
+  already at 1.25 times ``ICC_SUSTAINED``, where several planes still trip,
+  and read the applied ratio of a plane under ``CAP_CURRENT`` (60), so that
+  plane's g steps to 11 or 13, outside 2 to 6 (Back-off settling asks for a
+  step from a settled loop). The planes that had settled came within 2% in
+  about 20 runs. With the loop settled at LIMIT 1023 and LIMIT lowered
+  before the step, in a trial copy of the test, 8142 still took 58 runs, all
+  on one plane whose back-offs are undone by its next unheld run, for the
+  reason of the low first sample given for the small build.
 * ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 155 to 177
   in run 40 of the raise. The test is at fault. It reads ``PLANE_STATE``
   after each run and checks the cap in the same iteration that finds the
@@ -85,9 +87,9 @@ Missing features
   are in, and 11 of their 25 rows fail (Failing tests).
 * Release 1.2, the current limiter, is not complete. Besides the failing
   tests and missed targets below, a brake's release ramp still stalls under
-  repeated peak trips with the back-off of a plane that has caught up under
-  the brake (Failing tests, ``icc_backoff_settle``), a fault of the
-  specification that is not yet fixed. ``make release`` and
+  repeated peak trips with the back-off on a sample taken under the brake
+  (Failing tests, ``icc_backoff_settle``), a fault of the specification
+  that is not yet fixed. ``make release`` and
   ``make coverage-full`` have not been run on the limiter's RTL.
 * ``chip_random`` does not yet drive the limiter. A stimulus of random
   limiter writes, forced codes and report periods was written and taken

@@ -1529,11 +1529,6 @@ Test                         Stimulus                                           
                              and period, with resets
 ===========================  ===================================================  ==========================================
 
-The limiter model takes no caught-up flag, so after a back-off that only
-that flag allows, the bench stops comparing that plane's cap with the model
-until the next reset, and the bench's own back-off check and the test's cap
-checks judge it.
-
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
 tests let the loops settle before they lower LIMIT, because a plane whose
