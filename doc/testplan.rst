@@ -1576,14 +1576,10 @@ Test                         Stimulus                                           
                              and period, with resets
 ===========================  ===================================================  ==========================================
 
-The limiter model takes no caught-up flag, so after a back-off that only
-a held sample's brake bit allows, the bench stops comparing that plane's
-cap with the model until the next reset, and the bench's own back-off
-check and the test's cap checks judge it. The bench forms the brake bit
-itself from the toggle pins and the flag, by the rule of Capture and
-validity. The model still makes the peak state of a stale plane an event,
-so the bench expects the peak event clear while the model's stale flag is
-set and takes the model's peak event otherwise.
+The bench forms the brake bit of each held sample itself, from the toggle
+pins and the flag by the rule of Capture and validity, for its own back-off
+check, and passes the flag to the limiter model, which forms the bit by the
+same rule. Every cap and peak event is compared with the model.
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
@@ -1593,10 +1589,11 @@ peak cap.
 
 The bench needs the unit's peak event output, so it does not compile on an
 RTL without it. On the RTL with that output, the back-off that lowers the
-output at once and the other rules above, all 44 rows of both builds
-matched the model in every cycle. The settling took 9 to 14 runs, the
-quantization difference was 0.22% to 0.46%, the back-off settling took 19
-to 39 runs, with 3 to 31 trips per step, and the peak path took 4 edges.
+output at once, the back-off on the sample's brake bit and the other rules
+above, all 50 rows of both builds matched the model in every cycle. The
+settling took 10 to 14 runs, the quantization difference was 0.22% to
+0.46%, the back-off settling took 19 to 39 runs, with 3 to 31 trips per
+step, and the peak path took 4 edges.
 
 Current limiter, closed loop
 ----------------------------
@@ -1633,8 +1630,13 @@ Test                     Stimulus                                             Ch
                          until every plane lowers to point 0's VID, release   peak trip in the 40 runs after it
                          with a regulator slew of 2,000 cycles a VID step
 ``icc_backoff_settle``   back-off settling conditions, steps to 1.25 and      trips (MEASURE, no target), runs to
-                         1.5 times LIMIT; with ``+ICC_RAMP=1`` the step to    settle within 2% inside 50; the ramp
-                         1.5 inside the release ramp of a 20-tick brake       ends within 300 runs of the step
+                         1.5 times LIMIT. With a 20-tick brake from a loop    settle within 2% inside 50. With a brake
+                         settled at LIMIT 1023, the step to 1.5 comes two     every plane trips, the ramp ends within
+                         runs into the ramp at the reset ``BRAKE_CAP``,       300 runs of the step and the average
+                         ``PERIOD`` 4 and ``STEP`` 32 (``+ICC_RAMP=1``), or   settles inside 50 runs of its end (ramp
+                         in the middle of the brake at ``BRAKE_CAP`` 136 and  length and trips MEASURE, no target)
+                         32, ``PERIOD`` 10 and ``STEP`` 8, with the current
+                         at P 1.5 times LIMIT (``+ICC_RAMP=2``)
 ``icc_tick_min``         ``TICK_CYCLES`` 16, every power loop, the            dropped ticks of the limiter against
                          allocator and every current loop on, demand step     the model, none in the small build and
                                                                               every other one in the large build
