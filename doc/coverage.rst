@@ -165,7 +165,7 @@ Results
 -------
 
 The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
-``.ci/run`` on a clean clone of the tree with the current limiter, with the
+``.ci/run`` on a clean clone of the present tree, with the
 small build's runs (the entries of ``left_out.txt`` left out). Every unit is
 at 90% or more of its lines and of its branches and every cover point row
 was hit, the current limiter's five rows included.
@@ -178,17 +178,17 @@ common    31 / 31          100.0   0         14 / 14          100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      193 / 196        98.5    0         61 / 64          95.3    0
-icc       258 / 258        100.0   0         144 / 144        100.0   0
+icc       267 / 267        100.0   0         144 / 144        100.0   0
 loop      463 / 470        98.5    30        244 / 248        98.4    2
 macros    0 / 0            n/a     9         0 / 0            n/a     6
 pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
 reg       377 / 378        99.7    17        83 / 84          98.8    6
-resolve   215 / 215        100.0   0         108 / 108        100.0   0
+resolve   221 / 221        100.0   0         122 / 122        100.0   0
 sensor    76 / 77          98.7    8         23 / 24          95.8    0
 telem     253 / 255        99.2    0         62 / 62          100.0   0
 top       4 / 4            100.0   0         6 / 6            100.0   0
-total     2406 / 2422      99.3    64        895 / 906        98.8    14
+total     2421 / 2437      99.3    64        909 / 920        98.8    14
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``make coverage-full`` has not been run with the current limiter. On the

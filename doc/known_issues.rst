@@ -125,16 +125,33 @@ each target of a lane after the other:
 The proofs start at once, longest first, and the lower priority of the
 simulations leaves each running proof a core of its own, so the brake's
 bounded proof (about nine minutes) ends while the tests run and no longer
-runs alone at the end. The runs below were made on clean clones of the tree
-with the current limiter, with nothing else on the machine's cores that
-they used:
+runs alone at the end. The runs below were made on clean clones:
 
 =========================================  ==========  ================
 Run                                        Wall        Release 1.1 tree
 =========================================  ==========  ================
-eight cores                                23.3 min    29.2 min
-two cores (``taskset -c 0,1``)             83.0 min    72.8 min
+eight cores, present tree                  19.1 min    29.2 min
+two cores (``taskset -c 0,1``), tree       63.2 min    72.8 min
+before the last merges
 =========================================  ==========  ================
+
+The eight-core run had the machine to itself. On it ``make test`` took 584
+s (4,008 CPU s, 427 runs, 11 of them known failures), ``make coverage``
+515 s (2,772 CPU s, 201 runs of the small build, 19 entries left out) and
+``make mutants`` about a minute. The two-core run was made on the tree
+before the brake cases of the back-off settling test (four rows, about 65
+CPU s), the limiter model's brake bit and the stage 0 change, with the
+sensor and allocator tests in. Its ``make test`` took 2,305 s (3,912 CPU s)
+and ``make coverage`` 1,362 s (2,573 CPU s). Other work ran on the other
+six cores meanwhile (simulations of up to six jobs, synthesis and layout),
+and was not pinned away from CPUs 0 and 1. Its CPU time is well below that
+of the earlier two-core run (5,205 CPU s of tests), and we did not find
+why. It was not repeated on the present tree. To make room for the new
+rows, ``pwr_burst_leak`` 430 was left out of CI's coverage (the coverage
+notes, Runs).
+
+The earlier figures, on the tree with the current limiter before these
+changes, follow.
 
 On eight cores ``make test`` took 727 s (5,010 CPU s, 417 runs, the
 current limiter's 46 unit-bench rows and 63 top-level rows included),
