@@ -127,8 +127,10 @@ Regulator current telemetry
    ``vr_imon_toggle``, and holds the code for at least 6 ``clk`` cycles
    after the toggle, with toggles at least 8 cycles apart. The regulator
    reports at its own period, which may lie anywhere from 64 to 1,024
-   ``clk`` cycles and runs at a phase asynchronous to ``clk``. The stale
-   limit must exceed that period: with P the longest time between two
+   ``clk`` cycles and runs at a phase asynchronous to ``clk``. A code may
+   give the current of any instant since the previous report, or its mean
+   over any part of that interval, and the PCU relies on nothing else about
+   its timing. The stale limit must exceed that period: with P the longest time between two
    toggles of a plane, rounded up to whole cycles, ``ICC_STALE`` must be at
    least ``ceil(P / TICK_CYCLES) + 1`` ticks (``TICK_CYCLES`` of 0 taken as
    1), or a plane that reports on time can be seen stale (Current limiter,
@@ -758,6 +760,15 @@ with the previous one.
   which the raise rule formed that D. The ceiling cannot rise when it is at or above
   the ratio of accepted point 15 or the plane is in its fault state, as in
   the hold rule.
+* The two ratio terms (T does not count towards a raise of D, and
+  ``m_clk_ratio`` equals D or the ceiling cannot rise) count as met while
+  the core's own cap (Hold during throttle events) is below P, both taken
+  from the caps that formed T of cycle c - 1. A step of P cannot lift
+  such a core, whose target stays at its own cap, so the gate does not wait
+  on the rises that its own limits give it: a current loop or a power cap
+  that binds below P moves the cap from run to run, and at a small
+  ``HYST`` each rise of one unit would keep the core in a dwell across the
+  next tick. The duty term TD at or below DD stays.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
   VRHOT and thermal sources of the core's plane and of its current peak in
   force by the peak state is below P, or the lowest of their duty caps is
@@ -958,15 +969,13 @@ flags (in force, and in force by the peak state) are registered at edge 4.
 * The rise of the stale flag sets ``STATUS.ICC_STALE`` one cycle later and
   logs event 0x62 with the plane's index, whatever ``EN`` holds.
 * Each captured sample carries an eligibility bit, set when the plane is
-  not held (Held plane) in the cycle in which the sample is captured.
-  Only eligible samples enter the average.
-* Each captured sample also carries a brake bit, set when the plane has
-  caught up under the brake (Peak back-off) in every cycle from the cycle
-  after the previous capture up to and including the cycle of this
-  capture. The first sample after reset has it clear. The regulator
-  reports on its own schedule, so the bit says whether the cores ran at
-  their caps under the brake over the whole interval that the code can
-  describe.
+  not held (Held plane) in any cycle from the cycle after the previous
+  capture up to and including the cycle of this capture. For the first
+  sample after reset the interval starts in the first cycle after reset.
+  Only eligible samples enter the average. The regulator reports on its
+  own schedule, and its code may describe any part of the interval since
+  its previous report, up to a mean over all of it, so only a sample
+  whose whole interval is free of holds shows what the loop's cap allows.
 
 Peak limit
 ^^^^^^^^^^
@@ -1037,7 +1046,7 @@ minus infinity.
   runs included, and a back-off judges it again in its own cycle (Peak
   back-off). While the source is not in force, the resolver and the
   allocator see a current cap of 255. ``ICC_STATE.CAP`` shows u.
-* Floor: when a run that applies these formulas (the last row of the
+* Floor: when a run that applies these formulas (the last two rows of the
   table below) has an unclamped output ``(I + p) >>> 8`` below R0,
   ``STATUS.ICC_FLOOR`` is set (no event is logged).
 
@@ -1053,8 +1062,10 @@ loop not enabled                  updated when ``EN`` is set, the  ``I = R15 << 
 enabled loop, invalid or stale    unchanged                        unchanged
 enabled loop, held                updated when the sample is       unchanged
                                   eligible
-enabled loop, not held            updated when the sample is       the formulas above
-                                  eligible
+enabled loop, not held, held      updated when the sample is       the formulas above with e
+flag set                          eligible                         replaced by ``min(e, 0)``
+enabled loop, not held, held      updated when the sample is       the formulas above
+flag clear                        eligible
 ================================  ===============================  ===============================
 
 A run of an enabled loop whose previous run found the loop not enabled,
@@ -1078,8 +1089,15 @@ that took the samples of a peak trip would see an average below the limit
 while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
-* Plane z is held in cycle k when its held flag or its raise flag of
-  cycle k is set. The held flag of cycle k is the OR of the event hold
+The power brake is the exception. It holds every core through its ramp,
+which can last thousands of ticks, and its caps are known. A plane whose
+loop stood still for that long could neither answer a load above
+``ICC_SUSTAINED`` at P nor back off from a trip at P, and each trip would
+close the ramp gate again, so the ramp would never end.
+
+* Plane z is held in cycle k when its raise flag of cycle k is set, or
+  its held flag of cycle k is set and it has not caught up under the
+  brake in cycle k. The held flag of cycle k is the OR of the event hold
   bits h (Hold during throttle events) of the plane's cores in cycle k.
   The raise flag of cycle k is set when a raise is in flight: the plane
   need of cycle k (the highest D' of its cores one cycle earlier in the
@@ -1087,22 +1105,42 @@ walk the cap down.
   vector) is above the plane's ceiling register of cycle k, and the
   ceiling can still rise (it is below R15 and the plane is not in its
   fault state, the top flag of the hold rule, of cycle k).
+* The plane has caught up under the brake in cycle k when P is below 255
+  or Q below 32 in cycle k, and the ramp gate's catch-up bit (Ramp gate)
+  of every core of the plane is set in cycle k - 1 (small build) or k - 2
+  (large build), the bits that the gate's reduction over the plane holds
+  in cycle k. The brake holds a core while P is below its own cap or Q
+  below its own duty, for as long as it is active. Cores that have caught
+  up under it run at their targets with no other event below P or Q, or
+  sit below P through their own caps, so the plane's current is what the
+  brake's caps and the loop's cap allow.
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
-* A sample captured while the plane is held is not eligible, so the
-  average holds through an event and through a raise and takes the first
-  sample captured after them. On a plane that no other event holds, the
-  sample that trips the peak limit was captured before the trip and is
-  eligible, so the average rises towards the tripping current, while the
-  samples under the peak cap and during the dwell that follows are not.
+* A run of a plane that is not held while its held flag is set, one
+  caught up under the brake, applies the formulas with the error e
+  replaced by ``min(e, 0)`` in both the proportional and the integral
+  term. It lowers the cap when the current at the brake's caps is above
+  ``ICC_SUSTAINED``, and it does not wind the cap up while the brake keeps
+  the cores below it, so a loop settled before a brake returns to its cap
+  when the ramp passes it. An error of 0 or below is used as it is.
+* A sample whose interval since the previous capture holds a cycle in
+  which the plane was held is not eligible, so the average holds through
+  an event and through a raise and takes the first sample whose whole
+  interval lies after them. On a plane that no other event holds, the
+  sample that trips the peak limit was captured before the trip, and it is
+  eligible when the plane was not held since the previous capture, so the
+  average rises towards the tripping current, while the samples under the
+  peak cap, during the dwell that follows and the first one after it are
+  not.
 
 The current peak in force by the peak state is one of the hold's events.
 A trip sets h, and so holds the plane, from the cycle in which
 ``m_clk_ratio`` first shows ``CAP_CURRENT`` until its cores have caught
 up.
 
-Note that a held plane's loop does not act while a core of it is held,
-also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
+Note that a held plane's loop does not act while an event other than a
+brake whose cores have caught up holds a core of it, also when the current
+is above ``ICC_SUSTAINED``. The peak limit bounds
 the current meanwhile, and the loop resumes from its state when the hold
 ends.
 
@@ -1111,8 +1149,7 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled and that is not held, or whose cores ran at
-their caps under the brake while the tripping sample was taken, the
+plane whose loop is enabled and that is not held (Held plane), the
 integrator and the output are therefore lowered at once to ``BACKOFF``
 below the plane's applied ratio, so repeated trips walk the cap down by
 ``BACKOFF`` a trip and the loop settles from below.
@@ -1120,22 +1157,14 @@ below the plane's applied ratio, so repeated trips walk the cap down by
 * Let c be the first cycle in which the plane's peak state is set after a
   cycle in which it was clear. A back-off takes place in cycle c when the
   plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
-  plane is not stale in cycle c, its raise flag of cycle c is clear, and
-  either its held flag of cycle c is clear or the brake bit of its held
-  sample in cycle c is set (Capture and validity). A rise on a plane that
-  another event or a raise holds comes from a sample taken while they
-  held the cores, so it gives no back-off.
-* The plane has caught up under the brake in cycle k when P is below 255
-  or Q below 32 in cycle k, and the ramp gate's catch-up bit (Ramp gate)
-  of every core of the plane is set in cycle k - 1 (small build) or k - 2
-  (large build), the bits that the gate's reduction over the plane holds
-  in cycle k. The brake holds a core while P is below its own cap or Q
-  below its own duty, for as long as it is active. Cores that have caught
-  up under it run at their targets with no other event below P or Q, so
-  a sample whose brake bit is set shows the current that they draw under
-  the brake. Without this term, a load that trips the peak limit at P
-  would close the ramp gate at every trip while the held plane's cap
-  stayed above P, and the ramp would never end.
+  plane is not stale in cycle c and it is not held in cycle c. A rise on a
+  plane that an event or a raise holds comes from a sample taken while
+  they held the cores below the ratio that the loop would allow, so it
+  gives no back-off. A plane whose cores have caught up under the brake
+  is not held, so a trip at P backs its cap off to ``BACKOFF`` below the
+  cores' ratio, which is P or their own cap below it. The tripping sample
+  may span the cores' return from an earlier trip, but it is at or above
+  ``LIMIT``, so the current at their ratio is too.
 * At the end of cycle c the integrator becomes
   ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
   output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
@@ -1179,7 +1208,8 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
 * The run takes, as they are in cycle 1: ``EN``, ``LOOP_EN``, ``SHIFT``,
   ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
   run's tick included), and each plane's held sample with its eligibility
-  bit, its valid and stale flags and its held flag. R0 and R15 are those
+  bit, its valid and stale flags, whether it is held (Held plane) and its
+  held flag. R0 and R15 are those
   of the table accepted in cycle 2, which is the table of a commit at the
   run's tick when that table passed its check. A run keeps all of them to
   its end, so a commit at a dropped tick acts from the next taken tick.
@@ -1330,11 +1360,15 @@ same conditions and from a loop settled before the brake, in two cases:
   g stepped in the middle of the brake so that the current at P is 1.5
   times ``LIMIT``. The cores trip at P while the brake is in force.
 
-In both, the brake holds every plane until a trip at P backs its cap
-off below P. The plane is then no longer held once Q has reached 32, and
-settles as above. Each trip closes the ramp gate for the ticks until the
-cores have caught up, and the trips end once the caps are below the
-current at ``LIMIT``. The ramp takes at least ``max(ceil((255 - P) /
+In both, the brake holds every core. Once a plane's cores have caught up
+at P and Q the plane is no longer held (Held plane): its samples taken
+there enter the average, a trip at P backs its cap off to ``BACKOFF``
+below the cores' ratio, and its runs lower the cap while the average is
+above ``ICC_SUSTAINED``. Its cores then run at their current cap below P,
+the ramp gate no longer waits on their ratio (Ramp gate), and the plane
+settles as above while P and Q climb. Each trip closes the ramp gate for
+the ticks until the cores have caught up, and the trips end once the caps
+are below the current at ``LIMIT``. The ramp takes at least ``max(ceil((255 - P) /
 STEP), ceil((32 - Q) / DUTY_STEP))`` periods, 32 and 150 ticks, one tick
 more for each step that lifts the cores after a dwell that spans a tick,
 and the raises of the planes' voltage. Each trip adds at most ``PERIOD``
@@ -1344,11 +1378,10 @@ and the average must then settle within 2% of ``ICC_SUSTAINED`` inside 50
 runs of the ramp's end, by the measure above. The length of the ramp and
 the number of trips are measured and reported, and are not targets.
 
-The ramp ends under repeated trips only through the back-off. A plane
-whose loop is not enabled, or whose ``BACKOFF`` is 0 while Q is below 32,
-trips again at P after each dwell, so the gate never stays open for
-``PERIOD`` ticks and P and Q stay where they are until the load falls
-below ``LIMIT`` at P.
+The ramp ends under repeated trips only through the plane's loop, its
+back-off and its runs. A plane whose loop is not enabled trips again at P
+after each dwell, so the gate never stays open for ``PERIOD`` ticks and P
+and Q stay where they are until the load falls below ``LIMIT`` at P.
 
 Quantization
 ^^^^^^^^^^^^
@@ -1399,7 +1432,8 @@ enabled plane stale with its peak state clear           the cores are capped at 
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
                                                         rise by the rule of Peak back-off, which
-                                                        judges the held sample's brake bit
+                                                        judges whether the plane is held in the
+                                                        rise's cycle
 commit that raises the release level above the held     peak state clears at edge 2, and the cores
 sample                                                  follow the raise rule
 back-off of plane z in cycle 6 + 2z, 7 + 2z or 8 + 2z   the integrator takes the lower of the run's
@@ -1407,8 +1441,8 @@ of a run                                                result and Ib, and the o
                                                         the run's u and ub
 back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
                                                         takes the lower of the run's u and ub
-peak rise while the plane is stale or raising, held     no back-off
-with the sample's brake bit clear, or its loop is off
+peak rise while the plane is stale or held (Held        no back-off
+plane), or its loop is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
 back-off of plane z after a commit that enables its     the first run writes ``R15 << 8`` and R15 as
 loop, up to the end of the first enabled run, when      a run that applies the formulas writes its
