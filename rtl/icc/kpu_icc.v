@@ -94,6 +94,11 @@ module kpu_icc #(
 
   genvar plane;
 
+  // HELD PLANES
+  // A plane whose cores have caught up under the brake is not held by the
+  // brake's hold bits, so its loop may still act and back off.
+  wire [NUM_PLANES-1:0] plane_hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+
   // PLANES
   wire [NUM_PLANES-1:0] plane_eligible;
   wire [NUM_PLANES-1:0] peak_rise;
@@ -111,9 +116,7 @@ module kpu_icc #(
           .imon_toggle     (vr_imon_toggle[plane]),
           .plane_en        (icc_en[plane]),
           .loop_en         (icc_loop_en),
-          .held            (plane_held[plane] || plane_raising[plane]),
-          .raising         (plane_raising[plane]),
-          .brake_caught_up (plane_brake_caught_up[plane]),
+          .held            (plane_hold[plane]),
           .cfg_limit       (icc_limit),
           .cfg_hyst        (icc_hyst),
           .cfg_stale_ticks (icc_stale_ticks),
@@ -152,8 +155,8 @@ module kpu_icc #(
       .cfg_ki         (icc_ki),
       .point0_ratio   (point0_ratio),
       .point15_ratio  (point15_ratio),
+      .plane_hold     (plane_hold),
       .plane_held     (plane_held),
-      .plane_raising  (plane_raising),
       .sample         (imon_sample),
       .valid          (imon_valid),
       .eligible       (plane_eligible),

@@ -8,8 +8,6 @@ module kpu_icc_plane (
     plane_en,
     loop_en,
     held,
-    raising,
-    brake_caught_up,
     cfg_limit,
     cfg_hyst,
     cfg_stale_ticks,
@@ -42,9 +40,7 @@ module kpu_icc_plane (
   input wire imon_toggle;
   input wire plane_en;
   input wire loop_en;
-  input wire held;  // an event hold or a raise in flight
-  input wire raising;  // a raise in flight
-  input wire brake_caught_up;  // every core caught up with the brake's caps
+  input wire held;  // Held plane: a raise, or an event hold not caught up under the brake
   input wire [IMON_W-1:0] cfg_limit;
   input wire [IMON_W-1:0] cfg_hyst;
   input wire [STALE_W-1:0] cfg_stale_ticks;
@@ -52,7 +48,7 @@ module kpu_icc_plane (
   input wire [RATIO_W-1:0] ratio_max;  // highest ratio of the plane's cores
   output wire [IMON_W-1:0] sample;
   output wire valid;
-  output wire eligible;  // held sample captured while the plane was not held
+  output wire eligible;  // plane not held since the capture before the held sample
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
@@ -82,33 +78,22 @@ module kpu_icc_plane (
       .code_held(code)
   );
 
-  // A sample captured while the plane is held does not enter the average.
+  // ELIGIBILITY
+  // A code may describe any cycle since the previous capture, so a sample
+  // enters the average only when the plane was free of holds over that
+  // whole interval. The first interval starts in the first cycle after reset.
+  reg hold_free_reg;
   reg eligible_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      eligible_reg <= 1'b0;
+      hold_free_reg <= 1'b1;
+      eligible_reg  <= 1'b0;
     end else if (sample_strobe) begin
-      eligible_reg <= !held;
-    end
-  end
-
-  // BRAKE BIT
-  // A sample may describe any cycle since the previous capture, so it counts
-  // as taken under the brake only when the cores sat at the brake's caps for
-  // that whole interval. The first sample after reset never does.
-  reg brake_interval_reg;
-  reg brake_sample_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      brake_interval_reg <= 1'b0;
-      brake_sample_reg   <= 1'b0;
-    end else if (sample_strobe) begin
-      brake_interval_reg <= 1'b1;
-      brake_sample_reg   <= brake_interval_reg && brake_caught_up;
+      hold_free_reg <= 1'b1;
+      eligible_reg  <= hold_free_reg && !held;
     end else begin
-      brake_interval_reg <= brake_interval_reg && brake_caught_up;
+      hold_free_reg <= hold_free_reg && !held;
     end
   end
 
@@ -189,10 +174,6 @@ module kpu_icc_plane (
   // and which is neither stale nor held, the loop lowers its integrator and
   // output to the plane's highest applied ratio less BACKOFF. A held plane
   // is left alone because its applied ratio may be another event's cap.
-  // A held plane still backs off when its sample was taken with the cores
-  // at the brake's caps and no other event below them, because a trip at P
-  // would otherwise close the ramp gate again and again and the ramp would
-  // never end.
   wire [  RATIO_W:0] ceiling_diff;
   reg  [RATIO_W-1:0] ceiling_reg;
 
@@ -209,8 +190,7 @@ module kpu_icc_plane (
     end
   end
 
-  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !raising &&
-      (!held || brake_sample_reg);
+  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !held;
   assign backoff_ceiling = ceiling_reg;
 
 endmodule
