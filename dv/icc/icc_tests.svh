@@ -726,8 +726,7 @@
 
   // BACK-OFF AT ONCE
   // With the check on, a rise of the peak state on a plane whose loop is
-  // enabled, that is neither stale nor raising, and that is not held or
-  // holds a sample with its brake bit set, must show the plane's cap,
+  // enabled and that is neither stale nor held must show the plane's cap,
   // from the next cycle, at most BACKOFF below the Amax input, both as
   // they were in the cycle before the rise's first cycle, or at point 0.
   bit backoff_check_on = 1'b0;
@@ -748,8 +747,7 @@
                            cap_of(z), backoff_bound[z]));
       backoff_due[z] = 1'b0;
       if (backoff_check_on && rst_n && peak_state[z] === 1'b1 && peak_state_q[z] === 1'b0 &&
-          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && plane_raising[z] === 1'b0 &&
-          (plane_held[z] === 1'b0 || brake_bit[z] === 1'b1)) begin
+          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && !plane_hold(z)) begin
         int amax;
         amax = int'(ratio_max_q[z*8+:8]);
         backoff_bound[z] = amax - int'(backoff_in_q);
@@ -856,15 +854,14 @@
   endtask
 
   // BACK-OFF UNDER THE BRAKE
-  // A held plane backs off when its held sample has the brake bit set. The
-  // senders are stopped and every plane gets two samples, the second of
-  // which is held at the rise of the peak state in cycle c. The flag is
-  // forced from c - 1 to c + 1 only (around), from before the first sample
-  // to c + 1 but clear for one cycle between the samples (gap), or from
-  // before the first sample to c + 1 (whole). Only the whole flag without a
-  // raise in flight lowers the cap.
-  localparam int FLAG_AROUND = 0;
-  localparam int FLAG_GAP = 1;
+  // A plane with its held flag set backs off when it has caught up under
+  // the brake in the rise's cycle c and no raise is in flight. The senders
+  // are stopped and every plane gets two samples, the second of which is
+  // held at the rise. The catch-up flag is never forced (none), forced from
+  // c - 1 to c + 1 only (around), or from before the first sample to c + 1
+  // (whole), which alone makes the second sample eligible.
+  localparam int FLAG_NONE = 0;
+  localparam int FLAG_AROUND = 1;
   localparam int FLAG_WHOLE = 2;
 
   task automatic brake_rise(input int flag, input bit raise, input int cap, input string what);
@@ -873,30 +870,23 @@
 
     // two samples
     @(posedge clk);
-    if (flag != FLAG_AROUND) caught_up_force <= '1;
+    if (flag == FLAG_WHOLE) caught_up_force <= '1;
     wait_cycles(4);
     for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
-    wait_cycles(16);
-    if (flag == FLAG_GAP) begin
-      caught_up_force <= '0;
-      @(posedge clk);
-      caught_up_force <= '1;
-    end
-    wait_cycles(16);
+    wait_cycles(32);
     for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
     wait_cycles(16);
+    tb_check(eligible_bit == ((flag == FLAG_WHOLE) ? all_planes() : '0),
+             $sformatf("eligibility %b of the held samples %s", eligible_bit, what));
 
     // The stand-in passes the forced flag on one edge later, and the peak
     // state sets at the second edge after the write of LIMIT.
     @(posedge clk);
-    caught_up_force <= '1;
+    if (flag != FLAG_NONE) caught_up_force <= '1;
     @(posedge clk);
     icc_limit <= 10'd250;
     @(posedge clk);
     if (raise) plane_raising <= '1;
-    @(negedge clk);
-    tb_check(brake_bit == ((flag == FLAG_WHOLE) ? all_planes() : '0),
-             $sformatf("brake bits %b of the held samples %s", brake_bit, what));
     @(posedge clk);
     caught_up_force <= '0;
     plane_raising <= '0;
@@ -913,7 +903,7 @@
     wait_cycles(6);
   endtask
 
-  task automatic test_backoff_brake();
+  task automatic brake_setup();
     fixed_loop(300, TABLE_R15);
     for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
     backoff_check_on = 1'b1;
@@ -921,21 +911,183 @@
     held_force <= '1;
     wait_cycles(100);
     expect_caps(TABLE_R15, 1'b0, "before any trip");
-    brake_rise(FLAG_AROUND, 1'b0, TABLE_R15, "with the flag from c - 1 to c + 1 only");
-    brake_rise(FLAG_GAP, 1'b0, TABLE_R15, "with the flag clear for one cycle of the interval");
-    brake_rise(FLAG_WHOLE, 1'b1, TABLE_R15, "with the flag over the interval and a raise");
+  endtask
+
+  task automatic expect_backoffs(input int unsigned count, input string what);
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(model.backoffs[z] == 0 && backoffs_seen[z] == 0,
-               $sformatf("plane %0d backed off without the brake bit or with a raise", z));
+      tb_check(model.backoffs[z] == count && backoffs_seen[z] == count,
+               $sformatf("plane %0d: %0d back-offs in the model, %0d seen, expected %0d %s", z,
+                         model.backoffs[z], backoffs_seen[z], count, what));
+  endtask
+
+  task automatic test_backoff_brake();
+    brake_setup();
+    brake_rise(FLAG_NONE, 1'b0, TABLE_R15, "with the flag clear");
+    brake_rise(FLAG_AROUND, 1'b1, TABLE_R15, "with the flag around c and a raise");
+    expect_backoffs(0, "without the flag or with a raise");
 
     // Flag over the held sample's interval: 200 - 8 at once
     brake_rise(FLAG_WHOLE, 1'b0, 192, "with the flag over the sample's interval");
-    for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(backoffs_seen[z] == 1,
-               $sformatf("plane %0d: %0d back-offs under the brake, expected 1", z,
-                         backoffs_seen[z]));
+    expect_backoffs(1, "under the brake");
     @(posedge clk);
     held_force <= '0;
+  endtask
+
+  // BACK-OFF CAUGHT UP IN THE RISE'S CYCLE
+  // The held sample was taken while the plane was held, and the plane has
+  // caught up under the brake only from c - 1 to c + 1. It is not held in
+  // c, so the cap drops to 200 - 8 at once.
+  task automatic test_backoff_caught_up();
+    brake_setup();
+    brake_rise(FLAG_AROUND, 1'b0, 192, "with the flag from c - 1 to c + 1 only");
+    expect_backoffs(1, "caught up in the rise's cycle");
+    @(posedge clk);
+    held_force <= '0;
+  endtask
+
+  // ELIGIBILITY OVER THE INTERVAL
+  // The senders are stopped and KP and KI are 0. A sample of 800 whose
+  // interval holds five held cycles, all before its capture, must leave the
+  // average where it is at every run. The same code sent again with a free
+  // interval must raise it.
+  task automatic expect_average_hold(input int level[NUM_PLANES], input string what);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(int'(imon_average[z*10+:10]) == level[z],
+               $sformatf("plane %0d average %0d %s, expected %0d", z,
+                         int'(imon_average[z*10+:10]), what, level[z]));
+  endtask
+
+  task automatic send_all(input int code);
+    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, code);
+    wait_cycles(8);
+  endtask
+
+  task automatic test_eligible_interval();
+    int level[NUM_PLANES];
+    fixed_loop(300, TABLE_R15);
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    wait_runs(2);
+
+    // held inside the interval only
+    @(posedge clk);
+    held_force <= '1;
+    wait_cycles(5);
+    held_force <= '0;
+    wait_cycles(12);
+    send_all(800);
+    tb_check(eligible_bit == '0 && plane_held == '0,
+             $sformatf("eligibility %b, held %b at the first sample", eligible_bit, plane_held));
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++) level[z] = int'(imon_average[z*10+:10]);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(level[z] < 400, $sformatf("plane %0d average %0d took the sample of 800", z,
+                                         level[z]));
+    wait_runs(3);
+    expect_average_hold(level, "three runs after a sample with a held cycle");
+
+    // free interval
+    send_all(800);
+    tb_check(eligible_bit == '1, $sformatf("eligibility %b at the second sample", eligible_bit));
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(int'(imon_average[z*10+:10]) > level[z],
+               $sformatf("plane %0d average %0d did not rise from %0d on a free sample", z,
+                         int'(imon_average[z*10+:10]), level[z]));
+  endtask
+
+  // FIRST SAMPLE AFTER RESET
+  // The interval of the first sample starts in the first cycle after reset.
+  // A hold in that cycle alone makes it not eligible, so the average stays
+  // at 0. A hold in the last reset cycle does not count, and the average
+  // rises.
+  task automatic reset_with_hold(input bit first_cycle);
+    @(posedge clk);
+    held_force <= '1;
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    if (!first_cycle) held_force <= '0;
+    @(posedge clk);
+    held_force <= '0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    tb_check(plane_held == (first_cycle ? all_planes() : '0),
+             $sformatf("held %b in the first cycle after reset", plane_held));
+  endtask
+
+  task automatic test_eligible_reset();
+    int level[NUM_PLANES];
+    fixed_loop(300, TABLE_R15);
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    wait_runs(1);
+
+    reset_with_hold(1'b1);
+    wait_cycles(20);
+    send_all(300);
+    tb_check(eligible_bit == '0, $sformatf("eligibility %b, hold in the first cycle",
+                                           eligible_bit));
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++) level[z] = 0;
+    expect_average_hold(level, "after a first sample with a hold after reset");
+
+    reset_with_hold(1'b0);
+    wait_cycles(20);
+    send_all(300);
+    tb_check(eligible_bit == '1, $sformatf("eligibility %b, hold in reset only", eligible_bit));
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(int'(imon_average[z*10+:10]) > 0,
+               $sformatf("plane %0d average 0 after a first sample with no hold", z));
+  endtask
+
+  // RUN CAUGHT UP UNDER THE BRAKE
+  // A back-off leaves I at 192 << 8, and free runs with KP 64 and KI 0 lift
+  // u above 192. With the held flag and the catch-up flag both set, the
+  // plane is not held and its error counts as min(e, 0). A positive error,
+  // with KI now 32 as well, leaves I, so u is 192 run after run. A
+  // negative error lowers I and u run after run.
+  task automatic test_run_caught_up();
+    int free_cap[NUM_PLANES];
+    int lowered[NUM_PLANES];
+    fixed_loop(300, TABLE_R15);
+    icc_limit <= 10'd250;
+    wait_cycles(8);
+    icc_limit <= 10'd1023;
+    wait_cycles(8);
+    expect_caps(192, 1'b1, "after the back-off");
+    set_loop('1, 1'b1, 3, 64, 0, 400);
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      free_cap[z] = cap_of(z);
+      tb_check(free_cap[z] > 192, $sformatf("plane %0d cap %0d after free runs with a positive error",
+                                            z, free_cap[z]));
+    end
+
+    // positive error
+    @(posedge clk);
+    held_force <= '1;
+    caught_up_force <= '1;
+    set_loop('1, 1'b1, 3, 64, 32, 400);
+    wait_runs(2);
+    expect_caps(192, 1'b1, "caught up with a positive error");
+    wait_runs(3);
+    expect_caps(192, 1'b1, "caught up with a positive error, three runs on");
+
+    // negative error
+    set_loop('1, 1'b1, 3, 64, 32, 100);
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      lowered[z] = cap_of(z);
+      tb_check(lowered[z] < 192, $sformatf("plane %0d cap %0d after a caught-up run with a negative error",
+                                           z, lowered[z]));
+    end
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) < lowered[z],
+               $sformatf("plane %0d cap %0d not below %0d, the integrator did not fall", z,
+                         cap_of(z), lowered[z]));
+    @(posedge clk);
+    held_force <= '0;
+    caught_up_force <= '0;
   endtask
 
   // STALE PEAK
@@ -1118,6 +1270,10 @@
       "icc_backoff_walk": test_backoff_walk();
       "icc_backoff_held": test_backoff_held();
       "icc_backoff_brake": test_backoff_brake();
+      "icc_backoff_caught_up": test_backoff_caught_up();
+      "icc_eligible_interval": test_eligible_interval();
+      "icc_eligible_reset": test_eligible_reset();
+      "icc_run_caught_up": test_run_caught_up();
       "icc_stale_peak": test_stale_peak();
       "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();

@@ -149,8 +149,9 @@ module tb_icc;
   // P is one more event, and the plane has caught up under it while P is
   // below 255, the core has caught up with its target and the current peak
   // does not hold it below P. Otherwise the test drives the plane's highest
-  // ratio and its flags. Each captured sample takes a brake bit, set when the
-  // flag was set in every cycle after the previous capture up to its own.
+  // ratio and its flags. Each captured sample is marked eligible here when
+  // the plane was not held in any cycle after the previous capture, or after
+  // reset, up to its own, so that a test can see what it has set up.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -174,8 +175,14 @@ module tb_icc;
   bit [NUM_PLANES-1:0] toggle_two = '0;
   bit [NUM_PLANES-1:0] toggle_three = '0;
   int prime_cycles = 0;  // cycles since reset, up to the synchronizer's depth
-  bit [NUM_PLANES-1:0] brake_interval = '0;
-  bit [NUM_PLANES-1:0] brake_bit = '0;  // of the held sample
+  bit [NUM_PLANES-1:0] hold_free = '1;  // not held since the last capture
+  bit [NUM_PLANES-1:0] eligible_bit = '0;  // of the held sample
+
+  // Held plane, from the flags as they stand
+  function automatic bit plane_hold(input int z);
+    return plane_raising[z] === 1'b1 ||
+        (plane_held[z] === 1'b1 && plane_brake_caught_up[z] !== 1'b1);
+  endfunction
 
   initial begin
     for (int z = 0; z < NUM_PLANES; z++) begin
@@ -261,15 +268,15 @@ module tb_icc;
         plane_brake_caught_up[z] <= caught_up_force[z];
       end
 
-      // brake bit, from the toggle of the pin and the flag of this cycle
+      // eligibility, from the toggle of the pin and the flags of this cycle
       if (!rst_n) begin
-        brake_interval[z] = 1'b0;
-        brake_bit[z] = 1'b0;
+        hold_free[z] = 1'b1;
+        eligible_bit[z] = 1'b0;
       end else if (prime_cycles >= 3 && toggle_two[z] != toggle_three[z]) begin
-        brake_bit[z] = brake_interval[z] && plane_brake_caught_up[z];
-        brake_interval[z] = 1'b1;
+        eligible_bit[z] = hold_free[z] && !plane_hold(z);
+        hold_free[z] = 1'b1;
       end else begin
-        brake_interval[z] = brake_interval[z] && plane_brake_caught_up[z];
+        hold_free[z] = hold_free[z] && !plane_hold(z);
       end
       toggle_three[z] = rst_n ? toggle_two[z] : 1'b0;
       toggle_two[z] = rst_n ? toggle_one[z] : 1'b0;
@@ -281,13 +288,13 @@ module tb_icc;
   // SCOREBOARD
   // The model steps at every rising edge on the inputs as they stand there,
   // and the design's outputs are compared at the falling edge.
-  kpu_icc_model model;
+  kpu_icc_unit_model model;
   bit sb_armed = 1'b0;
   bit sb_stop = 1'b0;
   string test_name;
 
-  function automatic kpu_icc_in sample_inputs();
-    kpu_icc_in in;
+  function automatic kpu_icc_unit_in sample_inputs();
+    kpu_icc_unit_in in;
     in.rst_n = rst_n;
     in.imon = '0;
     in.imon_toggle = '0;
@@ -318,7 +325,7 @@ module tb_icc;
   endfunction
 
   always @(posedge clk) begin
-    kpu_icc_in in;
+    kpu_icc_unit_in in;
     if (model != null) begin
       in = sample_inputs();
       model.step(in);
