@@ -250,25 +250,28 @@ module kpu_icc_formal (
   wire [1:0] in_force = en_prev & (peak_model | stale_model);
   wire [1:0] by_peak = en_prev & peak_model & ~stale_model;
 
-  // BRAKE BIT AND BACK-OFF
-  // A sample's brake bit is set when the plane was caught up under the
-  // brake in every cycle after the previous capture up to its own.
-  reg [1:0] brake_broken;  // flag clear once since the last capture
-  reg [1:0] brake_bit;
+  // ELIGIBILITY AND BACK-OFF
+  // A plane is held by a raise, or by its held flag unless it has caught up
+  // under the brake. A sample is eligible when the plane was not held in any
+  // cycle after the previous capture, or after reset, up to its own.
+  wire [1:0] hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+
+  reg [1:0] hold_free;  // not held since the last capture
+  reg [1:0] eligible_model;
   reg [1:0] peak_prev;
 
   always @(posedge clk) begin
     for (z = 0; z < PLANES; z = z + 1) begin
       if (!rst_n) begin
-        brake_broken[z] <= 1'b1;
-        brake_bit[z] <= 1'b0;
+        hold_free[z] <= 1'b1;
+        eligible_model[z] <= 1'b0;
         peak_prev[z] <= 1'b0;
       end else begin
         if (capture[z]) begin
-          brake_bit[z] <= !brake_broken[z] && plane_brake_caught_up[z];
-          brake_broken[z] <= 1'b0;
-        end else if (!plane_brake_caught_up[z]) begin
-          brake_broken[z] <= 1'b1;
+          eligible_model[z] <= hold_free[z] && !hold[z];
+          hold_free[z] <= 1'b1;
+        end else if (hold[z]) begin
+          hold_free[z] <= 1'b0;
         end
         peak_prev[z] <= peak_model[z];
       end
@@ -276,7 +279,38 @@ module kpu_icc_formal (
   end
 
   wire [1:0] backoff_model = peak_model & ~peak_prev & icc_en & {2{icc_loop_en}} & ~stale_model &
-      ~plane_raising & (~plane_held | brake_bit);
+      ~hold;
+
+  // RUN SCHEDULE AND ERROR OPERAND
+  // Runs are counted from the tick line alone. A run copies each plane's
+  // hold and held flag in cycle 1, and the error of plane z reaches the
+  // multiplier in cycle 5 + 2z. A plane that runs with its held flag set
+  // takes min(e, 0).
+  localparam integer RUN_LENGTH = 2 * PLANES + 6;
+  localparam integer IDLE = RUN_LENGTH + 1;
+
+  reg [3:0] since_taken;
+  reg [1:0] run_held;  // held at the copy
+  reg [1:0] run_flag;  // held flag at the copy
+  reg signed [10:0] error_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_taken <= IDLE;
+      run_held <= 2'b00;
+      run_flag <= 2'b00;
+    end else begin
+      if (tick && since_taken >= IDLE) since_taken <= 4'd1;
+      else if (since_taken < IDLE) since_taken <= since_taken + 4'd1;
+      if (since_taken == 4'd1) begin
+        run_held <= hold;
+        run_flag <= plane_held;
+      end
+    end
+    error_prev <= u_icc.u_loop.operand_error_reg;
+  end
+
+  wire signed [10:0] error_lower = (error_prev > 0) ? 11'sd0 : error_prev;
 
   // CAPS THREE CYCLES BACK
   reg [1:0] in_force_back[1:LATENCY];
@@ -314,10 +348,11 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.u_capture.code_reg == code[1]);
       assert (u_icc.g_plane[0].u_plane.stale_count_reg == stale_count[0]);
       assert (u_icc.g_plane[1].u_plane.stale_count_reg == stale_count[1]);
-      assert (u_icc.g_plane[0].u_plane.brake_interval_reg == !brake_broken[0]);
-      assert (u_icc.g_plane[1].u_plane.brake_interval_reg == !brake_broken[1]);
-      assert (u_icc.g_plane[0].u_plane.brake_sample_reg == brake_bit[0]);
-      assert (u_icc.g_plane[1].u_plane.brake_sample_reg == brake_bit[1]);
+      assert (u_icc.g_plane[0].u_plane.hold_free_reg == hold_free[0]);
+      assert (u_icc.g_plane[1].u_plane.hold_free_reg == hold_free[1]);
+      assert (u_icc.u_loop.run_cycle_reg == ((since_taken < IDLE) ? since_taken : 4'd0));
+      assert (u_icc.u_loop.run_held_reg == run_held);
+      assert (u_icc.u_loop.run_flag_reg == run_flag);
     end
   end
 
@@ -325,7 +360,8 @@ module kpu_icc_formal (
   // The source is in force in cycle k + 1 exactly when EN was set in cycle k
   // and the peak state or stale flag of cycle k + 1 is set, and every core
   // of an in-force plane is at or below CAP_CURRENT three cycles later. It
-  // is an event only while the plane is not stale.
+  // is an event only while the plane is not stale. The back-off, the
+  // eligibility bits and the run's error operand follow the held plane.
   always @(*) begin
     if (rst_n) begin
       assert (peak_state == peak_model);
@@ -334,6 +370,12 @@ module kpu_icc_formal (
       assert (peak_event == by_peak);
       assert (u_icc.g_plane[0].u_plane.backoff == backoff_model[0]);
       assert (u_icc.g_plane[1].u_plane.backoff == backoff_model[1]);
+      assert (u_icc.g_plane[0].u_plane.eligible == eligible_model[0]);
+      assert (u_icc.g_plane[1].u_plane.eligible == eligible_model[1]);
+    end
+    for (z = 0; z < PLANES; z = z + 1) begin
+      if (rst_n && since_taken == 5 + 2 * z && !run_held[z])
+        assert (u_icc.u_loop.mult_error_reg == (run_flag[z] ? error_lower : error_prev));
     end
     if (rst_n && in_force_back[LATENCY][0]) begin
       assert (m_clk_ratio[7:0] <= ratio_cap_back[LATENCY]);

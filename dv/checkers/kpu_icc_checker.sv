@@ -1,6 +1,7 @@
 // Assertions of the current limiter unit, bound into kpu_icc.
 module kpu_icc_checker #(
-    parameter int NUM_PLANES = 8
+    parameter int NUM_PLANES = 8,
+    parameter int IntegWidth = 16  // 8.8 integrator
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,8 +33,10 @@ module kpu_icc_checker #(
     input logic [  NUM_PLANES-1:0] event_stale,
     input logic                    run_busy,
 
-    // sequencer
-    input logic run_start
+    // sequencer and plane state
+    input logic                               run_start,
+    input logic [             NUM_PLANES-1:0] eligible,
+    input logic [NUM_PLANES*IntegWidth-1:0] integ
 );
 
   localparam int RunLength = 2 * NUM_PLANES + 6;
@@ -43,6 +46,12 @@ module kpu_icc_checker #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // HELD PLANE
+  // Held by a raise, or by the held flag unless caught up under the brake
+  logic [NUM_PLANES-1:0] hold;
+
+  assign hold = plane_raising | (plane_held & ~plane_brake_caught_up);
 
   // CYCLES SINCE RESET
   logic [1:0] settled;
@@ -88,9 +97,11 @@ module kpu_icc_checker #(
   // enabled loop of a valid plane that is not held runs, a disabled one
   // goes to R15, and every other output is frozen. A loop that the run
   // before found disabled, or with no run since reset, goes to R15 when it
-  // does not run.
+  // does not run. A running plane with its held flag set has caught up
+  // under the brake and may only lower its cap.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
+  logic [NUM_PLANES-1:0] run_lower;
   logic [NUM_PLANES-1:0] run_reset;
   logic [NUM_PLANES-1:0] loop_ran;
   logic [7:0] run_floor;
@@ -105,8 +116,9 @@ module kpu_icc_checker #(
       loop_ran <= '0;
     end else if (since_taken == 1) begin
       run_seen <= 1'b1;
-      run_loop <= loop_on & imon_valid & ~(plane_held | plane_raising);
-      run_reset <= ~loop_on | (~loop_ran & ~(loop_on & imon_valid & ~(plane_held | plane_raising)));
+      run_loop <= loop_on & imon_valid & ~hold;
+      run_lower <= loop_on & imon_valid & ~hold & plane_held;
+      run_reset <= ~loop_on | (~loop_ran & ~(loop_on & imon_valid & ~hold));
       loop_ran <= loop_on;
     end
   end
@@ -144,40 +156,42 @@ module kpu_icc_checker #(
 
   assign capture = (settled == '1) ? toggle_two ^ toggle_three : '0;
 
-  // BRAKE BIT
-  // Set on a sample when the plane was caught up under the brake in every
-  // cycle after the previous capture up to and including its own.
-  logic [NUM_PLANES-1:0] brake_broken;  // flag clear once since the last capture
-  logic [NUM_PLANES-1:0] brake_bit;
+  // ELIGIBILITY
+  // Set on a sample when the plane was not held in any cycle after the
+  // previous capture, or after reset, up to and including its own.
+  logic [NUM_PLANES-1:0] hold_free;  // not held since the last capture
+  logic [NUM_PLANES-1:0] eligible_model;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      brake_broken <= '1;
-      brake_bit    <= '0;
+      hold_free      <= '1;
+      eligible_model <= '0;
     end else begin
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
         if (capture[plane]) begin
-          brake_bit[plane]    <= !brake_broken[plane] && plane_brake_caught_up[plane];
-          brake_broken[plane] <= 1'b0;
-        end else if (!plane_brake_caught_up[plane]) begin
-          brake_broken[plane] <= 1'b1;
+          eligible_model[plane] <= hold_free[plane] && !hold[plane];
+          hold_free[plane]      <= 1'b1;
+        end else if (hold[plane]) begin
+          hold_free[plane] <= 1'b0;
         end
       end
     end
   end
 
+  a_eligible :
+  assert property (eligible == eligible_model)
+  else $error("eligibility %b, expected %b over the capture intervals", eligible, eligible_model);
+
   // BACK-OFF
   // A back-off is due in the first cycle of a peak state on a plane whose
-  // loop is enabled, that is neither stale nor raising, and that is not held
-  // or holds a sample with its brake bit set. Its window in a run runs from
-  // the plane's integrator read in cycle 6 + 2z to the last cycle.
+  // loop is enabled and that is neither stale nor held. Its window in a run
+  // runs from the plane's integrator read in cycle 6 + 2z to the last cycle.
   logic [NUM_PLANES-1:0] backoff;
   logic [NUM_PLANES-1:0] backoff_prev;
   logic [NUM_PLANES-1:0] backoff_window;
   logic [7:0] ceiling_prev;  // R15 that a back-off judges against
 
-  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~plane_raising &
-      (~plane_held | brake_bit);
+  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,12 +231,18 @@ module kpu_icc_checker #(
     wire  [7:0] lowered_floor = lowered[8] ? 8'd0 : lowered[7:0];
     logic [7:0] lowered_prev;  // max(0, Amax - BACKOFF) that a back-off takes
     logic [7:0] bound;  // max(R0, lowered_prev) of the cycle before
+    logic [7:0] read_whole;  // I >>> 8 that the run read in cycle 6 + 2z
 
     // A back-off takes Amax and BACKOFF of the cycle before its own.
     always_ff @(posedge clk) begin
       lowered_prev <= lowered_floor;
       bound <= (lowered_prev > run_floor) ? lowered_prev : run_floor;
+      if (since_taken == 6 + 2 * plane) read_whole <= integ[IntegWidth*plane+8+:8];
     end
+
+    // With the error at min(e, 0), u is at most clamp(I >>> 8) of the read.
+    wire [7:0] lower_top = (read_whole < run_ceiling) ? read_whole : run_ceiling;
+    wire [7:0] lower_bound = (lower_top > run_floor) ? lower_top : run_floor;
 
     wire changed = (cap != cap_before) || (current_cap_active[plane] != active_prev[plane]);
 
@@ -234,6 +254,11 @@ module kpu_icc_checker #(
     assert property (commit && run_loop[plane] && !backoff_window[plane] && run_floor <= run_ceiling
                      |-> cap >= run_floor && cap <= run_ceiling)
     else $error("plane %0d cap %0d outside the run's R0 and R15", plane, cap);
+
+    a_cap_lower :
+    assert property (commit && run_lower[plane] && run_floor <= run_ceiling |-> cap <= lower_bound)
+    else $error("plane %0d caught up under the brake, cap %0d above %0d of its integrator", plane,
+                cap, lower_bound);
 
     a_cap_reset :
     assert property (commit && run_reset[plane] && !backoff_window[plane] |-> cap == run_ceiling)
@@ -348,5 +373,7 @@ bind kpu_icc kpu_icc_checker #(
     .event_peak_release   (event_peak_release),
     .event_stale          (event_stale),
     .run_busy             (run_busy),
-    .run_start            (u_loop.run_start)
+    .run_start            (u_loop.run_start),
+    .eligible             (plane_eligible),
+    .integ                (u_loop.integ_bus)
 );
