@@ -933,9 +933,12 @@ icc_ki                 in     16                   active ``GAIN_CURRENT.KI``
 icc_backoff            in     8                    active ``ICC_LOOP.BACKOFF``
 point0_ratio           in     8                    R0, ratio of accepted point 0
 point15_ratio          in     8                    R15, ratio of accepted point 15
-plane_held             in     NUM_PLANES           OR of the event hold bits h of the plane's cores
-plane_raising          in     NUM_PLANES           ceiling below the plane need and not at its top
-plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake
+plane_held             in     NUM_PLANES           held flag, OR of the event hold bits h of the
+                                                   plane's cores
+plane_raising          in     NUM_PLANES           raise flag, ceiling below the plane need and not
+                                                   at its top
+plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake, with P below
+                                                   255 or Q below 32
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
@@ -975,35 +978,45 @@ Held plane). Amax is registered from a maximum tree over the plane's
 ``m_clk_ratio`` with the stages of the plane need tree (one in the small
 build, two in the large).
 
-The unit ORs the held and raise flags into one held bit, which decides the
-eligibility of a sample and the held row of a run. The back-off takes the
-two flags apart, because it must still act on a plane that only the brake
-holds. The brake holds every core for as long as it is active, so without
-that exception a load that trips the peak limit at P would leave the cap
-above P, close the ramp gate at every trip, and the ramp would never end.
-A back-off therefore needs the raise flag clear and either the held flag
-clear or the brake bit of the held sample set.
+The unit forms one held bit per plane from the three flags of the same
+cycle, the raise flag OR the held flag without the caught-up flag. A plane
+whose cores have caught up under the brake is therefore not held, so its
+samples can enter the average, a trip backs it off, and its runs act. The
+brake holds every core for as long as it is active, and without that a
+load that trips the peak limit at P would leave the cap above P and close
+the ramp gate at every trip, so the ramp would never end. The held bit
+adds one AND and one OR to the flags, and is not registered.
 
-The brake bit is formed from the resolver's caught-up flag over the whole
-interval that the sample can describe, because the regulator reports on
-its own schedule and a sample captured before the cores reached P would
-otherwise back the loop off to ``P - BACKOFF``. Two registers per plane
-hold it:
+The held bit decides three things:
 
-======================  ==========================================================
-Register                Content
-======================  ==========================================================
-``brake_interval_reg``  AND of the flag over the cycles since the last capture,
-                        set at each capture and clear after reset
-``brake_sample_reg``    brake bit of the held sample, the interval register AND
-                        the flag of the capture cycle, loaded at edge 3 with the
-                        sample
-======================  ==========================================================
+* the eligibility of a sample, over the whole interval since the previous
+  capture,
+* the back-off in the first cycle of a peak state, which needs the plane
+  not held in that cycle,
+* the row of a run, copied in cycle 1 together with the held flag.
 
-The interval register is clear after reset, so the first sample after
-reset has its bit clear. The back-off reads ``brake_sample_reg`` beside
-the held flag, which comes through the OR of the plane's h registers, so
-the bit adds no depth to the back-off.
+A run of a plane that is not held while its held flag is set takes
+``min(e, 0)`` in place of e in both products, so it can lower the cap but
+never wind it up while the brake keeps the cores below it. The limit is
+applied where the multiplier's error operand is loaded, from a bit that
+stage C registers beside the error, so it acts on a registered error and
+stays off the subtract's carry chain.
+
+Eligibility is formed over the interval because the regulator reports on
+its own schedule and its code may be a mean over any part of the interval
+since its previous report. Two registers per plane hold it:
+
+=================  ===============================================================
+Register           Content
+=================  ===============================================================
+``hold_free_reg``  plane not held in any cycle since the last capture, set at
+                   each capture and by reset
+``eligible_reg``   eligibility bit of the held sample, ``hold_free_reg`` AND not
+                   held in the capture cycle, loaded at edge 3 with the sample
+=================  ===============================================================
+
+Reset sets ``hold_free_reg``, so the interval of the first sample after
+reset starts in the first cycle out of reset.
 
 Peak path
 ~~~~~~~~~
@@ -1012,7 +1025,7 @@ Peak path
 Edge        Register
 ==========  ====================================================================
 1, 2        ``kpu_sync`` flops of ``vr_imon_toggle``
-3           held sample, eligibility and brake bits, stale count
+3           held sample, eligibility bit, stale count
 4           peak state, stale and valid flags, peak source and peak event
             flags, event and status pulses
 5           resolver stage 0, the per-plane minimum of seven caps
@@ -1041,13 +1054,15 @@ cycle 0, are:
 =========  ==================================================================
 Cycle      Step
 =========  ==================================================================
-1          settings, samples, eligibility, valid, stale and held flags
-           copied; plane 0's difference ``(SAMPLE << 8) - AVG``
+1          settings, samples, eligibility, valid and stale flags, held bit
+           and held flag copied; plane 0's difference
+           ``(SAMPLE << 8) - AVG``
 2          R0 and R15 copied from the accepted table
 b          difference of plane z (19 bits)
 b + 1      average of plane z written
 b + 2      error e, 11 bits, and the row of the run's table
-b + 3      partial products of KP and e
+b + 3      partial products of KP and e, with e limited to ``min(e, 0)``
+           when the run took the held flag set
 b + 4      ``p = KP * e``, partial products of KI and e
 b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
            ``KI * e``
@@ -1171,11 +1186,10 @@ own. The limiter reads the plane's register of the Ramp gate table (the
 AND of 8 cores in the small build and of the plane's groups in the large)
 one cycle before the brake's AND over the planes, so the flag of cycle c
 holds the gate bits of cycle c - 1 (small) or c - 2 (large), which is the
-timing that the interface specification gives (Current limiter, Peak
-back-off). The gate bit already clears while PROCHOT, VRHOT, a thermal cap
-or a current peak in force by the peak state holds the plane below P or
-Q, so a plane that another event holds below the brake's caps during a
-sample's interval never backs off through that sample's brake bit.
+timing that the interface specification gives (Current limiter, Held
+plane). The gate bit already clears while PROCHOT, VRHOT, a thermal cap or
+a current peak in force by the peak state holds the plane below P or Q, so
+a plane that another event holds below the brake's caps stays held.
 
 In the stage 0 per-plane merge the six caps other than the brake's keep
 the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input

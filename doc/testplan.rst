@@ -1476,15 +1476,15 @@ Current limiter unit
 
 We verify ``kpu_icc`` on its own in a unit testbench, ``dv/icc/tb_icc.sv``,
 against a bit-exact model written from the Current limiter section of the
-interface specification (``dv/env/kpu_icc_model.svh``). The model steps at
+interface specification (``dv/icc/kpu_icc_unit_model.svh``), which the unit
+bench keeps apart from the top-level reference model. The model steps at
 every rising edge on the inputs as they stand there and predicts every
 output of the unit: peak source and peak event, current cap and its source
 flag, peak state, valid, stale, held sample, average, the three status
 pulses, the three event pulses per plane and ``run_busy``. The testbench compares all of
 them in every cycle and stops at the first mismatch with its cycle, plane,
 expected and seen value. A cycle watchdog ends a hung run. The same class
-carries a double-precision copy of the loop for the quantization bound, and
-can be taken into the top-level reference model.
+carries a double-precision copy of the loop for the quantization bound.
 
 The regulator current plant (``dv/plant/kpu_imon_model.sv``) sends each
 plane's code by the contract of the sensor channel, at its own period of 64
@@ -1547,13 +1547,24 @@ Test                         Stimulus                                           
 ``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
                              raising planes, then on free planes                  raising rise, 8 below the applied ratio
                                                                                   at once after a free one
-``icc_backoff_brake``        KP and KI 0 at R15, every plane held, senders        the brake bits of the held samples, cap
-                             stopped, two samples then a rise, with the brake's   unchanged at R15 unless the flag covers
-                             caught-up flag set from the cycle before the rise's  the held sample's interval with no raise,
-                             first cycle to the cycle after it, over the held     8 below the applied ratio at once then
-                             sample's interval but clear for one cycle of it,
-                             over the interval with a raise in flight, and over
-                             the interval alone
+``icc_backoff_brake``        KP and KI 0 at R15, every plane's held flag set,     the eligibility of the held samples, cap
+                             senders stopped, two samples then a rise, with the   unchanged at R15 without the flag or with
+                             brake's caught-up flag never set, set from the       a raise, 8 below the applied ratio at
+                             cycle before the rise's first cycle to the cycle     once with the flag over the interval
+                             after it with a raise in flight, and set over the
+                             held sample's interval up to the rise
+``icc_backoff_caught_up``    as ``icc_backoff_brake``, with the caught-up flag    8 below the applied ratio at once, one
+                             set from the cycle before the rise's first cycle to  back-off per plane
+                             the cycle after it only, no raise
+``icc_eligible_interval``    KP and KI 0, senders stopped, five held cycles       average unchanged for three runs after
+                             between two captures, a sample of 800, then the      the first sample of 800, risen after the
+                             same code with a free interval                       second
+``icc_eligible_reset``       KP and KI 0, senders stopped, a reset whose first    average 0 after the first sample with a
+                             cycle out of reset is held, then one held in its     hold after reset, above 0 with a hold in
+                             last reset cycle only, one sample after each         reset only
+``icc_run_caught_up``        a back-off to 192, free runs with KP 64 and KI 0,    cap above 192 after the free runs, 192
+                             then the held and caught-up flags both set, with a   run after run with the positive error,
+                             positive error at KI 32, then a negative one         lower at each run with the negative one
 ``icc_stale_peak``           KP and KI 0, every plane enabled, one sample above   peak event clear in every cycle in which
                              LIMIT, no sample for 20 ticks after the plane is     the plane is stale and set otherwise,
                              stale, then one more sample above LIMIT              peak state set and source in force
@@ -1576,10 +1587,11 @@ Test                         Stimulus                                           
                              and period, with resets
 ===========================  ===================================================  ==========================================
 
-The bench forms the brake bit of each held sample itself, from the toggle
-pins and the flag by the rule of Capture and validity, for its own back-off
-check, and passes the flag to the limiter model, which forms the bit by the
-same rule. Every cap and peak event is compared with the model.
+The bench forms the eligibility of each held sample itself, from the
+toggle pins and the three flags by the rules of Held plane and Capture and
+validity, so that a test can check the condition it has set up. Its own
+back-off check judges the held plane in the rise's cycle. Every cap and
+peak event is compared with the model.
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
@@ -1588,12 +1600,14 @@ current is above LIMIT when its loop is enabled starts from R15 under the
 peak cap.
 
 The bench needs the unit's peak event output, so it does not compile on an
-RTL without it. On the RTL with that output, the back-off that lowers the
-output at once, the back-off on the sample's brake bit and the other rules
-above, all 50 rows of both builds matched the model in every cycle. The
-settling took 10 to 14 runs, the quantization difference was 0.22% to
-0.46%, the back-off settling took 19 to 39 runs, with 3 to 31 trips per
-step, and the peak path took 4 edges.
+RTL without it. On the RTL with the held plane of the brake's catch-up,
+the eligibility over the interval and the caught-up run's ``min(e, 0)``,
+all 58 rows of both builds matched the model in every cycle. The settling
+took 10 to 14 runs, the quantization difference was 0.22% to 0.46%, the
+back-off settling took 15 to 23 runs and the walk 17 to 33, with 3 to 30
+trips per step, and the peak path took 4 edges. The four tests of the
+eligibility interval, the first sample after reset, the caught-up run and
+the caught-up back-off fail on the RTL before that change.
 
 Current limiter, closed loop
 ----------------------------
