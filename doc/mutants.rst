@@ -170,10 +170,10 @@ M038  brake          rtl/resolve/kpu_resolve_brake.v:97   ``brake_duty_hold  = d
 M040  brake_resolve  rtl/resolve/kpu_resolve.v:344        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
-M044  icc            rtl/icc/kpu_icc_loop.v:593           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
-M045  icc            rtl/icc/kpu_icc_loop.v:561           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
-M046  icc            rtl/icc/kpu_icc_loop.v:490           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M043  icc            rtl/icc/kpu_icc_loop.v:460           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:604           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:572           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:501           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
 M047  icc_resolve    rtl/resolve/kpu_resolve.v:184        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
 M048  icc_resolve    rtl/resolve/kpu_resolve.v:186        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
 M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
