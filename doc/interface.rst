@@ -747,8 +747,8 @@ planes have lowered their voltage, the ceiling rises one regulator
 handshake at a time while D runs ahead of it, and a dwell lets D jump to
 the lowest target it saw. An ungated ramp would reach the cores in a few
 large steps, on every core at once, which is the load step that the ramp is
-there to avoid. A step is therefore taken only once every core has caught up
-with the previous one.
+there to avoid. A step is therefore taken only once every core that the
+step can lift has caught up with the previous one.
 
 * Core n's catch-up bit of cycle c is set when all of these hold for
   ``m_clk_ratio`` of cycle c, the D and DD that it shows, and the targets T
@@ -762,13 +762,15 @@ with the previous one.
   the hold rule.
 * The two ratio terms (T does not count towards a raise of D, and
   ``m_clk_ratio`` equals D or the ceiling cannot rise) count as met while
-  the core's own cap (Hold during throttle events) is below P, both taken
-  from the caps that formed T of cycle c - 1. A step of P cannot lift
-  such a core, whose target stays at its own cap, so the gate does not wait
-  on the rises that its own limits give it: a current loop or a power cap
+  the core's own cap (Hold during throttle events) is below P and its
+  event hold bit h of cycle c is clear. The own cap and P are taken from
+  the caps that formed T of cycle c - 1. A step of P cannot lift such a
+  core, whose target stays at its own cap, so the gate does not wait on
+  the rises that its own limits give it: a current loop or a power cap
   that binds below P moves the cap from run to run, and at a small
   ``HYST`` each rise of one unit would keep the core in a dwell across the
-  next tick. The duty term TD at or below DD stays.
+  next tick. A core that is still catching up after an event has h set
+  and gets no such exemption. The duty term TD at or below DD stays.
 * The bit is also clear while the lowest ratio cap of the active PROCHOT,
   VRHOT and thermal sources of the core's plane and of its current peak in
   force by the peak state is below P, or the lowest of their duty caps is
@@ -783,16 +785,18 @@ with the previous one.
   It only acts at ``TICK_CYCLES`` below 6 (small) or 7 (large).
 
 A core whose ceiling cannot rise counts as caught up, so the ramp never
-waits on a plane at the top of the table or in its fault state. It does
-wait while any core counts a dwell, while any plane raises its voltage, and
-while PROCHOT, VRHOT, a thermal cap or a current peak in force by the peak
-state holds a plane below P or Q. Each wait
+waits on a plane at the top of the table or in its fault state, and nor
+does it wait on the ratio of a core held below P by its own cap alone. It
+does wait while any other core counts a dwell, while a plane raises its
+voltage for such a core, and while PROCHOT, VRHOT, a thermal cap or a
+current peak in force by the peak state holds a plane below P or Q. Each wait
 of a raise for the regulator is limited by ``DVFS_TIMEOUT`` (Voltage
 sequencing). A wait on another source lasts until that source releases or
 no longer holds the plane below P and Q, and because P and Q do not rise
 meanwhile, its release lifts the cores no higher than P. A VRHOT or thermal
-cap of one plane therefore keeps the cores of every plane at P, and the
-brake's hold on the loops in place, until it releases.
+cap of one plane therefore keeps the cores of every plane at P until it
+releases, and every plane that it holds below P is held for the power
+and current loops.
 
 A plane in its boot wait can still raise its ceiling, so its cores do not
 count as caught up once D is above the boot ratio. The boot wait has no
@@ -812,7 +816,7 @@ value at once.
 
 The catch-up bit starts from the hold rule's catch-up test (Hold during
 throttle events), on the same values of the same cycles, and both are
-formed by the same logic. They differ in four ways:
+formed by the same logic. They differ in five ways:
 
 * The hold bit h is also set while an event holds the core, and stays set
   until the core has caught up. The brake holds every core while it is
@@ -825,6 +829,8 @@ formed by the same logic. They differ in four ways:
   plane. The hold bit compares the events with the core's own cap.
 * The gate is used only at ticks of the ramp, and it is closed after a
   change of P or Q for the depth of its pipeline.
+* The gate bit counts the ratio terms as met for a core below P by its
+  own cap with h clear. The hold bit has no such exemption.
 
 Regulator faults during a brake
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -968,14 +974,19 @@ flags (in force, and in force by the peak state) are registered at edge 4.
   sample clears the flag at edge 4 after its toggle.
 * The rise of the stale flag sets ``STATUS.ICC_STALE`` one cycle later and
   logs event 0x62 with the plane's index, whatever ``EN`` holds.
-* Each captured sample carries an eligibility bit, set when the plane is
-  not held (Held plane) in any cycle from the cycle after the previous
-  capture up to and including the cycle of this capture. For the first
+* Each captured sample carries an eligibility bit. It is set when, in
+  every cycle from the cycle after the previous capture up to and
+  including the cycle of this capture, the plane's held flag and raise
+  flag (Held plane) are clear and the plane is not stale. For the first
   sample after reset the interval starts in the first cycle after reset.
   Only eligible samples enter the average. The regulator reports on its
   own schedule, and its code may describe any part of the interval since
   its previous report, up to a mean over all of it, so only a sample
-  whose whole interval is free of holds shows what the loop's cap allows.
+  whose whole interval is free of events, raises and lost telemetry shows
+  what the loop's cap allows.
+* The interval starts at the previous capture, two cycles after its
+  toggle was first seen, so a hold that ends in those cycles is not seen.
+  Its share of a code that is a mean over 64 cycles or more is small.
 
 Peak limit
 ^^^^^^^^^^
@@ -1062,10 +1073,10 @@ loop not enabled                  updated when ``EN`` is set, the  ``I = R15 << 
 enabled loop, invalid or stale    unchanged                        unchanged
 enabled loop, held                updated when the sample is       unchanged
                                   eligible
-enabled loop, not held, held      updated when the sample is       the formulas above with e
-flag set                          eligible                         replaced by ``min(e, 0)``
-enabled loop, not held, held      updated when the sample is       the formulas above
-flag clear                        eligible
+enabled loop, not held, P below   updated when the sample is       the formulas above with e
+255 or Q below 32                 eligible                         replaced by ``min(e, 0)``
+enabled loop, not held            updated when the sample is       the formulas above
+                                  eligible
 ================================  ===============================  ===============================
 
 A run of an enabled loop whose previous run found the loop not enabled,
@@ -1116,30 +1127,32 @@ close the ramp gate again, so the ramp would never end.
   brake's caps and the loop's cap allow.
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
-* A run of a plane that is not held while its held flag is set, one
-  caught up under the brake, applies the formulas with the error e
-  replaced by ``min(e, 0)`` in both the proportional and the integral
-  term. It lowers the cap when the current at the brake's caps is above
-  ``ICC_SUSTAINED``, and it does not wind the cap up while the brake keeps
-  the cores below it, so a loop settled before a brake returns to its cap
-  when the ramp passes it. An error of 0 or below is used as it is.
-* A sample whose interval since the previous capture holds a cycle in
-  which the plane was held is not eligible, so the average holds through
-  an event and through a raise and takes the first sample whose whole
-  interval lies after them. On a plane that no other event holds, the
-  sample that trips the peak limit was captured before the trip, and it is
-  eligible when the plane was not held since the previous capture, so the
-  average rises towards the tripping current, while the samples under the
-  peak cap, during the dwell that follows and the first one after it are
-  not.
+* A run of a plane that is not held, with P below 255 or Q below 32 in
+  the run's cycle 1, applies the formulas with the error e replaced by
+  ``min(e, 0)`` in both the proportional and the integral term. An error
+  of 0 or below is used as it is. While the brake is in force or ramping
+  the loop therefore lowers its cap when the average is above
+  ``ICC_SUSTAINED`` and never raises it, so a back-off at P stands, and a
+  loop settled before the brake keeps its cap until the ramp has passed
+  it.
+* A sample whose interval holds a cycle with the held flag or the raise
+  flag set, or with the plane stale, is not eligible (Capture and
+  validity). The average therefore holds through an event, a raise, lost
+  telemetry and the brake, whether or not the plane is held, and takes
+  the first sample whose whole interval lies after them. On a plane that
+  no event holds, the sample that trips the peak limit was captured
+  before the trip, and it is eligible when its interval was free of
+  holds, so the average rises towards the tripping current, while the
+  samples under the peak cap, during the dwell that follows and the first
+  one after it are not.
 
 The current peak in force by the peak state is one of the hold's events.
 A trip sets h, and so holds the plane, from the cycle in which
 ``m_clk_ratio`` first shows ``CAP_CURRENT`` until its cores have caught
 up.
 
-Note that a held plane's loop does not act while an event other than a
-brake whose cores have caught up holds a core of it, also when the current
+Note that a held plane's loop does not act while an event holds a core of
+it, other than a brake whose cores have caught up, also when the current
 is above ``ICC_SUSTAINED``. The peak limit bounds
 the current meanwhile, and the loop resumes from its state when the hold
 ends.
@@ -1207,9 +1220,9 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
 
 * The run takes, as they are in cycle 1: ``EN``, ``LOOP_EN``, ``SHIFT``,
   ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
-  run's tick included), and each plane's held sample with its eligibility
-  bit, its valid and stale flags, whether it is held (Held plane) and its
-  held flag. R0 and R15 are those
+  run's tick included), whether P is below 255 or Q below 32, and each
+  plane's held sample with its eligibility bit, its valid and stale flags
+  and whether it is held (Held plane). R0 and R15 are those
   of the table accepted in cycle 2, which is the table of a commit at the
   run's tick when that table passed its check. A run keeps all of them to
   its end, so a commit at a dropped tick acts from the next taken tick.
@@ -1338,9 +1351,11 @@ Each trip of a plane that is not held lowers its integrator and output to
 ``BACKOFF`` below the applied ratio at once. The cores come back from
 ``CAP_CURRENT`` to that cap after the dwell, the next sample trips again
 while the current there is still at or above ``LIMIT``, and each trip
-lowers the cap by ``BACKOFF`` more. The tripping samples enter the average
-while the samples under the cap do not, so the error turns negative and
-the loop's own runs cut the cap further. With the back-off alone, a plane
+lowers the cap by ``BACKOFF`` more. The samples taken at the cap between
+trips, and a tripping sample whose interval was free of holds, enter the
+average, while the samples under the peak cap and the first one after
+each hold do not, so the error turns negative and the loop's own runs cut
+the cap further. With the back-off alone, a plane
 settled at ratio r with leakage Lk trips
 ``1 + floor(r * (k - 1) * LIMIT / ((k * LIMIT - Lk) * BACKOFF))`` times
 after a step to k times ``LIMIT``, counted on the current without noise.
@@ -1361,12 +1376,13 @@ same conditions and from a loop settled before the brake, in two cases:
   times ``LIMIT``. The cores trip at P while the brake is in force.
 
 In both, the brake holds every core. Once a plane's cores have caught up
-at P and Q the plane is no longer held (Held plane): its samples taken
-there enter the average, a trip at P backs its cap off to ``BACKOFF``
-below the cores' ratio, and its runs lower the cap while the average is
-above ``ICC_SUSTAINED``. Its cores then run at their current cap below P,
-the ramp gate no longer waits on their ratio (Ramp gate), and the plane
-settles as above while P and Q climb. Each trip closes the ramp gate for
+at P and Q the plane is no longer held (Held plane), so a trip at P backs
+its cap off to ``BACKOFF`` below the cores' ratio, and its runs never
+raise the cap while the brake is in force or ramping. Its cores then run
+at their current cap below P, where the ramp gate no longer waits on
+their ratio (Ramp gate). Once Q has reached 32 and the cap binds, their
+samples enter the average, further trips walk the cap down as above, and
+the runs lower it while the average is above ``ICC_SUSTAINED``. Each trip closes the ramp gate for
 the ticks until the cores have caught up, and the trips end once the caps
 are below the current at ``LIMIT``. The ramp takes at least ``max(ceil((255 - P) /
 STEP), ceil((32 - Q) / DUTY_STEP))`` periods, 32 and 150 ticks, one tick
@@ -1378,10 +1394,12 @@ and the average must then settle within 2% of ``ICC_SUSTAINED`` inside 50
 runs of the ramp's end, by the measure above. The length of the ramp and
 the number of trips are measured and reported, and are not targets.
 
-The ramp ends under repeated trips only through the plane's loop, its
-back-off and its runs. A plane whose loop is not enabled trips again at P
-after each dwell, so the gate never stays open for ``PERIOD`` ticks and P
-and Q stay where they are until the load falls below ``LIMIT`` at P.
+The ramp ends under repeated trips only through the plane's loop. A plane
+whose loop is not enabled trips again at P after each dwell, so the gate
+stays open only from the cores' catch-up at P to the next trip, about one
+sample period. A ramp whose ``PERIOD`` is longer than that does not step,
+and P and Q stay where they are until the load falls below ``LIMIT`` at
+P.
 
 Quantization
 ^^^^^^^^^^^^
