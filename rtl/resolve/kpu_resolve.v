@@ -72,7 +72,10 @@ module kpu_resolve #(
 
     // event hold, per core
     output wire [NUM_CORES*8-1:0] usable_ratio,
-    output wire [  NUM_CORES-1:0] core_window
+    output wire [  NUM_CORES-1:0] core_window,
+
+    // brake below its top, for the current limiter's runs
+    output wire brake_capped
 );
 
   `include "kpu_defs.vh"
@@ -568,5 +571,7 @@ module kpu_resolve #(
           plane_reg && ((brake_ratio < RATIO_MAX) || (brake_duty < DUTY_FULL));
     end
   endgenerate
+
+  assign brake_capped = (brake_ratio < RATIO_MAX) || (brake_duty < DUTY_FULL);
 
 endmodule
