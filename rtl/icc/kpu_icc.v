@@ -22,6 +22,7 @@ module kpu_icc #(
     plane_held,
     plane_raising,
     plane_brake_caught_up,
+    brake_capped,
     plane_ratio_max,
     peak_cap_active,
     peak_event,
@@ -70,6 +71,7 @@ module kpu_icc #(
   input wire [NUM_PLANES-1:0] plane_held;
   input wire [NUM_PLANES-1:0] plane_raising;
   input wire [NUM_PLANES-1:0] plane_brake_caught_up;
+  input wire brake_capped;  // P below 255 or Q below 32
   input wire [NUM_PLANES*RATIO_W-1:0] plane_ratio_max;
 
   // caps
@@ -117,6 +119,7 @@ module kpu_icc #(
           .plane_en        (icc_en[plane]),
           .loop_en         (icc_loop_en),
           .held            (plane_hold[plane]),
+          .flagged         (plane_held[plane] || plane_raising[plane]),
           .cfg_limit       (icc_limit),
           .cfg_hyst        (icc_hyst),
           .cfg_stale_ticks (icc_stale_ticks),
@@ -156,7 +159,7 @@ module kpu_icc #(
       .point0_ratio   (point0_ratio),
       .point15_ratio  (point15_ratio),
       .plane_hold     (plane_hold),
-      .plane_held     (plane_held),
+      .brake_capped   (brake_capped),
       .sample         (imon_sample),
       .valid          (imon_valid),
       .eligible       (plane_eligible),

@@ -14,7 +14,7 @@ module kpu_icc_loop #(
     point0_ratio,
     point15_ratio,
     plane_hold,
-    plane_held,
+    brake_capped,
     sample,
     valid,
     eligible,
@@ -71,7 +71,7 @@ module kpu_icc_loop #(
 
   // planes
   input wire [NUM_PLANES-1:0] plane_hold;  // Held plane
-  input wire [NUM_PLANES-1:0] plane_held;  // held flag
+  input wire brake_capped;  // P below 255 or Q below 32
   input wire [NUM_PLANES*IMON_W-1:0] sample;
   input wire [NUM_PLANES-1:0] valid;
   input wire [NUM_PLANES-1:0] eligible;
@@ -112,7 +112,7 @@ module kpu_icc_loop #(
   reg [NUM_PLANES-1:0] run_en_reg;
   reg run_loop_en_reg;
   reg [NUM_PLANES-1:0] run_held_reg;
-  reg [NUM_PLANES-1:0] run_flag_reg;  // held flag, caught up under the brake when not held
+  reg run_capped_reg;  // error limited to min(e, 0)
   reg [NUM_PLANES-1:0] run_valid_reg;
   reg [NUM_PLANES-1:0] run_eligible_reg;
   reg [NUM_PLANES*IMON_W-1:0] run_sample_reg;
@@ -128,14 +128,14 @@ module kpu_icc_loop #(
       run_en_reg <= {NUM_PLANES{1'b0}};
       run_loop_en_reg <= 1'b0;
       run_held_reg <= {NUM_PLANES{1'b0}};
-      run_flag_reg <= {NUM_PLANES{1'b0}};
+      run_capped_reg <= 1'b0;
       run_valid_reg <= {NUM_PLANES{1'b0}};
       run_eligible_reg <= {NUM_PLANES{1'b0}};
     end else if (run_cycle_reg == CYCLE_COPY) begin
       run_en_reg <= plane_en;
       run_loop_en_reg <= loop_en;
       run_held_reg <= plane_hold;
-      run_flag_reg <= plane_held;
+      run_capped_reg <= brake_capped;
       run_valid_reg <= valid;
       run_eligible_reg <= eligible;
     end
@@ -165,9 +165,9 @@ module kpu_icc_loop #(
 
   // A plane's average takes an eligible sample when the plane is enabled
   // and valid. Its loop runs when the loop is enabled as well and the plane
-  // is not held, with the error limited to min(e, 0) while the held flag is
-  // set, and a disabled loop is returned to R15. Any other plane keeps its
-  // integrator and output.
+  // is not held, with the error limited to min(e, 0) while the brake caps
+  // are below their top, and a disabled loop is returned to R15. Any other
+  // plane keeps its integrator and output.
   // A loop that the previous run found disabled, or that has had no run
   // since reset, starts from R15 << 8 and R15 of this run, so when it does
   // not run it is returned to R15 as a disabled loop is.
@@ -263,7 +263,6 @@ module kpu_icc_loop #(
   reg operand_valid_reg;
   reg [PLANE_INDEX_W-1:0] operand_plane_reg;
   reg signed [ICC_ERROR_W-1:0] operand_error_reg;
-  reg operand_lower_reg;  // error limited to min(e, 0)
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -277,16 +276,14 @@ module kpu_icc_loop #(
 
   always @(posedge clk) begin
     operand_error_reg <= error;
-    operand_lower_reg <= run_flag_reg[error_plane_reg];
   end
 
   // STAGE D: MULTIPLIER OPERANDS
   // The KI slot of a plane is loaded here and its KP slot in the next
   // cycle. Planes come every second cycle, so the two never meet.
-  // A plane that runs with its held flag set has caught up under the brake,
-  // and its positive error is taken as 0 so that the run can only lower
-  // the cap. The limit acts on the registered error, off the subtract's
-  // carry chain.
+  // While the brake caps are below their top, a positive error is taken as
+  // 0 so that no run raises a cap under the brake. The limit acts on the
+  // registered error, off the subtract's carry chain.
   reg mult_valid_reg;
   reg mult_kp_reg;  // slot holds the KP product
   reg [PLANE_INDEX_W-1:0] mult_plane_reg;
@@ -315,7 +312,7 @@ module kpu_icc_loop #(
       mult_gain_reg <= run_kp_reg;
     end
     if (operand_valid_reg) begin
-      mult_error_reg <= (operand_lower_reg && !operand_error_reg[ICC_ERROR_W-1]) ?
+      mult_error_reg <= (run_capped_reg && !operand_error_reg[ICC_ERROR_W-1]) ?
           {ICC_ERROR_W{1'b0}} : operand_error_reg;
     end
   end

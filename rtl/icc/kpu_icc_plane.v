@@ -8,6 +8,7 @@ module kpu_icc_plane (
     plane_en,
     loop_en,
     held,
+    flagged,
     cfg_limit,
     cfg_hyst,
     cfg_stale_ticks,
@@ -41,6 +42,7 @@ module kpu_icc_plane (
   input wire plane_en;
   input wire loop_en;
   input wire held;  // Held plane: a raise, or an event hold not caught up under the brake
+  input wire flagged;  // held flag or raise flag
   input wire [IMON_W-1:0] cfg_limit;
   input wire [IMON_W-1:0] cfg_hyst;
   input wire [STALE_W-1:0] cfg_stale_ticks;
@@ -48,7 +50,7 @@ module kpu_icc_plane (
   input wire [RATIO_W-1:0] ratio_max;  // highest ratio of the plane's cores
   output wire [IMON_W-1:0] sample;
   output wire valid;
-  output wire eligible;  // plane not held since the capture before the held sample
+  output wire eligible;  // no flag and no stale cycle since the capture before the held sample
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
@@ -80,20 +82,23 @@ module kpu_icc_plane (
 
   // ELIGIBILITY
   // A code may describe any cycle since the previous capture, so a sample
-  // enters the average only when the plane was free of holds over that
-  // whole interval. The first interval starts in the first cycle after reset.
-  reg hold_free_reg;
+  // enters the average only when the held and raise flags were clear and
+  // the plane not stale over that whole interval, brake or no brake. The
+  // first interval starts in the first cycle after reset.
+  reg stale_reg;
+  reg clear_reg;
   reg eligible_reg;
+  wire unclear = flagged || stale_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_free_reg <= 1'b1;
-      eligible_reg  <= 1'b0;
+      clear_reg    <= 1'b1;
+      eligible_reg <= 1'b0;
     end else if (sample_strobe) begin
-      hold_free_reg <= 1'b1;
-      eligible_reg  <= hold_free_reg && !held;
+      clear_reg    <= 1'b1;
+      eligible_reg <= clear_reg && !unclear;
     end else begin
-      hold_free_reg <= hold_free_reg && !held;
+      clear_reg <= clear_reg && !unclear;
     end
   end
 
@@ -114,7 +119,6 @@ module kpu_icc_plane (
   // Both thresholds are compared in every cycle, so a committed LIMIT or
   // HYST acts on the held sample without waiting for a new one.
   reg peak_reg;
-  reg stale_reg;
   wire [IMON_W:0] release_diff;
   wire [IMON_W-1:0] release_level;
   wire peak_next;
