@@ -696,8 +696,12 @@
         end
         7: icc_backoff <= 8'($urandom_range(255));
         8: begin
+          bit capped;
+          capped = $urandom_range(1);
           held_force <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
           plane_raising <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
+          capped_force <= capped;
+          caught_up_force <= capped ? NUM_PLANES'($urandom) : '0;
         end
         9: begin
           point0_ratio <= 8'($urandom_range(60, 8));
@@ -856,16 +860,18 @@
   // BACK-OFF UNDER THE BRAKE
   // A plane with its held flag set backs off when it has caught up under
   // the brake in the rise's cycle c and no raise is in flight. The senders
-  // are stopped and every plane gets two samples, the second of which is
-  // held at the rise. The catch-up flag is never forced (none), forced from
-  // c - 1 to c + 1 only (around), or from before the first sample to c + 1
-  // (whole), which alone makes the second sample eligible.
+  // are stopped and every plane gets two samples, 300 and then 600, the
+  // second of which is held at the rise. The catch-up flag is never forced
+  // (none), forced from c - 1 to c + 1 only (around), or from before the
+  // first sample to c + 1 (whole). The held flag is set throughout, so
+  // neither sample is eligible and the average holds in every case.
   localparam int FLAG_NONE = 0;
   localparam int FLAG_AROUND = 1;
   localparam int FLAG_WHOLE = 2;
 
   task automatic brake_rise(input int flag, input bit raise, input int cap, input string what);
     int unsigned rises_before[NUM_PLANES];
+    int level[NUM_PLANES];
     for (int z = 0; z < NUM_PLANES; z++) rises_before[z] = model.peak_rises[z];
 
     // two samples
@@ -874,9 +880,10 @@
     wait_cycles(4);
     for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
     wait_cycles(32);
-    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 300);
+    for (int z = 0; z < NUM_PLANES; z++) level[z] = int'(imon_average[z*10+:10]);
+    for (int z = 0; z < NUM_PLANES; z++) imon.send(z, 600);
     wait_cycles(16);
-    tb_check(eligible_bit == ((flag == FLAG_WHOLE) ? all_planes() : '0),
+    tb_check(eligible_bit == '0,
              $sformatf("eligibility %b of the held samples %s", eligible_bit, what));
 
     // The stand-in passes the forced flag on one edge later, and the peak
@@ -899,6 +906,7 @@
     expect_caps(cap, cap < TABLE_R15, what);
     wait_runs(2);
     expect_caps(cap, cap < TABLE_R15, {what, ", two runs on"});
+    expect_average_hold(level, {"under the held flag ", what});
     icc_limit <= 10'd1023;
     wait_cycles(6);
   endtask
@@ -909,6 +917,7 @@
     backoff_check_on = 1'b1;
     @(posedge clk);
     held_force <= '1;
+    capped_force <= 1'b1;
     wait_cycles(100);
     expect_caps(TABLE_R15, 1'b0, "before any trip");
   endtask
@@ -931,25 +940,40 @@
     expect_backoffs(1, "under the brake");
     @(posedge clk);
     held_force <= '0;
+    capped_force <= 1'b0;
   endtask
 
   // BACK-OFF CAUGHT UP IN THE RISE'S CYCLE
   // The held sample was taken while the plane was held, and the plane has
   // caught up under the brake only from c - 1 to c + 1. It is not held in
-  // c, so the cap drops to 200 - 8 at once.
+  // c, so the cap drops to 200 - 8 at once. The held flag then clears, as
+  // it does once the cores sit at their own cap below P, and runs with KP
+  // 64, KI 32 and a positive error must leave the cap at 192 until the
+  // brake is at its top again, after which they raise it.
   task automatic test_backoff_caught_up();
     brake_setup();
     brake_rise(FLAG_AROUND, 1'b0, 192, "with the flag from c - 1 to c + 1 only");
     expect_backoffs(1, "caught up in the rise's cycle");
     @(posedge clk);
     held_force <= '0;
+    set_loop('1, 1'b1, 3, 64, 32, 400);
+    wait_runs(3);
+    expect_caps(192, 1'b1, "three runs after the back-off under the brake");
+
+    @(posedge clk);
+    capped_force <= 1'b0;
+    wait_runs(2);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) > 192, $sformatf("plane %0d cap %0d after the brake", z, cap_of(z)));
   endtask
 
   // ELIGIBILITY OVER THE INTERVAL
   // The senders are stopped and KP and KI are 0. A sample of 800 whose
-  // interval holds five held cycles, all before its capture, must leave the
-  // average where it is at every run. The same code sent again with a free
-  // interval must raise it.
+  // interval holds five cycles with the held flag set, all before its
+  // capture, must leave the average where it is at every run. The plane
+  // has caught up under the brake in those cycles, so it is not held, and
+  // the held flag alone takes the sample out. The same code sent again with
+  // a free interval must raise the average.
   task automatic expect_average_hold(input int level[NUM_PLANES], input string what);
     for (int z = 0; z < NUM_PLANES; z++)
       tb_check(int'(imon_average[z*10+:10]) == level[z],
@@ -968,11 +992,19 @@
     for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
     wait_runs(2);
 
-    // held inside the interval only
+    // held flag inside the interval only
     @(posedge clk);
     held_force <= '1;
-    wait_cycles(5);
+    caught_up_force <= '1;
+    capped_force <= 1'b1;
+    wait_cycles(3);
+    tb_check(plane_held == '1 && plane_brake_caught_up == '1,
+             $sformatf("held %b, caught up %b inside the interval", plane_held,
+                       plane_brake_caught_up));
+    wait_cycles(2);
     held_force <= '0;
+    caught_up_force <= '0;
+    capped_force <= 1'b0;
     wait_cycles(12);
     send_all(800);
     tb_check(eligible_bit == '0 && plane_held == '0,
@@ -997,21 +1029,31 @@
 
   // FIRST SAMPLE AFTER RESET
   // The interval of the first sample starts in the first cycle after reset.
-  // A hold in that cycle alone makes it not eligible, so the average stays
-  // at 0. A hold in the last reset cycle does not count, and the average
-  // rises.
+  // The held flag in that cycle alone makes it not eligible, also on a
+  // plane caught up under the brake, so the average stays at 0. The flag in
+  // the last reset cycle does not count, and the average rises.
   task automatic reset_with_hold(input bit first_cycle);
     @(posedge clk);
     held_force <= '1;
+    caught_up_force <= '1;
+    capped_force <= 1'b1;
     rst_n <= 1'b0;
     wait_cycles(4);
-    if (!first_cycle) held_force <= '0;
+    if (!first_cycle) begin
+      held_force <= '0;
+      caught_up_force <= '0;
+      capped_force <= 1'b0;
+    end
     @(posedge clk);
     held_force <= '0;
+    caught_up_force <= '0;
+    capped_force <= 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
-    tb_check(plane_held == (first_cycle ? all_planes() : '0),
-             $sformatf("held %b in the first cycle after reset", plane_held));
+    tb_check(plane_held == (first_cycle ? all_planes() : '0) &&
+             plane_brake_caught_up == plane_held,
+             $sformatf("held %b, caught up %b in the first cycle after reset", plane_held,
+                       plane_brake_caught_up));
   endtask
 
   task automatic test_eligible_reset();
@@ -1041,10 +1083,12 @@
 
   // RUN CAUGHT UP UNDER THE BRAKE
   // A back-off leaves I at 192 << 8, and free runs with KP 64 and KI 0 lift
-  // u above 192. With the held flag and the catch-up flag both set, the
-  // plane is not held and its error counts as min(e, 0). A positive error,
-  // with KI now 32 as well, leaves I, so u is 192 run after run. A
-  // negative error lowers I and u run after run.
+  // u above 192. With the held flag and the catch-up flag both set and the
+  // brake below its top, the plane is not held and its error counts as
+  // min(e, 0). A positive error, with KI now 32 as well, leaves I, so u is
+  // 192 run after run. The held flag then clears with the brake still below
+  // its top, and u stays at 192. A negative error lowers I and u run after
+  // run.
   task automatic test_run_caught_up();
     int free_cap[NUM_PLANES];
     int lowered[NUM_PLANES];
@@ -1066,11 +1110,17 @@
     @(posedge clk);
     held_force <= '1;
     caught_up_force <= '1;
+    capped_force <= 1'b1;
     set_loop('1, 1'b1, 3, 64, 32, 400);
     wait_runs(2);
     expect_caps(192, 1'b1, "caught up with a positive error");
     wait_runs(3);
     expect_caps(192, 1'b1, "caught up with a positive error, three runs on");
+    @(posedge clk);
+    held_force <= '0;
+    caught_up_force <= '0;
+    wait_runs(3);
+    expect_caps(192, 1'b1, "with the held flag clear under the brake");
 
     // negative error
     set_loop('1, 1'b1, 3, 64, 32, 100);
@@ -1086,8 +1136,92 @@
                $sformatf("plane %0d cap %0d not below %0d, the integrator did not fall", z,
                          cap_of(z), lowered[z]));
     @(posedge clk);
-    held_force <= '0;
-    caught_up_force <= '0;
+    capped_force <= 1'b0;
+  endtask
+
+  // RUN UNDER THE BRAKE WITH THE HELD FLAG CLEAR
+  // The brake is below its top and the held flag stays clear, as on cores
+  // held below P by their own cap. With KP 64, KI 32 and a negative error,
+  // runs lower both I and u. With a positive error the error counts as 0,
+  // so I stays and u is I >>> 8 of the bench's model, run after run.
+  task automatic test_run_capped();
+    int lowered[NUM_PLANES];
+    fixed_loop(300, TABLE_R15);
+    @(posedge clk);
+    capped_force <= 1'b1;
+
+    // negative error
+    set_loop('1, 1'b1, 3, 64, 32, 100);
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      lowered[z] = cap_of(z);
+      tb_check(lowered[z] < TABLE_R15,
+               $sformatf("plane %0d cap %0d after a negative error", z, lowered[z]));
+    end
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) < lowered[z],
+               $sformatf("plane %0d cap %0d not below %0d, the integrator did not fall", z,
+                         cap_of(z), lowered[z]));
+
+    // positive error
+    set_loop('1, 1'b1, 3, 64, 32, 400);
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      lowered[z] = cap_of(z);
+      tb_check(longint'(lowered[z]) == (model.integ[z] >>> 8) && lowered[z] < TABLE_R15,
+               $sformatf("plane %0d cap %0d with a positive error, I >>> 8 is %0d", z,
+                         lowered[z], model.integ[z] >>> 8));
+    end
+    wait_runs(3);
+    expect_caps(lowered[0], 1'b1, "three runs on with a positive error");
+
+    // brake at its top
+    @(posedge clk);
+    capped_force <= 1'b0;
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) > lowered[z],
+               $sformatf("plane %0d cap %0d not above %0d after the brake", z, cap_of(z),
+                         lowered[z]));
+  endtask
+
+  // STALE SAMPLE
+  // KP and KI are 0 and the senders are stopped. The plane goes stale, and
+  // the first sample after that, of 800, has stale cycles in its interval,
+  // so it is not eligible and the average holds. The flag clears one cycle
+  // after that capture, in the next sample's interval, so the second sample
+  // of 800 is not eligible either. The third raises the average.
+  task automatic test_eligible_stale();
+    int level[NUM_PLANES];
+    fixed_loop(300, TABLE_R15);
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    wait_runs(2);
+    icc_stale_ticks <= 16'd2;
+    while (imon_stale !== '1) @(posedge clk);
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++) level[z] = int'(imon_average[z*10+:10]);
+
+    send_all(800);
+    icc_stale_ticks <= 16'd0;
+    tb_check(eligible_bit == '0 && imon_stale == '0,
+             $sformatf("eligibility %b, stale %b after the first sample", eligible_bit,
+                       imon_stale));
+    wait_runs(2);
+    expect_average_hold(level, "after the first sample since the plane went stale");
+
+    send_all(800);
+    tb_check(eligible_bit == '0, $sformatf("eligibility %b at the second sample", eligible_bit));
+    wait_runs(2);
+    expect_average_hold(level, "after the second sample since the plane went stale");
+
+    send_all(800);
+    tb_check(eligible_bit == '1, $sformatf("eligibility %b at the third sample", eligible_bit));
+    wait_runs(1);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(int'(imon_average[z*10+:10]) > level[z],
+               $sformatf("plane %0d average %0d did not rise from %0d on the third sample", z,
+                         int'(imon_average[z*10+:10]), level[z]));
   endtask
 
   // STALE PEAK
@@ -1274,6 +1408,8 @@
       "icc_eligible_interval": test_eligible_interval();
       "icc_eligible_reset": test_eligible_reset();
       "icc_run_caught_up": test_run_caught_up();
+      "icc_run_capped": test_run_capped();
+      "icc_eligible_stale": test_eligible_stale();
       "icc_stale_peak": test_stale_peak();
       "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();

@@ -22,6 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
+  bit         brake_capped;     // P below 255 or Q below 32
   bit [63:0]  ratio_max;
 } kpu_icc_unit_in;
 
@@ -55,7 +56,7 @@ typedef struct {
   int       kp, ki;
   int       r0, r15;
   bit [7:0] held;   // Held plane
-  bit [7:0] lower;  // held flag set, error limited to min(e, 0)
+  bit       lower;  // brake below its top, error limited to min(e, 0)
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -87,7 +88,7 @@ class kpu_icc_unit_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
-  bit hold_free[MAX_PLANES];  // not held since the last capture
+  bit flag_free[MAX_PLANES];  // flags clear and not stale since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -154,7 +155,7 @@ class kpu_icc_unit_model;
       sample_q[z] = 0;
       sampled_q[z] = 1'b0;
       eligible_q[z] = 1'b0;
-      hold_free[z] = 1'b1;
+      flag_free[z] = 1'b1;
       stale_count[z] = 0;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
@@ -318,20 +319,21 @@ class kpu_icc_unit_model;
     // CAPTURE STAGE AND STALE COUNT
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
-    // A sample is eligible when the plane was not held in any cycle from
-    // the one after the previous capture, or after reset, to the capture.
+    // A sample is eligible when the held and raise flags were clear and the
+    // plane not stale in every cycle from the one after the previous
+    // capture, or after reset, to the capture.
     for (int z = 0; z < num_planes; z++) begin
       bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      free_through = hold_free[z] && !hold[z];
+      free_through = flag_free[z] && !in.held[z] && !in.raising[z] && !stale_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
         eligible_q[z] = free_through;
-        hold_free[z] = 1'b1;
+        flag_free[z] = 1'b1;
         stale_count[z] = 0;
       end else begin
-        hold_free[z] = free_through;
+        flag_free[z] = free_through;
         if (in.tick && stale_count[z] < STALE_MAX) stale_count[z]++;
       end
       t_prev[z] = t_sync2[z];
@@ -368,9 +370,9 @@ class kpu_icc_unit_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
+      run.lower = in.brake_capped;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = hold[z];
-        run.lower[z] = in.held[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -437,7 +439,7 @@ class kpu_icc_unit_model;
     end
 
     err = longint'(run.sustained) - (avg[z] >> 8);
-    if (run.lower[z] && err > 0) err = 0;
+    if (run.lower && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -447,7 +449,7 @@ class kpu_icc_unit_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
-    if (run.lower[z] && err_r > 0.0) err_r = 0.0;
+    if (run.lower && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),

@@ -40,6 +40,7 @@ module tb_icc;
   logic [NUM_PLANES-1:0]    plane_held = '0;
   logic [NUM_PLANES-1:0]    plane_raising = '0;
   logic [NUM_PLANES-1:0]    plane_brake_caught_up = '0;
+  logic                     brake_capped = 1'b0;
   logic [NUM_PLANES*8-1:0]  plane_ratio_max = '0;
 
   wire [NUM_PLANES*10-1:0]  vr_imon;
@@ -85,6 +86,7 @@ module tb_icc;
       .plane_held        (plane_held),
       .plane_raising     (plane_raising),
       .plane_brake_caught_up(plane_brake_caught_up),
+      .brake_capped      (brake_capped),
       .plane_ratio_max   (plane_ratio_max),
       .peak_cap_active   (peak_cap_active),
       .peak_event        (peak_event),
@@ -149,9 +151,11 @@ module tb_icc;
   // P is one more event, and the plane has caught up under it while P is
   // below 255, the core has caught up with its target and the current peak
   // does not hold it below P. Otherwise the test drives the plane's highest
-  // ratio and its flags. Each captured sample is marked eligible here when
-  // the plane was not held in any cycle after the previous capture, or after
-  // reset, up to its own, so that a test can see what it has set up.
+  // ratio and its flags, and whether the brake is below its top. Each
+  // captured sample is marked eligible here when the held and raise flags
+  // were clear and the plane not stale in every cycle after the previous
+  // capture, or after reset, up to its own, so that a test can see what it
+  // has set up.
   bit resolver_on = 1'b0;
   int dwell = 425;
   int demand[NUM_PLANES];
@@ -171,17 +175,23 @@ module tb_icc;
   bit event_hold[NUM_PLANES];
   bit [NUM_PLANES-1:0] held_force = '0;
   bit [NUM_PLANES-1:0] caught_up_force = '0;
+  bit capped_force = 1'b0;
   bit [NUM_PLANES-1:0] toggle_one = '0;
   bit [NUM_PLANES-1:0] toggle_two = '0;
   bit [NUM_PLANES-1:0] toggle_three = '0;
   int prime_cycles = 0;  // cycles since reset, up to the synchronizer's depth
-  bit [NUM_PLANES-1:0] hold_free = '1;  // not held since the last capture
+  bit [NUM_PLANES-1:0] flag_free = '1;  // flags clear and not stale since the last capture
   bit [NUM_PLANES-1:0] eligible_bit = '0;  // of the held sample
 
   // Held plane, from the flags as they stand
   function automatic bit plane_hold(input int z);
     return plane_raising[z] === 1'b1 ||
         (plane_held[z] === 1'b1 && plane_brake_caught_up[z] !== 1'b1);
+  endfunction
+
+  // Flags that end a sample's eligibility, as they stand
+  function automatic bit plane_flagged(input int z);
+    return plane_raising[z] === 1'b1 || plane_held[z] === 1'b1 || imon_stale[z] === 1'b1;
   endfunction
 
   initial begin
@@ -270,19 +280,20 @@ module tb_icc;
 
       // eligibility, from the toggle of the pin and the flags of this cycle
       if (!rst_n) begin
-        hold_free[z] = 1'b1;
+        flag_free[z] = 1'b1;
         eligible_bit[z] = 1'b0;
       end else if (prime_cycles >= 3 && toggle_two[z] != toggle_three[z]) begin
-        eligible_bit[z] = hold_free[z] && !plane_hold(z);
-        hold_free[z] = 1'b1;
+        eligible_bit[z] = flag_free[z] && !plane_flagged(z);
+        flag_free[z] = 1'b1;
       end else begin
-        hold_free[z] = hold_free[z] && !plane_hold(z);
+        flag_free[z] = flag_free[z] && !plane_flagged(z);
       end
       toggle_three[z] = rst_n ? toggle_two[z] : 1'b0;
       toggle_two[z] = rst_n ? toggle_one[z] : 1'b0;
       toggle_one[z] = rst_n ? vr_imon_toggle[z] : 1'b0;
     end
     prime_cycles = !rst_n ? 0 : (prime_cycles < 3) ? prime_cycles + 1 : 3;
+    brake_capped <= resolver_on ? (brake_cap < 255) : capped_force;
   end
 
   // SCOREBOARD
@@ -320,6 +331,7 @@ module tb_icc;
     in.held[NUM_PLANES-1:0] = plane_held;
     in.raising[NUM_PLANES-1:0] = plane_raising;
     in.brake_caught_up[NUM_PLANES-1:0] = plane_brake_caught_up;
+    in.brake_capped = brake_capped;
     in.ratio_max[NUM_PLANES*8-1:0] = plane_ratio_max;
     return in;
   endfunction
