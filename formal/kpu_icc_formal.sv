@@ -64,6 +64,7 @@ module kpu_icc_formal (
   wire [ 1:0] plane_held;
   wire [ 1:0] plane_raising;
   wire [ 1:0] plane_brake_caught_up;
+  wire        brake_capped;
   wire [15:0] plane_ratio_max;
   wire [ 1:0] peak_cap_active;
   wire [ 1:0] peak_event;
@@ -97,6 +98,7 @@ module kpu_icc_formal (
       .plane_held           (plane_held),
       .plane_raising        (plane_raising),
       .plane_brake_caught_up(plane_brake_caught_up),
+      .brake_capped         (brake_capped),
       .plane_ratio_max      (plane_ratio_max),
       .peak_cap_active      (peak_cap_active),
       .peak_event           (peak_event),
@@ -175,7 +177,8 @@ module kpu_icc_formal (
       .plane_need_ratio     (),
       .core_settled         (),
       .usable_ratio         (),
-      .core_window          ()
+      .core_window          (),
+      .brake_capped         (brake_capped)
   );
 
   // RESET IN THE FIRST CYCLE
@@ -252,26 +255,28 @@ module kpu_icc_formal (
 
   // ELIGIBILITY AND BACK-OFF
   // A plane is held by a raise, or by its held flag unless it has caught up
-  // under the brake. A sample is eligible when the plane was not held in any
-  // cycle after the previous capture, or after reset, up to its own.
+  // under the brake. A sample is eligible when the held and raise flags were
+  // clear and the plane not stale in every cycle after the previous capture,
+  // or after reset, up to its own.
   wire [1:0] hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+  wire [1:0] flagged = plane_held | plane_raising | stale_model;
 
-  reg [1:0] hold_free;  // not held since the last capture
+  reg [1:0] flag_free;  // no flag since the last capture
   reg [1:0] eligible_model;
   reg [1:0] peak_prev;
 
   always @(posedge clk) begin
     for (z = 0; z < PLANES; z = z + 1) begin
       if (!rst_n) begin
-        hold_free[z] <= 1'b1;
+        flag_free[z] <= 1'b1;
         eligible_model[z] <= 1'b0;
         peak_prev[z] <= 1'b0;
       end else begin
         if (capture[z]) begin
-          eligible_model[z] <= hold_free[z] && !hold[z];
-          hold_free[z] <= 1'b1;
-        end else if (hold[z]) begin
-          hold_free[z] <= 1'b0;
+          eligible_model[z] <= flag_free[z] && !flagged[z];
+          flag_free[z] <= 1'b1;
+        end else if (flagged[z]) begin
+          flag_free[z] <= 1'b0;
         end
         peak_prev[z] <= peak_model[z];
       end
@@ -283,28 +288,28 @@ module kpu_icc_formal (
 
   // RUN SCHEDULE AND ERROR OPERAND
   // Runs are counted from the tick line alone. A run copies each plane's
-  // hold and held flag in cycle 1, and the error of plane z reaches the
-  // multiplier in cycle 5 + 2z. A plane that runs with its held flag set
-  // takes min(e, 0).
+  // hold and brake_capped in cycle 1, and the error of plane z reaches the
+  // multiplier in cycle 5 + 2z. A plane that runs while the brake is below
+  // its top takes min(e, 0).
   localparam integer RUN_LENGTH = 2 * PLANES + 6;
   localparam integer IDLE = RUN_LENGTH + 1;
 
   reg [3:0] since_taken;
   reg [1:0] run_held;  // held at the copy
-  reg [1:0] run_flag;  // held flag at the copy
+  reg run_capped;  // brake below its top at the copy
   reg signed [10:0] error_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       since_taken <= IDLE;
       run_held <= 2'b00;
-      run_flag <= 2'b00;
+      run_capped <= 1'b0;
     end else begin
       if (tick && since_taken >= IDLE) since_taken <= 4'd1;
       else if (since_taken < IDLE) since_taken <= since_taken + 4'd1;
       if (since_taken == 4'd1) begin
         run_held <= hold;
-        run_flag <= plane_held;
+        run_capped <= brake_capped;
       end
     end
     error_prev <= u_icc.u_loop.operand_error_reg;
@@ -348,11 +353,11 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.u_capture.code_reg == code[1]);
       assert (u_icc.g_plane[0].u_plane.stale_count_reg == stale_count[0]);
       assert (u_icc.g_plane[1].u_plane.stale_count_reg == stale_count[1]);
-      assert (u_icc.g_plane[0].u_plane.hold_free_reg == hold_free[0]);
-      assert (u_icc.g_plane[1].u_plane.hold_free_reg == hold_free[1]);
+      assert (u_icc.g_plane[0].u_plane.clear_reg == flag_free[0]);
+      assert (u_icc.g_plane[1].u_plane.clear_reg == flag_free[1]);
       assert (u_icc.u_loop.run_cycle_reg == ((since_taken < IDLE) ? since_taken : 4'd0));
       assert (u_icc.u_loop.run_held_reg == run_held);
-      assert (u_icc.u_loop.run_flag_reg == run_flag);
+      assert (u_icc.u_loop.run_capped_reg == run_capped);
     end
   end
 
@@ -375,7 +380,7 @@ module kpu_icc_formal (
     end
     for (z = 0; z < PLANES; z = z + 1) begin
       if (rst_n && since_taken == 5 + 2 * z && !run_held[z])
-        assert (u_icc.u_loop.mult_error_reg == (run_flag[z] ? error_lower : error_prev));
+        assert (u_icc.u_loop.mult_error_reg == (run_capped ? error_lower : error_prev));
     end
     if (rst_n && in_force_back[LATENCY][0]) begin
       assert (m_clk_ratio[7:0] <= ratio_cap_back[LATENCY]);

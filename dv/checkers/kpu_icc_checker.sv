@@ -16,6 +16,7 @@ module kpu_icc_checker #(
     input logic [  NUM_PLANES-1:0] plane_held,
     input logic [  NUM_PLANES-1:0] plane_raising,
     input logic [  NUM_PLANES-1:0] plane_brake_caught_up,
+    input logic                    brake_capped,
     input logic [NUM_PLANES*8-1:0] plane_ratio_max,
 
     input logic [  NUM_PLANES-1:0] peak_cap_active,
@@ -97,8 +98,8 @@ module kpu_icc_checker #(
   // enabled loop of a valid plane that is not held runs, a disabled one
   // goes to R15, and every other output is frozen. A loop that the run
   // before found disabled, or with no run since reset, goes to R15 when it
-  // does not run. A running plane with its held flag set has caught up
-  // under the brake and may only lower its cap.
+  // does not run. A running plane may only lower its cap while the brake
+  // is below its top.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
   logic [NUM_PLANES-1:0] run_lower;
@@ -117,7 +118,7 @@ module kpu_icc_checker #(
     end else if (since_taken == 1) begin
       run_seen <= 1'b1;
       run_loop <= loop_on & imon_valid & ~hold;
-      run_lower <= loop_on & imon_valid & ~hold & plane_held;
+      run_lower <= loop_on & imon_valid & ~hold & {NUM_PLANES{brake_capped}};
       run_reset <= ~loop_on | (~loop_ran & ~(loop_on & imon_valid & ~hold));
       loop_ran <= loop_on;
     end
@@ -157,22 +158,26 @@ module kpu_icc_checker #(
   assign capture = (settled == '1) ? toggle_two ^ toggle_three : '0;
 
   // ELIGIBILITY
-  // Set on a sample when the plane was not held in any cycle after the
-  // previous capture, or after reset, up to and including its own.
-  logic [NUM_PLANES-1:0] hold_free;  // not held since the last capture
+  // Set on a sample when the held and raise flags were clear and the plane
+  // not stale in every cycle after the previous capture, or after reset, up
+  // to and including its own.
+  logic [NUM_PLANES-1:0] flagged;
+  logic [NUM_PLANES-1:0] flag_free;  // no flag since the last capture
   logic [NUM_PLANES-1:0] eligible_model;
+
+  assign flagged = plane_held | plane_raising | imon_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_free      <= '1;
+      flag_free      <= '1;
       eligible_model <= '0;
     end else begin
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
         if (capture[plane]) begin
-          eligible_model[plane] <= hold_free[plane] && !hold[plane];
-          hold_free[plane]      <= 1'b1;
-        end else if (hold[plane]) begin
-          hold_free[plane] <= 1'b0;
+          eligible_model[plane] <= flag_free[plane] && !flagged[plane];
+          flag_free[plane]      <= 1'b1;
+        end else if (flagged[plane]) begin
+          flag_free[plane] <= 1'b0;
         end
       end
     end
@@ -358,6 +363,7 @@ bind kpu_icc kpu_icc_checker #(
     .plane_held           (plane_held),
     .plane_raising        (plane_raising),
     .plane_brake_caught_up(plane_brake_caught_up),
+    .brake_capped         (brake_capped),
     .plane_ratio_max      (plane_ratio_max),
     .peak_cap_active      (peak_cap_active),
     .peak_event           (peak_event),
