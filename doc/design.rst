@@ -939,6 +939,7 @@ plane_raising          in     NUM_PLANES           raise flag, ceiling below the
                                                    at its top
 plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake, with P below
                                                    255 or Q below 32
+brake_capped           in     1                    P below 255 or Q below 32
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
@@ -980,43 +981,51 @@ build, two in the large).
 
 The unit forms one held bit per plane from the three flags of the same
 cycle, the raise flag OR the held flag without the caught-up flag. A plane
-whose cores have caught up under the brake is therefore not held, so its
-samples can enter the average, a trip backs it off, and its runs act. The
-brake holds every core for as long as it is active, and without that a
-load that trips the peak limit at P would leave the cap above P and close
-the ramp gate at every trip, so the ramp would never end. The held bit
-adds one AND and one OR to the flags, and is not registered.
+whose cores have caught up under the brake is therefore not held, so a
+trip backs it off and its runs act. The brake holds every core for as
+long as it is active, and without that a load that trips the peak limit
+at P would leave the cap above P and close the ramp gate at every trip,
+so the ramp would never end. The held bit adds one AND and one OR to the
+flags, and is not registered.
 
-The held bit decides three things:
+The held bit decides two things:
 
-* the eligibility of a sample, over the whole interval since the previous
-  capture,
 * the back-off in the first cycle of a peak state, which needs the plane
   not held in that cycle,
-* the row of a run, copied in cycle 1 together with the held flag.
+* the row of a run, copied in cycle 1.
 
-A run of a plane that is not held while its held flag is set takes
-``min(e, 0)`` in place of e in both products, so it can lower the cap but
-never wind it up while the brake keeps the cores below it. The limit is
-applied where the multiplier's error operand is loaded, from a bit that
-stage C registers beside the error, so it acts on a registered error and
-stays off the subtract's carry chain.
+A run of a plane that is not held while ``brake_capped`` is set in its
+cycle 1 takes ``min(e, 0)`` in place of e in both products, so it can
+lower the cap but never wind it up while the brake is in force or
+ramping. The resolver drives ``brake_capped`` from P and Q of the cycle,
+the same term that it ANDs into the caught-up flag. The run copies it
+into ``run_capped_reg`` in cycle 1, and the limit is applied where the
+multiplier's error operand is loaded, so it acts on a registered error
+and stays off the subtract's carry chain.
 
-Eligibility is formed over the interval because the regulator reports on
-its own schedule and its code may be a mean over any part of the interval
-since its previous report. Two registers per plane hold it:
+Eligibility does not use the held bit. A sample is eligible when the held
+flag and the raise flag were clear and the plane was not stale in every
+cycle of its interval, so samples taken under the brake stay out of the
+average whether or not the plane is held. The interval is used because
+the regulator reports on its own schedule and its code may be a mean over
+any part of the interval since its previous report. Two registers per
+plane hold it:
 
-=================  ===============================================================
-Register           Content
-=================  ===============================================================
-``hold_free_reg``  plane not held in any cycle since the last capture, set at
-                   each capture and by reset
-``eligible_reg``   eligibility bit of the held sample, ``hold_free_reg`` AND not
-                   held in the capture cycle, loaded at edge 3 with the sample
-=================  ===============================================================
+==================  ==============================================================
+Register            Content
+==================  ==============================================================
+``clear_reg``       held and raise flags clear and the stale flag clear in every
+                    cycle since the last capture, set at each capture and by reset
+``eligible_reg``    eligibility bit of the held sample, ``clear_reg`` AND the same
+                    flags clear in the capture cycle, loaded at edge 3 with the
+                    sample
+==================  ==============================================================
 
-Reset sets ``hold_free_reg``, so the interval of the first sample after
-reset starts in the first cycle out of reset.
+Reset sets ``clear_reg``, so the interval of the first sample after reset
+starts in the first cycle out of reset. The stale flag of a plane clears
+at edge 4, one cycle after the capture that ends it, so that cycle lies in
+the next sample's interval. The first two samples after a plane has been
+stale are therefore not eligible.
 
 Peak path
 ~~~~~~~~~
@@ -1055,14 +1064,14 @@ cycle 0, are:
 Cycle      Step
 =========  ==================================================================
 1          settings, samples, eligibility, valid and stale flags, held bit
-           and held flag copied; plane 0's difference
+           and ``brake_capped`` copied; plane 0's difference
            ``(SAMPLE << 8) - AVG``
 2          R0 and R15 copied from the accepted table
 b          difference of plane z (19 bits)
 b + 1      average of plane z written
 b + 2      error e, 11 bits, and the row of the run's table
 b + 3      partial products of KP and e, with e limited to ``min(e, 0)``
-           when the run took the held flag set
+           when the run took ``brake_capped`` set
 b + 4      ``p = KP * e``, partial products of KI and e
 b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
            ``KI * e``
@@ -1156,7 +1165,8 @@ current source keeps the last index. The cause vector is ``CAUSE_W``, 11
 bits, in the resolver, its checkers and the top. Until telemetry takes the
 two new bits, the top passes it bits 8 to 0 of every core.
 
-The resolver gives the limiter four outputs per plane:
+The resolver gives the limiter four outputs per plane and one for the
+brake:
 
 =========================  ============  ==============================================
 Output                     Width         Cycle
@@ -1172,6 +1182,8 @@ Output                     Width         Cycle
                                          late in the small build and two in the
                                          large) with P below 255 or Q below 32, in
                                          the cycle of the register, P and Q
+``brake_capped``           1             P below 255 or Q below 32, in the cycle of P
+                                         and Q
 =========================  ============  ==============================================
 
 The held and raise flags are not registered in the resolver, because the

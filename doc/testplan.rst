@@ -1547,24 +1547,37 @@ Test                         Stimulus                                           
 ``icc_backoff_held``         KP and KI 0 at R15, a rise on held planes, on        cap unchanged at R15 after a held or
                              raising planes, then on free planes                  raising rise, 8 below the applied ratio
                                                                                   at once after a free one
-``icc_backoff_brake``        KP and KI 0 at R15, every plane's held flag set,     the eligibility of the held samples, cap
-                             senders stopped, two samples then a rise, with the   unchanged at R15 without the flag or with
-                             brake's caught-up flag never set, set from the       a raise, 8 below the applied ratio at
-                             cycle before the rise's first cycle to the cycle     once with the flag over the interval
-                             after it with a raise in flight, and set over the
-                             held sample's interval up to the rise
+``icc_backoff_brake``        KP and KI 0 at R15, every plane's held flag set and  no sample eligible and the average
+                             the brake below its top, senders stopped, samples    unchanged, cap unchanged at R15 without
+                             of 300 then 600 then a rise, with the brake's        the flag or with a raise, 8 below the
+                             caught-up flag never set, set from the cycle before  applied ratio at once with the flag over
+                             the rise's first cycle to the cycle after it with a  the interval
+                             raise in flight, and set over the held sample's
+                             interval up to the rise
 ``icc_backoff_caught_up``    as ``icc_backoff_brake``, with the caught-up flag    8 below the applied ratio at once, one
-                             set from the cycle before the rise's first cycle to  back-off per plane
-                             the cycle after it only, no raise
-``icc_eligible_interval``    KP and KI 0, senders stopped, five held cycles       average unchanged for three runs after
-                             between two captures, a sample of 800, then the      the first sample of 800, risen after the
-                             same code with a free interval                       second
-``icc_eligible_reset``       KP and KI 0, senders stopped, a reset whose first    average 0 after the first sample with a
-                             cycle out of reset is held, then one held in its     hold after reset, above 0 with a hold in
-                             last reset cycle only, one sample after each         reset only
+                             set from the cycle before the rise's first cycle to  back-off per plane, cap 192 for three
+                             the cycle after it only, no raise, then the held     runs under the brake, above 192 after it
+                             flag clear, KP 64, KI 32 and a positive error, then
+                             the brake at its top
+``icc_eligible_interval``    KP and KI 0, senders stopped, five cycles with the   average unchanged for three runs after
+                             held flag and the caught-up flag set between two     the first sample of 800, risen after the
+                             captures, a sample of 800, then the same code with   second
+                             a free interval
+``icc_eligible_reset``       KP and KI 0, senders stopped, a reset whose first    average 0 after the first sample with the
+                             cycle out of reset has the held and caught-up flags  flag after reset, above 0 with the flag
+                             set, then one with them set in its last reset cycle  in reset only
+                             only, one sample after each
+``icc_eligible_stale``       KP and KI 0, senders stopped, ``ICC_STALE`` 2 until  average unchanged after the first and
+                             every plane is stale, then three samples of 800      second samples, risen after the third
 ``icc_run_caught_up``        a back-off to 192, free runs with KP 64 and KI 0,    cap above 192 after the free runs, 192
-                             then the held and caught-up flags both set, with a   run after run with the positive error,
-                             positive error at KI 32, then a negative one         lower at each run with the negative one
+                             then the held and caught-up flags set with the       run after run with the positive error,
+                             brake below its top and a positive error at KI 32,   also with the held flag clear, lower at
+                             then the held flag clear under the brake, then a     each run with the negative one
+                             negative error
+``icc_run_capped``           KP 64, KI 32, held flag clear and the brake below    cap lower at each run with the negative
+                             its top, a negative error, then a positive one,      error, equal to I >>> 8 of the model and
+                             then the brake at its top                            unchanged with the positive one, risen
+                                                                                  after the brake
 ``icc_stale_peak``           KP and KI 0, every plane enabled, one sample above   peak event clear in every cycle in which
                              LIMIT, no sample for 20 ticks after the plane is     the plane is stale and set otherwise,
                              stale, then one more sample above LIMIT              peak state set and source in force
