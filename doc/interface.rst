@@ -809,10 +809,12 @@ While no other source raises a core's target and its plane is not in its
 fault state, every rise of the core's applied ratio during the ramp is at
 most ``STEP + max(H, 1) - 1``, and every rise of its duty at most
 ``DUTY_STEP`` (each step of 0 taken as 1). H is the largest ``HYST`` active in any cycle
-since the previous step, counted from the cycle of the catch-up bits that
-opened the gate for it, because a commit that lowers ``HYST`` while the
-cores sit within the old hysteresis below P lifts them by nearly the old
-value at once.
+since the last step that raised the core's target, counted from the cycle
+of the catch-up bits that opened the gate for that step, because a commit
+that lowers ``HYST`` while the cores sit within the old hysteresis below P
+lifts them by nearly the old value at once. A core whose own cap lies
+below P is not waited on, so the later steps can come before the rise
+that the last step gave it.
 
 The catch-up bit starts from the hold rule's catch-up test (Hold during
 throttle events), on the same values of the same cycles, and both are
