@@ -988,7 +988,10 @@ flags (in force, and in force by the peak state) are registered at edge 4.
   what the loop's cap allows.
 * The interval starts at the previous capture, two cycles after its
   toggle was first seen, so a hold that ends in those cycles is not seen.
-  Its share of a code that is a mean over 64 cycles or more is small.
+  Its share of a code that is a mean over 64 cycles or more is small. A
+  capture clears the stale flag one cycle after the capture's cycle, in
+  the next sample's interval, so the first two samples after lost
+  telemetry are not eligible.
 
 Peak limit
 ^^^^^^^^^^
