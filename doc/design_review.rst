@@ -43,7 +43,12 @@ it on both builds, and gave CL-01 to CL-11. CL-12 and CL-13 were found
 while the limiter's RTL and unit bench were written. CL-14 was found by the
 limiter's back-off settling test with a brake. Its fix, a back-off on a plane
 held by the brake alone, was reviewed from the requirements and the changed
-specification before its tests were written, and gave CL-15 to CL-19.
+specification before its tests were written, and gave CL-15 to CL-19. That
+fix did not end the ramp. Its successor (a plane caught up under the brake
+is not held, eligibility over the whole report interval, and a ramp gate
+that does not wait on a core below P by its own cap) was reviewed in the
+same way and gave CL-20 to CL-27. CL-28 was found while the gate's RTL was
+written.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -1039,13 +1044,14 @@ listed as failing in the known issues list is named there as well.
        back-off, each trip closes the ramp gate, and the cores trip again
        at P after each dwell. P never rises, for 320 ticks in the small
        build.
-     - A held plane still backs off when its held sample was taken with
-       every core caught up under the brake (Current limiter, Peak
-       back-off), so the cap falls below P. This is not enough: the ramp
-       still stalls through the eligibility rule and the gate's wait on a
-       binding current loop (known issues, Weaknesses).
-     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds,
-       failing, known issues), ``icc_backoff_brake`` (unit bench)
+     - A plane whose cores have caught up under the brake is not held
+       (Current limiter, Held plane), so a trip at P backs its cap off
+       below P, and no run raises a cap while P or Q is below its maximum.
+       The gate does not wait on the ratio of a core below P by its own cap
+       (Ramp gate), and a sample is eligible only when its whole interval
+       was free of holds (CL-20 to CL-27).
+     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds),
+       ``icc_backoff_brake`` and ``icc_backoff_caught_up`` (unit bench)
    * - CL-15
      - high
      - The first rule judged the catch-up bits in the cycle of the rise.
@@ -1053,18 +1059,21 @@ listed as failing in the known issues list is named there as well.
        current at the ratio before the brake, so a rise two to four
        cycles later backs the loop off to P - ``BACKOFF``, and with the
        reset caps to R0, for the whole brake.
-     - Each sample carries a brake bit, the AND of the caught-up flag over
-       every cycle since the previous capture, and the back-off of a held
-       plane needs it.
-     - ``icc_backoff_brake`` (unit bench)
+     - The brake bit that first closed this case was dropped with CL-20,
+       because a tripping sample that spans the cores' return from
+       ``CAP_CURRENT`` never had it. The back-off now judges whether the
+       plane is held in the rise's cycle, so this case backs the loop off to
+       P - ``BACKOFF`` again. It is in the known issues (Weaknesses).
+     - no test
    * - CL-16
      - high
-     - A plane whose loop is not enabled (or with ``BACKOFF`` 0 while Q is
-       below 32) trips at P after each dwell, so the gate never stays open
-       for ``PERIOD`` ticks and the ramp does not end while the load lasts.
+     - A plane whose loop is not enabled trips at P after each dwell, so
+       the gate stays open only from the cores' catch-up to the next trip,
+       and a ramp with a longer ``PERIOD`` does not end while the load
+       lasts.
      - None in the design. Back-off settling states that the ramp ends
-       under repeated trips only through the back-off, and the case is in
-       the known issues.
+       under repeated trips only through the loop, and the case is in the
+       known issues.
      - no test
    * - CL-17
      - high
@@ -1088,5 +1097,88 @@ listed as failing in the known issues list is named there as well.
        spanning a tick costs, Q's steps and the raises, and several
        sentences still said that only an unheld plane backs off.
      - The length is a lower bound with those terms, and the sentences
-       name the brake bit.
+       name the rule of Held plane.
+     - text only
+   * - CL-20
+     - high
+     - The stalled case of CL-14 with the regulator reporting every 1,024
+       cycles. After a back-off to 128, below P (136), the cores leave the
+       brake's hold, and a run with the full formulas on an average still
+       below ``ICC_SUSTAINED`` lifts the cap to 240. The cores return to
+       P, trip, and back off to 128 again, about every five ticks, and P
+       never rises.
+     - A run of a plane that is not held, with P below 255 or Q below 32,
+       uses ``min(e, 0)``, so no run raises a cap while the brake is in
+       force or ramping and a back-off at P stands (Held plane).
+     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds),
+       ``icc_run_capped`` (unit bench)
+   * - CL-21
+     - high
+     - A 40-cycle PROCHOT pulse to ratio 8 during a ramp, with the plane's
+       current cap at 110 below P (144). During the dwell back to 110 the
+       gate's exemption counted the cores as caught up, so the plane was
+       not held, a sample at ratio 8 entered the average, and a trip from
+       a sample taken before the pulse backed the cap off to R0.
+     - The gate's exemption needs the core's h clear (Ramp gate), so a
+       core that is still catching up after an event is waited on and its
+       plane stays held.
+     - ``brake_gate_own_cap`` (both builds)
+   * - CL-22
+     - medium
+     - A run with a positive error on a plane caught up under the brake
+       used ``min(e, 0)`` while the full formulas applied once the cap
+       fell below P, so the cap swung about P (120 and 195 at I of 120 and
+       e of 100) and each climb closed the gate.
+     - Closed by CL-20: every run while the brake is active uses
+       ``min(e, 0)``.
+     - ``icc_run_capped`` (unit bench)
+   * - CL-23
+     - medium
+     - Samples taken at P entered the average under the first rule, so
+       after a long brake at a low load the average lagged the ramp, and
+       the loop's cap ended 11 above its value before the brake.
+     - A sample is eligible only when the held flag, the raise flag and
+       the stale flag were clear over its whole interval, so the average
+       holds through the brake (Capture and validity).
+     - ``icc_brake_no_windup`` (both builds), ``icc_eligible_interval``
+       (unit bench)
+   * - CL-24
+     - low
+     - Ramp gate still said that a step waits for every core, that the
+       ramp waits while any core counts a dwell, and that the catch-up bit
+       and the hold test differ in four ways.
+     - The text names the exemption as the fifth difference and limits
+       the waits to the cores that a step can lift.
+     - text only
+   * - CL-25
+     - low
+     - Back-off settling said that every tripping sample enters the
+       average, and that a plane whose loop is not enabled keeps the gate
+       closed at any ``PERIOD``. A trip's first sample after a hold spans
+       the hold, and the gate is open from the catch-up to the next trip.
+     - Both sentences now say so.
+     - text only
+   * - CL-26
+     - medium
+     - A stale plane is capped as an own limit, not held, so the first
+       sample after lost telemetry, a mean over the stale interval at
+       ``CAP_CURRENT``, was eligible and pulled the average down.
+     - The stale flag also clears eligibility over the interval. The
+       flag clears a cycle after the capture, so the first two samples
+       after lost telemetry are not eligible.
+     - ``icc_eligible_stale`` (unit bench)
+   * - CL-27
+     - low
+     - The interval of a sample starts at the previous capture, two cycles
+       after its toggle, while the code may describe those cycles too.
+     - Capture and validity states the gap and its small share of a mean.
+     - text only
+   * - CL-28
+     - low
+     - HYST 10, STEP 16, P from 232 to 248, D 223 and an own cap of 247.
+       HYST is committed to 0 and the step to 255 comes before the dwell
+       ends, because the gate does not wait on the exempt core. D rises by
+       24, above the bound of 16 that the window's HYST gives.
+     - The bound takes H from the last step that raised the core's target
+       (Ramp gate).
      - text only
