@@ -48,7 +48,7 @@ fix did not end the ramp. Its successor (a plane caught up under the brake
 is not held, eligibility over the whole report interval, and a ramp gate
 that does not wait on a core below P by its own cap) was reviewed in the
 same way and gave CL-20 to CL-27. CL-28 was found while the gate's RTL was
-written.
+written, and CL-29 by the first top-level test of the amended rules.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -1044,9 +1044,9 @@ listed as failing in the known issues list is named there as well.
        back-off, each trip closes the ramp gate, and the cores trip again
        at P after each dwell. P never rises, for 320 ticks in the small
        build.
-     - A plane whose cores have caught up under the brake is not held
-       (Current limiter, Held plane), so a trip at P backs its cap off
-       below P, and no run raises a cap while P or Q is below its maximum.
+     - A plane whose cores have caught up under the brake backs off at a
+       trip (Current limiter, Peak back-off), so the cap falls below P, and
+       no run raises a cap while P or Q is below its maximum (Held plane).
        The gate does not wait on the ratio of a core below P by its own cap
        (Ramp gate), and a sample is eligible only when its whole interval
        was free of holds (CL-20 to CL-27).
@@ -1116,9 +1116,10 @@ listed as failing in the known issues list is named there as well.
      - high
      - A 40-cycle PROCHOT pulse to ratio 8 during a ramp, with the plane's
        current cap at 110 below P (144). During the dwell back to 110 the
-       gate's exemption counted the cores as caught up, so the plane was
-       not held, a sample at ratio 8 entered the average, and a trip from
-       a sample taken before the pulse backed the cap off to R0.
+       gate's exemption counted the cores as caught up, so the plane
+       counted as caught up under the brake, a sample at ratio 8 entered
+       the average, and a trip from a sample taken before the pulse backed
+       the cap off to R0.
      - The gate's exemption needs the core's h clear (Ramp gate), so a
        core that is still catching up after an event is waited on and its
        plane stays held.
@@ -1182,3 +1183,13 @@ listed as failing in the known issues list is named there as well.
      - The bound takes H from the last step that raised the core's target
        (Ramp gate).
      - text only
+   * - CL-29
+     - high
+     - With a plane caught up under the brake counted as not held, its
+       runs used ``min(e, 0)`` on an average that the brake froze. An
+       average frozen at 523 against ``ICC_SUSTAINED`` 490 walked the cap
+       from 160 to 98 in 15 runs, and a long brake would take it to R0.
+     - A plane that the brake holds is held again, so its runs leave the
+       integrator and the output alone. The brake's exception is kept to
+       the back-off (Peak back-off).
+     - ``icc_brake_no_windup`` (both builds)

@@ -978,8 +978,8 @@ flags (in force, and in force by the peak state) are registered at edge 4.
   logs event 0x62 with the plane's index, whatever ``EN`` holds.
 * Each captured sample carries an eligibility bit. It is set when, in
   every cycle from the cycle after the previous capture up to and
-  including the cycle of this capture, the plane's held flag and raise
-  flag (Held plane) are clear and the plane is not stale. For the first
+  including the cycle of this capture, the plane is neither held (Held
+  plane) nor stale. For the first
   sample after reset the interval starts in the first cycle after reset.
   Only eligible samples enter the average. The regulator reports on its
   own schedule, and its code may describe any part of the interval since
@@ -1105,15 +1105,15 @@ that took the samples of a peak trip would see an average below the limit
 while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
-The power brake is the exception. It holds every core through its ramp,
-which can last thousands of ticks, and its caps are known. A plane whose
-loop stood still for that long could neither answer a load above
-``ICC_SUSTAINED`` at P nor back off from a trip at P, and each trip would
-close the ramp gate again, so the ramp would never end.
+The power brake holds every core through its ramp, which can last
+thousands of ticks, while its caps are known. Two rules below keep a load
+that trips the peak limit at P from stalling that ramp: a plane whose cores
+have caught up under the brake still backs off at a trip (Peak back-off),
+and no run raises a cap while the brake is in force or ramping, so the
+cap stays below P once a back-off has put it there.
 
-* Plane z is held in cycle k when its raise flag of cycle k is set, or
-  its held flag of cycle k is set and it has not caught up under the
-  brake in cycle k. The held flag of cycle k is the OR of the event hold
+* Plane z is held in cycle k when its held flag or its raise flag of
+  cycle k is set. The held flag of cycle k is the OR of the event hold
   bits h (Hold during throttle events) of the plane's cores in cycle k.
   The raise flag of cycle k is set when a raise is in flight: the plane
   need of cycle k (the highest D' of its cores one cycle earlier in the
@@ -1121,15 +1121,6 @@ close the ramp gate again, so the ramp would never end.
   vector) is above the plane's ceiling register of cycle k, and the
   ceiling can still rise (it is below R15 and the plane is not in its
   fault state, the top flag of the hold rule, of cycle k).
-* The plane has caught up under the brake in cycle k when P is below 255
-  or Q below 32 in cycle k, and the ramp gate's catch-up bit (Ramp gate)
-  of every core of the plane is set in cycle k - 1 (small build) or k - 2
-  (large build), the bits that the gate's reduction over the plane holds
-  in cycle k. The brake holds a core while P is below its own cap or Q
-  below its own duty, for as long as it is active. Cores that have caught
-  up under it run at their targets with no other event below P or Q, or
-  sit below P through their own caps, so the plane's current is what the
-  brake's caps and the loop's cap allow.
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
 * A run of a plane that is not held, with P below 255 or Q below 32 in
@@ -1137,15 +1128,14 @@ close the ramp gate again, so the ramp would never end.
   ``min(e, 0)`` in both the proportional and the integral term. An error
   of 0 or below is used as it is. While the brake is in force or ramping
   the loop therefore lowers its cap when the average is above
-  ``ICC_SUSTAINED`` and never raises it, so a back-off at P stands, and a
-  loop settled before the brake keeps its cap until the ramp has passed
-  it.
-* A sample whose interval holds a cycle with the held flag or the raise
-  flag set, or with the plane stale, is not eligible (Capture and
-  validity). The average therefore holds through an event, a raise, lost
-  telemetry and the brake, whether or not the plane is held, and takes
-  the first sample whose whole interval lies after them. On a plane that
-  no event holds, the sample that trips the peak limit was captured
+  ``ICC_SUSTAINED`` and never raises it, so a back-off at P stands. A
+  loop whose cores the brake holds leaves its cap where it was before the
+  brake, and its cores return to it when the ramp passes it.
+* A sample whose interval holds a cycle in which the plane was held or
+  stale is not eligible (Capture and validity). The average therefore
+  holds through an event, the brake, a raise and lost telemetry, and
+  takes the first sample whose whole interval lies after them. On a plane
+  that no event holds, the sample that trips the peak limit was captured
   before the trip, and it is eligible when its interval was free of
   holds, so the average rises towards the tripping current, while the
   samples under the peak cap, during the dwell that follows and the first
@@ -1156,9 +1146,8 @@ A trip sets h, and so holds the plane, from the cycle in which
 ``m_clk_ratio`` first shows ``CAP_CURRENT`` until its cores have caught
 up.
 
-Note that a held plane's loop does not act while an event holds a core of
-it, other than a brake whose cores have caught up, also when the current
-is above ``ICC_SUSTAINED``. The peak limit bounds
+Note that a held plane's loop does not act while a core of it is held,
+also when the current is above ``ICC_SUSTAINED``. The peak limit bounds
 the current meanwhile, and the loop resumes from its state when the hold
 ends.
 
@@ -1167,22 +1156,34 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled and that is not held (Held plane), the
-integrator and the output are therefore lowered at once to ``BACKOFF``
-below the plane's applied ratio, so repeated trips walk the cap down by
-``BACKOFF`` a trip and the loop settles from below.
+plane whose loop is enabled and that is not held (Held plane), or whose
+cores have caught up under the brake, the integrator and the output are
+therefore lowered at once to ``BACKOFF`` below the plane's applied ratio,
+so repeated trips walk the cap down by ``BACKOFF`` a trip and the loop
+settles from below.
 
 * Let c be the first cycle in which the plane's peak state is set after a
   cycle in which it was clear. A back-off takes place in cycle c when the
   plane's loop is enabled (``EN`` and ``LOOP_EN`` active in cycle c), the
-  plane is not stale in cycle c and it is not held in cycle c. A rise on a
-  plane that an event or a raise holds comes from a sample taken while
-  they held the cores below the ratio that the loop would allow, so it
-  gives no back-off. A plane whose cores have caught up under the brake
-  is not held, so a trip at P backs its cap off to ``BACKOFF`` below the
-  cores' ratio, which is P or their own cap below it. The tripping sample
-  may span the cores' return from an earlier trip, but it is at or above
-  ``LIMIT``, so the current at their ratio is too.
+  plane is not stale in cycle c, its raise flag of cycle c is clear, and
+  either its held flag of cycle c is clear or it has caught up under the
+  brake in cycle c. A rise on a plane that an event or a raise holds comes
+  from a sample taken while they held the cores below the ratio that the
+  loop would allow, so it gives no back-off.
+* The plane has caught up under the brake in cycle k when P is below 255
+  or Q below 32 in cycle k, and the ramp gate's catch-up bit (Ramp gate)
+  of every core of the plane is set in cycle k - 1 (small build) or k - 2
+  (large build), the bits that the gate's reduction over the plane holds
+  in cycle k. The brake holds a core while P is below its own cap or Q
+  below its own duty, for as long as it is active. Cores that have caught
+  up under it run at their targets with no other event below P or Q, or
+  sit below P through their own caps, so a trip there backs the cap off
+  to ``BACKOFF`` below the cores' ratio, P or their own cap below it. The
+  tripping sample may span the cores' return from an earlier trip, but it
+  is at or above ``LIMIT``, so the current at their ratio is too. Without
+  this term, a load that trips at P would close the ramp gate at every
+  trip while the held plane's cap stayed above P, and the ramp would
+  never end.
 * At the end of cycle c the integrator becomes
   ``Ib = max(R0 << 8, min(I, max(0, Amax - BACKOFF) << 8))`` and the
   output ``ub = min(u, Ib >>> 8)``, with I and u their values in cycle c
@@ -1227,7 +1228,7 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
   ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
   run's tick included), whether P is below 255 or Q below 32, and each
   plane's held sample with its eligibility bit, its valid and stale flags
-  and whether it is held (Held plane). R0 and R15 are those
+  and whether it is held (the OR of its held flag and raise flag). R0 and R15 are those
   of the table accepted in cycle 2, which is the table of a commit at the
   run's tick when that table passed its check. A run keeps all of them to
   its end, so a commit at a dropped tick acts from the next taken tick.
@@ -1380,10 +1381,10 @@ same conditions and from a loop settled before the brake, in two cases:
   g stepped in the middle of the brake so that the current at P is 1.5
   times ``LIMIT``. The cores trip at P while the brake is in force.
 
-In both, the brake holds every core. Once a plane's cores have caught up
-at P and Q the plane is no longer held (Held plane), so a trip at P backs
-its cap off to ``BACKOFF`` below the cores' ratio, and its runs never
-raise the cap while the brake is in force or ramping. Its cores then run
+In both, the brake holds every core, and so every plane. Once a plane's
+cores have caught up at P and Q, a trip at P backs its cap off to
+``BACKOFF`` below the cores' ratio (Peak back-off), and no run raises the
+cap while the brake is in force or ramping (Held plane). Its cores then run
 at their current cap below P, where the ramp gate no longer waits on
 their ratio (Ramp gate). Once Q has reached 32 and the cap binds, their
 samples enter the average, further trips walk the cap down as above, and
@@ -1455,8 +1456,9 @@ enabled plane stale with its peak state clear           the cores are capped at 
 commit that lowers ``LIMIT`` to or below the held       peak state at edge 2, the cores capped at edge
 sample of an enabled plane                              5 (ratio) and 6 (enable), a back-off at the
                                                         rise by the rule of Peak back-off, which
-                                                        judges whether the plane is held in the
-                                                        rise's cycle
+                                                        judges the held and raise flags and the
+                                                        catch-up under the brake in the rise's
+                                                        cycle
 commit that raises the release level above the held     peak state clears at edge 2, and the cores
 sample                                                  follow the raise rule
 back-off of plane z in cycle 6 + 2z, 7 + 2z or 8 + 2z   the integrator takes the lower of the run's
@@ -1464,8 +1466,9 @@ of a run                                                result and Ib, and the o
                                                         the run's u and ub
 back-off of plane z from cycle 9 + 2z to RL of a run    the back-off's Ib stands, and the output
                                                         takes the lower of the run's u and ub
-peak rise while the plane is stale or held (Held        no back-off
-plane), or its loop is off
+peak rise while the plane is stale or raising, held     no back-off
+without having caught up under the brake, or its loop
+is off
 peak rise and a held or frozen run                      the back-off's Ib and ub stand
 back-off of plane z after a commit that enables its     the first run writes ``R15 << 8`` and R15 as
 loop, up to the end of the first enabled run, when      a run that applies the formulas writes its
