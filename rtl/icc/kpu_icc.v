@@ -97,9 +97,7 @@ module kpu_icc #(
   genvar plane;
 
   // HELD PLANES
-  // A plane whose cores have caught up under the brake is not held by the
-  // brake's hold bits, so its loop may still act and back off.
-  wire [NUM_PLANES-1:0] plane_hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+  wire [NUM_PLANES-1:0] plane_hold = plane_held | plane_raising;
 
   // PLANES
   wire [NUM_PLANES-1:0] plane_eligible;
@@ -119,7 +117,8 @@ module kpu_icc #(
           .plane_en        (icc_en[plane]),
           .loop_en         (icc_loop_en),
           .held            (plane_hold[plane]),
-          .flagged         (plane_held[plane] || plane_raising[plane]),
+          .raising         (plane_raising[plane]),
+          .brake_caught_up (plane_brake_caught_up[plane]),
           .cfg_limit       (icc_limit),
           .cfg_hyst        (icc_hyst),
           .cfg_stale_ticks (icc_stale_ticks),

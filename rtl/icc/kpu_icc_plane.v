@@ -8,7 +8,8 @@ module kpu_icc_plane (
     plane_en,
     loop_en,
     held,
-    flagged,
+    raising,
+    brake_caught_up,
     cfg_limit,
     cfg_hyst,
     cfg_stale_ticks,
@@ -41,8 +42,9 @@ module kpu_icc_plane (
   input wire imon_toggle;
   input wire plane_en;
   input wire loop_en;
-  input wire held;  // Held plane: a raise, or an event hold not caught up under the brake
-  input wire flagged;  // held flag or raise flag
+  input wire held;  // held flag or raise flag
+  input wire raising;  // raise flag
+  input wire brake_caught_up;  // cores caught up under the brake
   input wire [IMON_W-1:0] cfg_limit;
   input wire [IMON_W-1:0] cfg_hyst;
   input wire [STALE_W-1:0] cfg_stale_ticks;
@@ -50,7 +52,7 @@ module kpu_icc_plane (
   input wire [RATIO_W-1:0] ratio_max;  // highest ratio of the plane's cores
   output wire [IMON_W-1:0] sample;
   output wire valid;
-  output wire eligible;  // no flag and no stale cycle since the capture before the held sample
+  output wire eligible;  // neither held nor stale since the capture before the held sample
   output wire stale;
   output wire peak;
   output wire peak_cap_active;
@@ -88,7 +90,7 @@ module kpu_icc_plane (
   reg stale_reg;
   reg clear_reg;
   reg eligible_reg;
-  wire unclear = flagged || stale_reg;
+  wire unclear = held || stale_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,6 +180,9 @@ module kpu_icc_plane (
   // and which is neither stale nor held, the loop lowers its integrator and
   // output to the plane's highest applied ratio less BACKOFF. A held plane
   // is left alone because its applied ratio may be another event's cap.
+  // A plane whose cores have caught up under the brake still backs off
+  // unless a raise is in flight, because a trip at P would otherwise close
+  // the ramp gate at every trip and the ramp would never end.
   wire [  RATIO_W:0] ceiling_diff;
   reg  [RATIO_W-1:0] ceiling_reg;
 
@@ -194,7 +199,8 @@ module kpu_icc_plane (
     end
   end
 
-  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !held;
+  assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !raising &&
+      (!held || brake_caught_up);
   assign backoff_ceiling = ceiling_reg;
 
 endmodule
