@@ -751,7 +751,7 @@
                            cap_of(z), backoff_bound[z]));
       backoff_due[z] = 1'b0;
       if (backoff_check_on && rst_n && peak_state[z] === 1'b1 && peak_state_q[z] === 1'b0 &&
-          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && !plane_hold(z)) begin
+          icc_en[z] && icc_loop_en && imon_stale[z] === 1'b0 && !backoff_barred(z)) begin
         int amax;
         amax = int'(ratio_max_q[z*8+:8]);
         backoff_bound[z] = amax - int'(backoff_in_q);
@@ -1081,16 +1081,23 @@
                $sformatf("plane %0d average 0 after a first sample with no hold", z));
   endtask
 
+  // Integrator of plane z as the loop holds it
+  function automatic int integ_of(input int z);
+    int width;
+    width = $bits(dut.u_loop.integ_bus) / NUM_PLANES;
+    return int'((dut.u_loop.integ_bus >> (z * width)) & ((64'd1 << width) - 1));
+  endfunction
+
   // RUN CAUGHT UP UNDER THE BRAKE
   // A back-off leaves I at 192 << 8, and free runs with KP 64 and KI 0 lift
   // u above 192. With the held flag and the catch-up flag both set and the
-  // brake below its top, the plane is not held and its error counts as
-  // min(e, 0). A positive error, with KI now 32 as well, leaves I, so u is
-  // 192 run after run. The held flag then clears with the brake still below
-  // its top, and u stays at 192. A negative error lowers I and u run after
-  // run.
+  // brake below its top, the plane is still held, so its runs leave I and u
+  // as they are with KI 32, first with a positive error and then with a
+  // negative one. The held flag then clears with the brake still below its
+  // top, and the negative error lowers I and u run after run.
   task automatic test_run_caught_up();
     int free_cap[NUM_PLANES];
+    int free_integ[NUM_PLANES];
     int lowered[NUM_PLANES];
     fixed_loop(300, TABLE_R15);
     icc_limit <= 10'd250;
@@ -1102,6 +1109,7 @@
     wait_runs(2);
     for (int z = 0; z < NUM_PLANES; z++) begin
       free_cap[z] = cap_of(z);
+      free_integ[z] = integ_of(z);
       tb_check(free_cap[z] > 192, $sformatf("plane %0d cap %0d after free runs with a positive error",
                                             z, free_cap[z]));
     end
@@ -1112,23 +1120,30 @@
     caught_up_force <= '1;
     capped_force <= 1'b1;
     set_loop('1, 1'b1, 3, 64, 32, 400);
-    wait_runs(2);
-    expect_caps(192, 1'b1, "caught up with a positive error");
     wait_runs(3);
-    expect_caps(192, 1'b1, "caught up with a positive error, three runs on");
-    @(posedge clk);
-    held_force <= '0;
-    caught_up_force <= '0;
-    wait_runs(3);
-    expect_caps(192, 1'b1, "with the held flag clear under the brake");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) == free_cap[z] && integ_of(z) == free_integ[z],
+               $sformatf("plane %0d caught up, positive error: cap %0d I %0d, expected %0d and %0d",
+                         z, cap_of(z), integ_of(z), free_cap[z], free_integ[z]));
 
     // negative error
     set_loop('1, 1'b1, 3, 64, 32, 100);
+    wait_runs(3);
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) == free_cap[z] && integ_of(z) == free_integ[z],
+               $sformatf("plane %0d caught up, negative error: cap %0d I %0d, expected %0d and %0d",
+                         z, cap_of(z), integ_of(z), free_cap[z], free_integ[z]));
+
+    // held flag clear under the brake
+    @(posedge clk);
+    held_force <= '0;
+    caught_up_force <= '0;
     wait_runs(1);
     for (int z = 0; z < NUM_PLANES; z++) begin
       lowered[z] = cap_of(z);
-      tb_check(lowered[z] < 192, $sformatf("plane %0d cap %0d after a caught-up run with a negative error",
-                                           z, lowered[z]));
+      tb_check(lowered[z] < free_cap[z] && integ_of(z) < free_integ[z],
+               $sformatf("plane %0d cap %0d I %0d after a negative error with the held flag clear",
+                         z, lowered[z], integ_of(z)));
     end
     wait_runs(1);
     for (int z = 0; z < NUM_PLANES; z++)

@@ -136,6 +136,7 @@ class kpu_icc_unit_model;
 
   kpu_icc_unit_out out;
   bit [7:0] hold;  // Held plane in the cycle being stepped
+  bit [7:0] backoff_hold;  // raising, or held and not caught up under the brake
 
   function new(int num_planes);
     this.num_planes = num_planes;
@@ -236,7 +237,8 @@ class kpu_icc_unit_model;
       reset();
       return;
     end
-    hold = in.raising | (in.held & ~in.brake_caught_up);
+    hold = in.held | in.raising;
+    backoff_hold = in.raising | (in.held & ~in.brake_caught_up);
 
     // STATE STAGE
     peak_new = '0;
@@ -271,10 +273,11 @@ class kpu_icc_unit_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is held in that cycle. The ceiling takes
-    // Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising in that cycle or held without
+    // having caught up under the brake. The ceiling takes Amax and BACKOFF
+    // as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !hold[z]) back_off(z);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !backoff_hold[z]) back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
 

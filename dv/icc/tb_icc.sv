@@ -183,13 +183,13 @@ module tb_icc;
   bit [NUM_PLANES-1:0] flag_free = '1;  // flags clear and not stale since the last capture
   bit [NUM_PLANES-1:0] eligible_bit = '0;  // of the held sample
 
-  // Held plane, from the flags as they stand
-  function automatic bit plane_hold(input int z);
+  // Raising, or held and not caught up under the brake, as the flags stand
+  function automatic bit backoff_barred(input int z);
     return plane_raising[z] === 1'b1 ||
         (plane_held[z] === 1'b1 && plane_brake_caught_up[z] !== 1'b1);
   endfunction
 
-  // Flags that end a sample's eligibility, as they stand
+  // Held plane or stale, as the flags stand
   function automatic bit plane_flagged(input int z);
     return plane_raising[z] === 1'b1 || plane_held[z] === 1'b1 || imon_stale[z] === 1'b1;
   endfunction
