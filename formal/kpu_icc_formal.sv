@@ -254,12 +254,14 @@ module kpu_icc_formal (
   wire [1:0] by_peak = en_prev & peak_model & ~stale_model;
 
   // ELIGIBILITY AND BACK-OFF
-  // A plane is held by a raise, or by its held flag unless it has caught up
-  // under the brake. A sample is eligible when the held and raise flags were
-  // clear and the plane not stale in every cycle after the previous capture,
-  // or after reset, up to its own.
-  wire [1:0] hold = plane_raising | (plane_held & ~plane_brake_caught_up);
-  wire [1:0] flagged = plane_held | plane_raising | stale_model;
+  // A plane is held by its held flag or its raise flag. A sample is
+  // eligible when the plane was neither held nor stale in every cycle after
+  // the previous capture, or after reset, up to its own. A back-off also
+  // acts on a held plane whose cores have caught up under the brake, unless
+  // a raise is in flight.
+  wire [1:0] hold = plane_held | plane_raising;
+  wire [1:0] backoff_hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+  wire [1:0] flagged = hold | stale_model;
 
   reg [1:0] flag_free;  // no flag since the last capture
   reg [1:0] eligible_model;
@@ -284,7 +286,7 @@ module kpu_icc_formal (
   end
 
   wire [1:0] backoff_model = peak_model & ~peak_prev & icc_en & {2{icc_loop_en}} & ~stale_model &
-      ~hold;
+      ~backoff_hold;
 
   // RUN SCHEDULE AND ERROR OPERAND
   // Runs are counted from the tick line alone. A run copies each plane's
@@ -366,7 +368,7 @@ module kpu_icc_formal (
   // and the peak state or stale flag of cycle k + 1 is set, and every core
   // of an in-force plane is at or below CAP_CURRENT three cycles later. It
   // is an event only while the plane is not stale. The back-off, the
-  // eligibility bits and the run's error operand follow the held plane.
+  // eligibility bits and the run's error operand follow the flags above.
   always @(*) begin
     if (rst_n) begin
       assert (peak_state == peak_model);

@@ -49,10 +49,12 @@ module kpu_icc_checker #(
   default disable iff (!rst_n);
 
   // HELD PLANE
-  // Held by a raise, or by the held flag unless caught up under the brake
+  // A back-off also acts on a held plane caught up under the brake
   logic [NUM_PLANES-1:0] hold;
+  logic [NUM_PLANES-1:0] backoff_hold;
 
-  assign hold = plane_raising | (plane_held & ~plane_brake_caught_up);
+  assign hold = plane_held | plane_raising;
+  assign backoff_hold = plane_raising | (plane_held & ~plane_brake_caught_up);
 
   // CYCLES SINCE RESET
   logic [1:0] settled;
@@ -165,7 +167,7 @@ module kpu_icc_checker #(
   logic [NUM_PLANES-1:0] flag_free;  // no flag since the last capture
   logic [NUM_PLANES-1:0] eligible_model;
 
-  assign flagged = plane_held | plane_raising | imon_stale;
+  assign flagged = hold | imon_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,14 +191,15 @@ module kpu_icc_checker #(
 
   // BACK-OFF
   // A back-off is due in the first cycle of a peak state on a plane whose
-  // loop is enabled and that is neither stale nor held. Its window in a run
+  // loop is enabled, that is neither stale nor raising, and whose held flag
+  // is clear or whose cores have caught up under the brake. Its window in a run
   // runs from the plane's integrator read in cycle 6 + 2z to the last cycle.
   logic [NUM_PLANES-1:0] backoff;
   logic [NUM_PLANES-1:0] backoff_prev;
   logic [NUM_PLANES-1:0] backoff_window;
   logic [7:0] ceiling_prev;  // R15 that a back-off judges against
 
-  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~hold;
+  assign backoff = event_peak_assert & loop_on & ~imon_stale & ~backoff_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,7 +265,7 @@ module kpu_icc_checker #(
 
     a_cap_lower :
     assert property (commit && run_lower[plane] && run_floor <= run_ceiling |-> cap <= lower_bound)
-    else $error("plane %0d caught up under the brake, cap %0d above %0d of its integrator", plane,
+    else $error("plane %0d run under the brake, cap %0d above %0d of its integrator", plane,
                 cap, lower_bound);
 
     a_cap_reset :
