@@ -979,34 +979,41 @@ Held plane). Amax is registered from a maximum tree over the plane's
 ``m_clk_ratio`` with the stages of the plane need tree (one in the small
 build, two in the large).
 
-The unit forms one held bit per plane from the three flags of the same
-cycle, the raise flag OR the held flag without the caught-up flag. A plane
-whose cores have caught up under the brake is therefore not held, so a
-trip backs it off and its runs act. The brake holds every core for as
-long as it is active, and without that a load that trips the peak limit
-at P would leave the cap above P and close the ramp gate at every trip,
-so the ramp would never end. The held bit adds one AND and one OR to the
-flags, and is not registered.
+The unit forms one held bit per plane, the OR of the held flag and the
+raise flag of the same cycle. It is not registered, and it decides three
+things:
 
-The held bit decides two things:
+* the row of a run, copied in cycle 1,
+* the eligibility of a sample, taken over the sample's interval,
+* the back-off in the first cycle of a peak state, together with the
+  caught-up flag.
 
-* the back-off in the first cycle of a peak state, which needs the plane
-  not held in that cycle,
-* the row of a run, copied in cycle 1.
+A held plane's runs leave its integrator and output as they are, also
+while its cores have caught up under the brake. The brake freezes the
+average, because its samples are not eligible, and a run on that average
+would walk the cap down at every run when the average had frozen above
+``ICC_SUSTAINED``.
+
+The back-off is the exception. It acts when the raise flag is clear and
+either the held flag is clear or the plane has caught up under the brake.
+The brake holds every core for as long as it is active, and without the
+caught-up term a load that trips the peak limit at P would leave the cap
+above P and close the ramp gate at every trip, so the ramp would never
+end. The term adds one AND and one OR to the plane's back-off condition.
 
 A run of a plane that is not held while ``brake_capped`` is set in its
 cycle 1 takes ``min(e, 0)`` in place of e in both products, so it can
 lower the cap but never wind it up while the brake is in force or
-ramping. The resolver drives ``brake_capped`` from P and Q of the cycle,
-the same term that it ANDs into the caught-up flag. The run copies it
-into ``run_capped_reg`` in cycle 1, and the limit is applied where the
-multiplier's error operand is loaded, so it acts on a registered error
-and stays off the subtract's carry chain.
+ramping. This is the case of cores that sit below P through their own
+caps, with the held flag clear. The resolver drives ``brake_capped`` from
+P and Q of the cycle, the same term that it ANDs into the caught-up flag.
+The run copies it into ``run_capped_reg`` in cycle 1, and the limit is
+applied where the multiplier's error operand is loaded, so it acts on a
+registered error and stays off the subtract's carry chain.
 
-Eligibility does not use the held bit. A sample is eligible when the held
-flag and the raise flag were clear and the plane was not stale in every
+A sample is eligible when the plane was neither held nor stale in every
 cycle of its interval, so samples taken under the brake stay out of the
-average whether or not the plane is held. The interval is used because
+average. The interval is used because
 the regulator reports on its own schedule and its code may be a mean over
 any part of the interval since its previous report. Two registers per
 plane hold it:
@@ -1014,10 +1021,10 @@ plane hold it:
 ==================  ==============================================================
 Register            Content
 ==================  ==============================================================
-``clear_reg``       held and raise flags clear and the stale flag clear in every
-                    cycle since the last capture, set at each capture and by reset
+``clear_reg``       held bit and stale flag clear in every cycle since the last
+                    capture, set at each capture and by reset
 ``eligible_reg``    eligibility bit of the held sample, ``clear_reg`` AND the same
-                    flags clear in the capture cycle, loaded at edge 3 with the
+                    bits clear in the capture cycle, loaded at edge 3 with the
                     sample
 ==================  ==============================================================
 
@@ -1198,10 +1205,11 @@ own. The limiter reads the plane's register of the Ramp gate table (the
 AND of 8 cores in the small build and of the plane's groups in the large)
 one cycle before the brake's AND over the planes, so the flag of cycle c
 holds the gate bits of cycle c - 1 (small) or c - 2 (large), which is the
-timing that the interface specification gives (Current limiter, Held
-plane). The gate bit already clears while PROCHOT, VRHOT, a thermal cap or
-a current peak in force by the peak state holds the plane below P or Q, so
-a plane that another event holds below the brake's caps stays held.
+timing that the interface specification gives (Current limiter, Peak
+back-off). The gate bit already clears while PROCHOT, VRHOT, a thermal cap
+or a current peak in force by the peak state holds the plane below P or Q,
+so a plane that another event holds below the brake's caps gives no
+back-off.
 
 In the stage 0 per-plane merge the six caps other than the brake's keep
 the pairwise form of ``kpu_resolve_lowest``, one 8-bit compare, a six-input

@@ -53,10 +53,12 @@ cycle k and the peak state or stale flag of
 k + 1 is set, and every core of its plane
 has its ratio and duty target at or below
 ``CAP_CURRENT`` 3 cycles later. The back-off
-follows the held plane, each sample's
-eligibility the held, raise and stale flags
-over its interval, and a run takes
-``min(e, 0)`` while ``brake_capped`` is set
+follows the raise, held and caught-up flags,
+each sample's eligibility the held, raise and
+stale flags over its interval, a run's row
+the held and raise flags, and a run that is
+not held takes ``min(e, 0)`` while
+``brake_capped`` is set
 every frame with a steady duty d and slot      kpu_duty            start slot 31, SLOT_CYCLES 0 to 3  smtbmc yices     200 cycles         pass
 length k enables exactly d times k cycles
 request starts only with the synchronized      kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass

@@ -1569,11 +1569,11 @@ Test                         Stimulus                                           
                              only, one sample after each
 ``icc_eligible_stale``       KP and KI 0, senders stopped, ``ICC_STALE`` 2 until  average unchanged after the first and
                              every plane is stale, then three samples of 800      second samples, risen after the third
-``icc_run_caught_up``        a back-off to 192, free runs with KP 64 and KI 0,    cap above 192 after the free runs, 192
-                             then the held and caught-up flags set with the       run after run with the positive error,
-                             brake below its top and a positive error at KI 32,   also with the held flag clear, lower at
-                             then the held flag clear under the brake, then a     each run with the negative one
-                             negative error
+``icc_run_caught_up``        a back-off to 192, free runs with KP 64 and KI 0,    cap above 192 after the free runs, cap
+                             then the held and caught-up flags set with the       and integrator unchanged run after run
+                             brake below its top, KI 32 and a positive error,     with both errors, lower at each run once
+                             then a negative error, then the held flag clear      the held flag is clear
+                             under the brake
 ``icc_run_capped``           KP 64, KI 32, held flag clear and the brake below    cap lower at each run with the negative
                              its top, a negative error, then a positive one,      error, equal to I >>> 8 of the model and
                              then the brake at its top                            unchanged with the positive one, risen
@@ -1603,8 +1603,8 @@ Test                         Stimulus                                           
 The bench forms the eligibility of each held sample itself, from the
 toggle pins and the three flags by the rules of Held plane and Capture and
 validity, so that a test can check the condition it has set up. Its own
-back-off check judges the held plane in the rise's cycle. Every cap and
-peak event is compared with the model.
+back-off check judges the held, raise and caught-up flags in the rise's
+cycle. Every cap and peak event is compared with the model.
 
 One choice of the testbench goes beyond the specification. ``run_busy`` is
 modelled high from the cycle after a taken tick to cycle RL. The back-off
@@ -1613,14 +1613,14 @@ current is above LIMIT when its loop is enabled starts from R15 under the
 peak cap.
 
 The bench needs the unit's peak event output, so it does not compile on an
-RTL without it. On the RTL with the held plane of the brake's catch-up,
-the eligibility over the interval and the caught-up run's ``min(e, 0)``,
-all 58 rows of both builds matched the model in every cycle. The settling
-took 10 to 14 runs, the quantization difference was 0.22% to 0.46%, the
-back-off settling took 15 to 23 runs and the walk 17 to 33, with 3 to 30
-trips per step, and the peak path took 4 edges. The four tests of the
-eligibility interval, the first sample after reset, the caught-up run and
-the caught-up back-off fail on the RTL before that change.
+RTL without it. On the current RTL all 62 rows of both builds matched the
+model in every cycle. The settling took 10 to 14 runs, the quantization
+difference was 0.22% to 0.46%, the back-off settling took 15 to 23 runs and
+the walk 17 to 33, with 3 to 30 trips per step, and the peak path took 4
+edges. The tests of the eligibility interval, the first sample after reset
+and the caught-up back-off fail on an RTL without the interval rule and the
+caught-up back-off, and ``icc_run_caught_up`` fails on one whose runs treat
+a held plane that has caught up under the brake as not held.
 
 Current limiter, closed loop
 ----------------------------
