@@ -1013,10 +1013,9 @@ registered error and stays off the subtract's carry chain.
 
 A sample is eligible when the plane was neither held nor stale in every
 cycle of its interval, so samples taken under the brake stay out of the
-average. The interval is used because
-the regulator reports on its own schedule and its code may be a mean over
-any part of the interval since its previous report. Two registers per
-plane hold it:
+average. The interval is used because the regulator reports on its own
+schedule and its code may be a mean over any part of the interval since
+its previous report. Two registers per plane hold it:
 
 ==================  ==============================================================
 Register            Content
