@@ -299,6 +299,7 @@ module kpu_resolve #(
 
       reg [RATIO_W-1:0] shared_ratio_reg;
       reg [SHARED_SOURCES-1:0] shared_ratio_cause_reg;  // at the shared ratio and below 255
+      reg [RATIO_W-1:0] brake_ratio_reg;  // P behind the shared ratio, for the ramp gate
       reg [DUTY_W-1:0] shared_duty_reg;
       reg [SHARED_DUTY_SOURCES-1:0] shared_duty_cause_reg;  // at the shared duty and below 32
       reg [RATIO_W-1:0] ceiling_reg;
@@ -351,6 +352,7 @@ module kpu_resolve #(
         if (!rst_n) begin
           shared_ratio_reg       <= RATIO_MAX;
           shared_ratio_cause_reg <= {SHARED_SOURCES{1'b0}};
+          brake_ratio_reg        <= RATIO_MAX;
           shared_duty_reg        <= DUTY_FULL;
           shared_duty_cause_reg  <= {SHARED_DUTY_SOURCES{1'b0}};
           ceiling_reg            <= RATIO_MAX;
@@ -363,6 +365,7 @@ module kpu_resolve #(
         end else begin
           shared_ratio_reg <= ratio_min;
           shared_ratio_cause_reg <= ratio_low & ratio_capped;
+          brake_ratio_reg <= brake_boundary ? brake_ratio_step : brake_ratio_hold;
           shared_duty_reg <= duty_min;
           shared_duty_cause_reg <= duty_low & duty_capped;
           ceiling_reg <= plane_ceiling[plane*RATIO_W+:RATIO_W];
@@ -390,6 +393,7 @@ module kpu_resolve #(
             .shared_duty       (shared_duty_reg),
             .shared_duty_cause (shared_duty_cause_reg),
             .event_below_brake (plane_event_below[plane]),
+            .brake_ratio       (brake_ratio_reg),
             .ceiling           (ceiling_reg),
             .ceiling_top       (ceiling_top_reg),
             .top_cap           (top_cap_reg),

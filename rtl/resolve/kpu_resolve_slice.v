@@ -10,6 +10,7 @@ module kpu_resolve_slice (
     input wire [ 5:0] shared_duty,
     input wire [ 5:0] shared_duty_cause,
     input wire        event_below_brake,   // stage 1, for the ramp gate
+    input wire [ 7:0] brake_ratio,         // P behind shared_ratio
     input wire [ 7:0] ceiling,
     input wire        ceiling_top,         // the plane's ceiling cannot rise
     input wire [ 7:0] top_cap,             // own ratio limits of the plane
@@ -132,6 +133,7 @@ module kpu_resolve_slice (
   wire [DUTY_W-1:0] own_duty_next = min_duty(own_duty_cap, sw_duty_reg);
   wire event_next = (shared_ratio < own_cap_next) || (droop_cap < own_cap_next) ||
       (shared_duty < own_duty_next);
+  wire own_below_brake_next = own_cap_next < brake_ratio;
 
   // STAGE 1: SOURCES AT THE TARGET
   // An input at the minimum and below 255 (or 32) is at a capped target.
@@ -170,29 +172,32 @@ module kpu_resolve_slice (
   reg               peak_cause_reg;
   reg               current_cause_reg;
   reg [RATIO_W-1:0] own_cap_reg;
+  reg               own_below_brake_reg;
   reg               event_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      target_ratio_reg   <= BOOT_RATIO;
-      nodroop_target_reg <= BOOT_RATIO;
-      target_duty_reg    <= DUTY_FULL;
-      source_cause_reg   <= {SOURCES{1'b0}};
-      brake_cause_reg    <= 1'b0;
-      peak_cause_reg     <= 1'b0;
-      current_cause_reg  <= 1'b0;
-      own_cap_reg        <= BOOT_RATIO;
-      event_reg          <= 1'b0;
+      target_ratio_reg    <= BOOT_RATIO;
+      nodroop_target_reg  <= BOOT_RATIO;
+      target_duty_reg     <= DUTY_FULL;
+      source_cause_reg    <= {SOURCES{1'b0}};
+      brake_cause_reg     <= 1'b0;
+      peak_cause_reg      <= 1'b0;
+      current_cause_reg   <= 1'b0;
+      own_cap_reg         <= BOOT_RATIO;
+      own_below_brake_reg <= 1'b0;
+      event_reg           <= 1'b0;
     end else begin
-      target_ratio_reg   <= target_ratio_next;
-      nodroop_target_reg <= nodroop_target_next;
-      target_duty_reg    <= target_duty_next;
-      source_cause_reg   <= source_cause_next;
-      brake_cause_reg    <= brake_cause_next;
-      peak_cause_reg     <= peak_cause_next;
-      current_cause_reg  <= current_cause_next;
-      own_cap_reg        <= own_cap_next;
-      event_reg          <= event_next;
+      target_ratio_reg    <= target_ratio_next;
+      nodroop_target_reg  <= nodroop_target_next;
+      target_duty_reg     <= target_duty_next;
+      source_cause_reg    <= source_cause_next;
+      brake_cause_reg     <= brake_cause_next;
+      peak_cause_reg      <= peak_cause_next;
+      current_cause_reg   <= current_cause_next;
+      own_cap_reg         <= own_cap_next;
+      own_below_brake_reg <= own_below_brake_next;
+      event_reg           <= event_next;
     end
   end
 
@@ -271,15 +276,19 @@ module kpu_resolve_slice (
   wire ratio_pending = (target_ratio_reg > desired_ratio_next) &&
       ((rise_left >= hyst) || (&target_ratio_reg));
   wire duty_pending = target_duty_reg > desired_duty_next;
-  wire caught_up = !ratio_pending && !duty_pending && (!ceiling_below || ceiling_top);
+  wire ratio_caught_up = !ratio_pending && (!ceiling_below || ceiling_top);
+  wire caught_up = ratio_caught_up && !duty_pending;
   wire hold_next = event_reg || (hold_reg && !caught_up);
   wire window_next = hold_next || (window_reg && !tick);
   wire [RATIO_W-1:0] usable_next = hold_next ? own_cap_reg : m_clk_ratio_next;
 
   // STAGE 2: RAMP GATE
   // The brake holds every core while it is active, so the gate takes the
-  // catch-up test without the event term of h.
-  wire caught_up_next = caught_up && !event_below_brake;
+  // catch-up test without the event term of h. A core whose own cap is
+  // below P cannot be lifted by a step, so its ratio terms are waived and
+  // the gate does not wait on the rises of its own limits.
+  wire caught_up_next = (ratio_caught_up || own_below_brake_reg) && !duty_pending &&
+      !event_below_brake;
 
   reg [RATIO_W-1:0] m_clk_ratio_reg;
   reg [CAUSE_W-1:0] cause_reg;
