@@ -226,10 +226,15 @@ module kpu_resolve_formal (
     shared_duty_cap_prev <= shared_duty_cap;
   end
 
+  reg [7:0] brake_cap_prev;
+
+  always @(posedge clk) brake_cap_prev <= brake_cap;
+
   always @(*) begin
     if (rst_n && run >= 1) begin
       assert (dut.g_plane[0].shared_ratio_reg == shared_cap_prev);
       assert (dut.g_plane[0].shared_duty_reg == shared_duty_cap_prev);
+      assert (dut.g_plane[0].brake_ratio_reg == brake_cap_prev);
     end
   end
 
@@ -278,11 +283,17 @@ module kpu_resolve_formal (
       lower_duty(clamp_duty(thermal_duty_cap), clamp_duty(peak_event_duty_cap))
   );
   wire below_brake = (gate_cap < brake_cap) || (gate_duty < brake_duty_cap);
-  reg [1:2] below_back;
+  integer back;
+  reg [1:LATENCY] below_back;
+  reg [1:LATENCY] own_below_back;  // own cap below P
 
   always @(posedge clk) begin
-    below_back[1] <= below_brake;
-    below_back[2] <= below_back[1];
+    below_back[1]     <= below_brake;
+    own_below_back[1] <= own_cap < brake_cap;
+    for (back = 2; back <= LATENCY; back = back + 1) begin
+      below_back[back]     <= below_back[back-1];
+      own_below_back[back] <= own_below_back[back-1];
+    end
   end
 
   reg [1:LATENCY] held_back;
@@ -305,7 +316,6 @@ module kpu_resolve_formal (
   reg [7:0] desired_ratio_prev;
   reg [5:0] desired_duty_prev;
   reg [7:0] ratio_prev;
-  integer back;
 
   always @(posedge clk) begin
     ratio_cap_back[1] <= ratio_cap;
@@ -323,6 +333,33 @@ module kpu_resolve_formal (
 
   wire [7:0] ratio_bound = lower_ratio(ratio_cap_back[LATENCY], ceiling_back[2]);
   wire       checking = rst_n && run >= LATENCY;
+
+  // GATE BIT
+  // The catch-up test runs on the slice's own T, D and ceiling flag of the
+  // cycle before. The own cap against P comes from the ports, so the
+  // exemption is checked apart from the slice's registers.
+  wire [7:0] target_ratio = dut.g_plane[0].g_core[0].u_slice.target_ratio_reg;
+  wire [5:0] target_duty = dut.g_plane[0].g_core[0].u_slice.target_duty_reg;
+  wire [7:0] hyst = dut.g_plane[0].hyst_reg;
+  wire       ceiling_top = dut.g_plane[0].ceiling_top_reg;
+  wire       gate_bit = dut.g_plane[0].g_core[0].u_slice.caught_up_reg;
+  reg  [7:0] target_ratio_prev;
+  reg  [5:0] target_duty_prev;
+  reg  [7:0] hyst_prev;
+  reg        ceiling_top_prev;
+
+  always @(posedge clk) begin
+    target_ratio_prev <= target_ratio;
+    target_duty_prev  <= target_duty;
+    hyst_prev         <= hyst;
+    ceiling_top_prev  <= ceiling_top;
+  end
+
+  wire [7:0] rise_left = target_ratio_prev - desired_ratio;
+  wire ratio_met = !(target_ratio_prev > desired_ratio &&
+      (rise_left >= hyst_prev || (&target_ratio_prev))) &&
+      (m_clk_ratio == desired_ratio || ceiling_top_prev);
+  wire duty_met = target_duty_prev <= desired_duty;
 
   // CHECKS
   // Every cap holds within the bound, and a lowest cap that falls below the
@@ -342,6 +379,9 @@ module kpu_resolve_formal (
     if (!first) assert (plane_held == hold);
     if (rst_n && run >= 1) assert (plane_ratio_max == ratio_prev);
     if (rst_n && run >= 2) assert (dut.plane_event_below[0] == below_back[2]);
+    if (checking)
+      assert (gate_bit == ((ratio_met || own_below_back[LATENCY]) && duty_met &&
+                           !below_back[LATENCY]));
   end
 
 endmodule

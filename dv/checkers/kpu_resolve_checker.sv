@@ -33,7 +33,10 @@ module kpu_resolve_checker (
     input logic        core_settled,
     input logic        hold,
     input logic        window,
-    input logic [ 7:0] usable_ratio
+    input logic [ 7:0] usable_ratio,
+    input logic [ 7:0] brake_ratio,
+    input logic        event_below_brake,
+    input logic        caught_up_bit
 );
 
   localparam int CauseDroop = 0;
@@ -279,10 +282,14 @@ module kpu_resolve_checker (
   logic [7:0] rise_left;
   logic caught_up;
 
+  logic ratio_caught_up, duty_caught_up;
+
   assign rise_left = target_ratio_prev - desired_ratio;
-  assign caught_up = !(target_ratio_prev > desired_ratio &&
+  assign ratio_caught_up = !(target_ratio_prev > desired_ratio &&
       (rise_left >= hyst_prev || (&target_ratio_prev))) &&
-      target_duty_prev <= desired_duty && (m_clk_ratio == desired_ratio || ceiling_top_prev);
+      (m_clk_ratio == desired_ratio || ceiling_top_prev);
+  assign duty_caught_up = target_duty_prev <= desired_duty;
+  assign caught_up = ratio_caught_up && duty_caught_up;
 
   a_hold_on_event :
   assert property (run >= 2 && held_prev2 |-> hold)
@@ -313,6 +320,26 @@ module kpu_resolve_checker (
   a_window :
   assert property (run >= 1 |-> window == (hold || (window_prev && !tick_prev)))
   else $error("window bit %0d, h %0d, tick %0d", window, hold, tick_prev);
+
+  // RAMP GATE
+  // The gate bit is the catch-up test without the event term of h, with the
+  // ratio terms waived while the own cap behind the target is below P, and
+  // cleared while another event holds the plane below P or Q.
+  logic own_below_brake, own_below_prev1, own_below_prev2, event_below_prev;
+
+  assign own_below_brake = own_cap < brake_ratio;
+
+  always_ff @(posedge clk) begin
+    own_below_prev1  <= own_below_brake;
+    own_below_prev2  <= own_below_prev1;
+    event_below_prev <= event_below_brake;
+  end
+
+  a_gate_bit :
+  assert property (run >= 2 |-> caught_up_bit ==
+      ((ratio_caught_up || own_below_prev2) && duty_caught_up && !event_below_prev))
+  else $error("gate bit %0d (T %0d, D %0d, ratio %0d, own cap %0d, below P %0d)", caught_up_bit,
+              target_ratio_prev, desired_ratio, m_clk_ratio, own_cap_prev2, own_below_prev2);
 
 endmodule
 
@@ -350,7 +377,10 @@ bind kpu_resolve_slice kpu_resolve_checker u_resolve_checker (
     .core_settled     (core_settled),
     .hold             (hold_reg),
     .window           (window_reg),
-    .usable_ratio     (usable_ratio)
+    .usable_ratio     (usable_ratio),
+    .brake_ratio      (brake_ratio),
+    .event_below_brake(event_below_brake),
+    .caught_up_bit    (caught_up_reg)
 );
 
 // Assertions on every core's caps, from the resolver inputs to its ratio and duty.
