@@ -129,12 +129,14 @@ Stage       Register
             and event current peak caps alone, the ceiling, its top flag,
             the own ratio limit of the plane (lowest of the ratio of
             accepted point 15, the current cap and a stale-only peak
-            ratio) and its own duty limit (stale-only peak duty or 32)
+            ratio), its own duty limit (stale-only peak duty or 32) and
+            the P that entered the lowest cap
 1           target ratio T, target duty TD, no-droop target T', event
             flag (an event ratio cap below the own cap, or an event duty
             cap below the own duty), own cap (lowest of power cap,
-            software cap and the plane's own ratio limit), and per plane
-            the flag of other events below the brake's caps
+            software cap and the plane's own ratio limit), a flag of the
+            own cap below P, and per plane the flag of other events below
+            the brake's caps
 2           desired ratio D, desired duty DD, no-droop desired ratio D',
             ``m_clk_ratio`` = min(D, ceiling), cause vector, ``core_skip``,
             event hold bit h, window bit w, usable ratio (own cap while h
@@ -814,9 +816,9 @@ the tick's compare and its fan-out through the ramp step and the minimum
 missed the clock by 114.5 ps in ``make synth`` of the large build. In synthesis of
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
-output registers at 36 ps. In ``make synth`` of the large build with the
-brake, the worst setup slack is +56.5 ps, on a path inside the headroom
-limit (``u_loop.u_headroom``), not on the brake's path.
+output registers at 36 ps. In ``make synth`` of the large build, the worst
+setup slack is +58.5 ps, from the PROCHOT input register to a plane's
+shared duty register, not on the brake's path.
 
 A commit replaces every active copy, so once it has loaded, the ramp can no
 longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The
@@ -862,6 +864,20 @@ the caps behind T, so it shares the gate's pipeline and needs no hold-off
 of its own. THERMTRIP holds every core until reset and would stall the ramp
 for good, so it stays out of the compare, and so does the droop cap, which
 is per core.
+
+A core whose own cap is below P sits at that cap, and a step cannot lift
+it. Its rises come from its own limits, such as a current loop or a power
+cap that binds below P and moves from run to run, and at a small ``HYST``
+each one-unit rise would hold the gate closed for a dwell. The gate bit
+therefore takes the two ratio terms (T does not count towards a raise of
+the next D, and the ceiling lets D through or cannot rise) as met while
+the own cap is below P. The duty term and the flag of other events stay.
+Each plane registers the P that enters its shared minimum beside it, the
+boundary's select included, so the copy is the P behind T. Each slice
+compares its stage 1 own cap with that copy and registers the result
+beside the own cap, and the gate bit of stage 2 reads it. The copy drives
+only the plane's slices, which keeps the fan-out of the brake's register
+at one load per plane. The hold bit h has no such term.
 
 The gate is judged at every tick of the ramp, and a tick with the gate
 closed returns the period count to 0. Judging the gate only at boundaries

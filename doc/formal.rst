@@ -45,8 +45,11 @@ cycles after it reaches the resolver (the                          stage (1 core
 ceiling 2), and a lowest cap below D is
 taken exactly; an event cap below the own
 cap sets the hold and window bits with the
-own cap as the usable ratio, and a clear
-hold bit gives the applied ratio
+own cap as the usable ratio, a clear
+hold bit gives the applied ratio, and the
+ramp gate bit follows the catch-up test,
+with its ratio terms waived while the own
+cap is below P
 the current peak source is in force in         kpu_icc and         2 planes, 1 core each, sustained   smtbmc yices     k-induction, k=5   pass
 cycle k + 1 exactly when ``EN`` was set in     kpu_resolve         loop cut
 cycle k and the peak state or stale flag of
@@ -133,7 +136,10 @@ Assumptions and models
   current caps are free inputs, the current peak counted among the events of
   the hold and the sustained cap in the own cap. A lemma on the stage 0
   shared minimum is proved beside the checks, because without it the
-  seven-input minimum kept the solver past the proof's time-out.
+  seven-input minimum kept the solver past the proof's time-out. The gate
+  bit's catch-up test reads T, D and the ceiling flag from the slice, while
+  the own cap, P and the other events are formed from the ports, and a
+  second lemma ties the plane's copy of P to the brake's next value.
 * Current peak (limiter proof). The sustained loop's cap and its in-force
   flag are cut to free values in every cycle, so the proof holds for any cap
   the loop can give. The harness models the capture, the stale count, the

@@ -1471,6 +1471,12 @@ alone with two planes, to 40 cycles (the formal notes). The rules that
 hold the cores at or below P and Q are not proved and are checked in
 simulation only.
 
+Each core's gate bit is checked in every test by the resolver's slice
+checker (``a_gate_bit``), formed from the catch-up test of the hold, the
+own cap against the P behind T, and the plane's flag of other events below
+P or Q. The resolver proof checks the same bit with the own cap and P taken
+from its ports.
+
 Current limiter unit
 --------------------
 
