@@ -338,8 +338,9 @@ module kpu_resolve_checker (
   a_gate_bit :
   assert property (run >= 2 |-> caught_up_bit ==
       ((ratio_caught_up || own_below_prev2) && duty_caught_up && !event_below_prev))
-  else $error("gate bit %0d (T %0d, D %0d, ratio %0d, own cap %0d, below P %0d)", caught_up_bit,
-              target_ratio_prev, desired_ratio, m_clk_ratio, own_cap_prev2, own_below_prev2);
+  else $error("gate bit %0d (T %0d, D %0d, ratio %0d, own cap %0d, below P %0d)",
+              $sampled(caught_up_bit), $sampled(target_ratio_prev), $sampled(desired_ratio),
+              $sampled(m_clk_ratio), $sampled(own_cap_prev2), $sampled(own_below_prev2));
 
 endmodule
 
