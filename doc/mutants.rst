@@ -48,6 +48,12 @@ when it was drawn. ``brake_duty_high``, written for it, kills it as well
 (``make mutants`` with the row's test set to it on a copy of the table),
 but takes longer than ``reg_random``, so the row keeps its test.
 
+Row M054 was placed by hand on the compare of the own cap with P that
+waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
+through the resolver checker's gate bit assertion a few cycles after
+reset, where every own cap is below the idle P of 255 while the cores
+still rise from the boot ratio.
+
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
 each line is drawn with ``shuf`` from the operators that apply to it. A line
@@ -160,14 +166,14 @@ M027  loop           rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin`` 
 M029  alloc          rtl/alloc/kpu_alloc_lanes.v:231      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
 M030  telem          rtl/telem/kpu_telem.v:220            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
 M031  telem          rtl/telem/kpu_telem_log.v:78         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 74 and 414 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
-M032  resolve        rtl/resolve/kpu_resolve.v:436        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
+M032  resolve        rtl/resolve/kpu_resolve.v:440        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop          rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
 M034  loop           rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
 M035  alloc          rtl/alloc/kpu_alloc.v:91             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
 M036  brake          rtl/resolve/kpu_resolve_brake.v:58   ``wire ramping = busy_reg && !in_force;``                                                           ``wire ramping = busy_reg || !in_force;``                                                           brake_droop          killed
 M037  brake          rtl/resolve/kpu_resolve_brake.v:60   ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``         ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? cfg_brake_duty : DUTY_FULL;``         brake_droop          killed
 M038  brake          rtl/resolve/kpu_resolve_brake.v:97   ``brake_duty_hold  = duty_lower ? duty_capped : duty_reg;``                                         ``brake_duty_hold  = duty_lower ? duty_reg : duty_capped;``                                         brake_reset          killed
-M040  brake_resolve  rtl/resolve/kpu_resolve.v:344        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
+M040  brake_resolve  rtl/resolve/kpu_resolve.v:345        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
 M043  icc            rtl/icc/kpu_icc_loop.v:449           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
@@ -180,6 +186,7 @@ M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC
 M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
 M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
 M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
+M054  brake_resolve  rtl/resolve/kpu_resolve_slice.v:136  ``wire own_below_brake_next = own_cap_next < brake_ratio;``                                         ``wire own_below_brake_next = 1'b0;``                                                               brake_lock           killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
@@ -304,7 +311,7 @@ ports, the design must be checked through a register as well, which
      - brake during a raise and a lowering within W + 8 cycles, ramp
        behind the gate, table commits
      - model, latency bound
-     - ``kpu_resolve_slice.v:256`` catch-up term
+     - ``kpu_resolve_slice.v:279`` catch-up term
        ``(!ceiling_below || ceiling_top)`` removed
      - fails, resolve checker at 504, scoreboard at 5373, sequencer check
        at 6792
@@ -319,10 +326,11 @@ ports, the design must be checked through a register as well, which
      - no step while a core counts a dwell, rise bound STEP + H - 1,
        largest rise 96 after a HYST commit
      - model, rise bound
-     - ``kpu_resolve_slice.v:264`` gate bit from
-       ``caught_up && !event_below_brake`` to ``!event_below_brake``
-     - fails, ramp monitor "core 0 ratio rose from 12 to 241" and
-       scoreboard, cycle 10967
+     - ``kpu_resolve_slice.v:290`` gate bit from
+       ``(ratio_caught_up || own_below_brake_reg) && !duty_pending &&
+       !event_below_brake`` to ``!event_below_brake``
+     - fails, resolve checker (gate bit) at 80, then ramp monitor "core 0
+       ratio rose from 12 to 241" and scoreboard, cycle 10967
    * - brake_ramp_spacing
      - rises of one core at least PERIOD - 1 ticks apart, steps on ticks,
        gate closed at a tick
@@ -349,7 +357,7 @@ ports, the design must be checked through a register as well, which
      - a faulted plane counts as caught up, the ramp ends, rises at the
        clear
      - model
-     - ``kpu_resolve_slice.v:256`` ``(!ceiling_below || ceiling_top)`` to
+     - ``kpu_resolve_slice.v:279`` ``(!ceiling_below || ceiling_top)`` to
        ``!ceiling_below``
      - fails, resolve checker at 755, scoreboard at 13068, test check
        "ramp still running after 400000 cycles"
@@ -376,7 +384,7 @@ ports, the design must be checked through a register as well, which
      - budget change across the brake within 2% of C, PWR_LONG after the
        ramp, power readbacks, scoreboard
      - power model, bounds of Hold during throttle events
-     - ``kpu_resolve_slice.v:259`` usable ratio from
+     - ``kpu_resolve_slice.v:283`` usable ratio from
        ``hold_next ? own_cap_reg : m_clk_ratio_next`` to
        ``m_clk_ratio_next``
      - both lines fail, resolve checker, then CHIP_BUDGET readback against
