@@ -875,9 +875,13 @@ the own cap is below P. The duty term and the flag of other events stay.
 Each plane registers the P that enters its shared minimum beside it, the
 boundary's select included, so the copy is the P behind T. Each slice
 compares its stage 1 own cap with that copy and registers the result
-beside the own cap, and the gate bit of stage 2 reads it. Each copy drives
-only the slices of its plane, so no single register fans out to every
-core. The hold bit h has no such term.
+beside the own cap, and the gate bit of stage 2 reads it. The hold bit h
+has no such term.
+
+Synthesis merges the planes' copies of P into one register with the
+brake's own P, as it merges their copies of ``HYST`` and ``DWELL``. In the
+large build that register drives the brake's logic and 136 compares, and
+no path through it is among the 40 worst endpoints of ``make synth``.
 
 The gate is judged at every tick of the ramp, and a tick with the gate
 closed returns the period count to 0. Judging the gate only at boundaries
