@@ -284,11 +284,11 @@ module kpu_resolve_slice (
 
   // STAGE 2: RAMP GATE
   // The brake holds every core while it is active, so the gate takes the
-  // catch-up test without the event term of h. A core whose own cap is
-  // below P cannot be lifted by a step, so its ratio terms are waived and
-  // the gate does not wait on the rises of its own limits.
-  wire caught_up_next = (ratio_caught_up || own_below_brake_reg) && !duty_pending &&
-      !event_below_brake;
+  // catch-up test without the event term of h. A step cannot lift a core
+  // whose own cap is below P, so its ratio terms are waived, but only with
+  // h clear, because a core still rising after an event must be waited on.
+  wire caught_up_next = (ratio_caught_up || (own_below_brake_reg && !hold_next)) &&
+      !duty_pending && !event_below_brake;
 
   reg [RATIO_W-1:0] m_clk_ratio_reg;
   reg [CAUSE_W-1:0] cause_reg;
