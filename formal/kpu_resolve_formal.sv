@@ -337,7 +337,8 @@ module kpu_resolve_formal (
   // GATE BIT
   // The catch-up test runs on the slice's own T, D and ceiling flag of the
   // cycle before. The own cap against P comes from the ports, so the
-  // exemption is checked apart from the slice's registers.
+  // exemption is checked apart from the slice's registers. Its h term is
+  // the slice's h, which the checks below tie to the events.
   wire [7:0] target_ratio = dut.g_plane[0].g_core[0].u_slice.target_ratio_reg;
   wire [5:0] target_duty = dut.g_plane[0].g_core[0].u_slice.target_duty_reg;
   wire [7:0] hyst = dut.g_plane[0].hyst_reg;
@@ -380,7 +381,7 @@ module kpu_resolve_formal (
     if (rst_n && run >= 1) assert (plane_ratio_max == ratio_prev);
     if (rst_n && run >= 2) assert (dut.plane_event_below[0] == below_back[2]);
     if (checking)
-      assert (gate_bit == ((ratio_met || own_below_back[LATENCY]) && duty_met &&
+      assert (gate_bit == ((ratio_met || (own_below_back[LATENCY] && !hold)) && duty_met &&
                            !below_back[LATENCY]));
   end
 

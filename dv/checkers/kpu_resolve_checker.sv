@@ -323,8 +323,9 @@ module kpu_resolve_checker (
 
   // RAMP GATE
   // The gate bit is the catch-up test without the event term of h, with the
-  // ratio terms waived while the own cap behind the target is below P, and
-  // cleared while another event holds the plane below P or Q.
+  // ratio terms waived while the own cap behind the target is below P and h
+  // of the same cycle is clear, and cleared while another event holds the
+  // plane below P or Q.
   logic own_below_brake, own_below_prev1, own_below_prev2, event_below_prev;
 
   assign own_below_brake = own_cap < brake_ratio;
@@ -337,10 +338,11 @@ module kpu_resolve_checker (
 
   a_gate_bit :
   assert property (run >= 2 |-> caught_up_bit ==
-      ((ratio_caught_up || own_below_prev2) && duty_caught_up && !event_below_prev))
-  else $error("gate bit %0d (T %0d, D %0d, ratio %0d, own cap %0d, below P %0d)",
+      ((ratio_caught_up || (own_below_prev2 && !hold)) && duty_caught_up && !event_below_prev))
+  else $error("gate bit %0d (T %0d, D %0d, ratio %0d, own cap %0d, below P %0d, h %0d)",
               $sampled(caught_up_bit), $sampled(target_ratio_prev), $sampled(desired_ratio),
-              $sampled(m_clk_ratio), $sampled(own_cap_prev2), $sampled(own_below_prev2));
+              $sampled(m_clk_ratio), $sampled(own_cap_prev2), $sampled(own_below_prev2),
+              $sampled(hold));
 
 endmodule
 
