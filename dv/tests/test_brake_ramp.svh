@@ -19,7 +19,8 @@
   longint unsigned rmp_seen = 0;
   int rmp_step;                     // STEP of the ramp under watch
   int rmp_top;                      // ratio of accepted point 15
-  int rmp_h;                        // largest HYST since the previous step
+  int rmp_h[NUM_CORES];             // largest HYST since the last step that raised the target
+  int rmp_target[NUM_CORES];        // model target of the cycle before
   int rmp_p;                        // P before the newest step
   int rmp_reports;
   int rmp_steps;
@@ -57,7 +58,7 @@
       slot = int'(now % RMP_DEPTH);
       prior = int'((now - 1) % RMP_DEPTH);
       rmp_hyst[slot] = m.hyst;
-      rmp_h = rmp_max(rmp_h, m.hyst);
+      foreach (rmp_h[c]) rmp_h[c] = rmp_max(rmp_h[c], m.hyst);
       if (m.gate_now && !rmp_gate_was) rmp_open_at = now;
       rmp_gate_was = m.gate_now;
 
@@ -70,13 +71,13 @@
           tb_checks++;
           if (is - was > rmp_largest_rise) begin
             rmp_largest_rise = is - was;
-            rmp_largest_bound = rmp_step + rmp_h - 1;
+            rmp_largest_bound = rmp_step + rmp_h[c] - 1;
             rmp_rise_core = c;
             rmp_rise_at = now;
           end
-          if (is - was > rmp_step + rmp_h - 1)
+          if (is - was > rmp_step + rmp_h[c] - 1)
             rmp_report($sformatf("cycle %0d: core %0d ratio rose from %0d to %0d, bound STEP %0d + H %0d - 1",
-                                 now, c, was, is, rmp_step, rmp_h));
+                                 now, c, was, is, rmp_step, rmp_h[c]));
           if (rmp_spacing != 0 && rmp_last_rise[c] != 0) begin
             tb_checks++;
             if (now - rmp_last_rise[c] < rmp_closest) begin
@@ -93,8 +94,9 @@
       end
 
       // STEPS
-      // H restarts at the step from the HYST of the cycles whose catch-up
-      // bits opened the gate for it.
+      // A step that raises a core's target restarts its H from the HYST of
+      // the cycles whose catch-up bits opened the gate for the step. The
+      // model's targets of the step's cycle already take the new P.
       if (m.brake_happened & 8) begin
         int h_gate;
         h_gate = m.hyst;
@@ -118,8 +120,9 @@
         end
         tb_checks++;
         rmp_p = m.present_ratio;
-        rmp_h = h_gate;
+        for (int c = 0; c < NUM_CORES; c++) if (m.t_ratio[c] > rmp_target[c]) rmp_h[c] = h_gate;
       end
+      for (int c = 0; c < NUM_CORES; c++) rmp_target[c] = m.t_ratio[c];
     end
   end
 
@@ -129,7 +132,10 @@
     rmp_step = rmp_max(step, 1);
     rmp_top = top;
     rmp_spacing = spacing;
-    rmp_h = sb.model.hyst;
+    foreach (rmp_h[c]) begin
+      rmp_h[c] = sb.model.hyst;
+      rmp_target[c] = sb.model.t_ratio[c];
+    end
     rmp_p = sb.model.present_ratio;
     rmp_reports = 0;
     rmp_steps = 0;
