@@ -871,7 +871,13 @@ cap that binds below P and moves from run to run, and at a small ``HYST``
 each one-unit rise would hold the gate closed for a dwell. The gate bit
 therefore takes the two ratio terms (T does not count towards a raise of
 the next D, and the ceiling lets D through or cannot rise) as met while
-the own cap is below P. The duty term and the flag of other events stay.
+the own cap is below P and the core's hold bit h is clear. The duty term
+and the flag of other events stay. The waiver reads ``hold_next``, the h
+that is registered beside the gate bit, so a core that still rises after
+an event is waited on like any other. Otherwise a core coming back from a
+PROCHOT pulse with its own cap below P would count as caught up, its plane
+would count as caught up under the brake, and its current loop would take
+samples and back off at the PROCHOT ratio.
 Each plane registers the P that enters its shared minimum beside it, the
 boundary's select included, so the copy is the P behind T. Each slice
 compares its stage 1 own cap with that copy and registers the result

@@ -49,7 +49,7 @@ own cap as the usable ratio, a clear
 hold bit gives the applied ratio, and the
 ramp gate bit follows the catch-up test,
 with its ratio terms waived while the own
-cap is below P
+cap is below P and h is clear
 the current peak source is in force in         kpu_icc and         2 planes, 1 core each, sustained   smtbmc yices     k-induction, k=5   pass
 cycle k + 1 exactly when ``EN`` was set in     kpu_resolve         loop cut
 cycle k and the peak state or stale flag of
@@ -139,7 +139,8 @@ Assumptions and models
   seven-input minimum kept the solver past the proof's time-out. The gate
   bit's catch-up test reads T, D and the ceiling flag from the slice, while
   the own cap, P and the other events are formed from the ports, and a
-  second lemma ties the plane's copy of P to the brake's next value.
+  second lemma ties the plane's copy of P to the brake's next value. The
+  waiver's h is the slice's own, which the hold checks tie to the events.
 * Current peak (limiter proof). The sustained loop's cap and its in-force
   flag are cut to free values in every cycle, so the proof holds for any cap
   the loop can give. The harness models the capture, the stale count, the

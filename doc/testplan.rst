@@ -1087,8 +1087,9 @@ Test                       Stimulus                                            R
 ``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while any core counts a dwell,
                            ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    and every rise of a core's ratio at most
                            then a commit that sets ``HYST`` to 1               ``STEP`` + H - 1, with H the largest
-                                                                               ``HYST`` active since the previous step
-                                                                               (96 against 107 in the second case)
+                                                                               ``HYST`` active since the last step
+                                                                               that raised the core's target (96
+                                                                               against 107 in the second case)
 ``brake_release_lowered``  brake of 1 ms with ``DVFS_HOLD`` 1, so every plane  every plane lowered before the release,
                            lowers to point 0, then release with ``STEP`` 2,    and the largest rise of any core's
                            ``PERIOD`` 1 and a regulator slew of 12 cycles a    applied ratio in one cycle at most
@@ -1473,9 +1474,11 @@ simulation only.
 
 Each core's gate bit is checked in every test by the resolver's slice
 checker (``a_gate_bit``), formed from the catch-up test of the hold, the
-own cap against the P behind T, and the plane's flag of other events below
-P or Q. The resolver proof checks the same bit with the own cap and P taken
-from its ports.
+own cap against the P behind T with the core's h clear, and the plane's
+flag of other events below P or Q. The resolver proof checks the same bit
+with the own cap and P taken from its ports. The ramp monitor of the brake
+tests keeps H for each core and restarts it only at a step that raises
+that core's target in the model.
 
 Current limiter unit
 --------------------
