@@ -817,8 +817,9 @@ missed the clock by 114.5 ps in ``make synth`` of the large build. In synthesis 
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
 output registers at 36 ps. In ``make synth`` of the large build, the worst
-setup slack is +58.5 ps, from the PROCHOT input register to a plane's
-shared duty register, not on the brake's path.
+setup slack is +81.5 ps, in the current limiter's clamp sum
+(``u_icc.u_loop.clamp_sum_reg``), and no resolver endpoint is among the 40
+worst.
 
 A commit replaces every active copy, so once it has loaded, the ramp can no
 longer tell a lowered ``BRAKE_CAP`` field from one that stayed. The
