@@ -52,7 +52,12 @@ Row M054 was placed by hand on the compare of the own cap with P that
 waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
 through the resolver checker's gate bit assertion a few cycles after
 reset, where every own cap is below the idle P of 255 while the cores
-still rise from the boot ratio.
+still rise from the boot ratio. Row M055 was placed by hand on the same
+waiver's h term. ``brake_reset`` kills it through the same assertion about
+500 cycles after reset, where a core with h set, its own cap of 241 below
+a P of 255, waits at ratio 16 for its plane's voltage to reach D. It also
+fails 25 other lines of the brake list and 4 of the six lines of
+``res_overlap_random``.
 
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
@@ -187,6 +192,7 @@ M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core 
 M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
 M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
 M054  brake_resolve  rtl/resolve/kpu_resolve_slice.v:136  ``wire own_below_brake_next = own_cap_next < brake_ratio;``                                         ``wire own_below_brake_next = 1'b0;``                                                               brake_lock           killed
+M055  brake_resolve  rtl/resolve/kpu_resolve_slice.v:290  ``wire caught_up_next = (ratio_caught_up || (own_below_brake_reg && !hold_next)) &&``               ``wire caught_up_next = (ratio_caught_up || own_below_brake_reg) &&``                               brake_reset          killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
@@ -327,8 +333,8 @@ ports, the design must be checked through a register as well, which
        largest rise 96 after a HYST commit
      - model, rise bound
      - ``kpu_resolve_slice.v:290`` gate bit from
-       ``(ratio_caught_up || own_below_brake_reg) && !duty_pending &&
-       !event_below_brake`` to ``!event_below_brake``
+       ``(ratio_caught_up || (own_below_brake_reg && !hold_next)) &&
+       !duty_pending && !event_below_brake`` to ``!event_below_brake``
      - fails, resolve checker (gate bit) at 80, then ramp monitor "core 0
        ratio rose from 12 to 241" and scoreboard, cycle 10967
    * - brake_ramp_spacing
