@@ -30,9 +30,10 @@ The C++ files that hold only testbench processes are compiled without
 optimization, as Verilator compiles its slow (initialisation) files. Every
 task that a test calls is inlined into the process that calls it, so these
 files hold a few very large functions, which took minutes each at ``-Os``
-and take seconds at ``-O0`` (see "Run time"). The RTL's files keep
-Verilator's ``-Os``. A file that Verilator writes again with the same text
-keeps its old time, so a rerun compiles only what changed.
+and take seconds at ``-O0`` (see "Run time"). The other files are compiled
+at ``-O1`` in place of Verilator's ``-Os``, which more than halves the
+compile and does not slow the runs. A file that Verilator writes again with
+the same text keeps its old time, so a rerun compiles only what changed.
 
 The target fails when:
 
@@ -371,6 +372,18 @@ C++ compile, large build, ``-O0`` (tried, not used)             638 s
 runs of the small build, as in CI                               3,477 s
 runs of the large build (earlier full run, estimated)           about 4,300 s
 ==============================================================  =========
+
+The figures above are from before the move to ``-O1``. On the present tree
+we compiled the small build's model twice with ``make -j2`` pinned to two
+cores, at the same time on four cores of a machine at a load average of 13
+to 17. At ``-Os`` it took 941 CPU s and 11.0 minutes, at ``-O1`` 403 CPU s
+and 5.1 minutes. Three of the RTL's files (180, 126 and 120 CPU s at
+``-Os``) take 4 to 10 s each at ``-O1``. Eight runs of the small build
+(``chip_random`` 6019, ``pwr_hold_thermal`` 479, ``pwr_hold_phase`` 497 and
+five short ones), each binary on a core of its own at the same time, took
+130.0 CPU s at ``-Os`` and 110.5 at ``-O1``, and wrote the same coverage data
+byte for byte. We did not run the whole list at ``-O1`` or compile the large
+build at ``-O1``.
 
 The last ``make ci`` run before this change took 1,594 s of wall time and
 9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them

@@ -167,13 +167,18 @@ def verilate(build, rtl_dir, out_dir):
 # Files that hold only testbench processes (coroutines) compile as
 # Verilator's slow files do, without optimization and with the slow
 # precompiled header. At -Os their largest functions take several minutes
-# each, and they run little of the time. The RTL's files keep -Os. The
-# settings are private, so the fast header never inherits them.
+# each, and they run little of the time. The settings are private, so the
+# fast header never inherits them.
+#
+# The other files compile at -O1 in place of Verilator's -Os. A few of the
+# RTL's files take two to three minutes each at -Os and seconds at -O1, and
+# the runs are no slower.
 DEFINITION_RE = re.compile(r"^(\w[\w:<>*& ]*)\(.*\)\s*\{$", re.MULTILINE)
+OPT_FAST = "-O1"
 
 
 def write_opt_makefile(model_dir):
-    lines = ["include Vtb_top.mk"]
+    lines = ["include Vtb_top.mk", f"OPT_FAST = {OPT_FAST}"]
     count = 0
     for source in sorted(model_dir.glob("Vtb_top*.cpp")):
         if source.stem.endswith("__Slow"):
