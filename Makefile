@@ -59,13 +59,20 @@ SLANG_LINT = slang --top kpu_top -Wextra -Wunused -Werror \
 # time-out when the cores are shared. Each line of the second lane begins
 # with its target's name in brackets. That lane starts in a subshell,
 # because a plain background command would ignore an interrupt.
-CI_SIMULATION := test coverage mutants
+#
+# The coverage model compiles beside the tests at the lowest priority, so it
+# takes only the cores that the tests and proofs leave idle. Coverage waits
+# for it and then finds the model built.
+CI_SIMULATION := coverage mutants
 CI_BESIDE := formal elab lint
 
 ci:
 	@($(MAKE) --no-print-directory $(addprefix ci-beside-,$(CI_BESIDE))) & beside=$$!; \
-	trap 'kill $$beside 2>/dev/null' INT TERM; \
+	(nice -n 19 $(MAKE) --no-print-directory ci-beside-coverage-model) & model=$$!; \
+	trap 'kill $$beside $$model 2>/dev/null' INT TERM; \
 	status=0; \
+	nice -n 10 $(MAKE) --no-print-directory test || status=1; \
+	wait $$model || status=1; \
 	nice -n 10 $(MAKE) --no-print-directory $(CI_SIMULATION) || status=1; \
 	wait $$beside || status=1; \
 	exit $$status

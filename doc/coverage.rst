@@ -35,6 +35,12 @@ at ``-O1`` in place of Verilator's ``-Os``, which more than halves the
 compile and does not slow the runs. A file that Verilator writes again with
 the same text keeps its old time, so a rerun compiles only what changed.
 
+``make coverage-model`` builds the models and runs nothing. ``make ci``
+starts it beside the tests, and ``make coverage`` then finds the model
+built, because Verilator skips a run whose sources and options are
+unchanged. A known issue that fails in Verilator is run again in the
+simulator in the ``JOBS`` slots, not one run after the other.
+
 The target fails when:
 
 * a run fails, unless the test is listed in the known issues and the

@@ -125,7 +125,11 @@ each target of a lane after the other:
 The proofs start at once, longest first, and the lower priority of the
 simulations leaves each running proof a core of its own, so the brake's
 bounded proof (about nine minutes) ends while the tests run and no longer
-runs alone at the end. The runs below were made on clean clones:
+runs alone at the end. Coverage's model (``make coverage-model``) is built
+beside ``make test`` at nice 19, so it takes only the cores that the tests
+and proofs leave idle, and ``make coverage`` waits for it. The runs below
+were made on clean clones before these two changes and before the coverage
+model moved to ``-O1`` (the coverage notes, Run time):
 
 =========================================  ==========  ================
 Run                                        Wall        Release 1.1 tree
@@ -188,9 +192,19 @@ simulations. ``make release`` runs the full coverage of both builds. The
 bound checkers, about 60% of the simulator's time in the large build, were
 not changed.
 
-Coverage's C++ compile still runs alone. Beside the simulator's runs (up
-to 0.9 GB each, at most eight at a time) run only the proofs and lint
-(0.7 GB), so the lanes stay far below the machine's 23 GB.
+Coverage's C++ compile now runs beside the tests. Its largest file takes
+2.3 GB and the eight largest 10.2 GB together, so with the simulator's runs
+(up to 0.9 GB each, at most eight at a time), the proofs and lint (0.7 GB)
+the lanes stay below the machine's 23 GB.
+
+The present changes were measured in parts only, and neither ``make ci``
+nor ``.ci/run`` was run with them. The small build's coverage model took 403
+CPU s at ``-O1`` against 941 at ``-Os``, and eight of its runs 15% less CPU
+time, which over the 201 runs of CI's coverage saves about 540 CPU s of
+compile and, if the sample holds, about 300 of runs, roughly seven minutes
+of a two-core run. How much of the model's compile the idle cores beside
+the tests take was not measured. On eight cores it can take all of it, on
+two cores little more than the tails of the test batch and of the proofs.
 
 Weaknesses
 ----------

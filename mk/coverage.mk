@@ -11,10 +11,14 @@ COVERAGE = python3 dv/coverage/coverage.py --jobs $(JOBS) --rtl $(RTL) \
   $(if $(COVERAGE_SUBSET),--subset $(COVERAGE_SUBSET)) \
   $(if $(LIST),--list $(LIST)) $(if $(TEST),--test $(TEST))
 
-.PHONY: coverage-full
+.PHONY: coverage-full coverage-model
 
 coverage: tools-check
 	$(COVERAGE) --out $(BUILD)/coverage
+
+# The model alone, which make coverage then finds built
+coverage-model: tools-check
+	$(COVERAGE) --build-only --out $(BUILD)/coverage
 
 coverage-full: tools-check
 	$(COVERAGE) --full --out $(BUILD)/coverage-full

@@ -569,6 +569,8 @@ def main():
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--full", action="store_true",
                         help="run both builds, not only the small one")
+    parser.add_argument("--build-only", action="store_true",
+                        help="only build the models that the selection needs")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -614,6 +616,8 @@ def main():
     built = time.monotonic()
     print(f"compiled {', '.join(needed)} in {built - verilated:.0f} s "
           f"({cpu_seconds():.0f} CPU s so far)", flush=True)
+    if args.build_only:
+        return 0
 
     # Large build first, since its runs are the longest, then the longest
     # runs of the simulator's last durations.
@@ -638,11 +642,18 @@ def main():
         print(f"  {build} build: {len(mine)} runs, "
               f"{sum(result['cpu'] for result in mine):.0f} CPU s", flush=True)
 
+    # Reruns of known issues in the simulator share the job slots.
+    failed = [result for result in results if not result["passed"]]
+    reruns = [result for result in failed if (result["name"], result["build"]) in known]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        verdicts = dict(zip((result["id"] for result in reruns), pool.map(
+            lambda result: fails_in_simulator(result, rtl_dir, out_dir, args.timeout),
+            reruns)))
     new_failures = []
-    for result in (result for result in results if not result["passed"]):
+    for result in failed:
         tag = "FAILED"
-        if (result["name"], result["build"]) in known:
-            failed_there, sim_log = fails_in_simulator(result, rtl_dir, out_dir, args.timeout)
+        if result["id"] in verdicts:
+            failed_there, sim_log = verdicts[result["id"]]
             if failed_there:
                 tag = "known"
             else:
