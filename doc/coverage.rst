@@ -384,7 +384,11 @@ we compiled the small build's model twice with ``make -j2`` pinned to two
 cores, at the same time on four cores of a machine at a load average of 13
 to 17. At ``-Os`` it took 941 CPU s and 11.0 minutes, at ``-O1`` 403 CPU s
 and 5.1 minutes. Three of the RTL's files (180, 126 and 120 CPU s at
-``-Os``) take 4 to 10 s each at ``-O1``. Eight runs of the small build
+``-Os``) take 4 to 10 s each at ``-O1``. Compiled one to a core without the
+precompiled header, the worst two took 184 and 119 CPU s at ``-O2`` against
+15 and 19 at ``-O1``, so ``-O2`` was not tried further. ``make
+coverage-model JOBS=2``, pinned to two cores at a load average of about 10,
+then took 235 s (Verilator 42 s, the compile 192 s) and 397 CPU s. Eight runs of the small build
 (``chip_random`` 6019, ``pwr_hold_thermal`` 479, ``pwr_hold_phase`` 497 and
 five short ones), each binary on a core of its own at the same time, took
 130.0 CPU s at ``-Os`` and 110.5 at ``-O1``, and wrote the same coverage data
@@ -393,7 +397,7 @@ build at ``-O1``.
 
 The last ``make ci`` run before this change took 1,594 s of wall time and
 9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them
-in the builds. The CI target now takes 4,211 CPU seconds
+in the builds. After that change the CI target took 4,211 CPU seconds
 (Verilator 52, the C++ compile 679, the runs 3,477, of which the 14 new
 ``pwr_hold`` runs took about 790), against about 3,000 aimed at. ``make coverage-full`` still takes about 9,000
 CPU seconds.
