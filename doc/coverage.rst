@@ -388,12 +388,17 @@ and 5.1 minutes. Three of the RTL's files (180, 126 and 120 CPU s at
 precompiled header, the worst two took 184 and 119 CPU s at ``-O2`` against
 15 and 19 at ``-O1``, so ``-O2`` was not tried further. ``make
 coverage-model JOBS=2``, pinned to two cores at a load average of about 10,
-then took 235 s (Verilator 42 s, the compile 192 s) and 397 CPU s. Eight runs of the small build
-(``chip_random`` 6019, ``pwr_hold_thermal`` 479, ``pwr_hold_phase`` 497 and
-five short ones), each binary on a core of its own at the same time, took
-130.0 CPU s at ``-Os`` and 110.5 at ``-O1``, and wrote the same coverage data
-byte for byte. We did not run the whole list at ``-O1`` or compile the large
-build at ``-O1``.
+then took 235 s (Verilator 42 s, the compile 192 s) and 397 CPU s.
+
+Seventeen runs of the small build, each binary on a core of its own at the
+same time, took 356.1 CPU s at ``-Os`` and 283.4 at ``-O1`` (20% less). They
+were ``chip_random`` 6019 (with and without ``+CHIP_CYCLES=30000``),
+``pwr_hold_thermal`` 479, ``pwr_hold_phase`` 497, ``pwr_brake_burst`` 567,
+``pwr_burst_alone`` 419, ``telem_drop_saturate`` 351, ``pwr_hold_partial``
+493, ``droop_quiet_top`` 391, ``pwr_hold_prochot`` 470 and seven runs of
+under 5 CPU s. Sixteen of them wrote the same coverage data byte for byte at
+both levels, and the data of the other ``chip_random`` run was overwritten
+before it was compared. We did not run the whole list at ``-O1``.
 
 The last ``make ci`` run before this change took 1,594 s of wall time and
 9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them

@@ -199,9 +199,9 @@ the lanes stay below the machine's 23 GB.
 
 The present changes were measured in parts only, and neither ``make ci``
 nor ``.ci/run`` was run with them. The small build's coverage model took 403
-CPU s at ``-O1`` against 941 at ``-Os``, and eight of its runs 15% less CPU
-time, which over the 201 runs of CI's coverage saves about 540 CPU s of
-compile and, if the sample holds, about 300 of runs, roughly seven minutes
+CPU s at ``-O1`` against 941 at ``-Os``, and seventeen of its runs 20% less
+CPU time. Over the 201 runs of CI's coverage that saves about 540 CPU s of
+compile and, if the sample holds, about 400 of runs, roughly eight minutes
 of a two-core run. How much of the model's compile the idle cores beside
 the tests take was not measured. On eight cores it can take all of it, on
 two cores little more than the tails of the test batch and of the proofs.
