@@ -172,7 +172,7 @@ def verilate(build, rtl_dir, out_dir):
 #
 # The other files compile at -O1 in place of Verilator's -Os. A few of the
 # RTL's files take two to three minutes each at -Os and seconds at -O1, and
-# the runs are no slower.
+# the runs take about a fifth less CPU time. -O2 is as slow to compile as -Os.
 DEFINITION_RE = re.compile(r"^(\w[\w:<>*& ]*)\(.*\)\s*\{$", re.MULTILINE)
 OPT_FAST = "-O1"
 
