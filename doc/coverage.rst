@@ -128,7 +128,8 @@ Runs
 
 CI measures the small build only. The large build differs from it in its
 parameters (128 cores, 8 planes, 64 sensors), and its C++ compile alone takes
-about 2,000 CPU seconds at ``-Os``, against about 600 for the small build.
+about 620 CPU seconds at ``-O1``, against about 400 for the small build, and
+its runs about 4,300 (see "Run time").
 The small build's runs alone keep every unit above 90% of its lines and
 branches and hit every cover point row (see "Results"). The rule is
 ``CI_BUILDS`` in ``dv/coverage/coverage.py``, so a new entry of the small
@@ -399,6 +400,10 @@ were ``chip_random`` 6019 (with and without ``+CHIP_CYCLES=30000``),
 under 5 CPU s. Sixteen of them wrote the same coverage data byte for byte at
 both levels, and the data of the other ``chip_random`` run was overwritten
 before it was compared. We did not run the whole list at ``-O1``.
+
+The large build's model, pinned to two cores in the same way at a load
+average of 12 to 13, took 618 CPU s and 5.6 minutes at ``-O1``. Its runs
+were not measured at ``-O1``.
 
 The last ``make ci`` run before this change took 1,594 s of wall time and
 9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them

@@ -42,7 +42,7 @@ VERILATOR_FLAGS = [
     "--top-module", "tb_top",
 ]
 # CI runs every entry of the small build and none of the large build, whose
-# C++ compile alone takes about 2,000 CPU s. The builds differ in parameters
+# runs take about 4,300 CPU s. The builds differ in parameters
 # only, and the small build's runs keep every unit above the goal. Points that
 # only the large build has are the second stage of the resolver's plane need,
 # the then-arm of the DROOP_EN word index and the 128-word RAM model, and the
