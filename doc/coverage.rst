@@ -30,9 +30,16 @@ The C++ files that hold only testbench processes are compiled without
 optimization, as Verilator compiles its slow (initialisation) files. Every
 task that a test calls is inlined into the process that calls it, so these
 files hold a few very large functions, which took minutes each at ``-Os``
-and take seconds at ``-O0`` (see "Run time"). The RTL's files keep
-Verilator's ``-Os``. A file that Verilator writes again with the same text
-keeps its old time, so a rerun compiles only what changed.
+and take seconds at ``-O0`` (see "Run time"). The other files are compiled
+at ``-O1`` in place of Verilator's ``-Os``, which more than halves the
+compile and does not slow the runs. A file that Verilator writes again with
+the same text keeps its old time, so a rerun compiles only what changed.
+
+``make coverage-model`` builds the models and runs nothing. ``make ci``
+starts it beside the tests, and ``make coverage`` then finds the model
+built, because Verilator skips a run whose sources and options are
+unchanged. A known issue that fails in Verilator is run again in the
+simulator in the ``JOBS`` slots, not one run after the other.
 
 The target fails when:
 
@@ -121,7 +128,8 @@ Runs
 
 CI measures the small build only. The large build differs from it in its
 parameters (128 cores, 8 planes, 64 sensors), and its C++ compile alone takes
-about 2,000 CPU seconds at ``-Os``, against about 600 for the small build.
+about 620 CPU seconds at ``-O1``, against about 400 for the small build, and
+its runs about 4,300 (see "Run time").
 The small build's runs alone keep every unit above 90% of its lines and
 branches and hit every cover point row (see "Results"). The rule is
 ``CI_BUILDS`` in ``dv/coverage/coverage.py``, so a new entry of the small
@@ -372,9 +380,34 @@ runs of the small build, as in CI                               3,477 s
 runs of the large build (earlier full run, estimated)           about 4,300 s
 ==============================================================  =========
 
+The figures above are from before the move to ``-O1``. On the present tree
+we compiled the small build's model twice with ``make -j2`` pinned to two
+cores, at the same time on four cores of a machine at a load average of 13
+to 17. At ``-Os`` it took 941 CPU s and 11.0 minutes, at ``-O1`` 403 CPU s
+and 5.1 minutes. Three of the RTL's files (180, 126 and 120 CPU s at
+``-Os``) take 4 to 10 s each at ``-O1``. Compiled one to a core without the
+precompiled header, the worst two took 184 and 119 CPU s at ``-O2`` against
+15 and 19 at ``-O1``, so ``-O2`` was not tried further. ``make
+coverage-model JOBS=2``, pinned to two cores at a load average of about 10,
+then took 235 s (Verilator 42 s, the compile 192 s) and 397 CPU s.
+
+Seventeen runs of the small build, each binary on a core of its own at the
+same time, took 356.1 CPU s at ``-Os`` and 283.4 at ``-O1`` (20% less). They
+were ``chip_random`` 6019 (with and without ``+CHIP_CYCLES=30000``),
+``pwr_hold_thermal`` 479, ``pwr_hold_phase`` 497, ``pwr_brake_burst`` 567,
+``pwr_burst_alone`` 419, ``telem_drop_saturate`` 351, ``pwr_hold_partial``
+493, ``droop_quiet_top`` 391, ``pwr_hold_prochot`` 470 and seven runs of
+under 5 CPU s. Sixteen of them wrote the same coverage data byte for byte at
+both levels, and the data of the other ``chip_random`` run was overwritten
+before it was compared. We did not run the whole list at ``-O1``.
+
+The large build's model, pinned to two cores in the same way at a load
+average of 12 to 13, took 618 CPU s and 5.6 minutes at ``-O1``. Its runs
+were not measured at ``-O1``.
+
 The last ``make ci`` run before this change took 1,594 s of wall time and
 9,370 CPU seconds in ``make coverage`` on eight cores, about 2,800 of them
-in the builds. The CI target now takes 4,211 CPU seconds
+in the builds. After that change the CI target took 4,211 CPU seconds
 (Verilator 52, the C++ compile 679, the runs 3,477, of which the 14 new
 ``pwr_hold`` runs took about 790), against about 3,000 aimed at. ``make coverage-full`` still takes about 9,000
 CPU seconds.

@@ -42,7 +42,7 @@ VERILATOR_FLAGS = [
     "--top-module", "tb_top",
 ]
 # CI runs every entry of the small build and none of the large build, whose
-# C++ compile alone takes about 2,000 CPU s. The builds differ in parameters
+# runs take about 4,300 CPU s. The builds differ in parameters
 # only, and the small build's runs keep every unit above the goal. Points that
 # only the large build has are the second stage of the resolver's plane need,
 # the then-arm of the DROOP_EN word index and the 128-word RAM model, and the
@@ -167,13 +167,18 @@ def verilate(build, rtl_dir, out_dir):
 # Files that hold only testbench processes (coroutines) compile as
 # Verilator's slow files do, without optimization and with the slow
 # precompiled header. At -Os their largest functions take several minutes
-# each, and they run little of the time. The RTL's files keep -Os. The
-# settings are private, so the fast header never inherits them.
+# each, and they run little of the time. The settings are private, so the
+# fast header never inherits them.
+#
+# The other files compile at -O1 in place of Verilator's -Os. A few of the
+# RTL's files take two to three minutes each at -Os and seconds at -O1, and
+# the runs take about a fifth less CPU time. -O2 is as slow to compile as -Os.
 DEFINITION_RE = re.compile(r"^(\w[\w:<>*& ]*)\(.*\)\s*\{$", re.MULTILINE)
+OPT_FAST = "-O1"
 
 
 def write_opt_makefile(model_dir):
-    lines = ["include Vtb_top.mk"]
+    lines = ["include Vtb_top.mk", f"OPT_FAST = {OPT_FAST}"]
     count = 0
     for source in sorted(model_dir.glob("Vtb_top*.cpp")):
         if source.stem.endswith("__Slow"):
@@ -564,6 +569,8 @@ def main():
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--full", action="store_true",
                         help="run both builds, not only the small one")
+    parser.add_argument("--build-only", action="store_true",
+                        help="only build the models that the selection needs")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -609,6 +616,8 @@ def main():
     built = time.monotonic()
     print(f"compiled {', '.join(needed)} in {built - verilated:.0f} s "
           f"({cpu_seconds():.0f} CPU s so far)", flush=True)
+    if args.build_only:
+        return 0
 
     # Large build first, since its runs are the longest, then the longest
     # runs of the simulator's last durations.
@@ -633,11 +642,18 @@ def main():
         print(f"  {build} build: {len(mine)} runs, "
               f"{sum(result['cpu'] for result in mine):.0f} CPU s", flush=True)
 
+    # Reruns of known issues in the simulator share the job slots.
+    failed = [result for result in results if not result["passed"]]
+    reruns = [result for result in failed if (result["name"], result["build"]) in known]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        verdicts = dict(zip((result["id"] for result in reruns), pool.map(
+            lambda result: fails_in_simulator(result, rtl_dir, out_dir, args.timeout),
+            reruns)))
     new_failures = []
-    for result in (result for result in results if not result["passed"]):
+    for result in failed:
         tag = "FAILED"
-        if (result["name"], result["build"]) in known:
-            failed_there, sim_log = fails_in_simulator(result, rtl_dir, out_dir, args.timeout)
+        if result["id"] in verdicts:
+            failed_there, sim_log = verdicts[result["id"]]
             if failed_there:
                 tag = "known"
             else:
