@@ -1130,7 +1130,10 @@ cap stays below P once a back-off has put it there.
   the loop therefore lowers its cap when the average is above
   ``ICC_SUSTAINED`` and never raises it, so a back-off at P stands. A
   loop whose cores the brake holds leaves its cap where it was before the
-  brake, and its cores return to it when the ramp passes it.
+  brake, and its cores return to it when the ramp passes it. A run with a
+  positive error then leaves the output at ``clamp(I >>> 8, R0, R15)``,
+  without the proportional term, so a cap that a positive proportional
+  term held above ``I >>> 8`` falls to it until the ramp ends.
 * A sample whose interval holds a cycle in which the plane was held or
   stale is not eligible (Capture and validity). The average therefore
   holds through an event, the brake, a raise and lost telemetry, and
