@@ -48,7 +48,8 @@ fix did not end the ramp. Its successor (a plane caught up under the brake
 is not held, eligibility over the whole report interval, and a ramp gate
 that does not wait on a core below P by its own cap) was reviewed in the
 same way and gave CL-20 to CL-27. CL-28 was found while the gate's RTL was
-written, and CL-29 by the first top-level test of the amended rules.
+written, CL-29 by the first top-level test of the amended rules, and
+CL-30 by the back-off settling test.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -1107,9 +1108,10 @@ listed as failing in the known issues list is named there as well.
        below ``ICC_SUSTAINED`` lifts the cap to 240. The cores return to
        P, trip, and back off to 128 again, about every five ticks, and P
        never rises.
-     - A run of a plane that is not held, with P below 255 or Q below 32,
-       uses ``min(e, 0)``, so no run raises a cap while the brake is in
-       force or ramping and a back-off at P stands (Held plane).
+     - While P is below 255, a run bounds its output by the larger of P - 1
+       and its output before the run, and its integrator likewise, so no
+       run lifts a cap from below P to P or above and a back-off at P
+       stands (Held plane).
      - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds),
        ``icc_run_capped`` (unit bench)
    * - CL-21
@@ -1130,8 +1132,8 @@ listed as failing in the known issues list is named there as well.
        used ``min(e, 0)`` while the full formulas applied once the cap
        fell below P, so the cap swung about P (120 and 195 at I of 120 and
        e of 100) and each climb closed the gate.
-     - Closed by CL-20: every run while the brake is active uses
-       ``min(e, 0)``.
+     - Closed by CL-29: a plane that the brake holds is held for its runs,
+       and the bound of CL-20 replaces the ``min(e, 0)`` rule.
      - ``icc_run_capped`` (unit bench)
    * - CL-23
      - medium
@@ -1193,3 +1195,14 @@ listed as failing in the known issues list is named there as well.
        integrator and the output alone. The brake's exception is kept to
        the back-off (Peak back-off).
      - ``icc_brake_no_windup`` (both builds)
+   * - CL-30
+     - high
+     - ``icc_backoff_settle`` (large, ``+ICC_RAMP=1``) with every run under
+       the brake limited to ``min(e, 0)``: the average lagged the trips at
+       P, so the capped runs walked plane 0's integrator down while it was
+       above ``ICC_SUSTAINED`` (507 against 436), and could not raise it
+       again until the ramp ended. The cap fell to 30, and the plane took
+       86 runs to settle after the ramp against the target of 50.
+     - Runs under the brake apply the full formulas, bounded below P as in
+       CL-20, so the loop recovers from an undershoot during the ramp.
+     - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds)

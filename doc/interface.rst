@@ -1078,8 +1078,8 @@ loop not enabled                  updated when ``EN`` is set, the  ``I = R15 << 
 enabled loop, invalid or stale    unchanged                        unchanged
 enabled loop, held                updated when the sample is       unchanged
                                   eligible
-enabled loop, not held, P below   updated when the sample is       the formulas above with e
-255 or Q below 32                 eligible                         replaced by ``min(e, 0)``
+enabled loop, not held, P below   updated when the sample is       the formulas above, bounded
+255                               eligible                         below P (Held plane)
 enabled loop, not held            updated when the sample is       the formulas above
                                   eligible
 ================================  ===============================  ===============================
@@ -1109,8 +1109,8 @@ The power brake holds every core through its ramp, which can last
 thousands of ticks, while its caps are known. Two rules below keep a load
 that trips the peak limit at P from stalling that ramp: a plane whose cores
 have caught up under the brake still backs off at a trip (Peak back-off),
-and no run raises a cap while the brake is in force or ramping, so the
-cap stays below P once a back-off has put it there.
+and no run lifts a cap from below P to P or above while P is below 255, so
+the cap stays below P once a back-off has put it there.
 
 * Plane z is held in cycle k when its held flag or its raise flag of
   cycle k is set. The held flag of cycle k is the OR of the event hold
@@ -1123,17 +1123,21 @@ cap stays below P once a back-off has put it there.
   fault state, the top flag of the hold rule, of cycle k).
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
-* A run of a plane that is not held, with P below 255 or Q below 32 in
-  the run's cycle 1, applies the formulas with the error e replaced by
-  ``min(e, 0)`` in both the proportional and the integral term. An error
-  of 0 or below is used as it is. While the brake is in force or ramping
-  the loop therefore lowers its cap when the average is above
-  ``ICC_SUSTAINED`` and never raises it, so a back-off at P stands. A
-  loop whose cores the brake holds leaves its cap where it was before the
-  brake, and its cores return to it when the ramp passes it. A run with a
-  positive error then leaves the output at ``clamp(I >>> 8, R0, R15)``,
-  without the proportional term, so a cap that a positive proportional
-  term held above ``I >>> 8`` falls to it until the ramp ends.
+* A run of a plane that is not held, with P below 255 in the run's cycle
+  1, applies the formulas and then bounds its results. Its output is the
+  lower of the formulas' u and the larger of P - 1 and the output from
+  before the run. Its integrator is the lower of the formulas' I and the
+  larger of ``(P - 1) << 8`` and the integrator from before the run. The
+  output from before the run is the one that the run reads with the
+  integrator in cycle 6 + 2z, or R15 where the run starts from R15. The
+  floor rule judges the formulas' unclamped output as before.
+* Below P the loop therefore regulates as it always does, and it follows
+  the ramp up to one unit below P, but a run never lifts a cap from below
+  P to P or above, so a back-off at P stands. Cores at a cap below P are
+  not held by the brake, and the ramp gate does not wait on their ratio
+  (Ramp gate). A loop whose cores the brake holds leaves its cap where it
+  was before the brake, and its cores return to it when the ramp passes
+  it. A cap already at P or above is never raised while P is below 255.
 * A sample whose interval holds a cycle in which the plane was held or
   stale is not eligible (Capture and validity). The average therefore
   holds through an event, the brake, a raise and lost telemetry, and
@@ -1229,7 +1233,7 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
 
 * The run takes, as they are in cycle 1: ``EN``, ``LOOP_EN``, ``SHIFT``,
   ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
-  run's tick included), whether P is below 255 or Q below 32, and each
+  run's tick included), P, and each
   plane's held sample with its eligibility bit, its valid and stale flags
   and whether it is held (the OR of its held flag and raise flag). R0 and R15 are those
   of the table accepted in cycle 2, which is the table of a commit at the
@@ -1387,11 +1391,11 @@ same conditions and from a loop settled before the brake, in two cases:
 In both, the brake holds every core, and so every plane. Once a plane's
 cores have caught up at P and Q, a trip at P backs its cap off to
 ``BACKOFF`` below the cores' ratio (Peak back-off), and no run raises the
-cap while the brake is in force or ramping (Held plane). Its cores then run
+cap from below P to P or above while P is below 255 (Held plane). Its cores then run
 at their current cap below P, where the ramp gate no longer waits on
 their ratio (Ramp gate). Once Q has reached 32 and the cap binds, their
 samples enter the average, further trips walk the cap down as above, and
-the runs lower it while the average is above ``ICC_SUSTAINED``. Each trip closes the ramp gate for
+the loop settles below P while P and Q climb. Each trip closes the ramp gate for
 the ticks until the cores have caught up, and the trips end once the caps
 are below the current at ``LIMIT``. The ramp takes at least ``max(ceil((255 - P) /
 STEP), ceil((32 - Q) / DUTY_STEP))`` periods, 32 and 150 ticks, one tick
