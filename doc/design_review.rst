@@ -49,7 +49,9 @@ is not held, eligibility over the whole report interval, and a ramp gate
 that does not wait on a core below P by its own cap) was reviewed in the
 same way and gave CL-20 to CL-27. CL-28 was found while the gate's RTL was
 written, CL-29 by the first top-level test of the amended rules, and
-CL-30 by the back-off settling test.
+CL-30 by the back-off settling test. The rules that resulted were reviewed
+once more from the requirements and the specification alone, which gave
+CL-31 to CL-40.
 
 The last column names the test or run that shows each case. A test that is
 listed as failing in the known issues list is named there as well.
@@ -1206,3 +1208,87 @@ listed as failing in the known issues list is named there as well.
      - Runs under the brake apply the full formulas, bounded below P as in
        CL-20, so the loop recovers from an undershoot during the ramp.
      - ``icc_backoff_settle`` (``+ICC_RAMP=1`` and ``2``, both builds)
+   * - CL-31
+     - high
+     - The stalled case with instantaneous reports spaced so that a run
+       falls between the cores' return to 127 after a back-off and the next
+       sample. With every sample under the brake and the trips' holds left
+       out of the average, the average stays at 530 against 600, the run
+       lifts the cap to P - 1 (135), the next sample trips there and spans
+       the return's hold, and no sample is ever eligible. P stays at 136.
+     - A back-off sets a flag, and a run with the flag set uses
+       ``min(e, 0)`` until an eligible sample has been captured (Peak
+       back-off), so the average sees the backed-off cap before any run
+       can raise it.
+     - ``icc_backoff_flag`` (unit bench), ``icc_backoff_settle``
+       (``+ICC_RAMP=1`` and ``2``, both builds)
+   * - CL-32
+     - medium
+     - A loop that trails P - 1 at a low load is frozen by heavy droop or a
+       raise of its voltage while the ramp steps on, because the gate waits
+       on neither. Its first free run lifts the cap by several steps at
+       once (167 to 207 at ``PERIOD`` 1 and ``STEP`` 8).
+     - Not changed. The loop's own rises are not bounded by the ramp, as
+       without a brake, where a large error moves the cap by its
+       proportional term at once. It is in the known issues.
+     - no test
+   * - CL-33
+     - low
+     - A mean report that spans the brake's onset (the loop at 240, 1,010
+       codes before, 594 at P) reads 716 and trips after the cores have
+       caught up at P, so the plane backs off to P - 8 although the
+       current at P is below ``LIMIT``.
+     - Not changed. The back-off of CL-15 returns in this form. It costs
+       the plane its cap above P until the ramp ends and is in the known
+       issues.
+     - no test
+   * - CL-34
+     - note
+     - A VRHOT cap of 130 on a plane whose own cap is 120, with P at 136,
+       keeps the gate closed, although it caps no core.
+     - Not changed. The gate compares the other events with P, as stated
+       under Ramp gate.
+     - text only
+   * - CL-35
+     - low
+     - P lowered during a run (a new assertion) let the run's bound, taken
+       from P of cycle 1, leave a cap above the new P.
+     - The text names P of cycle 1 and says that a lowering during a run
+       is not seen by it.
+     - text only
+   * - CL-36
+     - low
+     - P - 1 for a P of 0, and a cap that a table commit left below a new
+       R0, were not defined under the bound.
+     - P - 1 is 0 for a P of 0, and the bound never raises a value.
+     - text only
+   * - CL-37
+     - note
+     - A code that gives the current of an instant in the cycles between a
+       toggle and its capture can show a held current and be eligible.
+     - Stated under Capture and validity.
+     - text only
+   * - CL-38
+     - low
+     - Held plane said that the brake holds every core, Back-off settling
+       that it holds every core in both cases, and Peak back-off left out
+       the raise flag in its summary.
+     - The sentences name the cores whose own caps lie above P or Q, and
+       the summary the plane held only by a brake that it has caught up
+       with.
+     - text only
+   * - CL-39
+     - low
+     - Back-off settling did not fix the ratio at which the loop settles
+       before the brake, so a plane settled at or below 136 would not meet
+       the brake at all.
+     - The brake cases start from a loop settled at 150 to 180, as the
+       test does.
+     - text only
+   * - CL-40
+     - note
+     - A plane in its fault state counts as caught up, so its samples at
+       the fault's ceiling are eligible and the loop winds its cap up to
+       R15.
+     - Not changed by this change, and it is in the known issues.
+     - no test

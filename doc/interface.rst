@@ -988,7 +988,9 @@ flags (in force, and in force by the peak state) are registered at edge 4.
   what the loop's cap allows.
 * The interval starts at the previous capture, two cycles after its
   toggle was first seen, so a hold that ends in those cycles is not seen.
-  Its share of a code that is a mean over 64 cycles or more is small. A
+  Its share of a code that is a mean over 64 cycles or more is small, but
+  a code that gives the current of an instant in those cycles can show a
+  held current and still be eligible. A
   capture clears the stale flag one cycle after the capture's cycle, in
   the next sample's interval, so the first two samples after lost
   telemetry are not eligible.
@@ -1079,10 +1081,13 @@ enabled loop, invalid or stale    unchanged                        unchanged
 enabled loop, held                updated when the sample is       unchanged
                                   eligible
 enabled loop, not held, P below   updated when the sample is       the formulas above, bounded
-255                               eligible                         below P (Held plane)
+255                               eligible                         by P (Held plane)
 enabled loop, not held            updated when the sample is       the formulas above
                                   eligible
 ================================  ===============================  ===============================
+
+A run that applies the formulas while the plane's back-off flag is set
+replaces e by ``min(e, 0)`` (Peak back-off).
 
 A run of an enabled loop whose previous run found the loop not enabled,
 or that is the first run since reset, takes ``I = R15 << 8`` and u = R15,
@@ -1105,8 +1110,9 @@ that took the samples of a peak trip would see an average below the limit
 while the plane trips again and again, and the back-off below could not
 walk the cap down.
 
-The power brake holds every core through its ramp, which can last
-thousands of ticks, while its caps are known. Two rules below keep a load
+The power brake holds every core whose own cap lies above P, or whose own
+duty lies above Q, through its ramp, which can last thousands of ticks,
+while its caps are known. Two rules below keep a load
 that trips the peak limit at P from stalling that ramp: a plane whose cores
 have caught up under the brake still backs off at a trip (Peak back-off),
 and no run lifts a cap from below P to P or above while P is below 255, so
@@ -1124,20 +1130,26 @@ the cap stays below P once a back-off has put it there.
 * A held run leaves the integrator and the output as they are. Its average
   still takes an eligible sample.
 * A run of a plane that is not held, with P below 255 in the run's cycle
-  1, applies the formulas and then bounds its results. Its output is the
-  lower of the formulas' u and the larger of P - 1 and the output from
-  before the run. Its integrator is the lower of the formulas' I and the
-  larger of ``(P - 1) << 8`` and the integrator from before the run. The
-  output from before the run is the one that the run reads with the
-  integrator in cycle 6 + 2z, or R15 where the run starts from R15. The
-  floor rule judges the formulas' unclamped output as before.
+  1, applies the formulas and then bounds its results, with P that of
+  cycle 1 and P - 1 taken as 0 when P is 0. Its output is the lower of
+  the formulas' u and the larger of P - 1 and the output from before the
+  run. Its integrator is the lower of the formulas' I and the larger of
+  ``(P - 1) << 8`` and the integrator from before the run. The output
+  from before the run is the one that the run reads with the integrator
+  in cycle 6 + 2z, or R15 where the run starts from R15. The floor rule
+  judges the formulas' unclamped output as before. The bound never
+  raises a value, so a cap that a table commit has left below the new R0
+  can stay below it.
 * Below P the loop therefore regulates as it always does, and it follows
   the ramp up to one unit below P, but a run never lifts a cap from below
-  P to P or above, so a back-off at P stands. Cores at a cap below P are
-  not held by the brake, and the ramp gate does not wait on their ratio
-  (Ramp gate). A loop whose cores the brake holds leaves its cap where it
-  was before the brake, and its cores return to it when the ramp passes
-  it. A cap already at P or above is never raised while P is below 255.
+  the P of its cycle 1 to that P or above, so a back-off at P stands. A
+  lowering of P during a run is not seen by that run. Cores at a cap
+  below P are not held by the brake through their ratio, and the ramp
+  gate does not wait on their ratio (Ramp gate), while Q still holds them
+  if it is below their own duty. A loop whose cores the brake holds leaves
+  its cap where it was before the brake, and its cores return to it when
+  the ramp passes it. A cap already at P or above is never raised while P
+  is below 255.
 * A sample whose interval holds a cycle in which the plane was held or
   stale is not eligible (Capture and validity). The average therefore
   holds through an event, the brake, a raise and lost telemetry, and
@@ -1163,8 +1175,9 @@ Peak back-off
 
 A plane whose load steps above the peak limit would otherwise cycle
 between its ratio and ``CAP_CURRENT``. At each rise of the peak state of a
-plane whose loop is enabled and that is not held (Held plane), or whose
-cores have caught up under the brake, the integrator and the output are
+plane whose loop is enabled and that is neither stale nor held (Held
+plane), or that is held only by a brake that its cores have caught up
+with, the integrator and the output are
 therefore lowered at once to ``BACKOFF`` below the plane's applied ratio,
 so repeated trips walk the cap down by ``BACKOFF`` a trip and the loop
 settles from below.
@@ -1207,6 +1220,16 @@ settles from below.
   resolver with the latency of a run's output. The cores are under
   ``CAP_CURRENT`` by then, so they return to ub, not to their former
   ratio, when the peak state clears.
+* A back-off also sets the plane's back-off flag at the end of cycle c.
+  The flag clears at the end of the next cycle in which an eligible sample
+  is captured, and reset clears it. A run that takes the flag set in its
+  cycle 1 applies the formulas with the error e replaced by ``min(e, 0)``
+  in both the proportional and the integral term, so no run raises the
+  cap before the average has taken a sample whose whole interval lies
+  after the trip's hold. Without it, a run on an average that the holds
+  had left below ``ICC_SUSTAINED`` could lift the cap straight back to the
+  tripping ratio, and with no eligible sample between the trips the
+  plane would trip there for ever.
 * A run reads plane z's integrator in cycle 6 + 2z after its tick, writes
   it at the end of cycle 8 + 2z, and writes every output at the end of
   cycle RL. A back-off in cycle 5 + 2z or earlier is seen by the read. A
@@ -1234,8 +1257,9 @@ tick or fewer, and from 23 (large) or 11 (small) it takes every tick.
 * The run takes, as they are in cycle 1: ``EN``, ``LOOP_EN``, ``SHIFT``,
   ``ICC_SUSTAINED``, ``KP`` and ``KI`` (active copies, a commit at the
   run's tick included), P, and each
-  plane's held sample with its eligibility bit, its valid and stale flags
-  and whether it is held (the OR of its held flag and raise flag). R0 and R15 are those
+  plane's held sample with its eligibility bit, its valid and stale flags,
+  whether it is held (the OR of its held flag and raise flag) and its
+  back-off flag. R0 and R15 are those
   of the table accepted in cycle 2, which is the table of a commit at the
   run's tick when that table passed its check. A run keeps all of them to
   its end, so a commit at a dropped tick acts from the next taken tick.
@@ -1377,7 +1401,8 @@ That is 6 at 1.25 and 9 at 1.5 at r 180, Lk 100 and ``ICC_SUSTAINED``
 the dwell and up to one more sample period apart, about 1 to 5 runs.
 
 The step of 1.5 times ``LIMIT`` is also made with the brake, under the
-same conditions and from a loop settled before the brake, in two cases:
+same conditions and from a loop settled before the brake at a ratio of 150
+to 180, above both brake ratios, in two cases:
 
 * A 20-tick brake with ``BRAKE_CAP`` at its reset value (ratio 8, duty
   16) and ``BRAKE_RAMP`` with ``PERIOD`` 4, ``STEP`` 32 and ``DUTY_STEP``
@@ -1388,7 +1413,8 @@ same conditions and from a loop settled before the brake, in two cases:
   g stepped in the middle of the brake so that the current at P is 1.5
   times ``LIMIT``. The cores trip at P while the brake is in force.
 
-In both, the brake holds every core, and so every plane. Once a plane's
+In both, the brake holds every core, whose caps lie above P, and so every
+plane. Once a plane's
 cores have caught up at P and Q, a trip at P backs its cap off to
 ``BACKOFF`` below the cores' ratio (Peak back-off), and no run raises the
 cap from below P to P or above while P is below 255 (Held plane). Its cores then run
