@@ -195,46 +195,32 @@ to 0.9 GB each, at most eight at a time) run only the proofs and lint
 Weaknesses
 ----------
 
-* A brake's ramp under repeated peak trips has three causes left. A
-  sample that trips at P often also covers the cores' return from
-  ``CAP_CURRENT``, so its brake bit is clear and the plane gets no back-off
-  (plane 7 of ``icc_backoff_settle`` 8145 trips every 3 runs with none).
-  Next, a
-  sample captured while the brake holds the plane is not eligible, even
-  with its brake bit set, so the average never takes the current that
-  trips at P. Once a back-off has taken the cap below P the plane is no
-  longer held, and its next runs answer an average that is still low by
-  raising the cap above P again, so the plane trips at P every few runs.
-  A rule that makes a sample eligible when the plane was not held, or had
-  caught up under the brake, in every cycle since the previous capture
-  would close this together with the mean over a hold below. Last, a
-  current loop that binds below P moves its cap by a unit from run to run.
-  At ``HYST`` 1 each rise of one unit counts towards a raise, so the
-  catch-up bits clear for the dwell and the gate closes at the next tick,
-  and the count seldom reaches ``PERIOD``. A gate that does not wait on a
-  core whose target lies below P through its own limits would close this.
-  Neither rule is in the specification yet. The case is the specification's
-  own, and the cores stay at or below P, so no limit is exceeded.
-* A plane whose loop is not enabled, or whose ``BACKOFF`` is 0 while Q is
-  below 32, trips again at P after each dwell when its load is above
-  ``LIMIT`` at P, so the ramp does not end while that load lasts (design
-  review CL-16). The specification states this under Back-off settling. No
-  test runs it.
+* A plane whose loop is not enabled trips again at P after each dwell
+  when its load is above ``LIMIT`` at P, so the gate stays open only from
+  the cores' catch-up to the next trip, and a ramp with a longer
+  ``PERIOD`` does not end while that load lasts (design review CL-16). The
+  specification states this under Back-off settling. No test runs it.
+* A loop that trails P - 1 during a brake's ramp at a low load can be
+  frozen by heavy droop or a raise of its plane's voltage while the ramp
+  steps on, because the gate waits on neither for a core below P by its
+  own cap. Its first free run then lifts the cap by several steps at once
+  (design review CL-32). The loop's own rises are not bounded by the ramp,
+  as without a brake. No test runs it.
+* A mean report that spans a brake's onset can trip the peak limit after
+  the cores have caught up at P, although the current at P is below
+  ``LIMIT``. The plane then backs off to P - ``BACKOFF`` and keeps its cap
+  below P until the ramp ends (design review CL-15 and CL-33). A back-off
+  that took the highest ratio over the sample's interval would close it,
+  but would also weaken the walk of repeated trips. No test runs it.
+* A plane in its fault state counts as caught up, so its samples at the
+  fault's ceiling are eligible and its loop winds the cap up to R15
+  (design review CL-40). No test runs it.
 * A report that equals the running budget in the last cycle of an
   allocator run, with a run waiting, is taken differently by the reference
   model, which cancels the waiting run, and by the design, which starts it.
   Budget allocation does not say which a report in the last cycle does, and
   no test of the lists places one there. A directed trial at ``TICK_CYCLES``
   44 in the small build showed the scoreboard's power cap check failing.
-* The current limiter's eligibility rule takes the first sample captured
-  after a hold. The testbench's regulator reports the mean current over its
-  report period, which can span the hold, so that sample reads low, and on
-  one plane of ``icc_backoff_settle`` the loop's next run undoes each
-  back-off. Under the brake it also keeps the ramp from ending. The
-  interface specification does not say whether a regulator's code may be
-  such a mean. A rule that takes a sample only when the plane was not held
-  since the previous capture would close this, and is not in the
-  specification yet.
 * Mutation row M048 (``peak_event`` stuck at 0 in the resolver's gate
   compare) is waived: it shows only when a current peak lowers the duty
   alone during a brake ramp, and no test drives that yet.
