@@ -1824,6 +1824,7 @@
       "brake_duty_high": brake_duty_high();
       "brake_corners": brake_corners();
       "brake_rules": brake_rules();
+      "brake_gate_own_cap": brake_gate_own_cap();
       default: found = 1'b0;
     endcase
   endtask

@@ -360,3 +360,217 @@
     tb_check(rmp_model_dwell == 0 && rmp_port_dwell == 0, "a step came while a core counted a dwell");
     sb_finish("brake_clock_stuck");
   endtask
+
+  // BRAKE_GATE_OWN_CAP
+  localparam int GATE_TICK = 64;
+  localparam int GATE_DWELL = 96;       // longer than a tick, shorter than two
+  localparam int GATE_P = 136;
+  localparam int GATE_PERIOD = 2;
+  localparam int GATE_STEP = 16;
+  localparam int GATE_RISING_CORE = 1;  // own cap below P, raised every tick
+  localparam int GATE_LATE_CORE = 2;    // own cap raised to P, must be waited for
+  localparam int GATE_RISING_START = 60;
+  localparam int GATE_LATE_START = 40;
+  localparam int GATE_LATE_AFTER = 3;   // steps before the late core's raise
+  localparam int GATE_MOST_TICKS = 60;   // keeps the rising core's cap below P
+
+  // A lift reaches m_clk_ratio DWELL + 2 cycles after its tick, and the gate
+  // sees the catch-up bit 2 (small) or 3 (large) cycles later, so a tick
+  // closer than this to the lift still finds the core in its dwell.
+  localparam int GATE_REACH = GATE_DWELL + 6;
+
+  bit gate_watching = 1'b0;
+  longint unsigned gate_rises[$];  // cycles in which core 0's ratio rose
+  int gate_last_ratio;
+  longint unsigned gate_first_tick;
+  int gate_rising_active;          // rising core's cap active since the last tick
+  int gate_rising_dwells;          // ticks at which the rising core was below it
+
+  always @(posedge clk) begin
+    if (gate_watching) begin
+      int ratio;
+      ratio = int'(m_clk_ratio[7:0]);
+      if (ratio > gate_last_ratio) gate_rises.push_back(cycle);
+      gate_last_ratio = ratio;
+      if (cycle > gate_first_tick && (cycle + 3 - gate_first_tick) % GATE_TICK == 0 &&
+          int'(m_clk_ratio[GATE_RISING_CORE*8+:8]) < gate_rising_active)
+        gate_rising_dwells++;
+    end
+  end
+
+  function automatic bit gate_in_dwell(input int ticks_since_lift);
+    return ticks_since_lift >= 1 && ticks_since_lift * GATE_TICK < GATE_REACH;
+  endfunction
+
+  // Ramp ticks (1 for the first tick of the ramp) of every step, from the
+  // ramp gate's rule: every core but the rising one follows P, and the late
+  // core is lifted at its commit tick unless a step there takes P above it.
+  function automatic void gate_expected_steps(input int late_tick, input int late_cap,
+                                              output int steps[$]);
+    int p, count, last_step;
+    bit late_lifted;
+    p = GATE_P;
+    count = 0;
+    last_step = -100;
+    late_lifted = 1'b0;
+    steps.delete();
+    for (int k = 1; k <= GATE_MOST_TICKS && p < 255; k++) begin
+      bit open;
+      open = !gate_in_dwell(k - last_step) && !(late_lifted && gate_in_dwell(k - late_tick));
+      if (open) begin
+        count++;
+        if (count == GATE_PERIOD) begin
+          p = brk_min(255, p + GATE_STEP);
+          count = 0;
+          last_step = k;
+          steps.push_back(k);
+        end
+      end else begin
+        count = 0;
+      end
+      if (k == late_tick) late_lifted = late_cap >= p;
+    end
+  endfunction
+
+  function automatic bit gate_same(input int a[$], input int b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string gate_text(input int ticks[$]);
+    string text;
+    text = "";
+    foreach (ticks[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", ticks[i])};
+    return text;
+  endfunction
+
+  task automatic gate_commit_at(output longint unsigned boundary);
+    checked_write(REG_COMMIT, 32'h1);
+    boundary = longint'(regs.next_boundary(longint'(apb_drv.last_access_edge)));
+  endtask
+
+  task automatic brake_gate_own_cap();
+    longint unsigned boundary, release_tick;
+    bit [31:0] data;
+    int expected[$], without_late[$], seen[$];
+    int rising_cap, late_tick, late_cap, end_tick, last_ramp_tick, ramp_tick;
+    bit ended;
+
+    sb_start();
+    reg_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'(GATE_TICK)});
+    reg_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'(GATE_DWELL)});
+    brk_vf_table();
+    // The planes stay at point 15, so the ceiling never holds a core back.
+    reg_write(REG_DVFS_HOLD, 32'd60000);
+    reg_write(REG_BRAKE_CAP, brk_cap(GATE_P, 32));
+    reg_write(REG_BRAKE_RAMP, brk_ramp(GATE_PERIOD, GATE_STEP, 4));
+    gate_commit_at(boundary);
+    wait_edge(boundary + 2);
+    brk_wait_idle(BRK_TOP, 40000, "boot to the top point");
+    tb_check(GATE_REACH + 16 <= 2 * GATE_TICK && GATE_TICK + 16 <= GATE_REACH,
+             "the dwell must end between the first and the second tick after a lift");
+
+    // OWN CAPS BELOW P
+    reg_write(reg_sw_cap(GATE_RISING_CORE), brk_cap(GATE_RISING_START, 32));
+    reg_write(reg_sw_cap(GATE_LATE_CORE), brk_cap(GATE_LATE_START, 32));
+    gate_commit_at(boundary);
+    wait_edge(boundary + 2);
+    u_pwrbrk.hold_low();
+    wait_cycles(8 * GATE_TICK);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int want;
+      want = (c == GATE_RISING_CORE) ? GATE_RISING_START :
+             (c == GATE_LATE_CORE) ? GATE_LATE_START : GATE_P;
+      tb_check(int'(m_clk_ratio[c*8+:8]) == want,
+               $sformatf("core %0d at ratio %0d under the brake, %0d expected", c,
+                         m_clk_ratio[c*8+:8], want));
+    end
+
+    // RELEASE IN MID-TICK
+    // The brake leaves force about W + 3 cycles after the line, well before
+    // the next tick, which is the ramp's first.
+    release_tick = longint'(regs.next_boundary(longint'(cycle) + 2));
+    wait_edge(release_tick + 8);
+    gate_rises.delete();
+    gate_last_ratio = int'(m_clk_ratio[7:0]);
+    gate_first_tick = release_tick + GATE_TICK;
+    gate_rising_active = GATE_RISING_START;
+    gate_rising_dwells = 0;
+    gate_watching = 1'b1;
+    u_pwrbrk.hold_high();
+
+    // ONE RATIO UNIT A TICK ON THE RISING CORE
+    rising_cap = GATE_RISING_START;
+    late_tick = 0;
+    late_cap = GATE_P + GATE_LATE_AFTER * GATE_STEP;
+    end_tick = 0;
+    last_ramp_tick = 0;
+    ended = 1'b0;
+    do begin
+      bit late_now;
+      rising_cap++;
+      reg_write(reg_sw_cap(GATE_RISING_CORE), brk_cap(rising_cap, 32));
+      late_now = late_tick == 0 && gate_rises.size() >= GATE_LATE_AFTER;
+      if (late_now) reg_write(reg_sw_cap(GATE_LATE_CORE), brk_cap(late_cap, 32));
+      gate_commit_at(boundary);
+      ramp_tick = int'((boundary - gate_first_tick) / GATE_TICK) + 1;
+      tb_check((boundary - gate_first_tick) % GATE_TICK == 0,
+               $sformatf("commit boundary %0d is not a tick", boundary));
+      if (late_now) late_tick = ramp_tick;
+      wait_edge(boundary + 2);
+      gate_rising_active = rising_cap;
+      reg_read(REG_HW_STATE, data);
+      if (!data[HW_BRAKE_RAMP]) begin
+        ended = 1'b1;
+        end_tick = ramp_tick;
+      end else begin
+        last_ramp_tick = ramp_tick;
+        wait_edge(boundary + 40);
+      end
+    end while (!ended && ramp_tick < GATE_MOST_TICKS);
+    gate_watching = 1'b0;
+
+    // STEPS AGAINST THE GATE RULE
+    gate_expected_steps(late_tick, late_cap, expected);
+    gate_expected_steps(0, 0, without_late);
+    foreach (gate_rises[i]) begin
+      longint unsigned step_at;
+      step_at = gate_rises[i] - GATE_DWELL - 2;
+      tb_check(step_at >= gate_first_tick && (step_at - gate_first_tick) % GATE_TICK == 0,
+               $sformatf("core 0 rose in cycle %0d, %0d cycles after no tick", gate_rises[i],
+                         GATE_DWELL + 2));
+      seen.push_back(int'((step_at - gate_first_tick) / GATE_TICK) + 1);
+    end
+    tb_info($sformatf("late core raised to %0d at ramp tick %0d; steps seen at ticks %s, expected %s",
+                      late_cap, late_tick, gate_text(seen), gate_text(expected)));
+    tb_check(late_tick > 0 && !gate_same(expected, without_late),
+             "the late core's raise did not come where the gate has to wait for it");
+    tb_check(ended, $sformatf("the ramp did not end within %0d ticks", GATE_MOST_TICKS));
+    tb_check(expected.size() == brk_steps_needed(GATE_P, 32, GATE_STEP, 4),
+             "expected step count differs from the caps");
+    // The last step lifts P from 248 to 255 above the ceiling of 241, so it
+    // shows only in BRAKE_RAMP.
+    tb_check(seen.size() == expected.size() - 1,
+             $sformatf("%0d steps reached core 0, %0d expected", seen.size(), expected.size() - 1));
+    foreach (seen[i])
+      if (i < expected.size())
+        tb_check(seen[i] == expected[i],
+                 $sformatf("step %0d at ramp tick %0d, %0d expected", i + 1, seen[i], expected[i]));
+    if (ended && expected.size() > 0)
+      tb_check(expected[$] > last_ramp_tick && expected[$] <= end_tick,
+               $sformatf("ramp ended between ticks %0d and %0d, last step expected at tick %0d",
+                         last_ramp_tick, end_tick, expected[$]));
+    tb_check(gate_rising_dwells * 2 >= end_tick,
+             $sformatf("the rising core counted a dwell at only %0d of %0d ticks",
+                       gate_rising_dwells, end_tick));
+    tb_check(int'(m_clk_ratio[GATE_LATE_CORE*8+:8]) == late_cap,
+             $sformatf("late core at %0d after the ramp, %0d expected",
+                       m_clk_ratio[GATE_LATE_CORE*8+:8], late_cap));
+    $display("MEASURE brake_gate_own_cap ramp seen ended at tick %0d, last step expected at tick %0d",
+             end_tick, expected.size() > 0 ? expected[$] : 0);
+    tb_info($sformatf("rising core in a dwell at %0d ticks, its cap at %0d", gate_rising_dwells,
+                      rising_cap));
+    sb_finish("brake_gate_own_cap");
+  endtask

@@ -821,6 +821,430 @@
     sb_finish("icc_telemetry");
   endtask
 
+  // ICC_ELIGIBLE_INTERVAL
+  // Every plane reports on request at tick + 60, and each run's average is
+  // read after its write and followed through the average's formula from the
+  // bounds that the reads leave. A PROCHOT_N pulse after one capture makes
+  // the next sample ineligible, although that sample is captured once the
+  // cores are back, and the sample after it is taken again.
+  localparam int ELIG_TICK = 100;
+  localparam int ELIG_SHIFT = 2;
+  localparam int ELIG_SEND = 60;        // cycle of a tick at which codes are sent
+  localparam int ELIG_READ = 25;        // cycle of a tick at which averages are read
+  localparam int ELIG_PULSE = 60;       // PROCHOT_N low, cycles
+  localparam int ELIG_QUIET = 100;      // cycles every core must be back before the capture
+  localparam int ELIG_LAST = 20;
+
+  bit elig_watching = 1'b0;
+  longint unsigned elig_moved_at = 0;   // last cycle with a core off the top point or disabled
+  bit elig_capped = 1'b0;
+
+  always @(posedge clk) begin
+    if (elig_watching) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (m_clk_ratio[c*8+:8] !== 8'(ICC_TOP_RATIO) || core_clk_en[c] !== 1'b1)
+          elig_moved_at = cycle;
+        if (m_clk_ratio[c*8+:8] === 8'd8) elig_capped = 1'b1;
+      end
+    end
+  end
+
+  function automatic longint elig_next(input longint average, input int sample);
+    return average + (((longint'(sample) <<< 8) - average) >>> ELIG_SHIFT);
+  endfunction
+
+  task automatic icc_eligible_interval();
+    longint unsigned first;
+    longint low[NUM_PLANES], high[NUM_PLANES];
+    int sample, waited;
+    bit eligible, chained;
+    bit [31:0] data;
+
+    sb_start();
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon_set_period(z, 0, 0.0);
+      imon_force(z, ICC_LOW_CODE);
+    end
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'(ELIG_TICK)});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd50});
+    checked_write(REG_DVFS_HOLD, 32'd60000);
+    icc_vf_table();
+    checked_write(REG_ICC_STALE, 32'd0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b0, 4'd0, 4'(ELIG_SHIFT), 8'((1 << NUM_PLANES) - 1)});
+    icc_commit_wait();
+    for (int z = 0; z < NUM_PLANES; z++)
+      icc_wait_plane(z, ICC_TOP_RATIO, 40000, "boot to the top point", waited);
+    elig_moved_at = cycle;
+    elig_capped = 1'b0;
+    elig_watching = 1'b1;
+
+    // TICK SCHEDULE
+    // The read at tick n shows run n, which takes the sample sent at tick
+    // n - 1. Samples: 200 twice, 400 with no hold since the last capture,
+    // 300 followed by the pulse, 800 after it and 500 with no hold.
+    first = longint'(regs.next_boundary(longint'(cycle) + 2));
+    sample = 0;
+    eligible = 1'b0;
+    chained = 1'b0;
+    for (int n = 0; n <= ELIG_LAST; n++) begin
+      longint unsigned tick;
+      int code;
+      tick = first + longint'(n) * ELIG_TICK;
+
+      // RUN N
+      wait_edge(tick + ELIG_READ);
+      if (n >= 2) begin
+        for (int z = 0; z < NUM_PLANES; z++) begin
+          longint unsigned setup;
+          int average;
+          reg_read(reg_icc_state(z), data);
+          setup = longint'(apb_drv.last_access_edge) - 1;
+          tb_check(setup >= tick + 3 + 2 * z && setup + 20 < tick + ELIG_TICK,
+                   $sformatf("tick %0d: ICC_STATE[%0d] read in cycle %0d, outside run %0d's window",
+                             n, z, setup, n));
+          average = int'(data[23:14]);
+          if (chained) begin
+            if (eligible) begin
+              low[z] = elig_next(low[z], sample);
+              high[z] = elig_next(high[z], sample);
+            end
+            tb_check(average >= int'(low[z] >>> 8) && average <= int'(high[z] >>> 8),
+                     $sformatf("run %0d, plane %0d: AVERAGE %0d, %0d to %0d expected from sample %0d (%s)",
+                               n, z, average, low[z] >>> 8, high[z] >>> 8, sample,
+                               eligible ? "eligible" : "not eligible"));
+          end
+          // The read narrows the bounds, and a read outside them restarts them.
+          if (!chained || average < int'(low[z] >>> 8) || average > int'(high[z] >>> 8)) begin
+            low[z] = longint'(average) <<< 8;
+            high[z] = low[z] + 255;
+          end else begin
+            if (low[z] < (longint'(average) <<< 8)) low[z] = longint'(average) <<< 8;
+            if (high[z] > (longint'(average) <<< 8) + 255) high[z] = (longint'(average) <<< 8) + 255;
+          end
+        end
+        chained = 1'b1;
+      end
+
+      // SAMPLE FOR RUN N + 1
+      code = -1;
+      case (n)
+        0, 1: code = 200;
+        5: code = 400;
+        9: code = 300;
+        13: code = 800;
+        16: code = 500;
+        default: code = -1;
+      endcase
+      if (code < 0) continue;
+      wait_edge(tick + ELIG_SEND);
+      if (n == 13) begin
+        tb_check(elig_capped, "PROCHOT_N did not cap the cores");
+        tb_check(cycle >= elig_moved_at + ELIG_QUIET,
+                 $sformatf("cores moved in cycle %0d, less than %0d cycles before the capture in %0d",
+                           elig_moved_at, ELIG_QUIET, cycle));
+      end
+      for (int z = 0; z < NUM_PLANES; z++) icc_send_code(z, code);
+      // The first sample's interval starts at reset and spans the PROCHOT
+      // blanking window, so its run is not checked.
+      sample = code;
+      eligible = n != 13;
+      if (n == 0) chained = 1'b0;
+      if (n == 9) begin
+        wait_cycles(15);
+        u_prochot.other_drive(1'b1);
+        wait_cycles(ELIG_PULSE);
+        u_prochot.other_drive(1'b0);
+      end
+    end
+    elig_watching = 1'b0;
+    for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the last run");
+    sb_finish("icc_eligible_interval");
+  endtask
+
+  // ICC_BRAKE_NO_WINDUP
+  // Every plane's loop binds on a plant whose current is 40 codes plus g per
+  // ratio unit. With KP 0 the output is the integrator's ratio, so a run
+  // with the error replaced by min(e, 0) can only keep or lower it. A brake
+  // to ratio 60, where the current is well below ICC_SUSTAINED, must leave
+  // every cap at or below its value before the brake until the ramp passes
+  // it. In a second brake g steps so that the current at 60 is above
+  // ICC_SUSTAINED, and every cap must then fall while the brake is in force.
+  localparam int WINDUP_TICK = 100;
+  localparam int WINDUP_R15 = 240;
+  localparam int WINDUP_SUSTAINED = 490;
+  localparam int WINDUP_LEAK = 40;
+  localparam real WINDUP_G = 3.0;       // settles near ratio 150
+  localparam real WINDUP_G_HIGH = 10.0; // 640 codes at P
+  localparam int WINDUP_P = 60;
+  localparam int WINDUP_STEP = 16;
+  localparam int WINDUP_KI = 32;
+  localparam int WINDUP_ACTIVITY = 24;  // nibble sum of a core, out of 60
+  localparam int WINDUP_SETTLE_TICKS = 50;
+  localparam int WINDUP_BRAKE_TICKS = 15;
+  localparam int WINDUP_FALL_RUNS = 12; // four runs of average lag, two of reports, margin
+
+  task automatic windup_set_g(input real g);
+    for (int z = 0; z < NUM_PLANES; z++)
+      imon_set_plant(z, g * 60.0 / real'(WINDUP_ACTIVITY), real'(WINDUP_LEAK));
+  endtask
+
+  function automatic int windup_plane_top(input int z);
+    int top;
+    top = 0;
+    for (int c = z * CORES_PER_PLANE; c < (z + 1) * CORES_PER_PLANE; c++)
+      if (int'(m_clk_ratio[c*8+:8]) > top) top = int'(m_clk_ratio[c*8+:8]);
+    return top;
+  endfunction
+
+  task automatic windup_read_caps(output int caps[NUM_PLANES]);
+    bit [31:0] data;
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      reg_read(reg_icc_state(z), data);
+      caps[z] = int'(data[31:24]);
+    end
+  endtask
+
+  task automatic windup_after_run();
+    longint unsigned tick;
+    tick = longint'(regs.next_boundary(longint'(cycle) + 2));
+    wait_edge(tick + 30);
+  endtask
+
+  task automatic icc_brake_no_windup();
+    int earlier[NUM_PLANES], caps[NUM_PLANES];
+    bit fell[NUM_PLANES];
+    bit [31:0] data;
+    int ramp_checks, runs;
+    bit all_fell;
+
+    sb_start();
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'(WINDUP_TICK)});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd100});
+    for (int i = 0; i < 16; i++) begin
+      int ratio;
+      ratio = 20 + (WINDUP_R15 - 20) * i / 15;
+      checked_write(reg_vf_point(i), {16'd0, 8'(ratio), 8'((ratio >= 80) ? BOOT_VID : 'h38 + i)});
+    end
+    checked_write(REG_DVFS_HOLD, 32'd60000);
+    checked_write(REG_BRAKE_CAP, {18'd0, 6'd32, 8'(WINDUP_P)});
+    checked_write(REG_BRAKE_RAMP, {2'd0, 6'd4, 8'(WINDUP_STEP), 6'd0, 10'd2});
+    for (int c = 0; c < NUM_CORES; c++)
+      for (int k = 0; k < 4; k++) u_workload.set_activity(c, k, WINDUP_ACTIVITY / 4);
+    windup_set_g(WINDUP_G);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      imon_set_noise(z, 0);
+      imon_set_period(z, 80 + 2 * z, real'($urandom_range(999)) / 1000.0);
+    end
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'd16, 8'd60});
+    checked_write(REG_ICC_LOOP, 32'd8);
+    checked_write(REG_ICC_STALE, 32'd4);
+    checked_write(REG_GAIN_CURRENT, {16'(WINDUP_KI), 16'd0});
+    checked_write(REG_ICC_SUSTAINED, WINDUP_SUSTAINED);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b1, 4'd0, 4'd2, 8'((1 << NUM_PLANES) - 1)});
+    icc_commit_wait();
+    wait_cycles(WINDUP_SETTLE_TICKS * WINDUP_TICK);
+
+    // BOUND LOOPS
+    windup_after_run();
+    windup_read_caps(earlier);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      tb_check(earlier[z] < WINDUP_R15 && earlier[z] >= WINDUP_P + 3 * WINDUP_STEP,
+               $sformatf("plane %0d cap %0d before the brake, bound well above P expected", z,
+                         earlier[z]));
+      tb_check(icc_plane_at(z, earlier[z]),
+               $sformatf("plane %0d cores not at their cap %0d", z, earlier[z]));
+    end
+    tb_info($sformatf("caps before the brake: plane 0 %0d, last plane %0d", earlier[0],
+                      earlier[NUM_PLANES-1]));
+
+    // BRAKE WITH THE CURRENT AT P BELOW ICC_SUSTAINED
+    u_pwrbrk.hold_low();
+    for (int n = 0; n < WINDUP_BRAKE_TICKS; n++) begin
+      windup_after_run();
+      windup_read_caps(caps);
+      for (int z = 0; z < NUM_PLANES; z++)
+        tb_check(caps[z] <= earlier[z],
+                 $sformatf("brake run %0d: plane %0d cap %0d above %0d before the brake", n, z,
+                           caps[z], earlier[z]));
+    end
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(icc_plane_at(z, WINDUP_P), $sformatf("plane %0d not at P under the brake", z));
+
+    // RAMP, UNTIL P PASSES THE CAPS
+    // A core's ratio trails P by at most one step, so a plane whose cores are
+    // a step or more below its cap is still held by the brake.
+    u_pwrbrk.hold_high();
+    ramp_checks = 0;
+    runs = 0;
+    do begin
+      windup_after_run();
+      runs++;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        int top;
+        top = windup_plane_top(z);
+        reg_read(reg_icc_state(z), data);
+        if (top + WINDUP_STEP < earlier[z]) begin
+          ramp_checks++;
+          tb_check(int'(data[31:24]) <= earlier[z],
+                   $sformatf("ramp run %0d: plane %0d cap %0d above %0d before the brake, cores at %0d",
+                             runs, z, data[31:24], earlier[z], top));
+        end
+      end
+      reg_read(REG_HW_STATE, data);
+    end while (data[HW_BRAKE_RAMP] && runs < 200);
+    tb_check(!data[HW_BRAKE_RAMP], "the first ramp did not end");
+    tb_check(ramp_checks >= NUM_PLANES, $sformatf("only %0d caps checked in the ramp", ramp_checks));
+
+    // BRAKE WITH THE CURRENT AT P ABOVE ICC_SUSTAINED
+    wait_cycles(15 * WINDUP_TICK);
+    u_pwrbrk.hold_low();
+    wait_cycles(6 * WINDUP_TICK);
+    windup_after_run();
+    windup_read_caps(earlier);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      tb_check(icc_plane_at(z, WINDUP_P) && earlier[z] > WINDUP_P,
+               $sformatf("plane %0d not held at P below its cap %0d", z, earlier[z]));
+      fell[z] = 1'b0;
+    end
+    windup_set_g(WINDUP_G_HIGH);
+    runs = 0;
+    do begin
+      windup_after_run();
+      runs++;
+      windup_read_caps(caps);
+      all_fell = 1'b1;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        if (caps[z] < earlier[z]) fell[z] = 1'b1;
+        if (!fell[z]) all_fell = 1'b0;
+      end
+    end while (!all_fell && runs < WINDUP_FALL_RUNS);
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[HW_BRAKE], "the brake left force before the caps were judged");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(fell[z], $sformatf("plane %0d cap %0d did not fall within %0d runs of the load step",
+                                  z, caps[z], WINDUP_FALL_RUNS));
+    $display("MEASURE icc_brake_no_windup runs from the load step to every cap's fall = %0d runs (bound %0d)",
+             runs, WINDUP_FALL_RUNS);
+    u_pwrbrk.hold_high();
+    wait_cycles(4 * WINDUP_TICK);
+    sb_finish("icc_brake_no_windup");
+  endtask
+
+  // ICC_BRAKE_BACKOFF_AT_P
+  // The brake holds every core at P 136 with its loop enabled at gains of
+  // 0. A code above LIMIT on every plane, whose previous capture came before
+  // the brake, trips the peak limit with the cores caught up at P, so each
+  // plane backs off to P - BACKOFF, shown in ICC_STATE.CAP from the cycle
+  // after the peak state's rise. The cores then stay at their current cap
+  // below P, and the ramp steps at every PERIOD-th tick.
+  localparam int BACKOFF_TICK = 100;
+  localparam int BACKOFF_P = 136;
+  localparam int BACKOFF_UNITS = 8;
+  localparam int BACKOFF_PERIOD = 2;
+  localparam int BACKOFF_STEP = 16;
+
+  task automatic icc_brake_backoff_at_p();
+    longint unsigned tick, sent, first;
+    bit [31:0] data;
+    int waited, steps, end_tick;
+    bit ended;
+
+    sb_start();
+    for (int z = 0; z < NUM_PLANES; z++) imon_set_period(z, 0, 0.0);
+    checked_write(REG_IRQ_EN, 32'h1);
+    checked_write(REG_TIMEBASE, {16'd1, 16'(BACKOFF_TICK)});
+    checked_write(REG_RESOLVE_CTRL, {8'd0, 8'd1, 16'd50});
+    checked_write(REG_DVFS_HOLD, 32'd60000);
+    icc_vf_table();
+    checked_write(REG_CAP_CURRENT, {18'd0, 6'(ICC_CAP_DUTY), 8'(ICC_CAP_RATIO)});
+    checked_write(REG_ICC_PEAK, {6'd0, 10'd16, 6'd0, 10'(ICC_LIMIT)});
+    checked_write(REG_ICC_LOOP, BACKOFF_UNITS);
+    checked_write(REG_ICC_STALE, 32'd0);
+    checked_write(REG_GAIN_CURRENT, 32'd0);
+    checked_write(REG_ICC_CTRL, {15'd0, 1'b1, 4'd0, 4'd4, 8'((1 << NUM_PLANES) - 1)});
+    checked_write(REG_BRAKE_CAP, {18'd0, 6'd32, 8'(BACKOFF_P)});
+    checked_write(REG_BRAKE_RAMP, {2'd0, 6'd4, 8'(BACKOFF_STEP), 6'd0, 10'(BACKOFF_PERIOD)});
+    icc_commit_wait();
+    for (int z = 0; z < NUM_PLANES; z++) icc_send_code(z, ICC_LOW_CODE);
+    for (int z = 0; z < NUM_PLANES; z++)
+      icc_wait_plane(z, ICC_TOP_RATIO, 40000, "boot to the top point", waited);
+    wait_cycles(3 * BACKOFF_TICK);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      reg_read(reg_icc_state(z), data);
+      tb_check(data[31:24] == ICC_TOP_RATIO && data[10],
+               $sformatf("ICC_STATE[%0d] 0x%08h before the brake, CAP R15 and a valid sample expected",
+                         z, data));
+    end
+
+    // BRAKE, CORES CAUGHT UP AT P
+    u_pwrbrk.hold_low();
+    for (int z = 0; z < NUM_PLANES; z++)
+      icc_wait_plane(z, BACKOFF_P, 100, "brake", waited);
+    wait_cycles(4 * BACKOFF_TICK);
+
+    // TRIP AT P
+    // The toggle comes at tick + 40, after every run's writes.
+    tick = longint'(regs.next_boundary(longint'(cycle) + 2));
+    wait_edge(tick + 40);
+    sent = cycle;
+    for (int z = 0; z < NUM_PLANES; z++) icc_send_code(z, ICC_HIGH_CODE);
+    wait_cycles(2);
+    tb_check(longint'(icc_toggle_at[0]) >= longint'(sent) && icc_toggle_at[0] <= sent + 2,
+             $sformatf("plane 0 toggle seen in cycle %0d, sent in %0d", icc_toggle_at[0], sent));
+    // Peak state from edge 4, the back-off in that cycle, CAP from edge 5.
+    icc_read_in(icc_toggle_at[0] + 5, reg_icc_state(0), data);
+    tb_check(data[31:24] == BACKOFF_P - BACKOFF_UNITS,
+             $sformatf("ICC_STATE[0].CAP %0d in cycle %0d (edge 5 of the trip), %0d expected",
+                       data[31:24], icc_toggle_at[0] + 5, BACKOFF_P - BACKOFF_UNITS));
+    wait_cycles(30);
+    for (int z = 0; z < NUM_PLANES; z++) begin
+      reg_read(reg_icc_state(z), data);
+      tb_check(data[31:24] == BACKOFF_P - BACKOFF_UNITS && data[11],
+               $sformatf("ICC_STATE[%0d] 0x%08h after the trip, CAP %0d and PEAK expected", z, data,
+                         BACKOFF_P - BACKOFF_UNITS));
+      tb_check(icc_plane_at(z, ICC_CAP_RATIO), $sformatf("plane %0d not at CAP_CURRENT", z));
+    end
+    for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the trip at P");
+
+    // RELEASE TO THE BACKED-OFF CAP
+    wait_cycles(3 * BACKOFF_TICK);
+    for (int z = 0; z < NUM_PLANES; z++) icc_send_code(z, ICC_LOW_CODE);
+    for (int z = 0; z < NUM_PLANES; z++)
+      icc_wait_plane(z, BACKOFF_P - BACKOFF_UNITS, 2000, "return to the backed-off cap", waited);
+    wait_cycles(4 * BACKOFF_TICK);
+
+    // RAMP
+    // Every core sits below P by its current cap, so the gate is open at
+    // every tick and the ramp ends at tick PERIOD * steps.
+    steps = brk_steps_needed(BACKOFF_P, 32, BACKOFF_STEP, 4);
+    tick = longint'(regs.next_boundary(longint'(cycle) + 2));
+    wait_edge(tick + 10);
+    u_pwrbrk.hold_high();
+    first = tick + BACKOFF_TICK;
+    ended = 1'b0;
+    end_tick = 0;
+    for (int k = 1; k <= 4 * steps * BACKOFF_PERIOD && !ended; k++) begin
+      wait_edge(first + longint'(k - 1) * BACKOFF_TICK + 3);
+      reg_read(REG_HW_STATE, data);
+      if (!data[HW_BRAKE_RAMP]) begin
+        ended = 1'b1;
+        end_tick = k;
+      end
+      for (int z = 0; z < NUM_PLANES; z++)
+        tb_check(icc_plane_at(z, BACKOFF_P - BACKOFF_UNITS),
+                 $sformatf("ramp tick %0d: plane %0d left its backed-off cap", k, z));
+    end
+    tb_check(ended && end_tick == steps * BACKOFF_PERIOD,
+             $sformatf("ramp ended at tick %0d, %0d expected (%0d steps of PERIOD %0d)", end_tick,
+                       steps * BACKOFF_PERIOD, steps, BACKOFF_PERIOD));
+    $display("MEASURE icc_brake_backoff_at_p ramp after the back-off = %0d ticks (bound %0d)",
+             end_tick, steps * BACKOFF_PERIOD);
+    for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the ramp");
+    sb_finish("icc_brake_backoff_at_p");
+  endtask
+
   task automatic dispatch_icc_top(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -832,6 +1256,9 @@
       "icc_locks": icc_locks();
       "icc_reset": icc_reset();
       "icc_telemetry": icc_telemetry();
+      "icc_eligible_interval": icc_eligible_interval();
+      "icc_brake_no_windup": icc_brake_no_windup();
+      "icc_brake_backoff_at_p": icc_brake_backoff_at_p();
       default: found = 1'b0;
     endcase
   endtask
