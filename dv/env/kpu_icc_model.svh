@@ -54,7 +54,8 @@ typedef struct {
   int       sustained;
   int       kp, ki;
   int       r0, r15;
-  bit [7:0] held;
+  bit [7:0] held;       // held plane
+  bit [7:0] held_flag;
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -86,8 +87,7 @@ class kpu_icc_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
-  bit brake_q[MAX_PLANES];         // brake bit of the held sample
-  bit brake_interval[MAX_PLANES];  // caught up under the brake since the last capture
+  bit free_interval[MAX_PLANES];  // not held in any cycle since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -153,8 +153,7 @@ class kpu_icc_model;
       sample_q[z] = 0;
       sampled_q[z] = 1'b0;
       eligible_q[z] = 1'b0;
-      brake_q[z] = 1'b0;
-      brake_interval[z] = 1'b0;
+      free_interval[z] = 1'b1;
       stale_count[z] = 0;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
@@ -229,12 +228,16 @@ class kpu_icc_model;
   // the registers and outputs of cycle k + 1.
   function void step(const ref kpu_icc_in in);
     bit [7:0] peak_new, stale_new, rise, fall, stale_rise;
+    bit [7:0] held_plane;
     bit take_tick;
 
     if (!in.rst_n) begin
       reset();
       return;
     end
+
+    // A plane caught up under the brake is not held by its held flag.
+    held_plane = in.raising | (in.held & ~in.brake_caught_up);
 
     // STATE STAGE
     peak_new = '0;
@@ -264,18 +267,15 @@ class kpu_icc_model;
     if (in.tick && run_on) ticks_dropped++;
     if (run_on) begin
       run_age++;
-      run_cycle(in);
+      run_cycle(in, held_plane);
     end
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is raising or held in that cycle. A held
-    // plane still backs off when its held sample has the brake bit. The
-    // ceiling takes Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is held in that cycle. The ceiling takes
+    // Amax and BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
-          (!in.held[z] || brake_q[z]))
-        back_off(z);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !held_plane[z]) back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
 
@@ -320,21 +320,20 @@ class kpu_icc_model;
     // CAPTURE STAGE AND STALE COUNT
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
-    // The brake bit takes the flag of every cycle from the one after the
-    // previous capture to the capture, and is clear on the first sample.
+    // Eligibility takes every cycle from the one after the previous capture
+    // (the first after reset) up to the capture.
     for (int z = 0; z < num_planes; z++) begin
-      bit sampled_before, brake_through;
+      bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      brake_through = brake_interval[z] && in.brake_caught_up[z];
+      free_through = free_interval[z] && !held_plane[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
-        eligible_q[z] = !(in.held[z] || in.raising[z]);
-        brake_q[z] = brake_through;
-        brake_interval[z] = 1'b1;
+        eligible_q[z] = free_through;
+        free_interval[z] = 1'b1;
         stale_count[z] = 0;
       end else begin
-        brake_interval[z] = brake_through;
+        free_interval[z] = free_through;
         if (in.tick && stale_count[z] < STALE_MAX) stale_count[z]++;
       end
       t_prev[z] = t_sync2[z];
@@ -363,7 +362,7 @@ class kpu_icc_model;
   endfunction
 
   // ONE CYCLE OF A RUN
-  function void run_cycle(const ref kpu_icc_in in);
+  function void run_cycle(const ref kpu_icc_in in, input bit [7:0] held_plane);
     if (run_age == 1) begin
       run.shift = in.shift;
       run.loop_en = in.loop_en;
@@ -372,7 +371,8 @@ class kpu_icc_model;
       run.kp = in.kp;
       run.ki = in.ki;
       for (int z = 0; z < MAX_PLANES; z++) begin
-        run.held[z] = in.held[z] || in.raising[z];
+        run.held[z] = held_plane[z];
+        run.held_flag[z] = in.held[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -438,7 +438,9 @@ class kpu_icc_model;
       integ_real[z] = real'(run.r15);
     end
 
+    // A plane that runs on its held flag may only lower its cap.
     err = longint'(run.sustained) - (avg[z] >> 8);
+    if (run.held_flag[z] && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -448,6 +450,7 @@ class kpu_icc_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
+    if (run.held_flag[z] && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),

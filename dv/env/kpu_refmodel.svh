@@ -194,6 +194,8 @@ class kpu_refmodel;
   int present_hist[8];          // P and Q of each cycle, newest first
   bit gate_now;                 // gate of the last cycle stepped
   bit held_below[];             // per plane, another event below P or Q, formed with T
+  bit own_below[];              // per core, own cap below P, formed with T
+  // Catch-up bit on its way to the gate, with own_below at bit 1
   int gate_pipe1[], gate_pipe2[];
   // Brake happenings of the last cycle stepped, as bits: 0 assert, 1 release,
   // 2 ramp end, 3 ramp step, 4 tick with the gate closed
@@ -364,6 +366,7 @@ class kpu_refmodel;
     sw_ratio = new[num_cores];
     sw_duty = new[num_cores];
     held_below = new[num_planes];
+    own_below = new[num_cores];
     gate_pipe1 = new[num_cores];
     gate_pipe2 = new[num_cores];
     gate_lag = 2;
@@ -1098,7 +1101,8 @@ class kpu_refmodel;
         end
         usable_total += hold[c] ? pend[7:0] : seen;
         if (!hold_window[c]) unheld++;
-        if (!(gate_pipe2[c] && (seen == d_out[c] || seen >= top_seen || fault_main[z]))) begin
+        if (!(gate_pipe2[c][0] &&
+              (gate_pipe2[c][1] || seen == d_out[c] || seen >= top_seen || fault_main[z]))) begin
           caught_up = 1'b0;
           plane_up[z] = 1'b0;
         end
@@ -1120,14 +1124,19 @@ class kpu_refmodel;
       raise_rule(t_duty[c], 0, d_duty[c], u_count[c], u_low[c]);
 
       // catch-up compare of the old T with the new D, on its way to h
+      // The gate counts the ratio terms as met for a core whose own cap is
+      // below P, so a cap that a loop moves below P opens no dwell for it.
       begin
-        bit level;
-        level = (t_ratio[c] <= d_ratio[c] ||
-                 (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255)) && t_duty[c] <= d_duty[c];
+        bit level, ratio_level, duty_level;
+        ratio_level = t_ratio[c] <= d_ratio[c] ||
+                      (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255);
+        duty_level = t_duty[c] <= d_duty[c];
+        level = ratio_level && duty_level;
         hold_pipe2[c] = hold_pipe1[c];
         hold_pipe1[c] = hold_cap[c] | (level ? 256 : 0);
         gate_pipe2[c] = gate_pipe1[c];
-        gate_pipe1[c] = level && !held_below[z];
+        gate_pipe1[c] = ((ratio_level || own_below[c]) && duty_level && !held_below[z]) |
+                        (own_below[c] ? 2 : 0);
       end
 
       // targets without and with the droop cap
@@ -1170,6 +1179,7 @@ class kpu_refmodel;
       t_ratio[c] = tr;
       t_duty[c] = td;
       hold_cap[c] = own | ((event_ratio < own || event_duty < min2(sw_duty[c], icc_own_duty[z])) ? 512 : 0);
+      own_below[c] = own < present_ratio;
 
       // cause bits of the sources that set T or the target duty
       cause = 0;
@@ -1587,7 +1597,7 @@ class kpu_refmodel;
       in.brake_caught_up[z] = present_hist[0] != 255 * 64 + 32 && plane_caught[z][gate_lag - 1];
     end
     in.held = flags;
-    icc_held = flags | in.raising;
+    icc_held = in.raising | (flags & ~in.brake_caught_up);
 
     icc.step(in);
 
@@ -1647,6 +1657,7 @@ class kpu_refmodel;
     for (int z = 0; z < KPU_MAX_PLANES; z++) plane_caught[z] = '0;
     for (int z = 0; z < num_planes; z++) held_below[z] = 1'b0;
     for (int c = 0; c < num_cores; c++) begin
+      own_below[c] = 1'b0;
       gate_pipe1[c] = 0;
       gate_pipe2[c] = 0;
     end
