@@ -405,6 +405,8 @@
   // Ramp ticks (1 for the first tick of the ramp) of every step, from the
   // ramp gate's rule: every core but the rising one follows P, and the late
   // core is lifted at its commit tick unless a step there takes P above it.
+  // The ratio of point 15 is part of every core's own cap, so a step that
+  // takes P above it lifts no core that the gate waits for.
   function automatic void gate_expected_steps(input int late_tick, input int late_cap,
                                               output int steps[$]);
     int p, count, last_step;
@@ -422,7 +424,7 @@
         if (count == GATE_PERIOD) begin
           p = brk_min(255, p + GATE_STEP);
           count = 0;
-          last_step = k;
+          if (p <= RMP_TOP) last_step = k;
           steps.push_back(k);
         end
       end else begin
@@ -468,7 +470,7 @@
     reg_write(REG_BRAKE_RAMP, brk_ramp(GATE_PERIOD, GATE_STEP, 4));
     gate_commit_at(boundary);
     wait_edge(boundary + 2);
-    brk_wait_idle(BRK_TOP, 40000, "boot to the top point");
+    brk_wait_idle(RMP_TOP, 40000, "boot to the top point");
     tb_check(GATE_REACH + 16 <= 2 * GATE_TICK && GATE_TICK + 16 <= GATE_REACH,
              "the dwell must end between the first and the second tick after a lift");
 
@@ -572,5 +574,6 @@
              end_tick, expected.size() > 0 ? expected[$] : 0);
     tb_info($sformatf("rising core in a dwell at %0d ticks, its cap at %0d", gate_rising_dwells,
                       rising_cap));
+    tb_info($sformatf("brake_gate_own_cap ran %0d cycles", cycle));
     sb_finish("brake_gate_own_cap");
   endtask

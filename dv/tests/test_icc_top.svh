@@ -821,7 +821,7 @@
     sb_finish("icc_telemetry");
   endtask
 
-  // ICC_ELIGIBLE_INTERVAL
+  // ICC_TOP_ELIGIBLE
   // Every plane reports on request at tick + 60, and each run's average is
   // read after its write and followed through the average's formula from the
   // bounds that the reads leave. A PROCHOT_N pulse after one capture makes
@@ -853,7 +853,7 @@
     return average + (((longint'(sample) <<< 8) - average) >>> ELIG_SHIFT);
   endfunction
 
-  task automatic icc_eligible_interval();
+  task automatic icc_top_eligible();
     longint unsigned first;
     longint low[NUM_PLANES], high[NUM_PLANES];
     int sample, waited;
@@ -959,7 +959,8 @@
     end
     elig_watching = 1'b0;
     for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the last run");
-    sb_finish("icc_eligible_interval");
+    tb_info($sformatf("icc_top_eligible ran %0d cycles", cycle));
+    sb_finish("icc_top_eligible");
   endtask
 
   // ICC_BRAKE_NO_WINDUP
@@ -1129,6 +1130,7 @@
              runs, WINDUP_FALL_RUNS);
     u_pwrbrk.hold_high();
     wait_cycles(4 * WINDUP_TICK);
+    tb_info($sformatf("icc_brake_no_windup ran %0d cycles", cycle));
     sb_finish("icc_brake_no_windup");
   endtask
 
@@ -1242,6 +1244,7 @@
     $display("MEASURE icc_brake_backoff_at_p ramp after the back-off = %0d ticks (bound %0d)",
              end_tick, steps * BACKOFF_PERIOD);
     for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the ramp");
+    tb_info($sformatf("icc_brake_backoff_at_p ran %0d cycles", cycle));
     sb_finish("icc_brake_backoff_at_p");
   endtask
 
@@ -1256,7 +1259,7 @@
       "icc_locks": icc_locks();
       "icc_reset": icc_reset();
       "icc_telemetry": icc_telemetry();
-      "icc_eligible_interval": icc_eligible_interval();
+      "icc_top_eligible": icc_top_eligible();
       "icc_brake_no_windup": icc_brake_no_windup();
       "icc_brake_backoff_at_p": icc_brake_backoff_at_p();
       default: found = 1'b0;
