@@ -1193,6 +1193,14 @@ Test                       Stimulus                                            R
                                                                                of the cycles behind the gate, every
                                                                                rise within ``STEP`` + H - 1, and each
                                                                                ramp takes the steps of its caps
+``brake_gate_own_cap``     ``TICK_CYCLES`` 64, ``DWELL`` 96, ``HYST`` 1,       every step at the ramp tick that the
+                           ``BRAKE_CAP`` 136 and duty 32, ``PERIOD`` 2,        gate rule gives with the first core's
+                           ``STEP`` 16; through the ramp one core's            ratio terms met (2, 5, 8, 13, 16, 19, 22
+                           ``SW_CAP`` ratio rises by one from 60 at every      and 24), each shown on an unthrottled
+                           tick, so that it counts a dwell across every tick,  core at edge ``DWELL`` + 2 of its tick,
+                           and after the third step a second core's            the second core's dwell closing the gate
+                           ``SW_CAP`` rises from 40 to P (184)                 for one tick, and the ramp's end at tick
+                                                                               24
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the
@@ -1761,6 +1769,25 @@ Test                        Stimulus and checks
                             index, ``STATUS`` bits 17 and 18 through ``IRQ_EN``,
                             ``HW_STATE`` and ``ICC_STATE`` per plane, residency
                             slots 9 to 12 of the first and last plane
+``icc_top_eligible``        every plane reports on request once a tick at ``SHIFT`` 2
+                            with ``LOOP_EN`` clear, and a PROCHOT_N pulse of 60 cycles
+                            follows one capture; the next sample comes 100 cycles
+                            after the cores are back, and one more three ticks later;
+                            ``ICC_STATE.AVERAGE`` of every plane read after each run's
+                            write and followed through the average's formula; 2,900
+                            cycles
+``icc_brake_no_windup``     loops bound near ratio 150 on a plant of 40 codes plus 3
+                            per ratio unit, ``KP`` 0 and ``KI`` 32, then a brake to P
+                            60 (220 codes, ``ICC_SUSTAINED`` 490) and its ramp: no cap
+                            above its value before the brake while P is below it; a
+                            second brake with the plant stepped to 640 codes at P:
+                            every cap falls within 12 runs; 13,900 cycles
+``icc_brake_backoff_at_p``  a code above ``LIMIT`` on every plane with the cores
+                            caught up at P 136 under the brake, ``BACKOFF`` 8, gains
+                            of 0; ``ICC_STATE[0].CAP`` reads 128 in the cycle after
+                            the peak state's rise, every plane's cores return to 128,
+                            and the ramp with ``PERIOD`` 2 and ``STEP`` 16 ends at its
+                            16th tick; 4,200 cycles
 ==========================  ==========================================================
 
 The latency conditions are those that the specification lists for the
