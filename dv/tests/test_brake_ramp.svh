@@ -386,9 +386,12 @@
   int gate_rising_active;          // rising core's cap active since the last tick
   int gate_rising_dwells;          // ticks at which the rising core was below it
 
-  always @(posedge clk) begin
-    if (gate_watching) begin
+  // Runs as a child of the test, not as a static process, so that the
+  // random seeds of the processes declared after it stay as they were.
+  task automatic gate_monitor();
+    while (gate_watching) begin
       int ratio;
+      @(posedge clk);
       ratio = int'(m_clk_ratio[7:0]);
       if (ratio > gate_last_ratio) gate_rises.push_back(cycle);
       gate_last_ratio = ratio;
@@ -396,7 +399,7 @@
           int'(m_clk_ratio[GATE_RISING_CORE*8+:8]) < gate_rising_active)
         gate_rising_dwells++;
     end
-  end
+  endtask
 
   function automatic bit gate_in_dwell(input int ticks_since_lift);
     return ticks_since_lift >= 1 && ticks_since_lift * GATE_TICK < GATE_REACH;
@@ -501,6 +504,9 @@
     gate_rising_active = GATE_RISING_START;
     gate_rising_dwells = 0;
     gate_watching = 1'b1;
+    fork
+      gate_monitor();
+    join_none
     u_pwrbrk.hold_high();
 
     // ONE RATIO UNIT A TICK ON THE RISING CORE
@@ -533,6 +539,7 @@
       end
     end while (!ended && ramp_tick < GATE_MOST_TICKS);
     gate_watching = 1'b0;
+    @(posedge clk);
 
     // STEPS AGAINST THE GATE RULE
     gate_expected_steps(late_tick, late_cap, expected);

@@ -839,15 +839,17 @@
   longint unsigned elig_moved_at = 0;   // last cycle with a core off the top point or disabled
   bit elig_capped = 1'b0;
 
-  always @(posedge clk) begin
-    if (elig_watching) begin
+  // A child of the test, so that the static processes keep their seeds.
+  task automatic elig_monitor();
+    while (elig_watching) begin
+      @(posedge clk);
       for (int c = 0; c < NUM_CORES; c++) begin
         if (m_clk_ratio[c*8+:8] !== 8'(ICC_TOP_RATIO) || core_clk_en[c] !== 1'b1)
           elig_moved_at = cycle;
         if (m_clk_ratio[c*8+:8] === 8'd8) elig_capped = 1'b1;
       end
     end
-  end
+  endtask
 
   function automatic longint elig_next(input longint average, input int sample);
     return average + (((longint'(sample) <<< 8) - average) >>> ELIG_SHIFT);
@@ -878,6 +880,9 @@
     elig_moved_at = cycle;
     elig_capped = 1'b0;
     elig_watching = 1'b1;
+    fork
+      elig_monitor();
+    join_none
 
     // TICK SCHEDULE
     // The read at tick n shows run n, which takes the sample sent at tick
@@ -958,6 +963,7 @@
       end
     end
     elig_watching = 1'b0;
+    @(posedge clk);
     for (int z = 0; z < NUM_PLANES; z++) icc_check_state(z, "after the last run");
     tb_info($sformatf("icc_top_eligible ran %0d cycles", cycle));
     sb_finish("icc_top_eligible");
