@@ -344,6 +344,7 @@ class kpu_refmodel;
   bit sts_icc_peak, sts_icc_stale, sts_icc_floor;
   bit [2:0] sts_icc_due;
   bit [7:0] icc_held;
+  bit [7:0] icc_raise_next;  // raise flag of the next cycle
   // Sustained caps by the cycle from which they are in force, for the allocator
   typedef struct {
     longint unsigned from;
@@ -1489,6 +1490,7 @@ class kpu_refmodel;
     sts_icc_floor = 1'b0;
     sts_icc_due = '0;
     icc_held = '0;
+    icc_raise_next = '0;
     caps.from = now + 1;
     icc_cap_log.delete();
     icc_cap_log.push_back(caps);
@@ -1580,7 +1582,10 @@ class kpu_refmodel;
     // which is the highest D' one cycle (small) or two (large) before. Both
     // are formed in every cycle, because a sample captured while a plane is
     // disabled keeps its eligibility for the runs after EN is set.
-    in.raising = '0;
+    // The need history and the sequencer's state already hold the need and
+    // the ceiling register of the next cycle here, so the raise flag formed
+    // from them is registered once.
+    in.raising = icc_raise_next;
     in.brake_caught_up = '0;
     for (int z = 0; z < num_planes; z++) begin
       int need, ceiling;
@@ -1589,8 +1594,8 @@ class kpu_refmodel;
         if (hold[c]) flags[z] = 1'b1;
       need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
-      in.raising[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
-                      pl_state[z] != DV_FAULT;
+      icc_raise_next[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
+                          pl_state[z] != DV_FAULT;
 
       // caught up under the brake, on P and Q of this cycle and the plane's
       // catch-up bits one cycle (small) or two (large) before
