@@ -1196,11 +1196,11 @@ Test                       Stimulus                                            R
 ``brake_gate_own_cap``     ``TICK_CYCLES`` 64, ``DWELL`` 96, ``HYST`` 1,       every step at the ramp tick that the
                            ``BRAKE_CAP`` 136 and duty 32, ``PERIOD`` 2,        gate rule gives with the first core's
                            ``STEP`` 16; through the ramp one core's            ratio terms met (2, 5, 8, 13, 16, 19, 22
-                           ``SW_CAP`` ratio rises by one from 60 at every      and 24), each shown on an unthrottled
+                           ``SW_CAP`` ratio rises by one from 60 at every      and 25), each shown on an unthrottled
                            tick, so that it counts a dwell across every tick,  core at edge ``DWELL`` + 2 of its tick,
                            and after the third step a second core's            the second core's dwell closing the gate
                            ``SW_CAP`` rises from 40 to P (184)                 for one tick, and the ramp's end at tick
-                                                                               24
+                                                                               25; 2,900 cycles
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the
@@ -1790,12 +1790,14 @@ Test                        Stimulus and checks
                             ``ICC_STATE.AVERAGE`` of every plane read after each run's
                             write and followed through the average's formula; 2,900
                             cycles
-``icc_brake_no_windup``     loops bound near ratio 150 on a plant of 40 codes plus 3
+``icc_brake_no_windup``     loops bound near ratio 160 on a plant of 40 codes plus 3
                             per ratio unit, ``KP`` 0 and ``KI`` 32, then a brake to P
-                            60 (220 codes, ``ICC_SUSTAINED`` 490) and its ramp: no cap
-                            above its value before the brake while P is below it; a
-                            second brake with the plant stepped to 640 codes at P:
-                            every cap falls within 12 runs; 13,900 cycles
+                            60 with ``ICC_SUSTAINED`` raised from 490 to 800 once the
+                            cores are at P: no cap above its value before the brake in
+                            any run while the brake is in force or ramping, also once
+                            the ramp has passed the cap; a second brake with the plant
+                            stepped to 640 codes at P and ``ICC_SUSTAINED`` at 490:
+                            ``AVERAGE`` holds in every run; 12,000 cycles
 ``icc_brake_backoff_at_p``  a code above ``LIMIT`` on every plane with the cores
                             caught up at P 136 under the brake, ``BACKOFF`` 8, gains
                             of 0; ``ICC_STATE[0].CAP`` reads 128 in the cycle after

@@ -408,8 +408,9 @@
   // Ramp ticks (1 for the first tick of the ramp) of every step, from the
   // ramp gate's rule: every core but the rising one follows P, and the late
   // core is lifted at its commit tick unless a step there takes P above it.
-  // The ratio of point 15 is part of every core's own cap, so a step that
-  // takes P above it lifts no core that the gate waits for.
+  // The brake holds the cores that follow P until each step, so their hold
+  // bits stay set through the dwell, and the gate waits for them also after
+  // the step that takes P above the ratio of point 15.
   function automatic void gate_expected_steps(input int late_tick, input int late_cap,
                                               output int steps[$]);
     int p, count, last_step;
@@ -427,7 +428,7 @@
         if (count == GATE_PERIOD) begin
           p = brk_min(255, p + GATE_STEP);
           count = 0;
-          if (p <= RMP_TOP) last_step = k;
+          last_step = k;
           steps.push_back(k);
         end
       end else begin

@@ -970,60 +970,55 @@
   endtask
 
   // ICC_BRAKE_NO_WINDUP
-  // Every plane's loop binds on a plant whose current is 40 codes plus g per
-  // ratio unit. With KP 0 the output is the integrator's ratio, so a run
-  // with the error replaced by min(e, 0) can only keep or lower it. A brake
-  // to ratio 60, where the current is well below ICC_SUSTAINED, must leave
-  // every cap at or below its value before the brake until the ramp passes
-  // it. In a second brake g steps so that the current at 60 is above
-  // ICC_SUSTAINED, and every cap must then fall while the brake is in force.
+  // Every plane's loop binds on a plant of 40 codes plus g per ratio unit,
+  // with KP 0 so that the output is the integrator's ratio. Under a brake to
+  // P 60, with the cores caught up, ICC_SUSTAINED is raised far above every
+  // average, so that a run with the full formulas would wind the cap up.
+  // Every run while the brake is in force or ramping must leave each cap at
+  // or below its value before the brake, also once the ramp has passed it.
+  // In a second brake g steps so that the current at P is above
+  // ICC_SUSTAINED, and the samples taken under the brake must stay out of
+  // the average.
   localparam int WINDUP_TICK = 100;
   localparam int WINDUP_R15 = 240;
   localparam int WINDUP_SUSTAINED = 490;
+  localparam int WINDUP_RAISED = 800;   // ICC_SUSTAINED committed under the brake
   localparam int WINDUP_LEAK = 40;
-  localparam real WINDUP_G = 3.0;       // settles near ratio 150
+  localparam real WINDUP_G = 3.0;       // binds near ratio 150
   localparam real WINDUP_G_HIGH = 10.0; // 640 codes at P
   localparam int WINDUP_P = 60;
   localparam int WINDUP_STEP = 16;
   localparam int WINDUP_KI = 32;
   localparam int WINDUP_ACTIVITY = 24;  // nibble sum of a core, out of 60
   localparam int WINDUP_SETTLE_TICKS = 50;
-  localparam int WINDUP_BRAKE_TICKS = 15;
-  localparam int WINDUP_FALL_RUNS = 12; // four runs of average lag, two of reports, margin
+  localparam int WINDUP_BRAKE_RUNS = 10;
 
   task automatic windup_set_g(input real g);
     for (int z = 0; z < NUM_PLANES; z++)
       imon_set_plant(z, g * 60.0 / real'(WINDUP_ACTIVITY), real'(WINDUP_LEAK));
   endtask
 
-  function automatic int windup_plane_top(input int z);
-    int top;
-    top = 0;
-    for (int c = z * CORES_PER_PLANE; c < (z + 1) * CORES_PER_PLANE; c++)
-      if (int'(m_clk_ratio[c*8+:8]) > top) top = int'(m_clk_ratio[c*8+:8]);
-    return top;
-  endfunction
-
-  task automatic windup_read_caps(output int caps[NUM_PLANES]);
-    bit [31:0] data;
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      reg_read(reg_icc_state(z), data);
-      caps[z] = int'(data[31:24]);
-    end
+  task automatic windup_read_states(output bit [31:0] states[NUM_PLANES]);
+    for (int z = 0; z < NUM_PLANES; z++) reg_read(reg_icc_state(z), states[z]);
   endtask
 
+  // Returns at cycle 30 of the next tick, after every run's writes.
   task automatic windup_after_run();
     longint unsigned tick;
     tick = longint'(regs.next_boundary(longint'(cycle) + 2));
     wait_edge(tick + 30);
   endtask
 
+  task automatic windup_sustained(input int limit);
+    checked_write(REG_ICC_SUSTAINED, limit);
+    icc_commit_wait();
+  endtask
+
   task automatic icc_brake_no_windup();
-    int earlier[NUM_PLANES], caps[NUM_PLANES];
-    bit fell[NUM_PLANES];
+    int earlier[NUM_PLANES];
+    bit [31:0] states[NUM_PLANES], held[NUM_PLANES];
     bit [31:0] data;
-    int ramp_checks, runs;
-    bit all_fell;
+    int ramp_checks, passed_checks, runs;
 
     sb_start();
     checked_write(REG_IRQ_EN, 32'h1);
@@ -1055,85 +1050,81 @@
 
     // BOUND LOOPS
     windup_after_run();
-    windup_read_caps(earlier);
+    windup_read_states(states);
     for (int z = 0; z < NUM_PLANES; z++) begin
+      earlier[z] = int'(states[z][31:24]);
       tb_check(earlier[z] < WINDUP_R15 && earlier[z] >= WINDUP_P + 3 * WINDUP_STEP,
                $sformatf("plane %0d cap %0d before the brake, bound well above P expected", z,
                          earlier[z]));
       tb_check(icc_plane_at(z, earlier[z]),
                $sformatf("plane %0d cores not at their cap %0d", z, earlier[z]));
     end
-    tb_info($sformatf("caps before the brake: plane 0 %0d, last plane %0d", earlier[0],
-                      earlier[NUM_PLANES-1]));
+    tb_info($sformatf("caps before the brake: plane 0 %0d (average %0d), last plane %0d", earlier[0],
+                      states[0][23:14], earlier[NUM_PLANES-1]));
 
-    // BRAKE WITH THE CURRENT AT P BELOW ICC_SUSTAINED
+    // BRAKE, THEN AN ERROR THAT ASKS FOR MORE
     u_pwrbrk.hold_low();
-    for (int n = 0; n < WINDUP_BRAKE_TICKS; n++) begin
-      windup_after_run();
-      windup_read_caps(caps);
-      for (int z = 0; z < NUM_PLANES; z++)
-        tb_check(caps[z] <= earlier[z],
-                 $sformatf("brake run %0d: plane %0d cap %0d above %0d before the brake", n, z,
-                           caps[z], earlier[z]));
-    end
+    wait_cycles(3 * WINDUP_TICK);
     for (int z = 0; z < NUM_PLANES; z++)
       tb_check(icc_plane_at(z, WINDUP_P), $sformatf("plane %0d not at P under the brake", z));
+    windup_sustained(WINDUP_RAISED);
+    for (int n = 0; n < WINDUP_BRAKE_RUNS; n++) begin
+      windup_after_run();
+      windup_read_states(states);
+      for (int z = 0; z < NUM_PLANES; z++)
+        tb_check(int'(states[z][31:24]) <= earlier[z],
+                 $sformatf("brake run %0d: plane %0d cap %0d above %0d before the brake", n, z,
+                           states[z][31:24], earlier[z]));
+    end
 
-    // RAMP, UNTIL P PASSES THE CAPS
-    // A core's ratio trails P by at most one step, so a plane whose cores are
-    // a step or more below its cap is still held by the brake.
+    // RAMP
+    // A run whose tick comes before the read of BRAKE_RAMP set had P below 255.
     u_pwrbrk.hold_high();
     ramp_checks = 0;
+    passed_checks = 0;
     runs = 0;
     do begin
       windup_after_run();
       runs++;
-      for (int z = 0; z < NUM_PLANES; z++) begin
-        int top;
-        top = windup_plane_top(z);
-        reg_read(reg_icc_state(z), data);
-        if (top + WINDUP_STEP < earlier[z]) begin
+      windup_read_states(states);
+      reg_read(REG_HW_STATE, data);
+      if (data[HW_BRAKE_RAMP]) begin
+        for (int z = 0; z < NUM_PLANES; z++) begin
           ramp_checks++;
-          tb_check(int'(data[31:24]) <= earlier[z],
-                   $sformatf("ramp run %0d: plane %0d cap %0d above %0d before the brake, cores at %0d",
-                             runs, z, data[31:24], earlier[z], top));
+          if (icc_plane_at(z, int'(states[z][31:24]))) passed_checks++;
+          tb_check(int'(states[z][31:24]) <= earlier[z],
+                   $sformatf("ramp run %0d: plane %0d cap %0d above %0d before the brake", runs, z,
+                             states[z][31:24], earlier[z]));
         end
       end
-      reg_read(REG_HW_STATE, data);
     end while (data[HW_BRAKE_RAMP] && runs < 200);
     tb_check(!data[HW_BRAKE_RAMP], "the first ramp did not end");
-    tb_check(ramp_checks >= NUM_PLANES, $sformatf("only %0d caps checked in the ramp", ramp_checks));
+    tb_check(passed_checks > 0,
+             $sformatf("no plane's cap checked once the ramp had passed it (%0d checks)", ramp_checks));
+    tb_info($sformatf("%0d caps checked in the ramp, %0d with the cores at their cap", ramp_checks,
+                      passed_checks));
 
-    // BRAKE WITH THE CURRENT AT P ABOVE ICC_SUSTAINED
-    wait_cycles(15 * WINDUP_TICK);
+    // SECOND BRAKE, CURRENT AT P ABOVE ICC_SUSTAINED
+    windup_sustained(WINDUP_SUSTAINED);
     u_pwrbrk.hold_low();
-    wait_cycles(6 * WINDUP_TICK);
+    wait_cycles(3 * WINDUP_TICK);
     windup_after_run();
-    windup_read_caps(earlier);
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      tb_check(icc_plane_at(z, WINDUP_P) && earlier[z] > WINDUP_P,
-               $sformatf("plane %0d not held at P below its cap %0d", z, earlier[z]));
-      fell[z] = 1'b0;
-    end
-    windup_set_g(WINDUP_G_HIGH);
-    runs = 0;
-    do begin
-      windup_after_run();
-      runs++;
-      windup_read_caps(caps);
-      all_fell = 1'b1;
-      for (int z = 0; z < NUM_PLANES; z++) begin
-        if (caps[z] < earlier[z]) fell[z] = 1'b1;
-        if (!fell[z]) all_fell = 1'b0;
-      end
-    end while (!all_fell && runs < WINDUP_FALL_RUNS);
-    reg_read(REG_HW_STATE, data);
-    tb_check(data[HW_BRAKE], "the brake left force before the caps were judged");
+    windup_read_states(held);
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(fell[z], $sformatf("plane %0d cap %0d did not fall within %0d runs of the load step",
-                                  z, caps[z], WINDUP_FALL_RUNS));
-    $display("MEASURE icc_brake_no_windup runs from the load step to every cap's fall = %0d runs (bound %0d)",
-             runs, WINDUP_FALL_RUNS);
+      tb_check(icc_plane_at(z, WINDUP_P), $sformatf("plane %0d not at P in the second brake", z));
+    windup_set_g(WINDUP_G_HIGH);
+    for (int n = 0; n < WINDUP_BRAKE_RUNS; n++) begin
+      windup_after_run();
+      windup_read_states(states);
+      for (int z = 0; z < NUM_PLANES; z++)
+        tb_check(states[z][23:14] == held[z][23:14],
+                 $sformatf("run %0d of the load step: plane %0d AVERAGE %0d, held %0d under the brake (sample %0d)",
+                           n, z, states[z][23:14], held[z][23:14], states[z][9:0]));
+    end
+    reg_read(REG_HW_STATE, data);
+    tb_check(data[HW_BRAKE], "the brake left force before the last run");
+    tb_check(int'(states[0][9:0]) > WINDUP_SUSTAINED,
+             $sformatf("plane 0 sample %0d not above ICC_SUSTAINED at P", states[0][9:0]));
     u_pwrbrk.hold_high();
     wait_cycles(4 * WINDUP_TICK);
     tb_info($sformatf("icc_brake_no_windup ran %0d cycles", cycle));
