@@ -22,6 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
+  bit         brake_capped;     // P below 255 or Q below 32
   bit [63:0]  ratio_max;
 } kpu_icc_in;
 
@@ -54,8 +55,8 @@ typedef struct {
   int       sustained;
   int       kp, ki;
   int       r0, r15;
+  bit       capped;     // P below 255 or Q below 32
   bit [7:0] held;       // held plane
-  bit [7:0] held_flag;
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -87,7 +88,7 @@ class kpu_icc_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
-  bit free_interval[MAX_PLANES];  // not held in any cycle since the last capture
+  bit free_interval[MAX_PLANES];  // no hold, raise or stale flag since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -321,11 +322,12 @@ class kpu_icc_model;
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
     // Eligibility takes every cycle from the one after the previous capture
-    // (the first after reset) up to the capture.
+    // (the first after reset) up to the capture. It judges the held flag,
+    // not the held plane, so a brake keeps every sample out.
     for (int z = 0; z < num_planes; z++) begin
       bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      free_through = free_interval[z] && !held_plane[z];
+      free_through = free_interval[z] && !in.held[z] && !in.raising[z] && !stale_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
@@ -370,9 +372,9 @@ class kpu_icc_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
+      run.capped = in.brake_capped;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = held_plane[z];
-        run.held_flag[z] = in.held[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -438,9 +440,9 @@ class kpu_icc_model;
       integ_real[z] = real'(run.r15);
     end
 
-    // A plane that runs on its held flag may only lower its cap.
+    // Under the brake a run may only lower the cap.
     err = longint'(run.sustained) - (avg[z] >> 8);
-    if (run.held_flag[z] && err > 0) err = 0;
+    if (run.capped && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -450,7 +452,7 @@ class kpu_icc_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
-    if (run.held_flag[z] && err_r > 0.0) err_r = 0.0;
+    if (run.capped && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),

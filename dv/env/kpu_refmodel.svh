@@ -195,7 +195,8 @@ class kpu_refmodel;
   bit gate_now;                 // gate of the last cycle stepped
   bit held_below[];             // per plane, another event below P or Q, formed with T
   bit own_below[];              // per core, own cap below P, formed with T
-  // Catch-up bit on its way to the gate, with own_below at bit 1
+  // Catch-up terms on their way to the gate: bit 0 duty and other events,
+  // bit 1 own cap below P, bit 2 ratio
   int gate_pipe1[], gate_pipe2[];
   // Brake happenings of the last cycle stepped, as bits: 0 assert, 1 release,
   // 2 ramp end, 3 ramp step, 4 tick with the gate closed
@@ -1102,8 +1103,8 @@ class kpu_refmodel;
         end
         usable_total += hold[c] ? pend[7:0] : seen;
         if (!hold_window[c]) unheld++;
-        if (!(gate_pipe2[c][0] &&
-              (gate_pipe2[c][1] || seen == d_out[c] || seen >= top_seen || fault_main[z]))) begin
+        if (!(gate_pipe2[c][0] && ((gate_pipe2[c][1] && !hold[c]) ||
+              (gate_pipe2[c][2] && (seen == d_out[c] || seen >= top_seen || fault_main[z]))))) begin
           caught_up = 1'b0;
           plane_up[z] = 1'b0;
         end
@@ -1126,7 +1127,8 @@ class kpu_refmodel;
 
       // catch-up compare of the old T with the new D, on its way to h
       // The gate counts the ratio terms as met for a core whose own cap is
-      // below P, so a cap that a loop moves below P opens no dwell for it.
+      // below P while its h is clear, so a cap that a loop moves below P
+      // opens no dwell for it.
       begin
         bit level, ratio_level, duty_level;
         ratio_level = t_ratio[c] <= d_ratio[c] ||
@@ -1136,8 +1138,8 @@ class kpu_refmodel;
         hold_pipe2[c] = hold_pipe1[c];
         hold_pipe1[c] = hold_cap[c] | (level ? 256 : 0);
         gate_pipe2[c] = gate_pipe1[c];
-        gate_pipe1[c] = ((ratio_level || own_below[c]) && duty_level && !held_below[z]) |
-                        (own_below[c] ? 2 : 0);
+        gate_pipe1[c] = (duty_level && !held_below[z]) | (own_below[c] ? 2 : 0) |
+                        (ratio_level ? 4 : 0);
       end
 
       // targets without and with the droop cap
@@ -1587,6 +1589,7 @@ class kpu_refmodel;
     // from them is registered once.
     in.raising = icc_raise_next;
     in.brake_caught_up = '0;
+    in.brake_capped = present_hist[0] != 255 * 64 + 32;
     for (int z = 0; z < num_planes; z++) begin
       int need, ceiling;
       flags[z] = 1'b0;
