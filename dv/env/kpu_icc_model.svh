@@ -237,8 +237,7 @@ class kpu_icc_model;
       return;
     end
 
-    // A plane caught up under the brake is not held by its held flag.
-    held_plane = in.raising | (in.held & ~in.brake_caught_up);
+    held_plane = in.held | in.raising;
 
     // STATE STAGE
     peak_new = '0;
@@ -273,10 +272,13 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is held in that cycle. The ceiling takes
-    // Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising or held in that cycle. A plane
+    // caught up under the brake still backs off. The ceiling takes Amax and
+    // BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !held_plane[z]) back_off(z);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
+          (!in.held[z] || in.brake_caught_up[z]))
+        back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
 
@@ -322,12 +324,11 @@ class kpu_icc_model;
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
     // Eligibility takes every cycle from the one after the previous capture
-    // (the first after reset) up to the capture. It judges the held flag,
-    // not the held plane, so a brake keeps every sample out.
+    // (the first after reset) up to the capture.
     for (int z = 0; z < num_planes; z++) begin
       bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      free_through = free_interval[z] && !in.held[z] && !in.raising[z] && !stale_q[z];
+      free_through = free_interval[z] && !held_plane[z] && !stale_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;

@@ -1605,7 +1605,7 @@ class kpu_refmodel;
       in.brake_caught_up[z] = present_hist[0] != 255 * 64 + 32 && plane_caught[z][gate_lag - 1];
     end
     in.held = flags;
-    icc_held = in.raising | (flags & ~in.brake_caught_up);
+    icc_held = flags | in.raising;
 
     icc.step(in);
 
