@@ -22,6 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
+  bit         brake_capped;     // P below 255 or Q below 32
   bit [63:0]  ratio_max;
 } kpu_icc_in;
 
@@ -54,8 +55,8 @@ typedef struct {
   int       sustained;
   int       kp, ki;
   int       r0, r15;
+  bit       capped;     // P below 255 or Q below 32
   bit [7:0] held;       // held plane
-  bit [7:0] held_flag;
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -87,7 +88,7 @@ class kpu_icc_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
-  bit free_interval[MAX_PLANES];  // not held in any cycle since the last capture
+  bit free_interval[MAX_PLANES];  // no hold, raise or stale flag since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -236,8 +237,7 @@ class kpu_icc_model;
       return;
     end
 
-    // A plane caught up under the brake is not held by its held flag.
-    held_plane = in.raising | (in.held & ~in.brake_caught_up);
+    held_plane = in.held | in.raising;
 
     // STATE STAGE
     peak_new = '0;
@@ -272,10 +272,13 @@ class kpu_icc_model;
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is held in that cycle. The ceiling takes
-    // Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising or held in that cycle. A plane
+    // caught up under the brake still backs off. The ceiling takes Amax and
+    // BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
-      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !held_plane[z]) back_off(z);
+      if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
+          (!in.held[z] || in.brake_caught_up[z]))
+        back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
 
@@ -325,7 +328,7 @@ class kpu_icc_model;
     for (int z = 0; z < num_planes; z++) begin
       bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      free_through = free_interval[z] && !held_plane[z];
+      free_through = free_interval[z] && !held_plane[z] && !stale_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
@@ -370,9 +373,9 @@ class kpu_icc_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
+      run.capped = in.brake_capped;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = held_plane[z];
-        run.held_flag[z] = in.held[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -438,9 +441,9 @@ class kpu_icc_model;
       integ_real[z] = real'(run.r15);
     end
 
-    // A plane that runs on its held flag may only lower its cap.
+    // Under the brake a run may only lower the cap.
     err = longint'(run.sustained) - (avg[z] >> 8);
-    if (run.held_flag[z] && err > 0) err = 0;
+    if (run.capped && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -450,7 +453,7 @@ class kpu_icc_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
-    if (run.held_flag[z] && err_r > 0.0) err_r = 0.0;
+    if (run.capped && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
