@@ -24,7 +24,8 @@
   int rmp_p;                        // P before the newest step
   int rmp_reports;
   int rmp_steps;
-  int rmp_model_dwell;              // steps with a model dwell count running
+  int rmp_model_dwell;              // steps with a model dwell count that the gate waits on
+  int rmp_exempt_dwell;             // steps over a ratio dwell of a core below P by its own cap
   int rmp_port_dwell;               // steps with a port ratio that still counts
   int rmp_largest_rise;
   int rmp_largest_bound;
@@ -107,10 +108,15 @@
         for (int c = 0; c < NUM_CORES; c++) begin
           int applied;
           applied = int'(rmp_ratios[slot][c*8+:8]);
-          if (m.r_count[c] != 0 || m.u_count[c] != 0) begin
+          // A core whose own cap, the ratio of point 15 here, was below the
+          // P that formed the gate's bits counts its ratio terms as met while
+          // its h is clear, so only its duty dwell holds the step back.
+          if (m.u_count[c] != 0 || (m.r_count[c] != 0 && !(rmp_top < rmp_p && !m.hold[c]))) begin
             rmp_model_dwell++;
             rmp_report($sformatf("cycle %0d: step to P %0d while core %0d counts a dwell (ratio %0d, duty %0d)",
                                  now, m.present_ratio, c, m.r_count[c], m.u_count[c]));
+          end else if (m.r_count[c] != 0) begin
+            rmp_exempt_dwell++;
           end
           if (!(applied >= rmp_top || rmp_p <= applied || rmp_p < applied + h_gate)) begin
             rmp_port_dwell++;
@@ -140,6 +146,7 @@
     rmp_reports = 0;
     rmp_steps = 0;
     rmp_model_dwell = 0;
+    rmp_exempt_dwell = 0;
     rmp_port_dwell = 0;
     rmp_largest_rise = 0;
     rmp_largest_bound = 0;
@@ -182,6 +189,8 @@
     tb_check(rmp_largest_rise > 0, $sformatf("%s: no core rose during the ramp", label));
     tb_info($sformatf("%s: largest rise %0d on core %0d in cycle %0d", label, rmp_largest_rise,
                       rmp_rise_core, rmp_rise_at));
+    tb_info($sformatf("%s: %0d core steps over a ratio dwell below P by the own cap", label,
+                      rmp_exempt_dwell));
     tb_measure($sformatf("brake_ramp_dwell %s largest rise of an applied ratio", label),
                rmp_largest_rise, rmp_largest_bound, "ratio units");
   endtask
