@@ -75,28 +75,15 @@ runner reads. A listed test still runs, and its failure is reported as known.
   ceiling was registered and the reference model's held flags were formed
   in every cycle. Not yet analysed.
 
-* ``brake_gate_own_cap`` (small): the ramp's last step comes at tick 24,
-  one tick after the step that takes P from 232 to 248, where the gate
-  rule gives tick 25. The step lifts every core that follows P, and the
-  brake held those cores until it, so their hold bits stay set through
-  the dwell and the ratio of point 15 (241) in their own caps gives no
-  exemption (Ramp gate). The design and the reference model agree on 24,
-  so both still exempt a core below P by its own cap whatever its hold
-  bit. Steps 1 to 7, and the wait for the core raised to P, are as the
-  rule gives.
-* ``brake_gate_own_cap`` (large): as for the small build, tick 24 against
-  25.
-* ``icc_brake_no_windup`` (small): the test's own checks pass, and the
-  scoreboard and the limiter checker's eligibility assertion fail from the
-  first brake on (core 0 at 143 against the model's 155 in cycle 8735).
-  The design keeps the samples taken under the brake out of the average
-  (Capture and validity), while the reference model and the checker still
-  take them once the cores have caught up at P, so the model's average
-  falls towards the current at P and its runs keep the cap, where the
-  design's frozen average stays above ``ICC_SUSTAINED`` and its runs lower
-  the cap by min(e, 0). The model and the checker are at fault.
-* ``icc_brake_no_windup`` (large): as for the small build (core 0 at 145
-  against 155 in cycle 8735).
+* ``icc_brake_no_windup`` (small): every cap and ``AVERAGE`` stay through
+  the brake and the ramp until ramp run 22, where plane 0's cap reads 155
+  against 160 held, with ``BRAKE_RAMP`` still set and ``ICC_SUSTAINED`` at
+  800, far above the average of about 523. A held run keeps the cap, and an
+  unheld run with P below 255 uses min(e, 0), which is 0 there (Held plane),
+  so no run in the ramp may lower it. The design matches the reference
+  model in every cycle. Not yet analysed.
+* ``icc_brake_no_windup`` (large): as for the small build (plane 0 at 160
+  against 166 held in ramp run 22).
 
 Missing features
 ----------------

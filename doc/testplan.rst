@@ -1084,9 +1084,12 @@ Test                       Stimulus                                            R
                            the ramp has ended, a commit that sets ``EN`` with  change nothing, and the cores are capped
                            the line low                                        4 cycles (enable 5 cycles) after the
                                                                                last commit
-``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while any core counts a dwell,
-                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    and every rise of a core's ratio at most
-                           then a commit that sets ``HYST`` to 1               ``STEP`` + H - 1, with H the largest
+``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while a core that the gate waits
+                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    on counts a dwell (a ratio dwell of a
+                           then a commit that sets ``HYST`` to 1               core with h clear above the point 15
+                                                                               ratio, 241, is not waited on), and
+                                                                               every rise of a core's ratio at most
+                                                                               ``STEP`` + H - 1, with H the largest
                                                                                ``HYST`` active since the last step
                                                                                that raised the core's target (96
                                                                                against 107 in the second case)
@@ -1809,11 +1812,13 @@ Test                        Stimulus and checks
 ``icc_brake_no_windup``     loops bound near ratio 160 on a plant of 40 codes plus 3
                             per ratio unit, ``KP`` 0 and ``KI`` 32, then a brake to P
                             60 with ``ICC_SUSTAINED`` raised from 490 to 800 once the
-                            cores are at P: no cap above its value before the brake in
-                            any run while the brake is in force or ramping, also once
-                            the ramp has passed the cap; a second brake with the plant
-                            stepped to 640 codes at P and ``ICC_SUSTAINED`` at 490:
-                            ``AVERAGE`` holds in every run; 12,000 cycles
+                            cores are at P: every cap and ``AVERAGE`` as first read
+                            under the brake in every run of the brake, every cap also
+                            in every run of the ramp, and ``AVERAGE`` while the
+                            plane's cores are more than a step below the cap; a
+                            second brake with the plant stepped to 640 codes at P and
+                            ``ICC_SUSTAINED`` at 490: cap and ``AVERAGE`` hold in
+                            every run; 12,000 cycles
 ``icc_brake_backoff_at_p``  a code above ``LIMIT`` on every plane with the cores
                             caught up at P 136 under the brake, ``BACKOFF`` 8, gains
                             of 0; ``ICC_STATE[0].CAP`` reads 128 in the cycle after

@@ -971,14 +971,13 @@
 
   // ICC_BRAKE_NO_WINDUP
   // Every plane's loop binds on a plant of 40 codes plus g per ratio unit,
-  // with KP 0 so that the output is the integrator's ratio. Under a brake to
-  // P 60, with the cores caught up, ICC_SUSTAINED is raised far above every
-  // average, so that a run with the full formulas would wind the cap up.
-  // Every run while the brake is in force or ramping must leave each cap at
-  // or below its value before the brake, also once the ramp has passed it.
-  // In a second brake g steps so that the current at P is above
-  // ICC_SUSTAINED, and the samples taken under the brake must stay out of
-  // the average.
+  // with KP 0 so that the output is the integrator's ratio. A brake to P 60
+  // holds every core, and so every plane, whose runs must then leave the cap
+  // and AVERAGE alone, also with ICC_SUSTAINED raised far above the average
+  // so that a run with the full formulas would wind the cap up. Through the
+  // ramp no run may move a cap, also once the ramp has passed it. In a second
+  // brake g steps so that the current at P is above ICC_SUSTAINED, and the
+  // cap and AVERAGE must again stay.
   localparam int WINDUP_TICK = 100;
   localparam int WINDUP_R15 = 240;
   localparam int WINDUP_SUSTAINED = 490;
@@ -997,6 +996,14 @@
     for (int z = 0; z < NUM_PLANES; z++)
       imon_set_plant(z, g * 60.0 / real'(WINDUP_ACTIVITY), real'(WINDUP_LEAK));
   endtask
+
+  function automatic int windup_plane_top(input int z);
+    int top;
+    top = 0;
+    for (int c = z * CORES_PER_PLANE; c < (z + 1) * CORES_PER_PLANE; c++)
+      if (int'(m_clk_ratio[c*8+:8]) > top) top = int'(m_clk_ratio[c*8+:8]);
+    return top;
+  endfunction
 
   task automatic windup_read_states(output bit [31:0] states[NUM_PLANES]);
     for (int z = 0; z < NUM_PLANES; z++) reg_read(reg_icc_state(z), states[z]);
@@ -1063,22 +1070,36 @@
                       states[0][23:14], earlier[NUM_PLANES-1]));
 
     // BRAKE, THEN AN ERROR THAT ASKS FOR MORE
+    // The brake holds every core below its cap, so every plane is held, and
+    // each run must leave its cap and AVERAGE as the first read under the
+    // brake shows them.
     u_pwrbrk.hold_low();
     wait_cycles(3 * WINDUP_TICK);
-    for (int z = 0; z < NUM_PLANES; z++)
+    windup_after_run();
+    windup_read_states(held);
+    for (int z = 0; z < NUM_PLANES; z++) begin
       tb_check(icc_plane_at(z, WINDUP_P), $sformatf("plane %0d not at P under the brake", z));
+      tb_check(int'(held[z][31:24]) <= earlier[z],
+               $sformatf("plane %0d cap %0d under the brake, above %0d before it", z,
+                         held[z][31:24], earlier[z]));
+    end
     windup_sustained(WINDUP_RAISED);
     for (int n = 0; n < WINDUP_BRAKE_RUNS; n++) begin
       windup_after_run();
       windup_read_states(states);
       for (int z = 0; z < NUM_PLANES; z++)
-        tb_check(int'(states[z][31:24]) <= earlier[z],
-                 $sformatf("brake run %0d: plane %0d cap %0d above %0d before the brake", n, z,
-                           states[z][31:24], earlier[z]));
+        tb_check(states[z][31:14] == held[z][31:14],
+                 $sformatf("brake run %0d: plane %0d cap %0d and AVERAGE %0d, %0d and %0d held", n, z,
+                           states[z][31:24], states[z][23:14], held[z][31:24], held[z][23:14]));
     end
 
     // RAMP
-    // A run whose tick comes before the read of BRAKE_RAMP set had P below 255.
+    // A run whose tick comes before the read of BRAKE_RAMP set had P below
+    // 255. A held run keeps the cap, and an unheld one uses min(e, 0), which
+    // is 0 below ICC_SUSTAINED 800, so with KP 0 every cap stays. A plane
+    // whose cores are more than a step below its cap had P below it over
+    // the whole interval of the run's sample, so the brake held it and
+    // AVERAGE stays too.
     u_pwrbrk.hold_high();
     ramp_checks = 0;
     passed_checks = 0;
@@ -1091,10 +1112,14 @@
       if (data[HW_BRAKE_RAMP]) begin
         for (int z = 0; z < NUM_PLANES; z++) begin
           ramp_checks++;
-          if (icc_plane_at(z, int'(states[z][31:24]))) passed_checks++;
-          tb_check(int'(states[z][31:24]) <= earlier[z],
-                   $sformatf("ramp run %0d: plane %0d cap %0d above %0d before the brake", runs, z,
-                             states[z][31:24], earlier[z]));
+          if (icc_plane_at(z, int'(held[z][31:24]))) passed_checks++;
+          tb_check(states[z][31:24] == held[z][31:24],
+                   $sformatf("ramp run %0d: plane %0d cap %0d, %0d held", runs, z, states[z][31:24],
+                             held[z][31:24]));
+          if (windup_plane_top(z) + WINDUP_STEP < int'(held[z][31:24]))
+            tb_check(states[z][23:14] == held[z][23:14],
+                     $sformatf("ramp run %0d: plane %0d AVERAGE %0d, %0d held with the cores at %0d",
+                               runs, z, states[z][23:14], held[z][23:14], windup_plane_top(z)));
         end
       end
     end while (data[HW_BRAKE_RAMP] && runs < 200);
@@ -1117,9 +1142,10 @@
       windup_after_run();
       windup_read_states(states);
       for (int z = 0; z < NUM_PLANES; z++)
-        tb_check(states[z][23:14] == held[z][23:14],
-                 $sformatf("run %0d of the load step: plane %0d AVERAGE %0d, held %0d under the brake (sample %0d)",
-                           n, z, states[z][23:14], held[z][23:14], states[z][9:0]));
+        tb_check(states[z][31:14] == held[z][31:14],
+                 $sformatf("run %0d of the load step: plane %0d cap %0d and AVERAGE %0d, %0d and %0d held (sample %0d)",
+                           n, z, states[z][31:24], states[z][23:14], held[z][31:24], held[z][23:14],
+                           states[z][9:0]));
     end
     reg_read(REG_HW_STATE, data);
     tb_check(data[HW_BRAKE], "the brake left force before the last run");
