@@ -974,10 +974,11 @@
   // with KP 0 so that the output is the integrator's ratio. A brake to P 60
   // holds every core, and so every plane, whose runs must then leave the cap
   // and AVERAGE alone, also with ICC_SUSTAINED raised far above the average
-  // so that a run with the full formulas would wind the cap up. Through the
-  // ramp no run may move a cap, also once the ramp has passed it. In a second
-  // brake g steps so that the current at P is above ICC_SUSTAINED, and the
-  // cap and AVERAGE must again stay.
+  // so that a run with the full formulas would wind the cap up. In the ramp
+  // a plane stays held while P is below its cap, and after that its cap
+  // follows P up to P - 1 and no further. In a second brake g steps so that
+  // the current at P is above ICC_SUSTAINED, and the cap and AVERAGE must
+  // again stay.
   localparam int WINDUP_TICK = 100;
   localparam int WINDUP_R15 = 240;
   localparam int WINDUP_SUSTAINED = 490;
@@ -1025,7 +1026,9 @@
     int earlier[NUM_PLANES];
     bit [31:0] states[NUM_PLANES], held[NUM_PLANES];
     bit [31:0] data;
-    int ramp_checks, passed_checks, runs;
+    bit rose[NUM_PLANES];
+    bit free;
+    int held_checks, bound_checks, runs, present, bound;
 
     sb_start();
     checked_write(REG_IRQ_EN, 32'h1);
@@ -1094,40 +1097,62 @@
     end
 
     // RAMP
-    // A run whose tick comes before the read of BRAKE_RAMP set had P below
-    // 255. A held run keeps the cap, and an unheld one uses min(e, 0), which
-    // is 0 below ICC_SUSTAINED 800, so with KP 0 every cap stays. A plane
-    // whose cores are more than a step below its cap had P below it over
-    // the whole interval of the run's sample, so the brake held it and
-    // AVERAGE stays too.
+    // P is the reference model's, read after the run, which is P of the
+    // run's cycle 1 because steps come only at ticks. While P is below a
+    // plane's held cap the brake still holds its cores, so cap and AVERAGE
+    // stay. Once P has passed it the run regulates on its positive error, and
+    // the cap may rise, but never above the larger of the held cap and P - 1.
     u_pwrbrk.hold_high();
-    ramp_checks = 0;
-    passed_checks = 0;
+    held_checks = 0;
+    bound_checks = 0;
+    runs = 0;
+    for (int z = 0; z < NUM_PLANES; z++) rose[z] = 1'b0;
+    do begin
+      windup_after_run();
+      runs++;
+      present = sb.model.present_ratio;
+      windup_read_states(states);
+      if (present < 255) begin
+        for (int z = 0; z < NUM_PLANES; z++) begin
+          if (present < int'(held[z][31:24])) begin
+            held_checks++;
+            tb_check(states[z][31:14] == held[z][31:14],
+                     $sformatf("ramp run %0d, P %0d: plane %0d cap %0d and AVERAGE %0d, %0d and %0d held",
+                               runs, present, z, states[z][31:24], states[z][23:14], held[z][31:24],
+                               held[z][23:14]));
+          end else begin
+            bound = brk_max(int'(held[z][31:24]), present - 1);
+            bound_checks++;
+            tb_check(int'(states[z][31:24]) <= bound,
+                     $sformatf("ramp run %0d, P %0d: plane %0d cap %0d above %0d (held cap %0d)", runs,
+                               present, z, states[z][31:24], bound, held[z][31:24]));
+            if (states[z][31:24] > held[z][31:24]) rose[z] = 1'b1;
+          end
+        end
+      end
+    end while (present < 255 && runs < 200);
+    reg_read(REG_HW_STATE, data);
+    tb_check(present == 255 && !data[HW_BRAKE_RAMP], "the first ramp did not end");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(rose[z], $sformatf("plane %0d cap never rose above %0d held once P had passed it", z,
+                                  held[z][31:24]));
+    tb_info($sformatf("ramp of %0d runs: %0d caps checked as held, %0d against the bound below P",
+                      runs, held_checks, bound_checks));
+
+    // FREE LOOP AFTER THE RAMP
+    // At R15 the plant gives 760 codes, below ICC_SUSTAINED 800, so every
+    // loop climbs to R15 at 34 units a run.
     runs = 0;
     do begin
       windup_after_run();
       runs++;
       windup_read_states(states);
-      reg_read(REG_HW_STATE, data);
-      if (data[HW_BRAKE_RAMP]) begin
-        for (int z = 0; z < NUM_PLANES; z++) begin
-          ramp_checks++;
-          if (icc_plane_at(z, int'(held[z][31:24]))) passed_checks++;
-          tb_check(states[z][31:24] == held[z][31:24],
-                   $sformatf("ramp run %0d: plane %0d cap %0d, %0d held", runs, z, states[z][31:24],
-                             held[z][31:24]));
-          if (windup_plane_top(z) + WINDUP_STEP < int'(held[z][31:24]))
-            tb_check(states[z][23:14] == held[z][23:14],
-                     $sformatf("ramp run %0d: plane %0d AVERAGE %0d, %0d held with the cores at %0d",
-                               runs, z, states[z][23:14], held[z][23:14], windup_plane_top(z)));
-        end
-      end
-    end while (data[HW_BRAKE_RAMP] && runs < 200);
-    tb_check(!data[HW_BRAKE_RAMP], "the first ramp did not end");
-    tb_check(passed_checks > 0,
-             $sformatf("no plane's cap checked once the ramp had passed it (%0d checks)", ramp_checks));
-    tb_info($sformatf("%0d caps checked in the ramp, %0d with the cores at their cap", ramp_checks,
-                      passed_checks));
+      free = 1'b1;
+      for (int z = 0; z < NUM_PLANES; z++)
+        if (int'(states[z][31:24]) != WINDUP_R15) free = 1'b0;
+    end while (!free && runs < 40);
+    tb_check(free, $sformatf("caps not at R15 %0d runs after the ramp (plane 0 at %0d)", runs,
+                             states[0][31:24]));
 
     // SECOND BRAKE, CURRENT AT P ABOVE ICC_SUSTAINED
     windup_sustained(WINDUP_SUSTAINED);
