@@ -239,7 +239,7 @@ module kpu_top #(
   wire [NUM_PLANES-1:0] plane_held;
   wire [NUM_PLANES-1:0] plane_raising;
   wire [NUM_PLANES-1:0] plane_brake_caught_up;
-  wire brake_capped;
+  wire [RATIO_W-1:0] present_ratio;
   wire [NUM_PLANES*RATIO_W-1:0] plane_ratio_max;
 
   wire [NUM_PLANES-1:0] peak_cap_active;
@@ -542,7 +542,7 @@ module kpu_top #(
       .plane_held           (plane_held),
       .plane_raising        (plane_raising),
       .plane_brake_caught_up(plane_brake_caught_up),
-      .brake_capped         (brake_capped),
+      .present_ratio        (present_ratio),
       .plane_ratio_max      (plane_ratio_max),
       .peak_cap_active      (peak_cap_active),
       .peak_event           (peak_event),
@@ -623,7 +623,7 @@ module kpu_top #(
       .core_settled         (core_settled),
       .usable_ratio         (usable_ratio),
       .core_window          (core_window),
-      .brake_capped         (brake_capped)
+      .present_ratio        (present_ratio)
   );
 
   // DUTY-CYCLE MODULATORS

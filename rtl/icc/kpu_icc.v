@@ -22,7 +22,7 @@ module kpu_icc #(
     plane_held,
     plane_raising,
     plane_brake_caught_up,
-    brake_capped,
+    present_ratio,
     plane_ratio_max,
     peak_cap_active,
     peak_event,
@@ -71,7 +71,7 @@ module kpu_icc #(
   input wire [NUM_PLANES-1:0] plane_held;
   input wire [NUM_PLANES-1:0] plane_raising;
   input wire [NUM_PLANES-1:0] plane_brake_caught_up;
-  input wire brake_capped;  // P below 255 or Q below 32
+  input wire [RATIO_W-1:0] present_ratio;  // P
   input wire [NUM_PLANES*RATIO_W-1:0] plane_ratio_max;
 
   // caps
@@ -158,7 +158,7 @@ module kpu_icc #(
       .point0_ratio   (point0_ratio),
       .point15_ratio  (point15_ratio),
       .plane_hold     (plane_hold),
-      .brake_capped   (brake_capped),
+      .present_ratio  (present_ratio),
       .sample         (imon_sample),
       .valid          (imon_valid),
       .eligible       (plane_eligible),

@@ -14,7 +14,7 @@ module kpu_icc_loop #(
     point0_ratio,
     point15_ratio,
     plane_hold,
-    brake_capped,
+    present_ratio,
     sample,
     valid,
     eligible,
@@ -71,7 +71,7 @@ module kpu_icc_loop #(
 
   // planes
   input wire [NUM_PLANES-1:0] plane_hold;  // Held plane
-  input wire brake_capped;  // P below 255 or Q below 32
+  input wire [RATIO_W-1:0] present_ratio;  // P
   input wire [NUM_PLANES*IMON_W-1:0] sample;
   input wire [NUM_PLANES-1:0] valid;
   input wire [NUM_PLANES-1:0] eligible;
@@ -112,7 +112,7 @@ module kpu_icc_loop #(
   reg [NUM_PLANES-1:0] run_en_reg;
   reg run_loop_en_reg;
   reg [NUM_PLANES-1:0] run_held_reg;
-  reg run_capped_reg;  // error limited to min(e, 0)
+  reg [RATIO_W-1:0] run_present_reg;  // P
   reg [NUM_PLANES-1:0] run_valid_reg;
   reg [NUM_PLANES-1:0] run_eligible_reg;
   reg [NUM_PLANES*IMON_W-1:0] run_sample_reg;
@@ -128,14 +128,14 @@ module kpu_icc_loop #(
       run_en_reg <= {NUM_PLANES{1'b0}};
       run_loop_en_reg <= 1'b0;
       run_held_reg <= {NUM_PLANES{1'b0}};
-      run_capped_reg <= 1'b0;
+      run_present_reg <= {RATIO_W{1'b1}};
       run_valid_reg <= {NUM_PLANES{1'b0}};
       run_eligible_reg <= {NUM_PLANES{1'b0}};
     end else if (run_cycle_reg == CYCLE_COPY) begin
       run_en_reg <= plane_en;
       run_loop_en_reg <= loop_en;
       run_held_reg <= plane_hold;
-      run_capped_reg <= brake_capped;
+      run_present_reg <= present_ratio;
       run_valid_reg <= valid;
       run_eligible_reg <= eligible;
     end
@@ -165,9 +165,8 @@ module kpu_icc_loop #(
 
   // A plane's average takes an eligible sample when the plane is enabled
   // and valid. Its loop runs when the loop is enabled as well and the plane
-  // is not held, with the error limited to min(e, 0) while the brake caps
-  // are below their top, and a disabled loop is returned to R15. Any other
-  // plane keeps its integrator and output.
+  // is not held, and a disabled loop is returned to R15. Any other plane
+  // keeps its integrator and output.
   // A loop that the previous run found disabled, or that has had no run
   // since reset, starts from R15 << 8 and R15 of this run, so when it does
   // not run it is returned to R15 as a disabled loop is.
@@ -195,6 +194,7 @@ module kpu_icc_loop #(
   // PLANE STATE BUSES
   wire [NUM_PLANES*ICC_AVERAGE_W-1:0] average_bus;
   wire [NUM_PLANES*INTEG_W-1:0] integ_bus;
+  wire [NUM_PLANES*RATIO_W-1:0] output_bus;  // output that a run starts from
 
   // STAGE A: SAMPLE LESS AVERAGE
   wire issue_valid;
@@ -281,9 +281,6 @@ module kpu_icc_loop #(
   // STAGE D: MULTIPLIER OPERANDS
   // The KI slot of a plane is loaded here and its KP slot in the next
   // cycle. Planes come every second cycle, so the two never meet.
-  // While the brake caps are below their top, a positive error is taken as
-  // 0 so that no run raises a cap under the brake. The limit acts on the
-  // registered error, off the subtract's carry chain.
   reg mult_valid_reg;
   reg mult_kp_reg;  // slot holds the KP product
   reg [PLANE_INDEX_W-1:0] mult_plane_reg;
@@ -312,8 +309,7 @@ module kpu_icc_loop #(
       mult_gain_reg <= run_kp_reg;
     end
     if (operand_valid_reg) begin
-      mult_error_reg <= (run_capped_reg && !operand_error_reg[ICC_ERROR_W-1]) ?
-          {ICC_ERROR_W{1'b0}} : operand_error_reg;
+      mult_error_reg <= operand_error_reg;
     end
   end
 
@@ -357,6 +353,38 @@ module kpu_icc_loop #(
     read_integ_reg <= plane_integ;
   end
 
+  // BOUND BELOW P
+  // While P is below 255 a run's integrator and output are bounded by the
+  // larger of P - 1 and their values at the integrator read. The bounds are
+  // taken at the read, and the output's is set against R0 and R15 in the
+  // cycle after, so that the clamp compares each candidate with them. A P
+  // of 0 gives a limit of 0, which leaves the values before as the bound.
+  wire run_bounded = ~&run_present_reg;
+  wire [RATIO_W-1:0] run_limit = run_present_reg - {{(RATIO_W - 1) {1'b0}}, |run_present_reg};
+  wire integ_read_valid = sum_valid_reg && !sum_kp_reg;
+  wire [RATIO_W-1:0] plane_output = output_bus[sum_plane_reg*RATIO_W+:RATIO_W];
+
+  reg [INTEG_W-1:0] bound_integ_reg;
+  reg [RATIO_W-1:0] bound_output_reg;
+  reg [RATIO_W-1:0] bound_floor_reg;  // min(R0, bound)
+  reg [RATIO_W-1:0] bound_ceiling_reg;  // min(R15, bound)
+  reg bound_under_reg;  // bound below R15
+
+  always @(posedge clk) begin
+    if (integ_read_valid) begin
+      bound_integ_reg <= !run_bounded ? {INTEG_W{1'b1}} :
+          (plane_integ[FRAC_W+:RATIO_W] < run_limit) ? {run_limit, {FRAC_W{1'b0}}} : plane_integ;
+      bound_output_reg <= !run_bounded ? {RATIO_W{1'b1}} :
+          (plane_output < run_limit) ? run_limit : plane_output;
+    end
+  end
+
+  always @(posedge clk) begin
+    bound_floor_reg <= (bound_output_reg < run_floor_reg) ? bound_output_reg : run_floor_reg;
+    bound_ceiling_reg <= (bound_output_reg < run_ceiling_reg) ? bound_output_reg : run_ceiling_reg;
+    bound_under_reg <= bound_output_reg < run_ceiling_reg;
+  end
+
   wire [SUM_W-1:0] addend_integ = {{(SUM_W - INTEG_W) {1'b0}}, sum_integ};
   wire [SUM_W-1:0] addend_low = {{(SUM_W - PART_W) {part_low_reg[PART_W-1]}}, part_low_reg};
   wire [SUM_W-1:0] addend_high = {part_high_reg, {HALF_W{1'b0}}};
@@ -398,16 +426,33 @@ module kpu_icc_loop #(
   wire clamp_below = clamp_sum_reg < floor_fixed;
   wire integ_above = clamp_sum_reg > ceiling_fixed;
   wire output_above = clamp_whole > ceiling_whole;
-  wire [INTEG_W-1:0] integ_clamped = clamp_below ? floor_fixed[INTEG_W-1:0] :
-      integ_above ? ceiling_fixed[INTEG_W-1:0] : clamp_sum_reg[INTEG_W-1:0];
-  wire [RATIO_W-1:0] output_clamped = clamp_below ? run_floor_reg :
-      output_above ? run_ceiling_reg : clamp_sum_reg[FRAC_W+:RATIO_W];
+
+  // Bound
+  // Each candidate of the clamp is set against the bound beside the
+  // clamp's own compares.
+  wire signed [SUM_W-1:0] bound_fixed = {{(SUM_W - INTEG_W) {1'b0}}, bound_integ_reg};
+  wire floor_over_bound = floor_fixed > bound_fixed;
+  wire ceiling_over_bound = ceiling_fixed > bound_fixed;
+  wire sum_over_bound = clamp_sum_reg > bound_fixed;
+  wire [INTEG_W-1:0] integ_floor = floor_over_bound ? bound_integ_reg : floor_fixed[INTEG_W-1:0];
+  wire [INTEG_W-1:0] integ_ceiling = ceiling_over_bound ? bound_integ_reg :
+      ceiling_fixed[INTEG_W-1:0];
+  wire [INTEG_W-1:0] integ_sum = sum_over_bound ? bound_integ_reg : clamp_sum_reg[INTEG_W-1:0];
+  wire [INTEG_W-1:0] integ_clamped = clamp_below ? integ_floor :
+      integ_above ? integ_ceiling : integ_sum;
+
+  wire [RATIO_W-1:0] whole_clamped = clamp_sum_reg[FRAC_W+:RATIO_W];
+  wire [RATIO_W-1:0] whole_bounded = (whole_clamped < bound_output_reg) ? whole_clamped :
+      bound_output_reg;
+  wire [RATIO_W-1:0] output_clamped = clamp_below ? bound_floor_reg :
+      output_above ? bound_ceiling_reg : whole_bounded;
 
   // The output is below R15 when it lies under the ceiling, and the floor is
   // compared with R15 beside the clamp, so the flag needs no compare after
   // the select.
   wire floor_under_ceiling = run_floor_reg < run_ceiling_reg;
-  wire output_under = clamp_below ? floor_under_ceiling : (clamp_whole < ceiling_whole);
+  wire output_under = bound_under_reg ||
+      (clamp_below ? floor_under_ceiling : (clamp_whole < ceiling_whole));
 
   wire output_valid = clamp_valid_reg && clamp_kp_reg;
   wire output_floor = output_valid && run_loop[clamp_plane_reg] && clamp_below;
@@ -451,8 +496,6 @@ module kpu_icc_loop #(
   end
 
   // PLANE STATE
-  wire [RATIO_W-1:0] whole_clamped = clamp_sum_reg[FRAC_W+:RATIO_W];
-
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
       reg [ICC_AVERAGE_W-1:0] average_reg;
@@ -562,8 +605,8 @@ module kpu_icc_loop #(
       // Run output
       // Outputs wait in the pending registers until the last plane's is
       // ready, so that every cap changes in the run's last cycle. After a
-      // back-off in the window the run keeps the lower of its output and
-      // the backed-off one. The last plane's output is compared with the
+      // back-off in the window the run keeps the lower of its bounded output
+      // and the backed-off one. The last plane's output is compared with the
       // backed-off output for each candidate of the clamp, so the minimum
       // does not follow the clamp's wide compares.
       wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;
@@ -579,16 +622,18 @@ module kpu_icc_loop #(
         end
       end
 
-      wire backed_below_floor = cap_backed < run_floor_reg;
+      wire backed_below_floor = cap_backed < bound_floor_reg;
       wire backed_below_ceiling = cap_backed < run_ceiling_reg;
-      wire backed_below_whole = cap_backed < whole_clamped;
+      wire backed_below_bound = cap_backed < bound_ceiling_reg;
+      wire backed_below_whole = cap_backed < whole_bounded;
       wire backed_below_pending = cap_backed < pending_reg;
-      wire [RATIO_W-1:0] backed_floor = backed_below_floor ? cap_backed : run_floor_reg;
+      wire [RATIO_W-1:0] backed_floor = backed_below_floor ? cap_backed : bound_floor_reg;
       wire [RATIO_W-1:0] backed_ceiling = backed_below_ceiling ? cap_backed : run_ceiling_reg;
-      wire [RATIO_W-1:0] backed_whole = backed_below_whole ? cap_backed : whole_clamped;
+      wire [RATIO_W-1:0] backed_bound = backed_below_bound ? cap_backed : bound_ceiling_reg;
+      wire [RATIO_W-1:0] backed_whole = backed_below_whole ? cap_backed : whole_bounded;
       wire [RATIO_W-1:0] backed_pending = backed_below_pending ? cap_backed : pending_reg;
       wire [RATIO_W-1:0] backed_output = run_reset[plane] ? backed_ceiling :
-          clamp_below ? backed_floor : output_above ? backed_ceiling : backed_whole;
+          clamp_below ? backed_floor : output_above ? backed_bound : backed_whole;
 
       wire [RATIO_W-1:0] run_output = output_write ? (output_backed ? backed_output : output_next) :
           output_backed ? backed_pending : pending_reg;
@@ -617,6 +662,7 @@ module kpu_icc_loop #(
       assign average_bus[plane*ICC_AVERAGE_W+:ICC_AVERAGE_W] = average_reg;
       assign integ_bus[plane*INTEG_W+:INTEG_W] = run_fresh[plane] ?
           {run_ceiling_reg, {FRAC_W{1'b0}}} : integ_reg;
+      assign output_bus[plane*RATIO_W+:RATIO_W] = run_fresh[plane] ? run_ceiling_reg : cap_reg;
       assign average[plane*IMON_W+:IMON_W] = average_reg[FRAC_W+:IMON_W];
       assign cap[plane*RATIO_W+:RATIO_W] = cap_reg;
       assign cap_active[plane] = cap_active_reg;

@@ -74,8 +74,8 @@ module kpu_resolve #(
     output wire [NUM_CORES*8-1:0] usable_ratio,
     output wire [  NUM_CORES-1:0] core_window,
 
-    // brake below its top, for the current limiter's runs
-    output wire brake_capped
+    // brake ratio cap P, for the current limiter's runs
+    output wire [7:0] present_ratio
 );
 
   `include "kpu_defs.vh"
@@ -572,6 +572,6 @@ module kpu_resolve #(
     end
   endgenerate
 
-  assign brake_capped = (brake_ratio < RATIO_MAX) || (brake_duty < DUTY_FULL);
+  assign present_ratio = brake_ratio;
 
 endmodule
