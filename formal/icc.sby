@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 5
+depth 8
 
 [engines]
 smtbmc yices

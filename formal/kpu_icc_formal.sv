@@ -64,7 +64,7 @@ module kpu_icc_formal (
   wire [ 1:0] plane_held;
   wire [ 1:0] plane_raising;
   wire [ 1:0] plane_brake_caught_up;
-  wire        brake_capped;
+  wire [ 7:0] present_ratio;
   wire [15:0] plane_ratio_max;
   wire [ 1:0] peak_cap_active;
   wire [ 1:0] peak_event;
@@ -98,7 +98,7 @@ module kpu_icc_formal (
       .plane_held           (plane_held),
       .plane_raising        (plane_raising),
       .plane_brake_caught_up(plane_brake_caught_up),
-      .brake_capped         (brake_capped),
+      .present_ratio        (present_ratio),
       .plane_ratio_max      (plane_ratio_max),
       .peak_cap_active      (peak_cap_active),
       .peak_event           (peak_event),
@@ -178,7 +178,7 @@ module kpu_icc_formal (
       .core_settled         (),
       .usable_ratio         (),
       .core_window          (),
-      .brake_capped         (brake_capped)
+      .present_ratio        (present_ratio)
   );
 
   // RESET IN THE FIRST CYCLE
@@ -290,34 +290,60 @@ module kpu_icc_formal (
 
   // RUN SCHEDULE AND ERROR OPERAND
   // Runs are counted from the tick line alone. A run copies each plane's
-  // hold and brake_capped in cycle 1, and the error of plane z reaches the
-  // multiplier in cycle 5 + 2z. A plane that runs while the brake is below
-  // its top takes min(e, 0).
+  // hold and P in cycle 1, and the error of plane z reaches the multiplier
+  // unchanged in cycle 5 + 2z.
   localparam integer RUN_LENGTH = 2 * PLANES + 6;
   localparam integer IDLE = RUN_LENGTH + 1;
 
   reg [3:0] since_taken;
   reg [1:0] run_held;  // held at the copy
-  reg run_capped;  // brake below its top at the copy
+  reg [7:0] run_present;  // P at the copy
   reg signed [10:0] error_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       since_taken <= IDLE;
       run_held <= 2'b00;
-      run_capped <= 1'b0;
+      run_present <= 8'd255;
     end else begin
       if (tick && since_taken >= IDLE) since_taken <= 4'd1;
       else if (since_taken < IDLE) since_taken <= since_taken + 4'd1;
       if (since_taken == 4'd1) begin
         run_held <= hold;
-        run_capped <= brake_capped;
+        run_present <= present_ratio;
       end
     end
     error_prev <= u_icc.u_loop.operand_error_reg;
   end
 
-  wire signed [10:0] error_lower = (error_prev > 0) ? 11'sd0 : error_prev;
+
+  // BOUND BELOW P
+  // While P is below 255, the integrator and output that a run of plane z
+  // writes are at most the larger of P - 1 and the values read in cycle
+  // 6 + 2z. The cap is cut, so the bound holds for any output read.
+  wire [7:0] run_limit = (run_present == 8'd0) ? 8'd0 : run_present - 8'd1;
+  reg [15:0] read_integ[0:1];
+  reg [7:0] read_output[0:1];
+  reg [15:0] integ_bound[0:1];
+  reg [7:0] output_bound[0:1];
+
+  always @(posedge clk) begin
+    for (z = 0; z < PLANES; z = z + 1) begin
+      if (since_taken == 6 + 2 * z) begin
+        read_integ[z]  <= u_icc.u_loop.integ_bus[z*16+:16];
+        read_output[z] <= u_icc.u_loop.output_bus[z*8+:8];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (z = 0; z < PLANES; z = z + 1) begin
+      integ_bound[z] = (run_present == 8'd255) ? 16'hFFFF :
+          (read_integ[z] > {run_limit, 8'd0}) ? read_integ[z] : {run_limit, 8'd0};
+      output_bound[z] = (run_present == 8'd255) ? 8'hFF :
+          (read_output[z] > run_limit) ? read_output[z] : run_limit;
+    end
+  end
 
   // CAPS THREE CYCLES BACK
   reg [1:0] in_force_back[1:LATENCY];
@@ -359,7 +385,7 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.clear_reg == flag_free[1]);
       assert (u_icc.u_loop.run_cycle_reg == ((since_taken < IDLE) ? since_taken : 4'd0));
       assert (u_icc.u_loop.run_held_reg == run_held);
-      assert (u_icc.u_loop.run_capped_reg == run_capped);
+      assert (u_icc.u_loop.run_present_reg == run_present);
     end
   end
 
@@ -381,8 +407,16 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.eligible == eligible_model[1]);
     end
     for (z = 0; z < PLANES; z = z + 1) begin
-      if (rst_n && since_taken == 5 + 2 * z && !run_held[z])
-        assert (u_icc.u_loop.mult_error_reg == (run_capped ? error_lower : error_prev));
+      if (rst_n && since_taken == 5 + 2 * z)
+        assert (u_icc.u_loop.mult_error_reg == error_prev);
+      if (rst_n && (since_taken == 7 + 2 * z || since_taken == 8 + 2 * z)) begin
+        assert (u_icc.u_loop.bound_integ_reg == integ_bound[z]);
+        assert (u_icc.u_loop.bound_output_reg == output_bound[z]);
+      end
+      if (rst_n && since_taken == 8 + 2 * z && !u_icc.u_loop.run_reset[z]) begin
+        assert (u_icc.u_loop.write_integ_reg <= integ_bound[z]);
+        assert (u_icc.u_loop.output_clamped <= output_bound[z]);
+      end
     end
     if (rst_n && in_force_back[LATENCY][0]) begin
       assert (m_clk_ratio[7:0] <= ratio_cap_back[LATENCY]);

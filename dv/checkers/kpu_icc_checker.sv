@@ -16,7 +16,7 @@ module kpu_icc_checker #(
     input logic [  NUM_PLANES-1:0] plane_held,
     input logic [  NUM_PLANES-1:0] plane_raising,
     input logic [  NUM_PLANES-1:0] plane_brake_caught_up,
-    input logic                    brake_capped,
+    input logic [             7:0] present_ratio,
     input logic [NUM_PLANES*8-1:0] plane_ratio_max,
 
     input logic [  NUM_PLANES-1:0] peak_cap_active,
@@ -100,11 +100,13 @@ module kpu_icc_checker #(
   // enabled loop of a valid plane that is not held runs, a disabled one
   // goes to R15, and every other output is frozen. A loop that the run
   // before found disabled, or with no run since reset, goes to R15 when it
-  // does not run. A running plane may only lower its cap while the brake
-  // is below its top.
+  // does not run. While P is below 255 a running plane's results are
+  // bounded by the larger of P - 1 and their values at its integrator read.
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
-  logic [NUM_PLANES-1:0] run_lower;
+  logic [NUM_PLANES-1:0] run_bounded;
+  logic [NUM_PLANES-1:0] run_fresh;  // starts from R15
+  logic [7:0] run_limit;  // P - 1, or 0 for P of 0
   logic [NUM_PLANES-1:0] run_reset;
   logic [NUM_PLANES-1:0] loop_ran;
   logic [7:0] run_floor;
@@ -120,7 +122,9 @@ module kpu_icc_checker #(
     end else if (since_taken == 1) begin
       run_seen <= 1'b1;
       run_loop <= loop_on & imon_valid & ~hold;
-      run_lower <= loop_on & imon_valid & ~hold & {NUM_PLANES{brake_capped}};
+      run_bounded <= loop_on & imon_valid & ~hold & {NUM_PLANES{present_ratio != 8'd255}};
+      run_fresh <= ~loop_ran;
+      run_limit <= (present_ratio == 8'd0) ? 8'd0 : present_ratio - 8'd1;
       run_reset <= ~loop_on | (~loop_ran & ~(loop_on & imon_valid & ~hold));
       loop_ran <= loop_on;
     end
@@ -239,18 +243,26 @@ module kpu_icc_checker #(
     wire  [7:0] lowered_floor = lowered[8] ? 8'd0 : lowered[7:0];
     logic [7:0] lowered_prev;  // max(0, Amax - BACKOFF) that a back-off takes
     logic [7:0] bound;  // max(R0, lowered_prev) of the cycle before
-    logic [7:0] read_whole;  // I >>> 8 that the run read in cycle 6 + 2z
+    logic [IntegWidth-1:0] read_integ;  // I that the run read in cycle 6 + 2z
+    logic [7:0] read_output;  // u beside it, or R15 for a run from R15
+    logic integ_written;  // cycle after the run's integrator write
 
     // A back-off takes Amax and BACKOFF of the cycle before its own.
     always_ff @(posedge clk) begin
       lowered_prev <= lowered_floor;
       bound <= (lowered_prev > run_floor) ? lowered_prev : run_floor;
-      if (since_taken == 6 + 2 * plane) read_whole <= integ[IntegWidth*plane+8+:8];
+      if (since_taken == 6 + 2 * plane) begin
+        read_integ  <= integ[IntegWidth*plane+:IntegWidth];
+        read_output <= run_fresh[plane] ? run_ceiling : cap;
+      end
+      integ_written <= rst_n && run_seen && since_taken == 8 + 2 * plane;
     end
 
-    // With the error at min(e, 0), u is at most clamp(I >>> 8) of the read.
-    wire [7:0] lower_top = (read_whole < run_ceiling) ? read_whole : run_ceiling;
-    wire [7:0] lower_bound = (lower_top > run_floor) ? lower_top : run_floor;
+    // Bound below P
+    wire [IntegWidth-1:0] limit_fixed = {run_limit, 8'd0};
+    wire [IntegWidth-1:0] integ_bound = (read_integ > limit_fixed) ? read_integ : limit_fixed;
+    wire [7:0] output_bound = (read_output > run_limit) ? read_output : run_limit;
+    wire [IntegWidth-1:0] integ_now = integ[IntegWidth*plane+:IntegWidth];
 
     wire changed = (cap != cap_before) || (current_cap_active[plane] != active_prev[plane]);
 
@@ -263,10 +275,14 @@ module kpu_icc_checker #(
                      |-> cap >= run_floor && cap <= run_ceiling)
     else $error("plane %0d cap %0d outside the run's R0 and R15", plane, cap);
 
-    a_cap_lower :
-    assert property (commit && run_lower[plane] && run_floor <= run_ceiling |-> cap <= lower_bound)
-    else $error("plane %0d run under the brake, cap %0d above %0d of its integrator", plane,
-                cap, lower_bound);
+    a_cap_bound :
+    assert property (commit && run_bounded[plane] |-> cap <= output_bound)
+    else $error("plane %0d run below P, cap %0d above its bound %0d", plane, cap, output_bound);
+
+    a_integ_bound :
+    assert property (integ_written && run_bounded[plane] |-> integ_now <= integ_bound)
+    else $error("plane %0d run below P, I %0d above its bound %0d", plane, integ_now,
+                integ_bound);
 
     a_cap_reset :
     assert property (commit && run_reset[plane] && !backoff_window[plane] |-> cap == run_ceiling)
@@ -366,7 +382,7 @@ bind kpu_icc kpu_icc_checker #(
     .plane_held           (plane_held),
     .plane_raising        (plane_raising),
     .plane_brake_caught_up(plane_brake_caught_up),
-    .brake_capped         (brake_capped),
+    .present_ratio        (present_ratio),
     .plane_ratio_max      (plane_ratio_max),
     .peak_cap_active      (peak_cap_active),
     .peak_event           (peak_event),

@@ -401,7 +401,6 @@ module kpu_resolve_cap_checker #(
     input logic [  NUM_PLANES-1:0] plane_event_below,
     input logic [   NUM_CORES-1:0] core_caught_up,
     input logic [  NUM_PLANES-1:0] plane_brake_caught_up,
-    input logic                    brake_capped,
     input logic [  NUM_PLANES-1:0] plane_held,
     input logic [NUM_PLANES*8-1:0] plane_ratio_max,
     input logic [  NUM_PLANES-1:0] plane_raising
@@ -426,10 +425,6 @@ module kpu_resolve_cap_checker #(
     if (!rst_n) run <= '0;
     else if (run != '1) run <= run + 1'b1;
   end
-
-  a_brake_capped :
-  assert property (brake_capped == (brake_ratio < NoRatioCap || brake_duty < NoDutyCap))
-  else $error("brake_capped %0d with P %0d, Q %0d", brake_capped, brake_ratio, brake_duty);
 
   function automatic logic [7:0] lower_ratio(input logic [7:0] left, input logic [7:0] right);
     return (left < right) ? left : right;
@@ -787,7 +782,6 @@ bind kpu_resolve kpu_resolve_cap_checker #(
     .plane_event_below (plane_event_below),
     .core_caught_up    (core_caught_up),
     .plane_brake_caught_up(plane_brake_caught_up),
-    .brake_capped      (brake_capped),
     .plane_held        (plane_held),
     .plane_ratio_max   (plane_ratio_max),
     .plane_raising     (plane_raising)
