@@ -700,7 +700,7 @@
           capped = $urandom_range(1);
           held_force <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
           plane_raising <= NUM_PLANES'($urandom) & NUM_PLANES'($urandom);
-          capped_force <= capped;
+          present_force <= capped ? $urandom_range(254) : 255;
           caught_up_force <= capped ? NUM_PLANES'($urandom) : '0;
         end
         9: begin
@@ -917,7 +917,7 @@
     backoff_check_on = 1'b1;
     @(posedge clk);
     held_force <= '1;
-    capped_force <= 1'b1;
+    present_force <= 200;
     wait_cycles(100);
     expect_caps(TABLE_R15, 1'b0, "before any trip");
   endtask
@@ -940,16 +940,17 @@
     expect_backoffs(1, "under the brake");
     @(posedge clk);
     held_force <= '0;
-    capped_force <= 1'b0;
+    present_force <= 255;
   endtask
 
   // BACK-OFF CAUGHT UP IN THE RISE'S CYCLE
   // The held sample was taken while the plane was held, and the plane has
   // caught up under the brake only from c - 1 to c + 1. It is not held in
   // c, so the cap drops to 200 - 8 at once. The held flag then clears, as
-  // it does once the cores sit at their own cap below P, and runs with KP
-  // 64, KI 32 and a positive error must leave the cap at 192 until the
-  // brake is at its top again, after which they raise it.
+  // it does once the cores sit at their own cap below P of 200, and runs
+  // with KP 64, KI 32 and a positive error must raise the cap to P - 1 and
+  // no further until the brake is at its top again, after which they raise
+  // it above P - 1.
   task automatic test_backoff_caught_up();
     brake_setup();
     brake_rise(FLAG_AROUND, 1'b0, 192, "with the flag from c - 1 to c + 1 only");
@@ -958,13 +959,13 @@
     held_force <= '0;
     set_loop('1, 1'b1, 3, 64, 32, 400);
     wait_runs(3);
-    expect_caps(192, 1'b1, "three runs after the back-off under the brake");
+    expect_caps(199, 1'b1, "three runs after the back-off under the brake");
 
     @(posedge clk);
-    capped_force <= 1'b0;
+    present_force <= 255;
     wait_runs(2);
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(cap_of(z) > 192, $sformatf("plane %0d cap %0d after the brake", z, cap_of(z)));
+      tb_check(cap_of(z) > 199, $sformatf("plane %0d cap %0d after the brake", z, cap_of(z)));
   endtask
 
   // ELIGIBILITY OVER THE INTERVAL
@@ -996,7 +997,7 @@
     @(posedge clk);
     held_force <= '1;
     caught_up_force <= '1;
-    capped_force <= 1'b1;
+    present_force <= 200;
     wait_cycles(3);
     tb_check(plane_held == '1 && plane_brake_caught_up == '1,
              $sformatf("held %b, caught up %b inside the interval", plane_held,
@@ -1004,7 +1005,7 @@
     wait_cycles(2);
     held_force <= '0;
     caught_up_force <= '0;
-    capped_force <= 1'b0;
+    present_force <= 255;
     wait_cycles(12);
     send_all(800);
     tb_check(eligible_bit == '0 && plane_held == '0,
@@ -1036,18 +1037,18 @@
     @(posedge clk);
     held_force <= '1;
     caught_up_force <= '1;
-    capped_force <= 1'b1;
+    present_force <= 200;
     rst_n <= 1'b0;
     wait_cycles(4);
     if (!first_cycle) begin
       held_force <= '0;
       caught_up_force <= '0;
-      capped_force <= 1'b0;
+      present_force <= 255;
     end
     @(posedge clk);
     held_force <= '0;
     caught_up_force <= '0;
-    capped_force <= 1'b0;
+    present_force <= 255;
     rst_n <= 1'b1;
     @(posedge clk);
     tb_check(plane_held == (first_cycle ? all_planes() : '0) &&
@@ -1118,7 +1119,7 @@
     @(posedge clk);
     held_force <= '1;
     caught_up_force <= '1;
-    capped_force <= 1'b1;
+    present_force <= 200;
     set_loop('1, 1'b1, 3, 64, 32, 400);
     wait_runs(3);
     for (int z = 0; z < NUM_PLANES; z++)
@@ -1151,54 +1152,79 @@
                $sformatf("plane %0d cap %0d not below %0d, the integrator did not fall", z,
                          cap_of(z), lowered[z]));
     @(posedge clk);
-    capped_force <= 1'b0;
+    present_force <= 255;
   endtask
 
   // RUN UNDER THE BRAKE WITH THE HELD FLAG CLEAR
   // The brake is below its top and the held flag stays clear, as on cores
-  // held below P by their own cap. With KP 64, KI 32 and a negative error,
-  // runs lower both I and u. With a positive error the error counts as 0,
-  // so I stays and u is I >>> 8 of the bench's model, run after run.
+  // held below P by their own cap. The senders are stopped, KP is 64 and
+  // KI 32. Each run is checked against the formulas worked out here from
+  // I, u and the average around it, bounded by max(P - 1, u) and
+  // max((P - 1) << 8, I) from before the run. With P of 200 a negative
+  // error lowers both as the formulas give, and a positive error then
+  // raises them to 199 and 199 << 8 and no further. With P of 150 the cap
+  // at 199 is not raised, and with P at 255 it is.
+  task automatic expect_bounded_runs(input int runs, input int sustained, input int present,
+                                     input string what);
+    int u_before[NUM_PLANES];
+    longint integ_before[NUM_PLANES];
+    longint error, integ_next, raw, u_next, limit;
+    set_loop('1, 1'b1, 3, 64, 32, sustained);
+    @(posedge clk);
+    present_force <= present;
+    wait_cycles(2);
+    for (int n = 0; n < runs; n++) begin
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        u_before[z] = cap_of(z);
+        integ_before[z] = integ_of(z);
+      end
+      wait_runs(1);
+      limit = longint'(present) - 1;
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        error = longint'(sustained) - longint'(imon_average[z*10+:10]);
+        raw = (integ_before[z] + 64 * error) >>> 8;
+        u_next = (raw < TABLE_R0) ? TABLE_R0 : (raw > TABLE_R15) ? TABLE_R15 : raw;
+        integ_next = integ_before[z] + 32 * error;
+        if (integ_next < (TABLE_R0 << 8)) integ_next = TABLE_R0 << 8;
+        if (integ_next > (TABLE_R15 << 8)) integ_next = TABLE_R15 << 8;
+        if (present < 255) begin
+          if (u_next > limit && u_next > u_before[z])
+            u_next = (limit > u_before[z]) ? limit : u_before[z];
+          if (integ_next > (limit << 8) && integ_next > integ_before[z])
+            integ_next = ((limit << 8) > integ_before[z]) ? (limit << 8) : integ_before[z];
+        end
+        tb_check(cap_of(z) == u_next && integ_of(z) == integ_next,
+                 $sformatf("plane %0d run %0d %s: cap %0d I %0d, expected %0d and %0d", z, n,
+                           what, cap_of(z), integ_of(z), u_next, integ_next));
+      end
+    end
+  endtask
+
   task automatic test_run_capped();
-    int lowered[NUM_PLANES];
     fixed_loop(300, TABLE_R15);
-    @(posedge clk);
-    capped_force <= 1'b1;
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    wait_runs(2);
 
-    // negative error
-    set_loop('1, 1'b1, 3, 64, 32, 100);
-    wait_runs(1);
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      lowered[z] = cap_of(z);
-      tb_check(lowered[z] < TABLE_R15,
-               $sformatf("plane %0d cap %0d after a negative error", z, lowered[z]));
-    end
-    wait_runs(1);
+    expect_bounded_runs(3, 0, 200, "negative error, P 200");
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(cap_of(z) < lowered[z],
-               $sformatf("plane %0d cap %0d not below %0d, the integrator did not fall", z,
-                         cap_of(z), lowered[z]));
+      tb_check(cap_of(z) < 180 && integ_of(z) < (180 << 8),
+               $sformatf("plane %0d cap %0d I %0d after a negative error", z, cap_of(z),
+                         integ_of(z)));
 
-    // positive error
-    set_loop('1, 1'b1, 3, 64, 32, 400);
-    wait_runs(1);
-    for (int z = 0; z < NUM_PLANES; z++) begin
-      lowered[z] = cap_of(z);
-      tb_check(longint'(lowered[z]) == (model.integ[z] >>> 8) && lowered[z] < TABLE_R15,
-               $sformatf("plane %0d cap %0d with a positive error, I >>> 8 is %0d", z,
-                         lowered[z], model.integ[z] >>> 8));
-    end
-    wait_runs(3);
-    expect_caps(lowered[0], 1'b1, "three runs on with a positive error");
-
-    // brake at its top
-    @(posedge clk);
-    capped_force <= 1'b0;
-    wait_runs(1);
+    expect_bounded_runs(4, 400, 200, "positive error, P 200");
+    expect_caps(199, 1'b1, "after a positive error below P of 200");
     for (int z = 0; z < NUM_PLANES; z++)
-      tb_check(cap_of(z) > lowered[z],
-               $sformatf("plane %0d cap %0d not above %0d after the brake", z, cap_of(z),
-                         lowered[z]));
+      tb_check(integ_of(z) == (199 << 8),
+               $sformatf("plane %0d I %0d after a positive error below P of 200", z,
+                         integ_of(z)));
+
+    expect_bounded_runs(2, 400, 150, "positive error, P 150");
+    expect_caps(199, 1'b1, "with the cap above P of 150");
+
+    expect_bounded_runs(1, 400, 255, "positive error, P 255");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) > 199,
+               $sformatf("plane %0d cap %0d not above 199 after the brake", z, cap_of(z)));
   endtask
 
   // STALE SAMPLE

@@ -22,7 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
-  bit         brake_capped;     // P below 255 or Q below 32
+  int         present;          // P
   bit [63:0]  ratio_max;
 } kpu_icc_unit_in;
 
@@ -56,7 +56,7 @@ typedef struct {
   int       kp, ki;
   int       r0, r15;
   bit [7:0] held;   // Held plane
-  bit       lower;  // brake below its top, error limited to min(e, 0)
+  int       present;  // P
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -226,6 +226,22 @@ class kpu_icc_unit_model;
     return value;
   endfunction
 
+  static function longint minl(longint left, longint right);
+    return (left < right) ? left : right;
+  endfunction
+
+  static function longint maxl(longint left, longint right);
+    return (left > right) ? left : right;
+  endfunction
+
+  static function real minr(real left, real right);
+    return (left < right) ? left : right;
+  endfunction
+
+  static function real maxr(real left, real right);
+    return (left > right) ? left : right;
+  endfunction
+
   // ONE EDGE
   // Takes the inputs of cycle k with the registers of cycle k, and leaves
   // the registers and outputs of cycle k + 1.
@@ -373,7 +389,7 @@ class kpu_icc_unit_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
-      run.lower = in.brake_capped;
+      run.present = in.present;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = hold[z];
         run.valid[z] = out.valid[z];
@@ -422,6 +438,8 @@ class kpu_icc_unit_model;
   function void integrator_read(int z);
     longint err, p, raw;
     real err_r, raw_r;
+    int u_before;
+    real u_real_before;
     // A run of a loop that was not enabled at the last run, or the first
     // run since reset, starts from this run's R15, and a held or frozen one
     // stays there.
@@ -436,13 +454,16 @@ class kpu_icc_unit_model;
     if (row[z] != ROW_RUN) return;
 
     writes[z] = 1'b1;
+    u_before = out.cap[z];
+    u_real_before = out_real[z];
     if (after_off[z]) begin
       integ[z] = longint'(run.r15) << 8;
       integ_real[z] = real'(run.r15);
+      u_before = run.r15;
+      u_real_before = real'(run.r15);
     end
 
     err = longint'(run.sustained) - (avg[z] >> 8);
-    if (run.lower && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -452,11 +473,20 @@ class kpu_icc_unit_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
-    if (run.lower && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
                             real'(run.r15));
+
+    // Bound below P
+    if (run.present < 255) begin
+      longint limit;
+      limit = longint'(run.present) - 1;
+      u_next[z] = int'(minl(u_next[z], maxl(limit, u_before)));
+      result[z] = minl(result[z], maxl(limit << 8, integ[z]));
+      u_real_next[z] = minr(u_real_next[z], maxr(real'(limit), u_real_before));
+      result_real[z] = minr(result_real[z], maxr(real'(limit), integ_real[z]));
+    end
   endfunction
 
   // PEAK BACK-OFF

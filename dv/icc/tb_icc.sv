@@ -40,7 +40,7 @@ module tb_icc;
   logic [NUM_PLANES-1:0]    plane_held = '0;
   logic [NUM_PLANES-1:0]    plane_raising = '0;
   logic [NUM_PLANES-1:0]    plane_brake_caught_up = '0;
-  logic                     brake_capped = 1'b0;
+  logic [7:0]               present_ratio = 8'd255;
   logic [NUM_PLANES*8-1:0]  plane_ratio_max = '0;
 
   wire [NUM_PLANES*10-1:0]  vr_imon;
@@ -86,7 +86,7 @@ module tb_icc;
       .plane_held        (plane_held),
       .plane_raising     (plane_raising),
       .plane_brake_caught_up(plane_brake_caught_up),
-      .brake_capped      (brake_capped),
+      .present_ratio     (present_ratio),
       .plane_ratio_max   (plane_ratio_max),
       .peak_cap_active   (peak_cap_active),
       .peak_event        (peak_event),
@@ -175,7 +175,7 @@ module tb_icc;
   bit event_hold[NUM_PLANES];
   bit [NUM_PLANES-1:0] held_force = '0;
   bit [NUM_PLANES-1:0] caught_up_force = '0;
-  bit capped_force = 1'b0;
+  int present_force = 255;  // P without the resolver's stand-in
   bit [NUM_PLANES-1:0] toggle_one = '0;
   bit [NUM_PLANES-1:0] toggle_two = '0;
   bit [NUM_PLANES-1:0] toggle_three = '0;
@@ -293,7 +293,7 @@ module tb_icc;
       toggle_one[z] = rst_n ? vr_imon_toggle[z] : 1'b0;
     end
     prime_cycles = !rst_n ? 0 : (prime_cycles < 3) ? prime_cycles + 1 : 3;
-    brake_capped <= resolver_on ? (brake_cap < 255) : capped_force;
+    present_ratio <= 8'(resolver_on ? brake_cap : present_force);
   end
 
   // SCOREBOARD
@@ -331,7 +331,7 @@ module tb_icc;
     in.held[NUM_PLANES-1:0] = plane_held;
     in.raising[NUM_PLANES-1:0] = plane_raising;
     in.brake_caught_up[NUM_PLANES-1:0] = plane_brake_caught_up;
-    in.brake_capped = brake_capped;
+    in.present = int'(present_ratio);
     in.ratio_max[NUM_PLANES*8-1:0] = plane_ratio_max;
     return in;
   endfunction
