@@ -22,7 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
-  bit         brake_capped;     // P below 255 or Q below 32
+  int         brake_ratio;      // P
   bit [63:0]  ratio_max;
 } kpu_icc_in;
 
@@ -55,7 +55,7 @@ typedef struct {
   int       sustained;
   int       kp, ki;
   int       r0, r15;
-  bit       capped;     // P below 255 or Q below 32
+  int       brake_ratio;  // P
   bit [7:0] held;       // held plane
   bit [7:0] valid;
   bit [7:0] stale;
@@ -373,7 +373,7 @@ class kpu_icc_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
-      run.capped = in.brake_capped;
+      run.brake_ratio = in.brake_ratio;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = held_plane[z];
         run.valid[z] = out.valid[z];
@@ -420,8 +420,8 @@ class kpu_icc_model;
 
   // PI of plane z on the integrator of cycle 6 + 2z.
   function void integrator_read(int z);
-    longint err, p, raw;
-    real err_r, raw_r;
+    longint err, p, raw, u_before, top;
+    real err_r, raw_r, u_before_r, top_r;
     // A run of a loop that was not enabled at the last run, or the first
     // run since reset, starts from this run's R15, and a held or frozen one
     // stays there.
@@ -436,14 +436,16 @@ class kpu_icc_model;
     if (row[z] != ROW_RUN) return;
 
     writes[z] = 1'b1;
+    u_before = out.cap[z];
+    u_before_r = out_real[z];
     if (after_off[z]) begin
       integ[z] = longint'(run.r15) << 8;
       integ_real[z] = real'(run.r15);
+      u_before = run.r15;
+      u_before_r = real'(run.r15);
     end
 
-    // Under the brake a run may only lower the cap.
     err = longint'(run.sustained) - (avg[z] >> 8);
-    if (run.capped && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -453,11 +455,29 @@ class kpu_icc_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
-    if (run.capped && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
                             real'(run.r15));
+
+    // Bound below P
+    // While P is below 255 a run may not lift u or I from below P to P or
+    // above, but it keeps any value it started from.
+    if (run.brake_ratio < 255) begin
+      top = longint'(run.brake_ratio) - 1;
+      if (u_before > top) top = u_before;
+      if (u_next[z] > top) u_next[z] = int'(top);
+      top = (longint'(run.brake_ratio) - 1) << 8;
+      if (integ[z] > top) top = integ[z];
+      if (result[z] > top) result[z] = top;
+
+      top_r = real'(run.brake_ratio - 1);
+      if (u_before_r > top_r) top_r = u_before_r;
+      if (u_real_next[z] > top_r) u_real_next[z] = top_r;
+      top_r = real'(run.brake_ratio - 1);
+      if (integ_real[z] > top_r) top_r = integ_real[z];
+      if (result_real[z] > top_r) result_real[z] = top_r;
+    end
   endfunction
 
   // PEAK BACK-OFF

@@ -1589,7 +1589,7 @@ class kpu_refmodel;
     // from them is registered once.
     in.raising = icc_raise_next;
     in.brake_caught_up = '0;
-    in.brake_capped = present_hist[0] != 255 * 64 + 32;
+    in.brake_ratio = present_hist[0] / 64;
     for (int z = 0; z < num_planes; z++) begin
       int need, ceiling;
       flags[z] = 1'b0;
