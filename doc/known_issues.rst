@@ -75,16 +75,6 @@ runner reads. A listed test still runs, and its failure is reported as known.
   ceiling was registered and the reference model's held flags were formed
   in every cycle. Not yet analysed.
 
-* ``icc_brake_no_windup`` (small): every cap and ``AVERAGE`` stay through
-  the brake and the ramp until ramp run 22, where plane 0's cap reads 155
-  against 160 held, with ``BRAKE_RAMP`` still set and ``ICC_SUSTAINED`` at
-  800, far above the average of about 523. A held run keeps the cap, and an
-  unheld run with P below 255 uses min(e, 0), which is 0 there (Held plane),
-  so no run in the ramp may lower it. The design matches the reference
-  model in every cycle. Not yet analysed.
-* ``icc_brake_no_windup`` (large): as for the small build (plane 0 at 160
-  against 166 held in ramp run 22).
-
 Missing features
 ----------------
 

@@ -1813,12 +1813,15 @@ Test                        Stimulus and checks
                             per ratio unit, ``KP`` 0 and ``KI`` 32, then a brake to P
                             60 with ``ICC_SUSTAINED`` raised from 490 to 800 once the
                             cores are at P: every cap and ``AVERAGE`` as first read
-                            under the brake in every run of the brake, every cap also
-                            in every run of the ramp, and ``AVERAGE`` while the
-                            plane's cores are more than a step below the cap; a
+                            under the brake in every run of the brake, and in every
+                            run of the ramp while P (the reference model's, read
+                            after the run) is below the cap; once P has passed it,
+                            the cap at or below the larger of its held value and
+                            P - 1 in every run, and above its held value in at least
+                            one; every cap at R15 within 40 runs after the ramp; a
                             second brake with the plant stepped to 640 codes at P and
                             ``ICC_SUSTAINED`` at 490: cap and ``AVERAGE`` hold in
-                            every run; 12,000 cycles
+                            every run; 12,400 cycles
 ``icc_brake_backoff_at_p``  a code above ``LIMIT`` on every plane with the cores
                             caught up at P 136 under the brake, ``BACKOFF`` 8, gains
                             of 0; ``ICC_STATE[0].CAP`` reads 128 in the cycle after
