@@ -48,12 +48,6 @@ when it was drawn. ``brake_duty_high``, written for it, kills it as well
 (``make mutants`` with the row's test set to it on a copy of the table),
 but takes longer than ``reg_random``, so the row keeps its test.
 
-Rows M032, M040 and M043 to M048 were run again after their lines moved,
-each in both builds. M032, M040 and M043 to M046 were killed. M047 and
-M048 are not run, because their test ``icc_peak_trip`` fails on the design
-until the top-level reference model takes a sample's eligibility from the
-held, raise and stale flags.
-
 Row M054 was placed by hand on the compare of the own cap with P that
 waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
 through the resolver checker's gate bit assertion a few cycles after
@@ -200,6 +194,7 @@ M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT
 M054  brake_resolve  rtl/resolve/kpu_resolve_slice.v:136  ``wire own_below_brake_next = own_cap_next < brake_ratio;``                                         ``wire own_below_brake_next = 1'b0;``                                                               brake_lock           killed
 M055  brake_resolve  rtl/resolve/kpu_resolve_slice.v:290  ``wire caught_up_next = (ratio_caught_up || (own_below_brake_reg && !hold_next)) &&``               ``wire caught_up_next = (ratio_caught_up || own_below_brake_reg) &&``                               brake_reset          killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ==================================  ==========================================================================================================================================================
+
 Fault trials of the brake tests
 -------------------------------
 

@@ -1084,9 +1084,12 @@ Test                       Stimulus                                            R
                            the ramp has ended, a commit that sets ``EN`` with  change nothing, and the cores are capped
                            the line low                                        4 cycles (enable 5 cycles) after the
                                                                                last commit
-``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while any core counts a dwell,
-                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    and every rise of a core's ratio at most
-                           then a commit that sets ``HYST`` to 1               ``STEP`` + H - 1, with H the largest
+``brake_ramp_dwell``       ``DWELL`` 4,250, ``PERIOD`` 1, ``STEP`` 4;          no step while a core that the gate waits
+                           ``HYST`` 100 and ``STEP`` 8 until P reaches 104,    on counts a dwell (a ratio dwell of a
+                           then a commit that sets ``HYST`` to 1               core with h clear above the point 15
+                                                                               ratio, 241, is not waited on), and
+                                                                               every rise of a core's ratio at most
+                                                                               ``STEP`` + H - 1, with H the largest
                                                                                ``HYST`` active since the last step
                                                                                that raised the core's target (96
                                                                                against 107 in the second case)
@@ -1194,6 +1197,14 @@ Test                       Stimulus                                            R
                                                                                of the cycles behind the gate, every
                                                                                rise within ``STEP`` + H - 1, and each
                                                                                ramp takes the steps of its caps
+``brake_gate_own_cap``     ``TICK_CYCLES`` 64, ``DWELL`` 96, ``HYST`` 1,       every step at the ramp tick that the
+                           ``BRAKE_CAP`` 136 and duty 32, ``PERIOD`` 2,        gate rule gives with the first core's
+                           ``STEP`` 16; through the ramp one core's            ratio terms met (2, 5, 8, 13, 16, 19, 22
+                           ``SW_CAP`` ratio rises by one from 60 at every      and 25), each shown on an unthrottled
+                           tick, so that it counts a dwell across every tick,  core at edge ``DWELL`` + 2 of its tick,
+                           and after the third step a second core's            the second core's dwell closing the gate
+                           ``SW_CAP`` rises from 40 to P (184)                 for one tick, and the ramp's end at tick
+                                                                               25; 2,900 cycles
 =========================  ==================================================  ========================================
 
 The table's numbers take too long to simulate in a few places, so the
@@ -1791,6 +1802,32 @@ Test                        Stimulus and checks
                             index, ``STATUS`` bits 17 and 18 through ``IRQ_EN``,
                             ``HW_STATE`` and ``ICC_STATE`` per plane, residency
                             slots 9 to 12 of the first and last plane
+``icc_top_eligible``        every plane reports on request once a tick at ``SHIFT`` 2
+                            with ``LOOP_EN`` clear, and a PROCHOT_N pulse of 60 cycles
+                            follows one capture; the next sample comes 100 cycles
+                            after the cores are back, and one more three ticks later;
+                            ``ICC_STATE.AVERAGE`` of every plane read after each run's
+                            write and followed through the average's formula; 2,900
+                            cycles
+``icc_brake_no_windup``     loops bound near ratio 160 on a plant of 40 codes plus 3
+                            per ratio unit, ``KP`` 0 and ``KI`` 32, then a brake to P
+                            60 with ``ICC_SUSTAINED`` raised from 490 to 800 once the
+                            cores are at P: every cap and ``AVERAGE`` as first read
+                            under the brake in every run of the brake, and in every
+                            run of the ramp while P (the reference model's, read
+                            after the run) is below the cap; once P has passed it,
+                            the cap at or below the larger of its held value and
+                            P - 1 in every run, and above its held value in at least
+                            one; every cap at R15 within 40 runs after the ramp; a
+                            second brake with the plant stepped to 640 codes at P and
+                            ``ICC_SUSTAINED`` at 490: cap and ``AVERAGE`` hold in
+                            every run; 12,400 cycles
+``icc_brake_backoff_at_p``  a code above ``LIMIT`` on every plane with the cores
+                            caught up at P 136 under the brake, ``BACKOFF`` 8, gains
+                            of 0; ``ICC_STATE[0].CAP`` reads 128 in the cycle after
+                            the peak state's rise, every plane's cores return to 128,
+                            and the ramp with ``PERIOD`` 2 and ``STEP`` 16 ends at its
+                            16th tick; 4,200 cycles
 ==========================  ==========================================================
 
 The latency conditions are those that the specification lists for the

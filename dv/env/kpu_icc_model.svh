@@ -22,6 +22,7 @@ typedef struct {
   bit [7:0]   held;
   bit [7:0]   raising;
   bit [7:0]   brake_caught_up;  // caught up under the brake
+  int         brake_ratio;      // P
   bit [63:0]  ratio_max;
 } kpu_icc_in;
 
@@ -54,7 +55,8 @@ typedef struct {
   int       sustained;
   int       kp, ki;
   int       r0, r15;
-  bit [7:0] held;
+  int       brake_ratio;  // P
+  bit [7:0] held;       // held plane
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -86,8 +88,7 @@ class kpu_icc_model;
   int sample_q[MAX_PLANES];
   bit sampled_q[MAX_PLANES];
   bit eligible_q[MAX_PLANES];
-  bit brake_q[MAX_PLANES];         // brake bit of the held sample
-  bit brake_interval[MAX_PLANES];  // caught up under the brake since the last capture
+  bit free_interval[MAX_PLANES];  // no hold, raise or stale flag since the last capture
   int stale_count[MAX_PLANES];
 
   // STATE STAGE
@@ -153,8 +154,7 @@ class kpu_icc_model;
       sample_q[z] = 0;
       sampled_q[z] = 1'b0;
       eligible_q[z] = 1'b0;
-      brake_q[z] = 1'b0;
-      brake_interval[z] = 1'b0;
+      free_interval[z] = 1'b1;
       stale_count[z] = 0;
       peak_q[z] = 1'b0;
       stale_q[z] = 1'b0;
@@ -229,12 +229,15 @@ class kpu_icc_model;
   // the registers and outputs of cycle k + 1.
   function void step(const ref kpu_icc_in in);
     bit [7:0] peak_new, stale_new, rise, fall, stale_rise;
+    bit [7:0] held_plane;
     bit take_tick;
 
     if (!in.rst_n) begin
       reset();
       return;
     end
+
+    held_plane = in.held | in.raising;
 
     // STATE STAGE
     peak_new = '0;
@@ -264,17 +267,17 @@ class kpu_icc_model;
     if (in.tick && run_on) ticks_dropped++;
     if (run_on) begin
       run_age++;
-      run_cycle(in);
+      run_cycle(in, held_plane);
     end
 
     // PEAK BACK-OFF
     // In the first cycle with the peak state set, on the integrator of
-    // that cycle, unless the plane is raising or held in that cycle. A held
-    // plane still backs off when its held sample has the brake bit. The
-    // ceiling takes Amax and BACKOFF as they were one cycle earlier.
+    // that cycle, unless the plane is raising or held in that cycle. A plane
+    // caught up under the brake still backs off. The ceiling takes Amax and
+    // BACKOFF as they were one cycle earlier.
     for (int z = 0; z < num_planes; z++)
       if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
-          (!in.held[z] || brake_q[z]))
+          (!in.held[z] || in.brake_caught_up[z]))
         back_off(z);
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
@@ -320,21 +323,20 @@ class kpu_icc_model;
     // CAPTURE STAGE AND STALE COUNT
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
-    // The brake bit takes the flag of every cycle from the one after the
-    // previous capture to the capture, and is clear on the first sample.
+    // Eligibility takes every cycle from the one after the previous capture
+    // (the first after reset) up to the capture.
     for (int z = 0; z < num_planes; z++) begin
-      bit sampled_before, brake_through;
+      bit sampled_before, free_through;
       sampled_before = sampled_q[z];
-      brake_through = brake_interval[z] && in.brake_caught_up[z];
+      free_through = free_interval[z] && !held_plane[z] && !stale_q[z];
       if (t_fill >= 3 && t_sync2[z] != t_prev[z]) begin
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
-        eligible_q[z] = !(in.held[z] || in.raising[z]);
-        brake_q[z] = brake_through;
-        brake_interval[z] = 1'b1;
+        eligible_q[z] = free_through;
+        free_interval[z] = 1'b1;
         stale_count[z] = 0;
       end else begin
-        brake_interval[z] = brake_through;
+        free_interval[z] = free_through;
         if (in.tick && stale_count[z] < STALE_MAX) stale_count[z]++;
       end
       t_prev[z] = t_sync2[z];
@@ -363,7 +365,7 @@ class kpu_icc_model;
   endfunction
 
   // ONE CYCLE OF A RUN
-  function void run_cycle(const ref kpu_icc_in in);
+  function void run_cycle(const ref kpu_icc_in in, input bit [7:0] held_plane);
     if (run_age == 1) begin
       run.shift = in.shift;
       run.loop_en = in.loop_en;
@@ -371,8 +373,9 @@ class kpu_icc_model;
       run.sustained = in.sustained;
       run.kp = in.kp;
       run.ki = in.ki;
+      run.brake_ratio = in.brake_ratio;
       for (int z = 0; z < MAX_PLANES; z++) begin
-        run.held[z] = in.held[z] || in.raising[z];
+        run.held[z] = held_plane[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -417,8 +420,8 @@ class kpu_icc_model;
 
   // PI of plane z on the integrator of cycle 6 + 2z.
   function void integrator_read(int z);
-    longint err, p, raw;
-    real err_r, raw_r;
+    longint err, p, raw, u_before, top;
+    real err_r, raw_r, u_before_r, top_r;
     // A run of a loop that was not enabled at the last run, or the first
     // run since reset, starts from this run's R15, and a held or frozen one
     // stays there.
@@ -433,9 +436,13 @@ class kpu_icc_model;
     if (row[z] != ROW_RUN) return;
 
     writes[z] = 1'b1;
+    u_before = out.cap[z];
+    u_before_r = out_real[z];
     if (after_off[z]) begin
       integ[z] = longint'(run.r15) << 8;
       integ_real[z] = real'(run.r15);
+      u_before = run.r15;
+      u_before_r = real'(run.r15);
     end
 
     err = longint'(run.sustained) - (avg[z] >> 8);
@@ -452,6 +459,25 @@ class kpu_icc_model;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
                             real'(run.r15));
+
+    // Bound below P
+    // While P is below 255 a run may not lift u or I from below P to P or
+    // above, but it keeps any value it started from.
+    if (run.brake_ratio < 255) begin
+      top = longint'(run.brake_ratio) - 1;
+      if (u_before > top) top = u_before;
+      if (u_next[z] > top) u_next[z] = int'(top);
+      top = (longint'(run.brake_ratio) - 1) << 8;
+      if (integ[z] > top) top = integ[z];
+      if (result[z] > top) result[z] = top;
+
+      top_r = real'(run.brake_ratio - 1);
+      if (u_before_r > top_r) top_r = u_before_r;
+      if (u_real_next[z] > top_r) u_real_next[z] = top_r;
+      top_r = real'(run.brake_ratio - 1);
+      if (integ_real[z] > top_r) top_r = integ_real[z];
+      if (result_real[z] > top_r) result_real[z] = top_r;
+    end
   endfunction
 
   // PEAK BACK-OFF
