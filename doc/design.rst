@@ -939,7 +939,7 @@ plane_raising          in     NUM_PLANES           raise flag, ceiling below the
                                                    at its top
 plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake, with P below
                                                    255 or Q below 32
-brake_capped           in     1                    P below 255 or Q below 32
+present_ratio          in     8                    P, the brake's ratio cap, in the same cycle
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
@@ -1001,15 +1001,24 @@ caught-up term a load that trips the peak limit at P would leave the cap
 above P and close the ramp gate at every trip, so the ramp would never
 end. The term adds one AND and one OR to the plane's back-off condition.
 
-A run of a plane that is not held while ``brake_capped`` is set in its
-cycle 1 takes ``min(e, 0)`` in place of e in both products, so it can
-lower the cap but never wind it up while the brake is in force or
-ramping. This is the case of cores that sit below P through their own
-caps, with the held flag clear. The resolver drives ``brake_capped`` from
-P and Q of the cycle, the same term that it ANDs into the caught-up flag.
-The run copies it into ``run_capped_reg`` in cycle 1, and the limit is
-applied where the multiplier's error operand is loaded, so it acts on a
-registered error and stays off the subtract's carry chain.
+A run of a plane that is not held while P is below 255 in its cycle 1
+applies the full formulas and then bounds its integrator by
+``max((P - 1) << 8, I)`` and its output by ``max(P - 1, u)``, with I and
+u as they were at the plane's integrator read. The loop therefore
+regulates below P and follows the ramp up to P - 1, but never lifts a cap
+from below P to P or above. This is the case of cores that sit below P
+through their own caps, with the held flag clear. The resolver passes P
+out as ``present_ratio``, and the run copies it into ``run_present_reg``
+in cycle 1. A P of 0 takes a limit of 0, which leaves the values read as
+the bound.
+
+Both bounds are formed in b + 5 beside the integrator read, from the
+integrator bus and an output bus that carries each plane's u, or R15 for a
+plane that starts from R15. The output's bound is set against R0 and R15
+in b + 6, and the clamp compares each of its candidates with the bound
+beside its own compares, for the integrator in b + 6 and for u in b + 7.
+The bounded results are the run's own results, which the back-off merge
+then takes the lower of. The floor flag still judges the unclamped u.
 
 A sample is eligible when the plane was neither held nor stale in every
 cycle of its interval, so samples taken under the brake stay out of the
@@ -1070,20 +1079,20 @@ cycle 0, are:
 Cycle      Step
 =========  ==================================================================
 1          settings, samples, eligibility, valid and stale flags, held bit
-           and ``brake_capped`` copied; plane 0's difference
+           and P copied; plane 0's difference
            ``(SAMPLE << 8) - AVG``
 2          R0 and R15 copied from the accepted table
 b          difference of plane z (19 bits)
 b + 1      average of plane z written
 b + 2      error e, 11 bits, and the row of the run's table
-b + 3      partial products of KP and e, with e limited to ``min(e, 0)``
-           when the run took ``brake_capped`` set
-b + 4      ``p = KP * e``, partial products of KI and e
-b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
-           ``KI * e``
-b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
-b + 7      integrator clamped and written, lowered by a back-off of the
-           window b + 5 to b + 7
+b + 3      e and KI loaded into the multiplier
+b + 4      partial products of KI and e, KP loaded
+b + 5      ``I + KI * e`` (28 bits) from the integrator read in this
+           cycle, partial products of KP and e, bounds below P formed
+b + 6      integrator clamped to ``R0 << 8`` and ``R15 << 8`` and bounded,
+           ``I + p``
+b + 7      integrator written, lowered by a back-off of the window b + 5
+           to b + 7; u clamped to R0 and R15 and bounded, floor compare
 2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded, u
            lowered by a back-off of the window b + 5 to 2P + 6
 =========  ==================================================================
@@ -1188,8 +1197,7 @@ Output                     Width         Cycle
                                          late in the small build and two in the
                                          large) with P below 255 or Q below 32, in
                                          the cycle of the register, P and Q
-``brake_capped``           1             P below 255 or Q below 32, in the cycle of P
-                                         and Q
+``present_ratio``          8             P, in its own cycle
 =========================  ============  ==============================================
 
 The held and raise flags are not registered in the resolver, because the

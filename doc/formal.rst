@@ -47,7 +47,7 @@ taken exactly; an event cap below the own
 cap sets the hold and window bits with the
 own cap as the usable ratio, and a clear
 hold bit gives the applied ratio
-the current peak source is in force in         kpu_icc and         2 planes, 1 core each, sustained   smtbmc yices     k-induction, k=5   pass
+the current peak source is in force in         kpu_icc and         2 planes, 1 core each, sustained   smtbmc yices     k-induction, k=8   pass
 cycle k + 1 exactly when ``EN`` was set in     kpu_resolve         loop cut
 cycle k and the peak state or stale flag of
 k + 1 is set, and every core of its plane
@@ -56,9 +56,11 @@ has its ratio and duty target at or below
 follows the raise, held and caught-up flags,
 each sample's eligibility the held, raise and
 stale flags over its interval, a run's row
-the held and raise flags, and a run that is
-not held takes ``min(e, 0)`` while
-``brake_capped`` is set
+the held and raise flags, and the error
+reaches the multiplier unchanged. While P is
+below 255, a run's integrator and output are
+at most the larger of P - 1 and their values
+at its integrator read
 every frame with a steady duty d and slot      kpu_duty            start slot 31, SLOT_CYCLES 0 to 3  smtbmc yices     200 cycles         pass
 length k enables exactly d times k cycles
 request starts only with the synchronized      kpu_dvfs            2 planes of 2 cores                abc pdr          unbounded          pass

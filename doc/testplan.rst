@@ -1555,10 +1555,10 @@ Test                         Stimulus                                           
                              raise in flight, and set over the held sample's
                              interval up to the rise
 ``icc_backoff_caught_up``    as ``icc_backoff_brake``, with the caught-up flag    8 below the applied ratio at once, one
-                             set from the cycle before the rise's first cycle to  back-off per plane, cap 192 for three
-                             the cycle after it only, no raise, then the held     runs under the brake, above 192 after it
-                             flag clear, KP 64, KI 32 and a positive error, then
-                             the brake at its top
+                             set from the cycle before the rise's first cycle to  back-off per plane, cap 199 (P - 1) after
+                             the cycle after it only, no raise, then the held     three runs under the brake, above 199
+                             flag clear, P 200, KP 64, KI 32 and a positive       after it
+                             error, then the brake at its top
 ``icc_eligible_interval``    KP and KI 0, senders stopped, five cycles with the   average unchanged for three runs after
                              held flag and the caught-up flag set between two     the first sample of 800, risen after the
                              captures, a sample of 800, then the same code with   second
@@ -1574,10 +1574,15 @@ Test                         Stimulus                                           
                              brake below its top, KI 32 and a positive error,     with both errors, lower at each run once
                              then a negative error, then the held flag clear      the held flag is clear
                              under the brake
-``icc_run_capped``           KP 64, KI 32, held flag clear and the brake below    cap lower at each run with the negative
-                             its top, a negative error, then a positive one,      error, equal to I >>> 8 of the model and
-                             then the brake at its top                            unchanged with the positive one, risen
-                                                                                  after the brake
+``icc_run_capped``           KP 64, KI 32, held flag clear, senders stopped, P    u and I at every run equal to the
+                             200 with a negative error, then a positive one,      formulas worked out in the test from I,
+                             then P 150 with the cap at 199, then P 255           u and the average, bounded by
+                                                                                  ``max(P - 1, u)`` and
+                                                                                  ``max((P - 1) << 8, I)`` from before the
+                                                                                  run; both below 180 after the negative
+                                                                                  error, cap 199 and I ``199 << 8`` after
+                                                                                  the positive one, cap 199 under P 150,
+                                                                                  above 199 at P 255
 ``icc_stale_peak``           KP and KI 0, every plane enabled, one sample above   peak event clear in every cycle in which
                              LIMIT, no sample for 20 ticks after the plane is     the plane is stale and set otherwise,
                              stale, then one more sample above LIMIT              peak state set and source in force
@@ -1596,7 +1601,7 @@ Test                         Stimulus                                           
 ``icc_unit_reset``           reset in a peak state, in a run and at random, and   every state cleared
                              resets under senders with a 64-cycle period
 ``icc_random``               200 random changes of every field, tick period,      the per-cycle comparison only
-                             dwell, held and raising flags, table ratios, plant
+                             dwell, held and raising flags, P, table ratios, plant
                              and period, with resets
 ===========================  ===================================================  ==========================================
 
