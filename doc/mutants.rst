@@ -54,6 +54,17 @@ M048 are not run, because their test ``icc_peak_trip`` fails on the design
 until the top-level reference model takes a sample's eligibility from the
 held, raise and stale flags.
 
+Row M054 was placed by hand on the compare of the own cap with P that
+waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
+through the resolver checker's gate bit assertion a few cycles after
+reset, where every own cap is below the idle P of 255 while the cores
+still rise from the boot ratio. Row M055 was placed by hand on the same
+waiver's h term. ``brake_reset`` kills it through the same assertion about
+500 cycles after reset, where a core with h set, its own cap of 241 below
+a P of 255, waits at ratio 16 for its plane's voltage to reach D. It also
+fails 25 other lines of the brake list and 4 of the six lines of
+``res_overlap_random``.
+
 Lines are drawn with ``shuf``, half from control logic (states, counters,
 enables and compares) and half from the rest of the unit, and the fault of
 each line is drawn with ``shuf`` from the operators that apply to it. A line
@@ -186,6 +197,8 @@ M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC
 M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
 M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
 M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
+M054  brake_resolve  rtl/resolve/kpu_resolve_slice.v:136  ``wire own_below_brake_next = own_cap_next < brake_ratio;``                                         ``wire own_below_brake_next = 1'b0;``                                                               brake_lock           killed
+M055  brake_resolve  rtl/resolve/kpu_resolve_slice.v:290  ``wire caught_up_next = (ratio_caught_up || (own_below_brake_reg && !hold_next)) &&``               ``wire caught_up_next = (ratio_caught_up || own_below_brake_reg) &&``                               brake_reset          killed
 ====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ==================================  ==========================================================================================================================================================
 
 Fault trials of the brake tests
@@ -310,7 +323,7 @@ ports, the design must be checked through a register as well, which
      - brake during a raise and a lowering within W + 8 cycles, ramp
        behind the gate, table commits
      - model, latency bound
-     - ``kpu_resolve_slice.v:256`` catch-up term
+     - ``kpu_resolve_slice.v:279`` catch-up term
        ``(!ceiling_below || ceiling_top)`` removed
      - fails, resolve checker at 504, scoreboard at 5373, sequencer check
        at 6792
@@ -325,10 +338,11 @@ ports, the design must be checked through a register as well, which
      - no step while a core counts a dwell, rise bound STEP + H - 1,
        largest rise 96 after a HYST commit
      - model, rise bound
-     - ``kpu_resolve_slice.v:264`` gate bit from
-       ``caught_up && !event_below_brake`` to ``!event_below_brake``
-     - fails, ramp monitor "core 0 ratio rose from 12 to 241" and
-       scoreboard, cycle 10967
+     - ``kpu_resolve_slice.v:290`` gate bit from
+       ``(ratio_caught_up || (own_below_brake_reg && !hold_next)) &&
+       !duty_pending && !event_below_brake`` to ``!event_below_brake``
+     - fails, resolve checker (gate bit) at 80, then ramp monitor "core 0
+       ratio rose from 12 to 241" and scoreboard, cycle 10967
    * - brake_ramp_spacing
      - rises of one core at least PERIOD - 1 ticks apart, steps on ticks,
        gate closed at a tick
@@ -355,7 +369,7 @@ ports, the design must be checked through a register as well, which
      - a faulted plane counts as caught up, the ramp ends, rises at the
        clear
      - model
-     - ``kpu_resolve_slice.v:256`` ``(!ceiling_below || ceiling_top)`` to
+     - ``kpu_resolve_slice.v:279`` ``(!ceiling_below || ceiling_top)`` to
        ``!ceiling_below``
      - fails, resolve checker at 755, scoreboard at 13068, test check
        "ramp still running after 400000 cycles"
@@ -382,7 +396,7 @@ ports, the design must be checked through a register as well, which
      - budget change across the brake within 2% of C, PWR_LONG after the
        ramp, power readbacks, scoreboard
      - power model, bounds of Hold during throttle events
-     - ``kpu_resolve_slice.v:259`` usable ratio from
+     - ``kpu_resolve_slice.v:283`` usable ratio from
        ``hold_next ? own_cap_reg : m_clk_ratio_next`` to
        ``m_clk_ratio_next``
      - both lines fail, resolve checker, then CHIP_BUDGET readback against

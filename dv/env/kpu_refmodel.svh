@@ -194,6 +194,9 @@ class kpu_refmodel;
   int present_hist[8];          // P and Q of each cycle, newest first
   bit gate_now;                 // gate of the last cycle stepped
   bit held_below[];             // per plane, another event below P or Q, formed with T
+  bit own_below[];              // per core, own cap below P, formed with T
+  // Catch-up terms on their way to the gate: bit 0 duty and other events,
+  // bit 1 own cap below P, bit 2 ratio
   int gate_pipe1[], gate_pipe2[];
   // Brake happenings of the last cycle stepped, as bits: 0 assert, 1 release,
   // 2 ramp end, 3 ramp step, 4 tick with the gate closed
@@ -342,6 +345,7 @@ class kpu_refmodel;
   bit sts_icc_peak, sts_icc_stale, sts_icc_floor;
   bit [2:0] sts_icc_due;
   bit [7:0] icc_held;
+  bit [7:0] icc_raise_next;  // raise flag of the next cycle
   // Sustained caps by the cycle from which they are in force, for the allocator
   typedef struct {
     longint unsigned from;
@@ -364,6 +368,7 @@ class kpu_refmodel;
     sw_ratio = new[num_cores];
     sw_duty = new[num_cores];
     held_below = new[num_planes];
+    own_below = new[num_cores];
     gate_pipe1 = new[num_cores];
     gate_pipe2 = new[num_cores];
     gate_lag = 2;
@@ -1098,7 +1103,8 @@ class kpu_refmodel;
         end
         usable_total += hold[c] ? pend[7:0] : seen;
         if (!hold_window[c]) unheld++;
-        if (!(gate_pipe2[c] && (seen == d_out[c] || seen >= top_seen || fault_main[z]))) begin
+        if (!(gate_pipe2[c][0] && ((gate_pipe2[c][1] && !hold[c]) ||
+              (gate_pipe2[c][2] && (seen == d_out[c] || seen >= top_seen || fault_main[z]))))) begin
           caught_up = 1'b0;
           plane_up[z] = 1'b0;
         end
@@ -1120,14 +1126,20 @@ class kpu_refmodel;
       raise_rule(t_duty[c], 0, d_duty[c], u_count[c], u_low[c]);
 
       // catch-up compare of the old T with the new D, on its way to h
+      // The gate counts the ratio terms as met for a core whose own cap is
+      // below P while its h is clear, so a cap that a loop moves below P
+      // opens no dwell for it.
       begin
-        bit level;
-        level = (t_ratio[c] <= d_ratio[c] ||
-                 (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255)) && t_duty[c] <= d_duty[c];
+        bit level, ratio_level, duty_level;
+        ratio_level = t_ratio[c] <= d_ratio[c] ||
+                      (t_ratio[c] < d_ratio[c] + hyst && t_ratio[c] < 255);
+        duty_level = t_duty[c] <= d_duty[c];
+        level = ratio_level && duty_level;
         hold_pipe2[c] = hold_pipe1[c];
         hold_pipe1[c] = hold_cap[c] | (level ? 256 : 0);
         gate_pipe2[c] = gate_pipe1[c];
-        gate_pipe1[c] = level && !held_below[z];
+        gate_pipe1[c] = (duty_level && !held_below[z]) | (own_below[c] ? 2 : 0) |
+                        (ratio_level ? 4 : 0);
       end
 
       // targets without and with the droop cap
@@ -1170,6 +1182,7 @@ class kpu_refmodel;
       t_ratio[c] = tr;
       t_duty[c] = td;
       hold_cap[c] = own | ((event_ratio < own || event_duty < min2(sw_duty[c], icc_own_duty[z])) ? 512 : 0);
+      own_below[c] = own < present_ratio;
 
       // cause bits of the sources that set T or the target duty
       cause = 0;
@@ -1479,6 +1492,7 @@ class kpu_refmodel;
     sts_icc_floor = 1'b0;
     sts_icc_due = '0;
     icc_held = '0;
+    icc_raise_next = '0;
     caps.from = now + 1;
     icc_cap_log.delete();
     icc_cap_log.push_back(caps);
@@ -1570,8 +1584,12 @@ class kpu_refmodel;
     // which is the highest D' one cycle (small) or two (large) before. Both
     // are formed in every cycle, because a sample captured while a plane is
     // disabled keeps its eligibility for the runs after EN is set.
-    in.raising = '0;
+    // The need history and the sequencer's state already hold the need and
+    // the ceiling register of the next cycle here, so the raise flag formed
+    // from them is registered once.
+    in.raising = icc_raise_next;
     in.brake_caught_up = '0;
+    in.brake_ratio = present_hist[0] / 64;
     for (int z = 0; z < num_planes; z++) begin
       int need, ceiling;
       flags[z] = 1'b0;
@@ -1579,8 +1597,8 @@ class kpu_refmodel;
         if (hold[c]) flags[z] = 1'b1;
       need = need_ratio_hist[z][need_lag - 2];
       ceiling = ceil_value(z);
-      in.raising[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
-                      pl_state[z] != DV_FAULT;
+      icc_raise_next[z] = dvfs_unit && ceiling < need && ceiling < path_ratio[15] &&
+                          pl_state[z] != DV_FAULT;
 
       // caught up under the brake, on P and Q of this cycle and the plane's
       // catch-up bits one cycle (small) or two (large) before
@@ -1647,6 +1665,7 @@ class kpu_refmodel;
     for (int z = 0; z < KPU_MAX_PLANES; z++) plane_caught[z] = '0;
     for (int z = 0; z < num_planes; z++) held_below[z] = 1'b0;
     for (int c = 0; c < num_cores; c++) begin
+      own_below[c] = 1'b0;
       gate_pipe1[c] = 0;
       gate_pipe2[c] = 0;
     end
