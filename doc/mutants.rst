@@ -48,11 +48,10 @@ when it was drawn. ``brake_duty_high``, written for it, kills it as well
 (``make mutants`` with the row's test set to it on a copy of the table),
 but takes longer than ``reg_random``, so the row keeps its test.
 
-Rows M032, M040 and M043 to M048 were run again after their lines moved,
-each in both builds. M032, M040 and M043 to M046 were killed. M047 and
-M048 are not run, because their test ``icc_peak_trip`` fails on the design
-until the top-level reference model takes a sample's eligibility from the
-held, raise and stale flags.
+Rows M032, M040 and M043 to M048 were run again after their lines moved
+with the limiter's bound below P, in both builds. M032, M040 and M043 to
+M047 were killed. M048 survived ``icc_peak_trip`` in both builds and is
+waived as given in its row.
 
 Row M054 was placed by hand on the compare of the own cap with P that
 waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
@@ -148,12 +147,12 @@ Draws
 Rows
 ----
 
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ==================================  ==========================================================================================================================================================
-ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result                              Waiver
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ==================================  ==========================================================================================================================================================
-M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived                            Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
+ID    Unit           Location                             Old text                                                                                            New text                                                                                            Test                 Result    Waiver
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
+M001  reg            rtl/reg/kpu_reg_apb.v:208            ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(32 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  ``assign hw_state[31:HW_VRHOT_LSB+PLANE_FIELD_W] = {(33 - HW_VRHOT_LSB - PLANE_FIELD_W) {1'b0}};``  reg_reset_values     survived  Equivalent: the replication is cut to the slice width, and ``mutants.py same`` on kpu_reg_apb gives the same netlist in both builds.
 M002  reg            rtl/reg/kpu_reg_apb.v:684            ``assign s_apb_pslverr = rst_n && (slverr_reg || (win_done && win_err));``                          ``assign s_apb_pslverr = rst_n || (slverr_reg || (win_done && win_err));``                          reg_access           killed
-M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived                            Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
+M003  reg            rtl/reg/kpu_reg_file.v:182           ``1, THERM_TRIP_EN_BIT``                                                                            ``2, THERM_TRIP_EN_BIT``                                                                            reg_reset_values     survived  Equivalent: the mask already holds bit 1 for LOSS_TRIP_EN, and ``mutants.py same`` on kpu_reg_file gives the same netlist in both builds.
 M004  reg            rtl/reg/kpu_reg_file.v:218           ``TEMP_W, 0``                                                                                       ``TEMP_W, 1``                                                                                       reg_access           killed
 M005  pin            rtl/pin/kpu_filter.v:24              ``wire [COUNT_W-1:0] width = state_reg ? cfg_deassert_width : cfg_assert_width;``                   ``wire [COUNT_W-1:0] width = state_reg ? cfg_assert_width : cfg_deassert_width;``                   pin_vrhot_latency    killed
 M006  pin            rtl/pin/kpu_pin.v:98                 ``wire               settle_done = blank_count_reg >= cfg_prochot_settle;``                         ``wire               settle_done = blank_count_reg > cfg_prochot_settle;``                          sensor_range         killed
@@ -170,36 +169,36 @@ M018  droop          rtl/droop/kpu_droop.v:28             ``for (core = 0; core 
 M020  dvfs           rtl/dvfs/kpu_dvfs_plane.v:76         ``for (need_point = 1; need_point < VF_POINTS; need_point = need_point + 1) begin``                 ``for (need_point = 2; need_point < VF_POINTS; need_point = need_point + 1) begin``                 dvfs_abandon         killed
 M021  dvfs           rtl/dvfs/kpu_dvfs_plane.v:133        ``wire fits = plane_fits_reg && (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               ``wire fits = plane_fits_reg || (ceiling_age_reg == AGE_SETTLED) && !ceiling_moves;``               dvfs_abandon         killed
 M022  dvfs           rtl/dvfs/kpu_dvfs_plane.v:362        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            dvfs_boot            killed
-M023  power          rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived                            Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
+M023  power          rtl/power/kpu_power_tree.v:25        ``if (leaf >= INPUTS) begin : g_pad``                                                               ``if (leaf > INPUTS) begin : g_pad``                                                                pwr_estimate         survived  Equivalent: no leaf index equals the input count in any instance, and ``mutants.py same`` on kpu_power_dynamic gives the same netlist in both builds.
 M024  power          rtl/power/kpu_power.v:160            ``assign pwr_valid = update_reg[2];``                                                               ``assign pwr_valid = 1'b0;``                                                                        pwr_estimate         killed
 M025  power          rtl/power/kpu_power_ewma.v:60        ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_estimate         killed
 M027  loop           rtl/loop/kpu_loop.v:378              ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            pwr_burst_dropped    killed
 M029  alloc          rtl/alloc/kpu_alloc_lanes.v:231      ``if (in_full) begin``                                                                              ``if (!(in_full)) begin``                                                                           alloc_classes        killed
 M030  telem          rtl/telem/kpu_telem.v:220            ``if (res_fold && res_done) begin``                                                                 ``if (!(res_fold && res_done)) begin``                                                              telem_carry          killed
-M031  telem          rtl/telem/kpu_telem_log.v:78         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived                            Equivalent: the count width is the same for 74 and 414 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
-M032  resolve        rtl/resolve/kpu_resolve.v:439        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
+M031  telem          rtl/telem/kpu_telem_log.v:78         ``SOURCES + 1``                                                                                     ``SOURCES + 2``                                                                                     telem_log            survived  Equivalent: the count width is the same for 74 and 414 sources, and ``mutants.py same`` on kpu_telem_log gives the same netlist in both builds.
+M032  resolve        rtl/resolve/kpu_resolve.v:443        ``if (INDEX < CORES_PER_PLANE) begin : g_used``                                                     ``if (!(INDEX < CORES_PER_PLANE)) begin : g_used``                                                  dvfs_boot            killed
 M033  droop          rtl/droop/kpu_droop.v:72             ``if (quiet_done) begin``                                                                           ``if (!(quiet_done)) begin``                                                                        droop_heavy          killed
 M034  loop           rtl/loop/kpu_loop.v:136              ``if (difference > ERROR_MAX) saturate_error = ERROR_MAX[ERROR_W-1:0];``                            ``if (!(difference > ERROR_MAX)) saturate_error = ERROR_MAX[ERROR_W-1:0];``                         pwr_windup           killed
 M035  alloc          rtl/alloc/kpu_alloc.v:91             ``wire report_start = budget_valid && (commit_wait_reg || ((!busy || finish) && budget_new));``     ``wire report_start = budget_valid || (commit_wait_reg || ((!busy || finish) && budget_new));``     alloc_commit_stream  killed
 M036  brake          rtl/resolve/kpu_resolve_brake.v:58   ``wire ramping = busy_reg && !in_force;``                                                           ``wire ramping = busy_reg || !in_force;``                                                           brake_droop          killed
 M037  brake          rtl/resolve/kpu_resolve_brake.v:60   ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``         ``wire [DUTY_W-1:0] cap_duty = (cfg_brake_duty > DUTY_FULL) ? cfg_brake_duty : DUTY_FULL;``         brake_droop          killed
 M038  brake          rtl/resolve/kpu_resolve_brake.v:97   ``brake_duty_hold  = duty_lower ? duty_capped : duty_reg;``                                         ``brake_duty_hold  = duty_lower ? duty_reg : duty_capped;``                                         brake_reset          killed
-M040  brake_resolve  rtl/resolve/kpu_resolve.v:347        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
+M040  brake_resolve  rtl/resolve/kpu_resolve.v:348        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-M043  icc            rtl/icc/kpu_icc_loop.v:457           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
-M044  icc            rtl/icc/kpu_icc_loop.v:601           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
-M045  icc            rtl/icc/kpu_icc_loop.v:569           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
-M046  icc            rtl/icc/kpu_icc_loop.v:498           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
-M047  icc_resolve    rtl/resolve/kpu_resolve.v:187        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        not run (test fails on the design)
-M048  icc_resolve    rtl/resolve/kpu_resolve.v:189        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        not run (test fails on the design)  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
+M043  icc            rtl/icc/kpu_icc_loop.v:500           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:646           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:612           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:541           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M047  icc_resolve    rtl/resolve/kpu_resolve.v:187        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
+M048  icc_resolve    rtl/resolve/kpu_resolve.v:189        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
 M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
 M050  icc_alloc      rtl/alloc/kpu_alloc.v:197            ``for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            ``for (core = 1; core < NUM_CORES; core = core + 1) begin : g_core_cap``                            alloc_commit         killed
 M052  icc_capture    rtl/common/kpu_capture.v:58          ``assign sample = capture_en && (toggle_sync != toggle_seen_reg);``                                 ``assign sample = capture_en || (toggle_sync != toggle_seen_reg);``                                 icc_random           killed
 M053  icc_telem      rtl/telem/kpu_telem_residency.v:121  ``assign slot_hit[SLOT_CURRENT_PEAK] = cause[CAUSE_CURRENT_PEAK];``                                 ``assign slot_hit[SLOT_CURRENT_PEAK] = 1'b1;``                                                      icc_peak_trip        killed
 M054  brake_resolve  rtl/resolve/kpu_resolve_slice.v:136  ``wire own_below_brake_next = own_cap_next < brake_ratio;``                                         ``wire own_below_brake_next = 1'b0;``                                                               brake_lock           killed
 M055  brake_resolve  rtl/resolve/kpu_resolve_slice.v:290  ``wire caught_up_next = (ratio_caught_up || (own_below_brake_reg && !hold_next)) &&``               ``wire caught_up_next = (ratio_caught_up || own_below_brake_reg) &&``                               brake_reset          killed
-====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ==================================  ==========================================================================================================================================================
+====  =============  ===================================  ==================================================================================================  ==================================================================================================  ===================  ========  ==========================================================================================================================================================
 
 Fault trials of the brake tests
 -------------------------------
