@@ -105,6 +105,7 @@ module kpu_icc #(
   wire [NUM_PLANES-1:0] stale_rise;
   wire [NUM_PLANES-1:0] backoff;
   wire [NUM_PLANES*RATIO_W-1:0] backoff_ceiling;
+  wire [NUM_PLANES-1:0] backoff_flag;
 
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane
@@ -137,7 +138,8 @@ module kpu_icc #(
           .peak_rise       (peak_rise[plane]),
           .stale_rise      (stale_rise[plane]),
           .backoff         (backoff[plane]),
-          .backoff_ceiling (backoff_ceiling[plane*RATIO_W+:RATIO_W])
+          .backoff_ceiling (backoff_ceiling[plane*RATIO_W+:RATIO_W]),
+          .backoff_flag    (backoff_flag[plane])
       );
     end
   endgenerate
@@ -164,6 +166,7 @@ module kpu_icc #(
       .eligible       (plane_eligible),
       .backoff        (backoff),
       .backoff_ceiling(backoff_ceiling),
+      .backoff_flag   (backoff_flag),
       .average        (imon_average),
       .cap            (current_cap),
       .cap_active     (current_cap_active),

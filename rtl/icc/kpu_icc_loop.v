@@ -20,6 +20,7 @@ module kpu_icc_loop #(
     eligible,
     backoff,
     backoff_ceiling,
+    backoff_flag,
     average,
     cap,
     cap_active,
@@ -77,6 +78,7 @@ module kpu_icc_loop #(
   input wire [NUM_PLANES-1:0] eligible;
   input wire [NUM_PLANES-1:0] backoff;
   input wire [NUM_PLANES*RATIO_W-1:0] backoff_ceiling;
+  input wire [NUM_PLANES-1:0] backoff_flag;
 
   output wire [NUM_PLANES*IMON_W-1:0] average;
   output wire [NUM_PLANES*RATIO_W-1:0] cap;
@@ -112,6 +114,7 @@ module kpu_icc_loop #(
   reg [NUM_PLANES-1:0] run_en_reg;
   reg run_loop_en_reg;
   reg [NUM_PLANES-1:0] run_held_reg;
+  reg [NUM_PLANES-1:0] run_backed_reg;  // back-off flag
   reg [RATIO_W-1:0] run_present_reg;  // P
   reg [NUM_PLANES-1:0] run_valid_reg;
   reg [NUM_PLANES-1:0] run_eligible_reg;
@@ -128,6 +131,7 @@ module kpu_icc_loop #(
       run_en_reg <= {NUM_PLANES{1'b0}};
       run_loop_en_reg <= 1'b0;
       run_held_reg <= {NUM_PLANES{1'b0}};
+      run_backed_reg <= {NUM_PLANES{1'b0}};
       run_present_reg <= {RATIO_W{1'b1}};
       run_valid_reg <= {NUM_PLANES{1'b0}};
       run_eligible_reg <= {NUM_PLANES{1'b0}};
@@ -135,6 +139,7 @@ module kpu_icc_loop #(
       run_en_reg <= plane_en;
       run_loop_en_reg <= loop_en;
       run_held_reg <= plane_hold;
+      run_backed_reg <= backoff_flag;
       run_present_reg <= present_ratio;
       run_valid_reg <= valid;
       run_eligible_reg <= eligible;
@@ -263,6 +268,7 @@ module kpu_icc_loop #(
   reg operand_valid_reg;
   reg [PLANE_INDEX_W-1:0] operand_plane_reg;
   reg signed [ICC_ERROR_W-1:0] operand_error_reg;
+  reg operand_backed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -276,11 +282,14 @@ module kpu_icc_loop #(
 
   always @(posedge clk) begin
     operand_error_reg <= error;
+    operand_backed_reg <= run_backed_reg[error_plane_reg];
   end
 
   // STAGE D: MULTIPLIER OPERANDS
   // The KI slot of a plane is loaded here and its KP slot in the next
-  // cycle. Planes come every second cycle, so the two never meet.
+  // cycle. Planes come every second cycle, so the two never meet. A plane
+  // whose back-off flag the run took has its error limited to min(e, 0)
+  // for both slots.
   reg mult_valid_reg;
   reg mult_kp_reg;  // slot holds the KP product
   reg [PLANE_INDEX_W-1:0] mult_plane_reg;
@@ -309,7 +318,8 @@ module kpu_icc_loop #(
       mult_gain_reg <= run_kp_reg;
     end
     if (operand_valid_reg) begin
-      mult_error_reg <= operand_error_reg;
+      mult_error_reg <= (operand_backed_reg && !operand_error_reg[ICC_ERROR_W-1]) ?
+          {ICC_ERROR_W{1'b0}} : operand_error_reg;
     end
   end
 

@@ -28,7 +28,8 @@ module kpu_icc_plane (
     peak_rise,
     stale_rise,
     backoff,
-    backoff_ceiling
+    backoff_ceiling,
+    backoff_flag
 );
 
   `include "kpu_defs.vh"
@@ -64,6 +65,7 @@ module kpu_icc_plane (
   output wire stale_rise;  // stale flag sets at this edge
   output wire backoff;
   output wire [RATIO_W-1:0] backoff_ceiling;
+  output wire backoff_flag;  // back-off since the last eligible capture
 
   // CAPTURE
   wire sample_strobe;
@@ -91,6 +93,7 @@ module kpu_icc_plane (
   reg clear_reg;
   reg eligible_reg;
   wire unclear = held || stale_reg;
+  wire eligible_capture = sample_strobe && clear_reg && !unclear;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -98,7 +101,7 @@ module kpu_icc_plane (
       eligible_reg <= 1'b0;
     end else if (sample_strobe) begin
       clear_reg    <= 1'b1;
-      eligible_reg <= clear_reg && !unclear;
+      eligible_reg <= eligible_capture;
     end else begin
       clear_reg <= clear_reg && !unclear;
     end
@@ -202,5 +205,23 @@ module kpu_icc_plane (
   assign backoff = evt_peak_assert_reg && plane_en && loop_en && !stale_reg && !raising &&
       (!held || brake_caught_up);
   assign backoff_ceiling = ceiling_reg;
+
+  // BACK-OFF FLAG
+  // Set by a back-off and cleared by the next eligible capture, so runs
+  // cannot raise the cap before the average has seen the backed-off one.
+  // The set wins should the two meet.
+  reg backoff_flag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backoff_flag_reg <= 1'b0;
+    end else if (backoff) begin
+      backoff_flag_reg <= 1'b1;
+    end else if (eligible_capture) begin
+      backoff_flag_reg <= 1'b0;
+    end
+  end
+
+  assign backoff_flag = backoff_flag_reg;
 
 endmodule
