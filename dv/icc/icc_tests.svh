@@ -947,10 +947,13 @@
   // The held sample was taken while the plane was held, and the plane has
   // caught up under the brake only from c - 1 to c + 1. It is not held in
   // c, so the cap drops to 200 - 8 at once. The held flag then clears, as
-  // it does once the cores sit at their own cap below P of 200, and runs
-  // with KP 64, KI 32 and a positive error must raise the cap to P - 1 and
-  // no further until the brake is at its top again, after which they raise
-  // it above P - 1.
+  // it does once the cores sit at their own cap below P of 200. Runs with
+  // KP 64, KI 32 and a positive error leave the cap at 192 while the
+  // back-off flag is set. The first sample after the held flag cleared
+  // spans the held cycles and is not eligible, so the flag clears at the
+  // second. The runs after it must raise the cap to P - 1 and no further
+  // until the brake is at its top again, after which they raise it above
+  // P - 1.
   task automatic test_backoff_caught_up();
     brake_setup();
     brake_rise(FLAG_AROUND, 1'b0, 192, "with the flag from c - 1 to c + 1 only");
@@ -959,7 +962,18 @@
     held_force <= '0;
     set_loop('1, 1'b1, 3, 64, 32, 400);
     wait_runs(3);
-    expect_caps(199, 1'b1, "three runs after the back-off under the brake");
+    expect_caps(192, 1'b1, "three runs after the back-off with the back-off flag set");
+
+    send_all(300);
+    tb_check(eligible_bit == '0 && backed_flag == '1,
+             $sformatf("eligibility %b and back-off flags %b after the first sample",
+                       eligible_bit, backed_flag));
+    send_all(300);
+    tb_check(eligible_bit == '1 && backed_flag == '0,
+             $sformatf("eligibility %b and back-off flags %b after the second sample",
+                       eligible_bit, backed_flag));
+    wait_runs(3);
+    expect_caps(199, 1'b1, "three runs after the eligible sample under the brake");
 
     @(posedge clk);
     present_force <= 255;
@@ -1227,6 +1241,97 @@
                $sformatf("plane %0d cap %0d not above 199 after the brake", z, cap_of(z)));
   endtask
 
+  // BACK-OFF FLAG
+  // The senders are stopped with every held sample at 300, and KP 64 and
+  // KI 32 with ICC_SUSTAINED 400 give a positive error. A trip backs the
+  // cap off to 192, and the runs before the next eligible sample take e as
+  // min(e, 0), so they leave u at 192 and I at 192 << 8. A sample of 300
+  // clears the flag, and the next runs raise both by the formulas. A
+  // second trip sets the flag again, and with ICC_SUSTAINED 100 the
+  // negative error lowers u and I by the formulas as usual. Each run is
+  // checked against the formulas worked out here from u, I and the average
+  // around it, with the tracked flag as it stood before the run.
+  task automatic expect_flag_runs(input int runs, input int sustained, input bit backed,
+                                  input string what);
+    int u_before[NUM_PLANES];
+    longint integ_before[NUM_PLANES];
+    longint error, integ_next, raw, u_next;
+    set_loop('1, 1'b1, 3, 64, 32, sustained);
+    wait_cycles(2);
+    for (int n = 0; n < runs; n++) begin
+      @(negedge clk);
+      while (run_busy !== 1'b0) @(negedge clk);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        u_before[z] = cap_of(z);
+        integ_before[z] = integ_of(z);
+        tb_check(backed_flag[z] == backed,
+                 $sformatf("plane %0d run %0d %s: back-off flag %0b, expected %0b", z, n, what,
+                           backed_flag[z], backed));
+      end
+      wait_runs(1);
+      for (int z = 0; z < NUM_PLANES; z++) begin
+        error = longint'(sustained) - longint'(imon_average[z*10+:10]);
+        if (backed && error > 0) error = 0;
+        raw = (integ_before[z] + 64 * error) >>> 8;
+        u_next = (raw < TABLE_R0) ? TABLE_R0 : (raw > TABLE_R15) ? TABLE_R15 : raw;
+        integ_next = integ_before[z] + 32 * error;
+        if (integ_next < (TABLE_R0 << 8)) integ_next = TABLE_R0 << 8;
+        if (integ_next > (TABLE_R15 << 8)) integ_next = TABLE_R15 << 8;
+        tb_check(cap_of(z) == u_next && integ_of(z) == integ_next,
+                 $sformatf("plane %0d run %0d %s: cap %0d I %0d, expected %0d and %0d", z, n,
+                           what, cap_of(z), integ_of(z), u_next, integ_next));
+      end
+    end
+  endtask
+
+  task automatic flag_trip();
+    @(posedge clk);
+    icc_limit <= 10'd250;
+    wait_cycles(8);
+    icc_limit <= 10'd1023;
+    wait_cycles(8);
+  endtask
+
+  task automatic test_backoff_flag();
+    fixed_loop(300, TABLE_R15);
+    for (int z = 0; z < NUM_PLANES; z++) imon.set_period(z, 0, 0.0);
+    wait_runs(2);
+    tb_check(backed_flag == '0, $sformatf("back-off flags %b before the trip", backed_flag));
+
+    // positive error with the flag set
+    flag_trip();
+    expect_caps(192, 1'b1, "after the back-off");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(int'(imon_average[z*10+:10]) < 400,
+               $sformatf("plane %0d average %0d not below ICC_SUSTAINED", z,
+                         int'(imon_average[z*10+:10])));
+    expect_flag_runs(3, 400, 1'b1, "positive error, flag set");
+    expect_caps(192, 1'b1, "after runs with the flag set");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(integ_of(z) == (192 << 8),
+               $sformatf("plane %0d I %0d after runs with the flag set", z, integ_of(z)));
+
+    // eligible sample
+    send_all(300);
+    tb_check(eligible_bit == '1 && backed_flag == '0,
+             $sformatf("eligibility %b and back-off flags %b after the sample", eligible_bit,
+                       backed_flag));
+    expect_flag_runs(2, 400, 1'b0, "positive error, flag clear");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) > 192 && integ_of(z) > (192 << 8),
+               $sformatf("plane %0d cap %0d I %0d not raised after the eligible sample", z,
+                         cap_of(z), integ_of(z)));
+
+    // negative error with the flag set
+    flag_trip();
+    expect_caps(192, 1'b1, "after the second back-off");
+    expect_flag_runs(3, 100, 1'b1, "negative error, flag set");
+    for (int z = 0; z < NUM_PLANES; z++)
+      tb_check(cap_of(z) < 192 && integ_of(z) < (192 << 8),
+               $sformatf("plane %0d cap %0d I %0d not lowered with the flag set", z, cap_of(z),
+                         integ_of(z)));
+  endtask
+
   // STALE SAMPLE
   // KP and KI are 0 and the senders are stopped. The plane goes stale, and
   // the first sample after that, of 800, has stale cycles in its interval,
@@ -1451,6 +1556,7 @@
       "icc_run_caught_up": test_run_caught_up();
       "icc_run_capped": test_run_capped();
       "icc_eligible_stale": test_eligible_stale();
+      "icc_backoff_flag": test_backoff_flag();
       "icc_stale_peak": test_stale_peak();
       "icc_backoff_inputs": test_backoff_inputs();
       "icc_enable_commit": test_enable_commit();

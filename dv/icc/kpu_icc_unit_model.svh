@@ -56,6 +56,7 @@ typedef struct {
   int       kp, ki;
   int       r0, r15;
   bit [7:0] held;   // Held plane
+  bit [7:0] backed;  // back-off flag
   int       present;  // P
   bit [7:0] valid;
   bit [7:0] stale;
@@ -99,6 +100,10 @@ class kpu_icc_unit_model;
   // BACK-OFF INPUTS OF THE CYCLE BEFORE
   int amax_q[MAX_PLANES];
   int backoff_q;
+
+  // BACK-OFF FLAGS
+  bit backoff_flag[MAX_PLANES];  // back-off since the last eligible capture
+  bit backoff_now[MAX_PLANES];   // back-off in the cycle being stepped
 
   // SUSTAINED LOOP STATE
   longint avg[MAX_PLANES];     // 10.8
@@ -162,6 +167,8 @@ class kpu_icc_unit_model;
       stale_q[z] = 1'b0;
       rise_q[z] = 1'b0;
       amax_q[z] = 0;
+      backoff_flag[z] = 1'b0;
+      backoff_now[z] = 1'b0;
       avg[z] = 0;
       integ[z] = longint'(RESET_RATIO) << 8;
       row[z] = ROW_FROZEN;
@@ -288,6 +295,8 @@ class kpu_icc_unit_model;
     end
 
     // PEAK BACK-OFF
+    for (int z = 0; z < MAX_PLANES; z++) backoff_now[z] = 1'b0;
+
     // In the first cycle with the peak state set, on the integrator of
     // that cycle, unless the plane is raising in that cycle or held without
     // having caught up under the brake. The ceiling takes Amax and BACKOFF
@@ -349,6 +358,7 @@ class kpu_icc_unit_model;
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
         eligible_q[z] = free_through;
+        if (free_through && !backoff_now[z]) backoff_flag[z] = 1'b0;
         flag_free[z] = 1'b1;
         stale_count[z] = 0;
       end else begin
@@ -392,6 +402,7 @@ class kpu_icc_unit_model;
       run.present = in.present;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = hold[z];
+        run.backed[z] = backoff_flag[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -464,6 +475,7 @@ class kpu_icc_unit_model;
     end
 
     err = longint'(run.sustained) - (avg[z] >> 8);
+    if (run.backed[z]) err = minl(err, 0);
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -473,6 +485,7 @@ class kpu_icc_unit_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
+    if (run.backed[z]) err_r = minr(err_r, 0.0);
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
@@ -507,6 +520,8 @@ class kpu_icc_unit_model;
     if ((lowered >>> 8) < out.cap[z]) out.cap[z] = int'(lowered >>> 8);
     if (integ_real[z] < out_real[z]) out_real[z] = integ_real[z];
     out.cap_active[z] = out.cap[z] < u_r15;
+    backoff_flag[z] = 1'b1;
+    backoff_now[z] = 1'b1;
     backoffs[z]++;
   endfunction
 

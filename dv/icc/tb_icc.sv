@@ -182,6 +182,7 @@ module tb_icc;
   int prime_cycles = 0;  // cycles since reset, up to the synchronizer's depth
   bit [NUM_PLANES-1:0] flag_free = '1;  // flags clear and not stale since the last capture
   bit [NUM_PLANES-1:0] eligible_bit = '0;  // of the held sample
+  bit [NUM_PLANES-1:0] backed_flag = '0;  // back-off since the last eligible capture
 
   // Raising, or held and not caught up under the brake, as the flags stand
   function automatic bit backoff_barred(input int z);
@@ -278,16 +279,22 @@ module tb_icc;
         plane_brake_caught_up[z] <= caught_up_force[z];
       end
 
-      // eligibility, from the toggle of the pin and the flags of this cycle
+      // eligibility, from the toggle of the pin and the flags of this cycle,
+      // and the back-off flag, whose set wins over an eligible capture
       if (!rst_n) begin
         flag_free[z] = 1'b1;
         eligible_bit[z] = 1'b0;
+        backed_flag[z] = 1'b0;
       end else if (prime_cycles >= 3 && toggle_two[z] != toggle_three[z]) begin
         eligible_bit[z] = flag_free[z] && !plane_flagged(z);
         flag_free[z] = 1'b1;
+        if (eligible_bit[z]) backed_flag[z] = 1'b0;
       end else begin
         flag_free[z] = flag_free[z] && !plane_flagged(z);
       end
+      if (rst_n && event_peak_assert[z] === 1'b1 && icc_en[z] === 1'b1 && icc_loop_en === 1'b1 &&
+          imon_stale[z] !== 1'b1 && !backoff_barred(z))
+        backed_flag[z] = 1'b1;
       toggle_three[z] = rst_n ? toggle_two[z] : 1'b0;
       toggle_two[z] = rst_n ? toggle_one[z] : 1'b0;
       toggle_one[z] = rst_n ? vr_imon_toggle[z] : 1'b0;
