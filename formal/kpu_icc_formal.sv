@@ -288,15 +288,30 @@ module kpu_icc_formal (
   wire [1:0] backoff_model = peak_model & ~peak_prev & icc_en & {2{icc_loop_en}} & ~stale_model &
       ~backoff_hold;
 
+  // BACK-OFF FLAG
+  // Set by a back-off and cleared by the next eligible capture, the set
+  // winning.
+  reg [1:0] flag_model;
+
+  always @(posedge clk) begin
+    for (z = 0; z < PLANES; z = z + 1) begin
+      if (!rst_n) flag_model[z] <= 1'b0;
+      else if (backoff_model[z]) flag_model[z] <= 1'b1;
+      else if (capture[z] && flag_free[z] && !flagged[z]) flag_model[z] <= 1'b0;
+    end
+  end
+
   // RUN SCHEDULE AND ERROR OPERAND
   // Runs are counted from the tick line alone. A run copies each plane's
-  // hold and P in cycle 1, and the error of plane z reaches the multiplier
-  // unchanged in cycle 5 + 2z.
+  // hold, back-off flag and P in cycle 1, and the error of plane z reaches
+  // the multiplier in cycle 5 + 2z, as min(e, 0) when the run took the
+  // flag set.
   localparam integer RUN_LENGTH = 2 * PLANES + 6;
   localparam integer IDLE = RUN_LENGTH + 1;
 
   reg [3:0] since_taken;
   reg [1:0] run_held;  // held at the copy
+  reg [1:0] run_backed;  // back-off flag at the copy
   reg [7:0] run_present;  // P at the copy
   reg signed [10:0] error_prev;
 
@@ -304,12 +319,14 @@ module kpu_icc_formal (
     if (!rst_n) begin
       since_taken <= IDLE;
       run_held <= 2'b00;
+      run_backed <= 2'b00;
       run_present <= 8'd255;
     end else begin
       if (tick && since_taken >= IDLE) since_taken <= 4'd1;
       else if (since_taken < IDLE) since_taken <= since_taken + 4'd1;
       if (since_taken == 4'd1) begin
         run_held <= hold;
+        run_backed <= flag_model;
         run_present <= present_ratio;
       end
     end
@@ -385,6 +402,7 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.clear_reg == flag_free[1]);
       assert (u_icc.u_loop.run_cycle_reg == ((since_taken < IDLE) ? since_taken : 4'd0));
       assert (u_icc.u_loop.run_held_reg == run_held);
+      assert (u_icc.u_loop.run_backed_reg == run_backed);
       assert (u_icc.u_loop.run_present_reg == run_present);
     end
   end
@@ -405,10 +423,15 @@ module kpu_icc_formal (
       assert (u_icc.g_plane[1].u_plane.backoff == backoff_model[1]);
       assert (u_icc.g_plane[0].u_plane.eligible == eligible_model[0]);
       assert (u_icc.g_plane[1].u_plane.eligible == eligible_model[1]);
+      assert (u_icc.g_plane[0].u_plane.backoff_flag == flag_model[0]);
+      assert (u_icc.g_plane[1].u_plane.backoff_flag == flag_model[1]);
     end
     for (z = 0; z < PLANES; z = z + 1) begin
+      if (rst_n && since_taken == 4 + 2 * z)
+        assert (u_icc.u_loop.operand_backed_reg == run_backed[z]);
       if (rst_n && since_taken == 5 + 2 * z)
-        assert (u_icc.u_loop.mult_error_reg == error_prev);
+        assert (u_icc.u_loop.mult_error_reg ==
+                ((run_backed[z] && !error_prev[10]) ? 11'sd0 : error_prev));
       if (rst_n && (since_taken == 7 + 2 * z || since_taken == 8 + 2 * z)) begin
         assert (u_icc.u_loop.bound_integ_reg == integ_bound[z]);
         assert (u_icc.u_loop.bound_output_reg == output_bound[z]);

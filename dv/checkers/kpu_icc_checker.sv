@@ -37,6 +37,7 @@ module kpu_icc_checker #(
     // sequencer and plane state
     input logic                               run_start,
     input logic [             NUM_PLANES-1:0] eligible,
+    input logic [             NUM_PLANES-1:0] backoff_flag,
     input logic [NUM_PLANES*IntegWidth-1:0] integ
 );
 
@@ -105,6 +106,7 @@ module kpu_icc_checker #(
   logic [NUM_PLANES-1:0] loop_on;
   logic [NUM_PLANES-1:0] run_loop;
   logic [NUM_PLANES-1:0] run_bounded;
+  logic [NUM_PLANES-1:0] run_backed;  // error limited to min(e, 0)
   logic [NUM_PLANES-1:0] run_fresh;  // starts from R15
   logic [7:0] run_limit;  // P - 1, or 0 for P of 0
   logic [NUM_PLANES-1:0] run_reset;
@@ -205,6 +207,31 @@ module kpu_icc_checker #(
 
   assign backoff = event_peak_assert & loop_on & ~imon_stale & ~backoff_hold;
 
+  // BACK-OFF FLAG
+  // Set at the end of a back-off's cycle and cleared at the end of the next
+  // eligible capture's, the set winning. A run takes it in its cycle 1.
+  logic [NUM_PLANES-1:0] flag_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_model <= '0;
+    end else begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (backoff[plane]) flag_model[plane] <= 1'b1;
+        else if (capture[plane] && flag_free[plane] && !flagged[plane])
+          flag_model[plane] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (since_taken == 1) run_backed <= flag_model;
+  end
+
+  a_backoff_flag :
+  assert property (backoff_flag == flag_model)
+  else $error("back-off flags %b, expected %b", backoff_flag, flag_model);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       backoff_prev   <= '0;
@@ -283,6 +310,26 @@ module kpu_icc_checker #(
     assert property (integ_written && run_bounded[plane] |-> integ_now <= integ_bound)
     else $error("plane %0d run below P, I %0d above its bound %0d", plane, integ_now,
                 integ_bound);
+
+    // Error limited to min(e, 0)
+    // With e at most 0 neither term raises I or u above the integrator
+    // read, except where R0 lifts them.
+    wire [IntegWidth-1:0] floor_fixed = {run_floor, 8'd0};
+    wire [IntegWidth-1:0] integ_held = (read_integ > floor_fixed) ? read_integ : floor_fixed;
+    wire [7:0] output_held = (read_integ[IntegWidth-1:8] > run_floor) ?
+        read_integ[IntegWidth-1:8] : run_floor;
+
+    a_cap_backed_run :
+    assert property (commit && run_loop[plane] && run_backed[plane] && run_floor <= run_ceiling
+                     |-> cap <= output_held)
+    else $error("plane %0d run with its back-off flag set raised the cap to %0d over %0d", plane,
+                cap, output_held);
+
+    a_integ_backed_run :
+    assert property (integ_written && run_loop[plane] && run_backed[plane]
+                     |-> integ_now <= integ_held)
+    else $error("plane %0d run with its back-off flag set raised I to %0d over %0d", plane,
+                integ_now, integ_held);
 
     a_cap_reset :
     assert property (commit && run_reset[plane] && !backoff_window[plane] |-> cap == run_ceiling)
@@ -400,5 +447,6 @@ bind kpu_icc kpu_icc_checker #(
     .run_busy             (run_busy),
     .run_start            (u_loop.run_start),
     .eligible             (plane_eligible),
+    .backoff_flag         (backoff_flag),
     .integ                (u_loop.integ_bus)
 );
