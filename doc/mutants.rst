@@ -48,10 +48,11 @@ when it was drawn. ``brake_duty_high``, written for it, kills it as well
 (``make mutants`` with the row's test set to it on a copy of the table),
 but takes longer than ``reg_random``, so the row keeps its test.
 
-Rows M032, M040 and M043 to M048 were run again after their lines moved
-with the limiter's bound below P, in both builds. M032, M040 and M043 to
-M047 were killed. M048 survived ``icc_peak_trip`` in both builds and is
-waived as given in its row.
+Rows M032 and M040 were run again after their lines moved with the
+limiter's bound below P, and were killed. Rows M043 to M048 were run again,
+in both builds, after the limiter's back-off flag moved the loop's lines.
+M043 to M047 were killed. M048 survived ``icc_peak_trip`` in both builds and
+is waived as given in its row.
 
 Row M054 was placed by hand on the compare of the own cap with P that
 waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
@@ -186,10 +187,10 @@ M038  brake          rtl/resolve/kpu_resolve_brake.v:97   ``brake_duty_hold  = d
 M040  brake_resolve  rtl/resolve/kpu_resolve.v:348        ``event_below_reg <= (event_ratio_reg < brake_ratio) || (event_duty_reg < brake_duty);``            ``event_below_reg <= (event_ratio_reg < brake_ratio) && (event_duty_reg < brake_duty);``            brake_sources        killed
 M041  brake_telem    rtl/telem/kpu_telem_log.v:95         ``7: segment_code = EVT_BRAKE_RELEASE;``                                                            ``8: segment_code = EVT_BRAKE_RELEASE;``                                                            brake_droop          killed
 M042  brake_reg      rtl/reg/kpu_reg_file.v:859           ``(cfg_brake_duty > DUTY_FULL) ? DUTY_FULL : cfg_brake_duty;``                                      ``cfg_brake_duty;``                                                                                 reg_random           killed
-M043  icc            rtl/icc/kpu_icc_loop.v:500           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
-M044  icc            rtl/icc/kpu_icc_loop.v:646           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
-M045  icc            rtl/icc/kpu_icc_loop.v:612           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
-M046  icc            rtl/icc/kpu_icc_loop.v:541           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
+M043  icc            rtl/icc/kpu_icc_loop.v:510           ``for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          ``for (plane = 1; plane < NUM_PLANES; plane = plane + 1) begin : g_plane``                          icc_random           killed
+M044  icc            rtl/icc/kpu_icc_loop.v:656           ``wire [RATIO_W-1:0] cap_next = run_writes ? run_output : cap_backed;``                             ``wire [RATIO_W-1:0] cap_next = run_writes ? cap_backed : run_output;``                             icc_random           killed
+M045  icc            rtl/icc/kpu_icc_loop.v:622           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? run_ceiling_reg : output_clamped;``           ``wire [RATIO_W-1:0] output_next = run_reset[plane] ? output_clamped : run_ceiling_reg;``           icc_random           killed
+M046  icc            rtl/icc/kpu_icc_loop.v:551           ``if (!rst_n) begin``                                                                               ``if (!(!rst_n)) begin``                                                                            icc_backoff_window   killed
 M047  icc_resolve    rtl/resolve/kpu_resolve.v:187        ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? current_duty : DUTY_FULL;``                       ``wire [DUTY_W-1:0] stale_duty_cap = stale_only ? DUTY_FULL : current_duty;``                       icc_peak_trip        killed
 M048  icc_resolve    rtl/resolve/kpu_resolve.v:189        ``wire [DUTY_W-1:0] peak_event_duty = peak_event[plane] ? current_duty : DUTY_FULL;``               ``wire [DUTY_W-1:0] peak_event_duty = 1'b0 ? current_duty : DUTY_FULL;``                            icc_peak_trip        survived  Waived: the fault opens the brake's ramp gate only under a current peak that lowers the duty alone, and no test drives a current peak during a brake ramp.
 M049  icc_reg        rtl/reg/kpu_reg_icc.v:101            ``(shift_written > ICC_SHIFT_MAX) ? ICC_SHIFT_MAX : shift_written;``                                ``(shift_written > ICC_SHIFT_MAX) ? shift_written : ICC_SHIFT_MAX;``                                reg_access           killed
