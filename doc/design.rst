@@ -817,7 +817,7 @@ missed the clock by 114.5 ps in ``make synth`` of the large build. In synthesis 
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
 output registers at 36 ps. In ``make synth`` of the large build, the worst
-setup slack is +81.5 ps, in the current limiter's clamp sum
+setup slack is +7.9 ps, in the current limiter's clamp sum
 (``u_icc.u_loop.clamp_sum_reg``), and no resolver endpoint is among the 40
 worst.
 
@@ -1047,6 +1047,19 @@ beside its own compares, for the integrator in b + 6 and for u in b + 7.
 The bounded results are the run's own results, which the back-off merge
 then takes the lower of. The floor flag still judges the unclamped u.
 
+Each plane also keeps a back-off flag (``backoff_flag_reg``), set at the
+end of a back-off's cycle and cleared at the end of the next cycle that
+captures an eligible sample. Reset clears it, and the set wins should a
+back-off meet an eligible capture. The run copies
+the flags into ``run_backed_reg`` in cycle 1 with the held bits. A plane
+whose flag the run took has its error replaced by ``min(e, 0)`` for both
+products, so no run raises the cap before the average has taken a sample
+from after the trip. The limit acts at the load of ``mult_error_reg`` in
+b + 3, from the sign of the registered error and a bit registered beside
+it in b + 2, so it stays off the error's subtract and the multiplier
+stage. The floor flag judges the unclamped u of the limited error, and
+the bound below P still applies on top.
+
 A sample is eligible when the plane was neither held nor stale in every
 cycle of its interval, so samples taken under the brake stay out of the
 average. The interval is used because the regulator reports on its own
@@ -1062,6 +1075,9 @@ Register            Content
                     bits clear in the capture cycle, loaded at edge 3 with the
                     sample
 ==================  ==============================================================
+
+The capture cycle that loads a set ``eligible_reg`` is the one that clears
+the back-off flag.
 
 Reset sets ``clear_reg``, so the interval of the first sample after reset
 starts in the first cycle out of reset. The stale flag of a plane clears
@@ -1105,14 +1121,16 @@ cycle 0, are:
 =========  ==================================================================
 Cycle      Step
 =========  ==================================================================
-1          settings, samples, eligibility, valid and stale flags, held bit
-           and P copied; plane 0's difference
+1          settings, samples, eligibility, valid and stale flags, held bit,
+           back-off flag and P copied; plane 0's difference
            ``(SAMPLE << 8) - AVG``
 2          R0 and R15 copied from the accepted table
 b          difference of plane z (19 bits)
 b + 1      average of plane z written
-b + 2      error e, 11 bits, and the row of the run's table
-b + 3      e and KI loaded into the multiplier
+b + 2      error e, 11 bits, the row of the run's table and the plane's
+           back-off flag
+b + 3      e, or ``min(e, 0)`` with the back-off flag set, and KI loaded
+           into the multiplier
 b + 4      partial products of KI and e, KP loaded
 b + 5      ``I + KI * e`` (28 bits) from the integrator read in this
            cycle, partial products of KP and e, bounds below P formed
@@ -1143,7 +1161,7 @@ and no plane needs a bypass.
 The integrator is read once, in cycle b + 5, and kept with the run for
 the second add. A back-off writes the plane's integrator, u and source
 flag in its own cycle, from R0 and R15 of the run's copies. Each plane
-also keeps two back-off flags, both set by a back-off and both cleared by
+also keeps two back-off window flags, both set by a back-off and both cleared by
 the plane's integrator read in b + 5 unless a back-off comes in that same
 cycle, so a back-off that the read saw lowers nothing further. The
 integrator write in b + 7 takes the lower of the run's result and the
@@ -1260,7 +1278,7 @@ select, an 8-bit add with its saturation and the minimum with
 of the pairwise tree, that chain fed six compares and the seven-input AND,
 and it missed the clock by 5.6 ps in synthesis of the large build. With
 the brake joining last and the limiter's back-off ceiling registered,
-``make synth`` gives a worst setup slack of +81.6 ps, on the limiter's
+``make synth`` gives a worst setup slack of +7.9 ps, on the limiter's
 clamp add (``u_icc.u_loop.clamp_sum_reg``), and neither path is among the
 40 worst endpoints. The limiter's caps come from its registers and the
 ``CAP_CURRENT`` active copy. The stale-only term adds an AND and a select

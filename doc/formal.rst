@@ -59,8 +59,11 @@ has its ratio and duty target at or below
 follows the raise, held and caught-up flags,
 each sample's eligibility the held, raise and
 stale flags over its interval, a run's row
-the held and raise flags, and the error
-reaches the multiplier unchanged. While P is
+the held and raise flags, and the back-off
+flag sets at a back-off and clears at the
+next eligible capture. The error reaches the
+multiplier unchanged, or as ``min(e, 0)``
+when the run took the flag set. While P is
 below 255, a run's integrator and output are
 at most the larger of P - 1 and their values
 at its integrator read

@@ -1564,10 +1564,11 @@ Test                         Stimulus                                           
                              raise in flight, and set over the held sample's
                              interval up to the rise
 ``icc_backoff_caught_up``    as ``icc_backoff_brake``, with the caught-up flag    8 below the applied ratio at once, one
-                             set from the cycle before the rise's first cycle to  back-off per plane, cap 199 (P - 1) after
-                             the cycle after it only, no raise, then the held     three runs under the brake, above 199
-                             flag clear, P 200, KP 64, KI 32 and a positive       after it
-                             error, then the brake at its top
+                             set from the cycle before the rise's first cycle to  back-off per plane, cap unchanged at 192
+                             the cycle after it only, no raise, then the held     after three runs, the first sample not
+                             flag clear, P 200, KP 64, KI 32 and a positive       eligible and the second eligible, cap 199
+                             error, then two samples of 300, then the brake at    (P - 1) after three more runs under the
+                             its top                                              brake, above 199 after it
 ``icc_eligible_interval``    KP and KI 0, senders stopped, five cycles with the   average unchanged for three runs after
                              held flag and the caught-up flag set between two     the first sample of 800, risen after the
                              captures, a sample of 800, then the same code with   second
@@ -1592,6 +1593,14 @@ Test                         Stimulus                                           
                                                                                   error, cap 199 and I ``199 << 8`` after
                                                                                   the positive one, cap 199 under P 150,
                                                                                   above 199 at P 255
+``icc_backoff_flag``         KP 64, KI 32, P 255, senders stopped with every      u and I at every run equal to the
+                             sample at 300, a back-off to 192 with                formulas worked out in the test from I,
+                             ``ICC_SUSTAINED`` 400, three runs, one sample of     u, the average and the tracked back-off
+                             300, two runs, then a second back-off with           flag, with e as ``min(e, 0)`` while it
+                             ``ICC_SUSTAINED`` 100 and three runs                 is set; cap 192 and I ``192 << 8`` after
+                                                                                  the first three runs, both above them
+                                                                                  after the sample, both below them after
+                                                                                  the negative error
 ``icc_stale_peak``           KP and KI 0, every plane enabled, one sample above   peak event clear in every cycle in which
                              LIMIT, no sample for 20 ticks after the plane is     the plane is stale and set otherwise,
                              stale, then one more sample above LIMIT              peak state set and source in force
