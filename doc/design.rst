@@ -817,7 +817,7 @@ missed the clock by 114.5 ps in ``make synth`` of the large build. In synthesis 
 the small build at the slow corner this path is not among the 40 worst
 endpoints, all of which keep 44 ps or more of slack except three loop
 output registers at 36 ps. In ``make synth`` of the large build, the worst
-setup slack is +81.5 ps, in the current limiter's clamp sum
+setup slack is +7.9 ps, in the current limiter's clamp sum
 (``u_icc.u_loop.clamp_sum_reg``), and no resolver endpoint is among the 40
 worst.
 
@@ -966,7 +966,7 @@ plane_raising          in     NUM_PLANES           raise flag, ceiling below the
                                                    at its top
 plane_brake_caught_up  in     NUM_PLANES           plane caught up under the brake, with P below
                                                    255 or Q below 32
-brake_capped           in     1                    P below 255 or Q below 32
+present_ratio          in     8                    P, the brake's ratio cap, in the same cycle
 plane_ratio_max        in     NUM_PLANES*8         Amax, highest ``m_clk_ratio`` of the plane
 peak_cap_active        out    NUM_PLANES           peak source in force (enabled, and peak or stale)
 peak_event             out    NUM_PLANES           peak source in force by the peak state (enabled,
@@ -1028,15 +1028,37 @@ caught-up term a load that trips the peak limit at P would leave the cap
 above P and close the ramp gate at every trip, so the ramp would never
 end. The term adds one AND and one OR to the plane's back-off condition.
 
-A run of a plane that is not held while ``brake_capped`` is set in its
-cycle 1 takes ``min(e, 0)`` in place of e in both products, so it can
-lower the cap but never wind it up while the brake is in force or
-ramping. This is the case of cores that sit below P through their own
-caps, with the held flag clear. The resolver drives ``brake_capped`` from
-P and Q of the cycle, the same term that it ANDs into the caught-up flag.
-The run copies it into ``run_capped_reg`` in cycle 1, and the limit is
-applied where the multiplier's error operand is loaded, so it acts on a
-registered error and stays off the subtract's carry chain.
+A run of a plane that is not held while P is below 255 in its cycle 1
+applies the full formulas and then bounds its integrator by
+``max((P - 1) << 8, I)`` and its output by ``max(P - 1, u)``, with I and
+u as they were at the plane's integrator read. The loop therefore
+regulates below P and follows the ramp up to P - 1, but never lifts a cap
+from below P to P or above. This is the case of cores that sit below P
+through their own caps, with the held flag clear. The resolver passes P
+out as ``present_ratio``, and the run copies it into ``run_present_reg``
+in cycle 1. A P of 0 takes a limit of 0, which leaves the values read as
+the bound.
+
+Both bounds are formed in b + 5 beside the integrator read, from the
+integrator bus and an output bus that carries each plane's u, or R15 for a
+plane that starts from R15. The output's bound is set against R0 and R15
+in b + 6, and the clamp compares each of its candidates with the bound
+beside its own compares, for the integrator in b + 6 and for u in b + 7.
+The bounded results are the run's own results, which the back-off merge
+then takes the lower of. The floor flag still judges the unclamped u.
+
+Each plane also keeps a back-off flag (``backoff_flag_reg``), set at the
+end of a back-off's cycle and cleared at the end of the next cycle that
+captures an eligible sample. Reset clears it, and the set wins should a
+back-off meet an eligible capture. The run copies
+the flags into ``run_backed_reg`` in cycle 1 with the held bits. A plane
+whose flag the run took has its error replaced by ``min(e, 0)`` for both
+products, so no run raises the cap before the average has taken a sample
+from after the trip. The limit acts at the load of ``mult_error_reg`` in
+b + 3, from the sign of the registered error and a bit registered beside
+it in b + 2, so it stays off the error's subtract and the multiplier
+stage. The floor flag judges the unclamped u of the limited error, and
+the bound below P still applies on top.
 
 A sample is eligible when the plane was neither held nor stale in every
 cycle of its interval, so samples taken under the brake stay out of the
@@ -1053,6 +1075,9 @@ Register            Content
                     bits clear in the capture cycle, loaded at edge 3 with the
                     sample
 ==================  ==============================================================
+
+The capture cycle that loads a set ``eligible_reg`` is the one that clears
+the back-off flag.
 
 Reset sets ``clear_reg``, so the interval of the first sample after reset
 starts in the first cycle out of reset. The stale flag of a plane clears
@@ -1096,21 +1121,23 @@ cycle 0, are:
 =========  ==================================================================
 Cycle      Step
 =========  ==================================================================
-1          settings, samples, eligibility, valid and stale flags, held bit
-           and ``brake_capped`` copied; plane 0's difference
+1          settings, samples, eligibility, valid and stale flags, held bit,
+           back-off flag and P copied; plane 0's difference
            ``(SAMPLE << 8) - AVG``
 2          R0 and R15 copied from the accepted table
 b          difference of plane z (19 bits)
 b + 1      average of plane z written
-b + 2      error e, 11 bits, and the row of the run's table
-b + 3      partial products of KP and e, with e limited to ``min(e, 0)``
-           when the run took ``brake_capped`` set
-b + 4      ``p = KP * e``, partial products of KI and e
-b + 5      ``I + p`` (28 bits) from the integrator read in this cycle,
-           ``KI * e``
-b + 6      u clamped to R0 and R15, floor compare, ``I + KI * e``
-b + 7      integrator clamped and written, lowered by a back-off of the
-           window b + 5 to b + 7
+b + 2      error e, 11 bits, the row of the run's table and the plane's
+           back-off flag
+b + 3      e, or ``min(e, 0)`` with the back-off flag set, and KI loaded
+           into the multiplier
+b + 4      partial products of KI and e, KP loaded
+b + 5      ``I + KI * e`` (28 bits) from the integrator read in this
+           cycle, partial products of KP and e, bounds below P formed
+b + 6      integrator clamped to ``R0 << 8`` and ``R15 << 8`` and bounded,
+           ``I + p``
+b + 7      integrator written, lowered by a back-off of the window b + 5
+           to b + 7; u clamped to R0 and R15 and bounded, floor compare
 2P + 6     every plane's u, source flag and ``ICC_STATE.CAP`` loaded, u
            lowered by a back-off of the window b + 5 to 2P + 6
 =========  ==================================================================
@@ -1134,7 +1161,7 @@ and no plane needs a bypass.
 The integrator is read once, in cycle b + 5, and kept with the run for
 the second add. A back-off writes the plane's integrator, u and source
 flag in its own cycle, from R0 and R15 of the run's copies. Each plane
-also keeps two back-off flags, both set by a back-off and both cleared by
+also keeps two back-off window flags, both set by a back-off and both cleared by
 the plane's integrator read in b + 5 unless a back-off comes in that same
 cycle, so a back-off that the read saw lowers nothing further. The
 integrator write in b + 7 takes the lower of the run's result and the
@@ -1215,8 +1242,7 @@ Output                     Width         Cycle
                                          late in the small build and two in the
                                          large) with P below 255 or Q below 32, in
                                          the cycle of the register, P and Q
-``brake_capped``           1             P below 255 or Q below 32, in the cycle of P
-                                         and Q
+``present_ratio``          8             P, in its own cycle
 =========================  ============  ==============================================
 
 The held and raise flags are not registered in the resolver, because the
@@ -1252,7 +1278,7 @@ select, an 8-bit add with its saturation and the minimum with
 of the pairwise tree, that chain fed six compares and the seven-input AND,
 and it missed the clock by 5.6 ps in synthesis of the large build. With
 the brake joining last and the limiter's back-off ceiling registered,
-``make synth`` gives a worst setup slack of +81.6 ps, on the limiter's
+``make synth`` gives a worst setup slack of +7.9 ps, on the limiter's
 clamp add (``u_icc.u_loop.clamp_sum_reg``), and neither path is among the
 40 worst endpoints. The limiter's caps come from its registers and the
 ``CAP_CURRENT`` active copy. The stale-only term adds an AND and a select
