@@ -57,6 +57,7 @@ typedef struct {
   int       r0, r15;
   int       brake_ratio;  // P
   bit [7:0] held;       // held plane
+  bit [7:0] backed;     // back-off flag
   bit [7:0] valid;
   bit [7:0] stale;
   bit [7:0] eligible;
@@ -99,6 +100,7 @@ class kpu_icc_model;
   // BACK-OFF INPUTS OF THE CYCLE BEFORE
   int amax_q[MAX_PLANES];
   int backoff_q;
+  bit backoff_flag[MAX_PLANES];  // no eligible capture since the last back-off
 
   // SUSTAINED LOOP STATE
   longint avg[MAX_PLANES];     // 10.8
@@ -160,6 +162,7 @@ class kpu_icc_model;
       stale_q[z] = 1'b0;
       rise_q[z] = 1'b0;
       amax_q[z] = 0;
+      backoff_flag[z] = 1'b0;
       avg[z] = 0;
       integ[z] = longint'(RESET_RATIO) << 8;
       row[z] = ROW_FROZEN;
@@ -230,6 +233,7 @@ class kpu_icc_model;
   function void step(const ref kpu_icc_in in);
     bit [7:0] peak_new, stale_new, rise, fall, stale_rise;
     bit [7:0] held_plane;
+    bit [7:0] backed_now;
     bit take_tick;
 
     if (!in.rst_n) begin
@@ -275,10 +279,13 @@ class kpu_icc_model;
     // that cycle, unless the plane is raising or held in that cycle. A plane
     // caught up under the brake still backs off. The ceiling takes Amax and
     // BACKOFF as they were one cycle earlier.
+    backed_now = '0;
     for (int z = 0; z < num_planes; z++)
       if (rise_q[z] && in.en[z] && in.loop_en && !stale_q[z] && !in.raising[z] &&
-          (!in.held[z] || in.brake_caught_up[z]))
+          (!in.held[z] || in.brake_caught_up[z])) begin
         back_off(z);
+        backed_now[z] = 1'b1;
+      end
     for (int z = 0; z < num_planes; z++) amax_q[z] = int'(in.ratio_max[z*8+:8]);
     backoff_q = in.backoff;
 
@@ -324,7 +331,8 @@ class kpu_icc_model;
     // The toggle level found at reset is not a sample, so no edge is taken
     // until every synchronizer stage holds a level from the pin.
     // Eligibility takes every cycle from the one after the previous capture
-    // (the first after reset) up to the capture.
+    // (the first after reset) up to the capture. An eligible capture clears
+    // the back-off flag, but a back-off in the same cycle sets it.
     for (int z = 0; z < num_planes; z++) begin
       bit sampled_before, free_through;
       sampled_before = sampled_q[z];
@@ -333,6 +341,7 @@ class kpu_icc_model;
         sample_q[z] = int'(in.imon[z*10+:10]);
         sampled_q[z] = 1'b1;
         eligible_q[z] = free_through;
+        if (free_through && !backed_now[z]) backoff_flag[z] = 1'b0;
         free_interval[z] = 1'b1;
         stale_count[z] = 0;
       end else begin
@@ -376,6 +385,7 @@ class kpu_icc_model;
       run.brake_ratio = in.brake_ratio;
       for (int z = 0; z < MAX_PLANES; z++) begin
         run.held[z] = held_plane[z];
+        run.backed[z] = backoff_flag[z];
         run.valid[z] = out.valid[z];
         run.stale[z] = stale_q[z];
         run.eligible[z] = eligible_q[z];
@@ -422,6 +432,7 @@ class kpu_icc_model;
   function void integrator_read(int z);
     longint err, p, raw, u_before, top;
     real err_r, raw_r, u_before_r, top_r;
+    int below_p;
     // A run of a loop that was not enabled at the last run, or the first
     // run since reset, starts from this run's R15, and a held or frozen one
     // stays there.
@@ -445,7 +456,9 @@ class kpu_icc_model;
       u_before_r = real'(run.r15);
     end
 
+    // A run that took the back-off flag may lower the cap but not raise it.
     err = longint'(run.sustained) - (avg[z] >> 8);
+    if (run.backed[z] && err > 0) err = 0;
     p = longint'(run.kp) * err;
     raw = (integ[z] + p) >>> 8;
     if (raw < run.r0) floor_next = 1'b1;
@@ -455,6 +468,7 @@ class kpu_icc_model;
 
     // Same loop in double precision
     err_r = real'(run.sustained) - avg_real[z];
+    if (run.backed[z] && err_r > 0.0) err_r = 0.0;
     raw_r = integ_real[z] + real'(run.kp) / 256.0 * err_r;
     u_real_next[z] = clampr(raw_r, real'(run.r0), real'(run.r15));
     result_real[z] = clampr(integ_real[z] + real'(run.ki) / 256.0 * err_r, real'(run.r0),
@@ -462,19 +476,20 @@ class kpu_icc_model;
 
     // Bound below P
     // While P is below 255 a run may not lift u or I from below P to P or
-    // above, but it keeps any value it started from.
+    // above, but it keeps any value it started from. P - 1 is 0 for a P of 0.
     if (run.brake_ratio < 255) begin
-      top = longint'(run.brake_ratio) - 1;
+      below_p = run.brake_ratio > 0 ? run.brake_ratio - 1 : 0;
+      top = below_p;
       if (u_before > top) top = u_before;
       if (u_next[z] > top) u_next[z] = int'(top);
-      top = (longint'(run.brake_ratio) - 1) << 8;
+      top = longint'(below_p) << 8;
       if (integ[z] > top) top = integ[z];
       if (result[z] > top) result[z] = top;
 
-      top_r = real'(run.brake_ratio - 1);
+      top_r = real'(below_p);
       if (u_before_r > top_r) top_r = u_before_r;
       if (u_real_next[z] > top_r) u_real_next[z] = top_r;
-      top_r = real'(run.brake_ratio - 1);
+      top_r = real'(below_p);
       if (integ_real[z] > top_r) top_r = integ_real[z];
       if (result_real[z] > top_r) result_real[z] = top_r;
     end
@@ -493,6 +508,7 @@ class kpu_icc_model;
     if (integ_real[z] < real'(r0_latest)) integ_real[z] = real'(r0_latest);
     if (run_on && run_age >= 6 + 2 * z && run_age <= 8 + 2 * z) backoff_seen[z] = 1'b1;
     if (run_on && run_age >= 6 + 2 * z) backoff_unread[z] = 1'b1;
+    backoff_flag[z] = 1'b1;
 
     // The output follows at once, judged against the last run's R15.
     if ((lowered >>> 8) < out.cap[z]) out.cap[z] = int'(lowered >>> 8);
