@@ -7,73 +7,19 @@ Failing tests
 Each entry names a test, its build and the reason, in the form that the test
 runner reads. A listed test still runs, and its failure is reported as known.
 
-* ``icc_backoff_settle`` (small): seed 8141 passes (15 and 27 runs). In both
-  brake cases (8144 with ``+ICC_RAMP=1``, 8146 with ``+ICC_RAMP=2``) the
-  ramp does not end within 300 runs of the step, and P stays at 136. The
-  design matches the reference model in every cycle, so the specification is
-  at fault (Back-off settling, Peak back-off, Held plane and Ramp gate). A
-  held plane backs off only on a sample whose brake bit is set, and the
-  sample that trips at P after a trip's hold also spans the cores' return
-  from ``CAP_CURRENT``, so its bit is clear and the plane trips again at P
-  after each dwell with no back-off. Where a back-off to P - 8 (128) does
-  take place, the plane's next unheld run raises its cap above P again,
-  because its average stays far below ``ICC_SUSTAINED`` (274 against 453 in
-  8144, 313 against 422 in 8146). The samples that trip at P are captured
-  while the brake holds the plane and are not eligible, and the first sample
-  after each hold is the regulator's mean over a report period that spans
-  the hold at ``CAP_CURRENT``. Such a plane trips at P every 3 to 5 runs (42
-  and 39 back-offs), and each trip closes the ramp gate. In a trial copy of
-  the testbench whose regulator reports the current of the cycle of each
-  report, no ramp ended either. In 8144 a plane tripped 125 times at P with
-  no back-off, and in 8146 every plane backed off and settled below P, but
-  each rise of a settled loop's cap by one ratio unit keeps its cores in a
-  dwell at the next tick (``HYST`` 1, ``DWELL`` equal to ``TICK_CYCLES``),
-  which closed the gate about every ten runs against a ``PERIOD`` of 10, and
-  P reached only 168.
-* ``icc_backoff_settle`` (large): 100 runs at 1.25 times LIMIT (8142) and 59
-  at 1.5 (8143) against the target of 50, and both brake cases as for the
-  small build (8145 and 8147). In 8145 plane 7 trips at P every 3 runs with
-  no back-off and plane 4 winds up after each of its 41 back-offs, and in
-  8147 plane 5 winds up after 43. In the trial copy above, the design's
-  ratios of plane 6 in 8147 differed from the model (81 against 80, cycle
-  58259) as its cap rose past the ratio of point 4 (78), where the VID
-  changes. That mismatch was not analysed. The steps of 8142 and 8143 are at
-  fault first. They come after 60 runs of the start from R15 with LIMIT
-  already at 1.25 times ``ICC_SUSTAINED``, where several planes still trip,
-  and read the applied ratio of a plane under ``CAP_CURRENT`` (60), so that
-  plane's g steps to 11 or 13, outside 2 to 6 (Back-off settling asks for a
-  step from a settled loop). The planes that had settled came within 2% in
-  about 20 runs. With the loop settled at LIMIT 1023 and LIMIT lowered
-  before the step, in a trial copy of the test, 8142 still took 58 runs, all
-  on one plane whose back-offs are undone by its next unheld run, for the
-  reason of the low first sample given for the small build.
-* ``icc_loop_dvfs_raise`` (small): the cap of plane 0 rises from 155 to 177
-  in run 40 of the raise. The test is at fault. It reads ``PLANE_STATE``
-  after each run and checks the cap in the same iteration that finds the
-  raise over (idle, ceiling 240), so it checks the first run after the
-  raise, which found the plane neither held nor raising and ran the
-  formulas on a positive error (Current limiter, Held plane).
-* ``icc_loop_dvfs_raise`` (large): planes trip the peak limit after the
-  raise (plane 0 11 times). The test starts from R15 with LIMIT at 1.25
-  times ``ICC_SUSTAINED`` and takes the caps after 60 runs as bound,
-  although plane 0 was still tripping (17 trips before PROCHOT_N). After
-  the raise its first eligible sample is low, as in ``icc_backoff_settle``,
-  the loop returns to R15 and back-off and loop alternate as before. The
-  test is at fault for the start, and the low sample is the open question
-  of the weaknesses below.
-* ``icc_commit_fields`` (small): ``ICC_STATE[1].AVERAGE`` differs from the
-  reference model from commit 43, and core ratios from cycle 6725. Not yet
-  analysed. The reference model's held flags are not the cause, because
-  the test fails at the same commit with the model forming them in every
-  cycle.
-* ``icc_commit_fields`` (large): ``ICC_STATE[6].AVERAGE`` differs from the
-  model from commit 8 (344 against 354), as for the small build. Not yet
-  analysed.
-* ``icc_loop_settle`` (large): at ``SHIFT`` 2 (seed 8104) the fixed-point
-  average differs from the double-precision copy by 1.25% of
-  ``ICC_SUSTAINED`` against the target of 1%. It passed before the back-off
-  ceiling was registered and the reference model's held flags were formed
-  in every cycle. Not yet analysed.
+* ``icc_backoff_settle`` (large): the settling target of 50 runs is missed
+  in three of its rows. Without a brake, the step to 1.5 times ``LIMIT``
+  (8143) settles after 81 runs. That step comes after 60 runs of the start
+  from R15 with ``LIMIT`` already at 1.25 times ``ICC_SUSTAINED``, where
+  several planes still trip, and it reads the applied ratio of a plane
+  under ``CAP_CURRENT`` (60), so that plane's g steps outside 2 to 6. The
+  test is at fault for its start (Back-off settling asks for a step from a
+  settled loop). In both brake cases the ramp ends, 49 runs after the step
+  in 8145 (``+ICC_RAMP=1``) and 179 in 8147 (``+ICC_RAMP=2``), against 300,
+  but the average settles within 2% only 74 and 54 runs after the ramp's
+  end, against 50. The design matches the reference model in every cycle.
+  Why the large build's planes settle more slowly after the ramp than the
+  small build's (0 runs in both cases) has not been analysed.
 
 Missing features
 ----------------
@@ -84,14 +30,11 @@ Missing features
   allocator, the allocator's latch of the current caps, ``STATUS.ICC_FLOOR``
   and its interrupt, or a residency high word above 0.
 * The current limiter's closed-loop tests at the top (``icc_loop.list``)
-  are in, and 11 of their 25 rows fail (Failing tests).
-* Release 1.2, the current limiter, is not complete. Besides the failing
-  tests and missed targets below, a brake's release ramp can still stall
-  under repeated peak trips (Failing tests, ``icc_backoff_settle``, and
-  Weaknesses). A held plane now backs off when its sample was taken with
-  its cores at the brake's caps, but the rules of eligibility and of the
-  ramp gate leave more causes open. ``make release`` and ``make
-  coverage-full`` have not been run on the limiter's RTL.
+  are in, and 3 of their 25 rows fail (Failing tests).
+* Release 1.2, the current limiter, is not complete. The back-off settling
+  target is missed on the large build (Failing tests and Missed targets),
+  and ``make release`` and ``make coverage-full`` have not been run on the
+  limiter's RTL.
 * ``chip_random`` does not yet drive the limiter. A stimulus of random
   limiter writes, forced codes and report periods was written and taken
   out again, because under the coverage build one run failed the power
@@ -101,15 +44,16 @@ Missing features
 Missed targets
 --------------
 
-* Back-off settling of the current limiter at the top (``icc_backoff_settle``):
-  59 to 100 runs against the target of 50 on the large build, from a load
-  step taken before the loop had settled, and in both brake cases on both
-  builds a ramp that has not ended 300 runs after the step, against 300
-  (Failing tests). The unit bench meets the settling target (19 to 39
-  runs).
-* Quantization of the current loop against its double-precision copy at
-  the top (``icc_loop_settle``, large, ``SHIFT`` 2): 1.25% against the
-  target of 1% (Failing tests). The unit bench gives 0.22% to 0.46%.
+* Back-off settling of the current limiter at the top (``icc_backoff_settle``,
+  large build): 81 runs after a step to 1.5 times ``LIMIT`` without a brake
+  (59 before the present eligibility rule, from the same faulty start), and
+  74 and 54 runs after the end of the two brake cases' ramps, against the
+  target of 50 (Failing tests). These are the best figures of two attempts
+  at the brake cases, whose ramps did not end at all after the first. Every
+  brake ramp now ends within 300 runs of the step
+  on both builds (43 to 179 runs), and the small build meets the target in
+  every row (27 runs without a brake, 0 runs after each ramp). The unit
+  bench meets the settling target (15 to 23 runs).
 
 CI time
 -------
