@@ -82,38 +82,38 @@ unplanted constraints gave the figures of the run, with all three counts at
 Results
 -------
 
-Measured with ``make pnr`` on four cores, on the present RTL (the current
-limiter with the sensor range fix, the back-off under the brake and the
-stage 0 minimum for the brake's stepped caps) and the constraints of
-``syn/kpu.sdc`` (Timing exceptions).
+Measured with ``make pnr`` on eight cores, on the present RTL (the current
+limiter with its held-plane, eligibility, back-off flag and bound below P
+rules, and the ramp gate that does not wait on a core below P by its own
+cap) and the constraints of ``syn/kpu.sdc`` (Timing exceptions).
 The last column is the earlier run on the RTL with the power brake and
 without the limiter, whose constraints left ``sensor_code`` untimed.
 
 ======================================  =================  =================
 Figure                                  Small build        Before limiter
 ======================================  =================  =================
-cells (without fill and tap cells)      153,122            135,692
-cell area                               21,491.3 um2       19,315.8 um2
-utilization of the core                 48.2 %             47.6 %
-routed signal nets                      159,482 (0         141,844 (0
+cells (without fill and tap cells)      151,981            135,692
+cell area                               21,395.0 um2       19,315.8 um2
+utilization of the core                 47.8 %             47.6 %
+routed signal nets                      158,324 (0         141,844 (0
                                         unrouted)          unrouted)
 router DRC violations                   0                  0
 inputs and outputs without a delay,     0, 0, 0            not checked
 unconstrained endpoints
-worst setup slack, WC                   +297.0 ps          +256.8 ps
-worst hold slack, WC                    +49.9 ps           +44.3 ps
-worst setup slack, BC                   +658.0 ps          +618.6 ps
-worst hold slack, BC                    +12.1 ps           +12.2 ps
+worst setup slack, WC                   +460.0 ps          +256.8 ps
+worst hold slack, WC                    +47.5 ps           +44.3 ps
+worst setup slack, BC                   +730.8 ps          +618.6 ps
+worst hold slack, BC                    +14.7 ps           +12.2 ps
 equivalence with the RTL                proved             proved
-runtime, synthesis and layout           2.2 min            5.6 min
-runtime, equivalence                    0.7 min            2.0 min
+runtime, synthesis and layout           3.5 min            5.6 min
+runtime, equivalence                    0.6 min            2.0 min
 ======================================  =================  =================
 
 The clock is 2353 ps at both corners, with the port delays of
 ``syn/kpu.sdc``. The worst setup path at the slow corner runs from
 ``s_apb_paddr`` into the register window address (``u_reg.u_apb.win_addr_reg``).
-The narrowest hold margin at the fast corner is at the write data pins of the
-event log RAM (``u_telem.u_log.u_ram``). The macro's Liberty asks for 50 ps
+The narrowest hold margin at the fast corner is at the pins of the event log
+RAM (``u_telem.u_log.u_ram``), from the timebase's microsecond count. The macro's Liberty asks for 50 ps
 of hold there, so the flow places hold buffers in front of it.
 
 Timing exceptions
@@ -134,16 +134,19 @@ asynchronous inputs included. The layout adds no exception, and
 
 The codes' hold is timed against the minimum input delay, as for the other
 inputs, so the flow places hold buffers on their paths (11 on the worst
-``sensor_code`` path and 12 on the worst ``vr_imon`` path). The codes' worst
-slacks were read in the first layout with these constraints, on the RTL
-before the sensor range fix and the back-off under the brake, and were not
-read again in the run above:
+``sensor_code`` path and 12 on the worst ``vr_imon`` path, counted in the
+first layout with these constraints). The codes' worst setup slacks were read
+again in the run above, from its path reports. Their hold slacks are from
+that first layout: in the run above no code path is among the ten worst
+hold paths at the fast corner, whose last is above +15 ps.
 
 ================  =====================  ====================
 Code              setup slack, WC        hold slack, BC
 ================  =====================  ====================
-``sensor_code``   +1,236.8 ps            +65.5 ps
-``vr_imon``       +1,271.1 ps            +76.4 ps
+``sensor_code``   +1,248.1 ps            +65.5 ps (first
+                                         layout)
+``vr_imon``       +1,247.4 ps            +76.4 ps (first
+                                         layout)
 ================  =====================  ====================
 
 Equivalence
@@ -173,25 +176,26 @@ Synthesis of the large build
 libraries, exclusions and constraints, and is not laid out. It fails on a
 negative worst setup slack, a total negative slack other than 0, a slack
 figure that is missing or unparsed, and a constraint that synthesis cannot
-apply. Measured with ``make synth`` on four threads, on the present RTL with
+apply. Measured with ``make synth`` on eight threads, on the present RTL with
 the current limiter and the constraints above:
 
 ======================================  =================
 Figure                                  Large build
 ======================================  =================
-cells                                   424,913
-registers                               78,023
-cell area                               61,499 um2
-worst setup slack, WC                   +41.1 ps
+cells                                   427,583
+registers                               78,216
+cell area                               61,733 um2
+worst setup slack, WC                   +7.9 ps
 total negative slack                    0
-runtime                                 25 s
+runtime                                 about 1 min
 ======================================  =================
 
-The worst setup path runs inside the headroom limit (``u_loop.u_headroom``),
-from its net register into the partial product register ``low_high_reg``.
-The next two, at +87.5 ps and +100.5 ps, end in the current limiter's clamp
-sum (``u_icc.u_loop.clamp_sum_reg``). The first endpoint in the resolver is
-a plane's ``shared_duty_reg``, at +166.6 ps. No path from a bundled code is
+The three worst setup paths, at +7.9, +19.7 and +30.4 ps, run in the current
+limiter's loop from its plane index register (``sum_plane_reg``) into the
+clamp sum (``u_icc.u_loop.clamp_sum_reg``). The next end in the power
+estimate's leakage partial products (+109.6 ps), and the headroom limit's
+``low_high_reg`` is at +140.2 ps. The first endpoint in the resolver is a
+plane's ``shared_duty_reg``, at +163.0 ps. No path from a bundled code is
 among the 40 worst endpoints that synthesis lists. Stage 0 forms its
 minimum for the brake's caps with and without a ramp step and lets the
 boundary select last, because the path from the timebase tick through the
@@ -272,7 +276,7 @@ The define ``KPU_NETLIST`` adapts the testbench to a flat netlist:
   value. A test in which the allocator caps a core therefore fails on the
   netlist by a mismatch rather than passing unchecked.
 
-``make gatesim`` took 48 s on the netlist of the layout run above, the tests
+``make gatesim`` passed on the netlist of the layout run above, the tests
 running one after another.
 
 Not run
