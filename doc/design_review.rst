@@ -1127,7 +1127,9 @@ listed as failing in the known issues list is named there as well.
      - The gate's exemption needs the core's h clear (Ramp gate), so a
        core that is still catching up after an event is waited on and its
        plane stays held.
-     - ``brake_gate_own_cap`` (both builds)
+     - ``brake_gate_own_cap`` (both builds, a core whose h is set after the
+       brake's hold gets no exemption) and the resolver checker's gate bit
+       assertion; the PROCHOT case itself is not run
    * - CL-22
      - medium
      - A run with a positive error on a plane caught up under the brake
