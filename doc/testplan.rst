@@ -1712,10 +1712,12 @@ Test                     Stimulus                                             Ch
 
 The double-precision copy of the loop closes its own loop on the same plant,
 workload and noise draws, at its real output. ``icc_loop_settle``,
-``icc_floor_flag``, ``icc_alloc_caps``, ``icc_tick_min`` and
-``icc_loop_pulses`` pass on both builds. The settling took 12 to 31 runs
-and the quantization difference was 0.23% to 0.66%. The failing rows are
-in the known issues.
+``icc_floor_flag``, ``icc_alloc_caps``, ``icc_tick_min``,
+``icc_loop_pulses``, ``icc_loop_dvfs_raise`` and ``icc_commit_fields`` pass
+on both builds, and ``icc_backoff_settle`` on the small build. In ``make
+test`` on the present RTL the settling of ``icc_loop_settle`` took 10 to 43
+runs and the quantization difference was 0.21% to 0.92%. The three failing
+rows of ``icc_backoff_settle`` (large) are in the known issues.
 
 Design review findings
 ----------------------
