@@ -30,10 +30,11 @@ timing the faster tests of the unit's list against the row. A row whose
 test took under 5 seconds kept it, because the compile of a changed copy
 takes longer than that, and a surviving row keeps its test.
 
-The last run, ``make mutants JOBS=4`` on eight cores shared with other
-test runs, gave 41 killed and 4 equivalent rows and one waived row (M048),
-in 69 seconds. Rows M043 to M053 were drawn for the current limiter and
-committed before that run. Three of them survived the test they were drawn
+The last run, ``make mutants`` in an eight-core ``.ci/run`` on a clean
+clone of the present RTL, gave 43 killed and 4 equivalent rows and one
+waived row (M048), 0 survived without a proof or waiver and 0 not built or
+not run. Rows M043 to M053 were drawn for the current limiter, and M054 and
+M055 placed on the ramp gate's exemption. Three of them survived the test they were drawn
 with and now name the fastest of the tests that killed them in trials on a copy of
 the design: M046 (``icc_backoff_window``, because the fault holds the
 back-off flags clear, with which ``icc_random`` passes), M049
@@ -47,12 +48,6 @@ register list, because no brake test programmed a BRAKE_CAP.DUTY above 32
 when it was drawn. ``brake_duty_high``, written for it, kills it as well
 (``make mutants`` with the row's test set to it on a copy of the table),
 but takes longer than ``reg_random``, so the row keeps its test.
-
-Rows M032 and M040 were run again after their lines moved with the
-limiter's bound below P, and were killed. Rows M043 to M048 were run again,
-in both builds, after the limiter's back-off flag moved the loop's lines.
-M043 to M047 were killed. M048 survived ``icc_peak_trip`` in both builds and
-is waived as given in its row.
 
 Row M054 was placed by hand on the compare of the own cap with P that
 waives the ramp gate's ratio terms, not drawn. ``brake_lock`` kills it
