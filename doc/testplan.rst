@@ -1496,8 +1496,9 @@ Current limiter unit
 
 We verify ``kpu_icc`` on its own in a unit testbench, ``dv/icc/tb_icc.sv``,
 against a bit-exact model written from the Current limiter section of the
-interface specification (``dv/icc/kpu_icc_unit_model.svh``), which the unit
-bench keeps apart from the top-level reference model. The model steps at
+interface specification, the limiter part of the top-level reference model
+(``dv/env/kpu_icc_model.svh``), which the unit bench drives at the unit's
+own ports. The model steps at
 every rising edge on the inputs as they stand there and predicts every
 output of the unit: peak source and peak event, current cap and its source
 flag, peak state, valid, stale, held sample, average, the three status

@@ -1,5 +1,5 @@
 // Testbench classes of the current limiter's unit bench.
 package kpu_icc_tb_pkg;
 `include "kpu_tb_common.svh"
-`include "kpu_icc_unit_model.svh"
+`include "kpu_icc_model.svh"
 endpackage

@@ -306,13 +306,13 @@ module tb_icc;
   // SCOREBOARD
   // The model steps at every rising edge on the inputs as they stand there,
   // and the design's outputs are compared at the falling edge.
-  kpu_icc_unit_model model;
+  kpu_icc_model model;
   bit sb_armed = 1'b0;
   bit sb_stop = 1'b0;
   string test_name;
 
-  function automatic kpu_icc_unit_in sample_inputs();
-    kpu_icc_unit_in in;
+  function automatic kpu_icc_in sample_inputs();
+    kpu_icc_in in;
     in.rst_n = rst_n;
     in.imon = '0;
     in.imon_toggle = '0;
@@ -338,13 +338,13 @@ module tb_icc;
     in.held[NUM_PLANES-1:0] = plane_held;
     in.raising[NUM_PLANES-1:0] = plane_raising;
     in.brake_caught_up[NUM_PLANES-1:0] = plane_brake_caught_up;
-    in.present = int'(present_ratio);
+    in.brake_ratio = int'(present_ratio);
     in.ratio_max[NUM_PLANES*8-1:0] = plane_ratio_max;
     return in;
   endfunction
 
   always @(posedge clk) begin
-    kpu_icc_unit_in in;
+    kpu_icc_in in;
     if (model != null) begin
       in = sample_inputs();
       model.step(in);
