@@ -172,9 +172,10 @@ that every left-out entry is in a list, and ``report.txt`` names them.
 Results
 -------
 
-The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
-``.ci/run`` on a clean clone of the present tree, with the
-small build's runs (the entries of ``left_out.txt`` left out). Every unit is
+The table is the ``report.txt`` of ``make coverage`` in a two-core run of
+``.ci/run`` on a clean clone of the present tree, with the small build's
+206 runs (the entries of ``left_out.txt`` left out). The eight-core run,
+with ``icc_backoff_settle`` 8141 still left out, gave the same table. Every unit is
 at 90% or more of its lines and of its branches and every cover point row
 was hit, the current limiter's five rows included.
 
@@ -186,17 +187,17 @@ common    31 / 31          100.0   0         14 / 14          100.0   0
 droop     32 / 32          100.0   0         8 / 8            100.0   0
 duty      13 / 13          100.0   0         10 / 10          100.0   0
 dvfs      193 / 196        98.5    0         61 / 64          95.3    0
-icc       267 / 267        100.0   0         144 / 144        100.0   0
+icc       291 / 292        99.7    0         169 / 170        99.4    0
 loop      463 / 470        98.5    30        244 / 248        98.4    2
 macros    0 / 0            n/a     9         0 / 0            n/a     6
 pin       62 / 62          100.0   0         16 / 16          100.0   0
 power     186 / 187        99.5    0         43 / 44          97.7    0
 reg       377 / 378        99.7    17        83 / 84          98.8    6
-resolve   221 / 221        100.0   0         122 / 122        100.0   0
+resolve   225 / 225        100.0   0         124 / 124        100.0   0
 sensor    76 / 77          98.7    8         23 / 24          95.8    0
 telem     253 / 255        99.2    0         62 / 62          100.0   0
 top       4 / 4            100.0   0         6 / 6            100.0   0
-total     2421 / 2437      99.3    64        909 / 920        98.8    14
+total     2449 / 2466      99.3    64        936 / 948        98.7    14
 ========  ===============  ======  ========  ===============  ======  ========
 
 ``make coverage-full`` has not been run with the current limiter. On the

@@ -68,87 +68,42 @@ each target of a lane after the other:
 
 The proofs start at once, longest first, and the lower priority of the
 simulations leaves each running proof a core of its own, so the brake's
-bounded proof (about nine minutes) ends while the tests run and no longer
-runs alone at the end. Coverage's model (``make coverage-model``) is built
-beside ``make test`` at nice 19, so it takes only the cores that the tests
-and proofs leave idle, and ``make coverage`` waits for it. The runs below
-were made on clean clones before these two changes and before the coverage
-model moved to ``-O1`` (the coverage notes, Run time):
+bounded proof ends while the tests run. Coverage's model (``make
+coverage-model``) is compiled at ``-O1`` beside ``make test`` at nice 19,
+so it takes only the cores that the tests and proofs leave idle, and
+``make coverage`` waits for it (the coverage notes, Run time). The runs
+below were made on clean clones of the present tree, each with the machine
+to itself:
 
 =========================================  ==========  ================
 Run                                        Wall        Release 1.1 tree
 =========================================  ==========  ================
-eight cores, present tree                  19.1 min    29.2 min
-two cores (``taskset -c 0,1``), tree       63.2 min    72.8 min
-before the last merges
+eight cores                                15.8 min    29.2 min
+two cores (``taskset -c 0,1``)             61.3 min    72.8 min
 =========================================  ==========  ================
 
-The eight-core run had the machine to itself. On it ``make test`` took 584
-s (4,008 CPU s, 427 runs, 11 of them known failures), ``make coverage``
-515 s (2,772 CPU s, 201 runs of the small build, 19 entries left out) and
-``make mutants`` about a minute. The two-core run was made on the tree
-before the brake cases of the back-off settling test (four rows, about 65
-CPU s), the limiter model's brake bit and the stage 0 change, with the
-sensor and allocator tests in. Its ``make test`` took 2,305 s (3,912 CPU s)
-and ``make coverage`` 1,362 s (2,573 CPU s). Other work ran on the other
-six cores meanwhile (simulations of up to six jobs, synthesis and layout),
-and was not pinned away from CPUs 0 and 1. Its CPU time is well below that
-of the earlier two-core run (5,205 CPU s of tests), and we did not find
-why. It was not repeated on the present tree. To make room for the new
-rows, ``pwr_burst_leak`` 430 was left out of CI's coverage (the coverage
-notes, Runs).
+=========================  ===========================  ===========================
+Target                     Eight cores                  Two cores
+=========================  ===========================  ===========================
+``make test``              706 s (4,256 CPU s, 449      2,749 s (4,221 CPU s)
+                           runs, 3 known failures)
+coverage model, beside     200 s (561 CPU s)            774 s (525 CPU s)
+the tests
+``make coverage``          191 s (1,430 CPU s, 205      782 s (1,535 CPU s, 206
+                           runs)                        runs)
+``make mutants``           48 rows                      48 rows
+=========================  ===========================  ===========================
 
-The earlier figures, on the tree with the current limiter before these
-changes, follow.
-
-On eight cores ``make test`` took 727 s (5,010 CPU s, 417 runs, the
-current limiter's 46 unit-bench rows and 63 top-level rows included),
-``make coverage`` 608 s (3,270 CPU s, 199 runs of the small build) and
-``make mutants`` about one minute for its 46 rows. In the second lane the
-thirteen proofs ended with the brake's (529 s), and the elaboration check
-and lint followed, all inside the time of the tests.
-
-The two-core run took 83.0 minutes and failed in one place: the brake's
-bounded proof, beside the simulations and the other proofs on two cores,
-reached step 38 of its 40 in the 900 s time-out that the proofs then had,
-and was stopped. Every test, the coverage run, the mutation table, the
-other twelve proofs, the elaboration check and lint passed. The time-out is
-now 1,800 s, which takes the proof's pace there (about 18 minutes) with
-room. The proofs run beside the simulations, so the longer time-out does
-not lengthen the run, and the two-core run was not repeated after the
-change. Its ``make test`` took 2,980 s (5,205 CPU s) and ``make coverage``
-1,824 s (3,419 CPU s, 642 s of it the coverage build's compile). With 83
-of 90 minutes, the two-core run has the least room, and coverage is the
-first place to cut.
-
-The two-core run was pinned to CPUs 0 and 1. In its first quarter hour,
-synthesis, the small build's layout and the netlist runs used the other six
-cores for about six minutes, and the machine was otherwise idle.
-
-This is the fourth attempt at the CI time. The first cut the test lists'
-time from about 40 minutes to under 10 (one compile per build, the large
-build's longer burst windows in a release list) and the mutation table's
-from about 30 to under 2. The second measured about 40 minutes on eight
-cores, two thirds in coverage. The third runs CI's coverage on the small
-build only and leaves its longest runs out (the coverage notes, Runs). The
-fourth runs the proofs, the elaboration check and lint beside the
-simulations. ``make release`` runs the full coverage of both builds. The
-bound checkers, about 60% of the simulator's time in the large build, were
-not changed.
-
-Coverage's C++ compile now runs beside the tests. Its largest file takes
-2.3 GB and the eight largest 10.2 GB together, so with the simulator's runs
-(up to 0.9 GB each, at most eight at a time), the proofs and lint (0.7 GB)
-the lanes stay below the machine's 23 GB.
-
-The present changes were measured in parts only, and neither ``make ci``
-nor ``.ci/run`` was run with them. The small build's coverage model took 403
-CPU s at ``-O1`` against 941 at ``-Os``, and seventeen of its runs 20% less
-CPU time. Over the 201 runs of CI's coverage that saves about 540 CPU s of
-compile and, if the sample holds, about 400 of runs, roughly eight minutes
-of a two-core run. How much of the model's compile the idle cores beside
-the tests take was not measured. On eight cores it can take all of it, on
-two cores little more than the tails of the test batch and of the proofs.
+The two-core run was made on the tree before the limiter's unit bench went
+back to the reference model's limiter, a change of the unit bench alone,
+and its coverage run holds ``icc_backoff_settle`` 8141, which the
+eight-core run still left out. The two-core run has the most room it has
+had, 29 minutes. Earlier attempts at the CI time cut the test lists' time
+(one compile per build, the large build's longer burst windows in a release
+list), ran CI's coverage on the small build only with its longest runs left
+out (the coverage notes, Runs), ran the proofs, the elaboration check and
+lint beside the simulations, and then moved the coverage model's compile
+beside the tests. ``make release`` runs the full coverage of both builds.
 
 Weaknesses
 ----------
