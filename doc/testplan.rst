@@ -1631,8 +1631,8 @@ Test                         Stimulus                                           
 ``icc_unit_reset``           reset in a peak state, in a run and at random, and   every state cleared
                              resets under senders with a 64-cycle period
 ``icc_random``               200 random changes of every field, tick period,      the per-cycle comparison only
-                             dwell, held and raising flags, P, table ratios, plant
-                             and period, with resets
+                             dwell, held and raising flags, P, table ratios,
+                             plant and period, with resets
 ===========================  ===================================================  ==========================================
 
 The bench forms the eligibility of each held sample itself, from the
