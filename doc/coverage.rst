@@ -172,10 +172,10 @@ that every left-out entry is in a list, and ``report.txt`` names them.
 Results
 -------
 
-The table is the ``report.txt`` of ``make coverage`` in a two-core run of
+The table is the ``report.txt`` of ``make coverage`` in an eight-core run of
 ``.ci/run`` on a clean clone of the present tree, with the small build's
-206 runs (the entries of ``left_out.txt`` left out). The eight-core run,
-with ``icc_backoff_settle`` 8141 still left out, gave the same table. Every unit is
+206 runs (the entries of ``left_out.txt`` left out). The two-core run gave
+the same table. Every unit is
 at 90% or more of its lines and of its branches and every cover point row
 was hit, the current limiter's five rows included.
 

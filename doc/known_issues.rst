@@ -78,27 +78,26 @@ to itself:
 =========================================  ==========  ================
 Run                                        Wall        Release 1.1 tree
 =========================================  ==========  ================
-eight cores                                15.8 min    29.2 min
+eight cores                                16.1 min    29.2 min
 two cores (``taskset -c 0,1``)             61.3 min    72.8 min
 =========================================  ==========  ================
 
 =========================  ===========================  ===========================
 Target                     Eight cores                  Two cores
 =========================  ===========================  ===========================
-``make test``              706 s (4,256 CPU s, 449      2,749 s (4,221 CPU s)
+``make test``              733 s (4,382 CPU s, 449      2,749 s (4,221 CPU s)
                            runs, 3 known failures)
-coverage model, beside     200 s (561 CPU s)            774 s (525 CPU s)
+coverage model, beside     227 s (622 CPU s)            774 s (525 CPU s)
 the tests
-``make coverage``          191 s (1,430 CPU s, 205      782 s (1,535 CPU s, 206
+``make coverage``          189 s (1,414 CPU s, 206      782 s (1,535 CPU s, 206
                            runs)                        runs)
 ``make mutants``           48 rows                      48 rows
 =========================  ===========================  ===========================
 
 The two-core run was made on the tree before the limiter's unit bench went
 back to the reference model's limiter, a change of the unit bench alone,
-and its coverage run holds ``icc_backoff_settle`` 8141, which the
-eight-core run still left out. The two-core run has the most room it has
-had, 29 minutes. Earlier attempts at the CI time cut the test lists' time
+and the eight-core run on the present tree. The two-core run has the most
+room it has had, 29 minutes. Earlier attempts at the CI time cut the test lists' time
 (one compile per build, the large build's longer burst windows in a release
 list), ran CI's coverage on the small build only with its longest runs left
 out (the coverage notes, Runs), ran the proofs, the elaboration check and
