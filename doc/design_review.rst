@@ -1249,8 +1249,8 @@ listed as failing in the known issues list is named there as well.
      - A VRHOT cap of 130 on a plane whose own cap is 120, with P at 136,
        keeps the gate closed, although it caps no core.
      - Not changed. The gate compares the other events with P, as stated
-       under Ramp gate.
-     - text only
+       under Ramp gate, and the case is in the known issues.
+     - no test
    * - CL-35
      - low
      - P lowered during a run (a new assertion) let the run's bound, taken

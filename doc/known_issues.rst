@@ -124,6 +124,11 @@ Weaknesses
   below P until the ramp ends (design review CL-15 and CL-33). A back-off
   that took the highest ratio over the sample's interval would close it,
   but would also weaken the walk of repeated trips. No test runs it.
+* The ramp gate compares the caps of PROCHOT, VRHOT, the thermal source and
+  a current peak with P, not with each core's own cap, so a VRHOT cap of 130
+  on a plane whose cores sit at an own cap of 120 keeps the gate closed
+  while P is 136, although it caps no core (design review CL-34). Ramp gate
+  states the compare with P. No test runs it.
 * A plane in its fault state counts as caught up, so its samples at the
   fault's ceiling are eligible and its loop winds the cap up to R15
   (design review CL-40). No test runs it.
