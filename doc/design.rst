@@ -489,9 +489,12 @@ before that run's last cycle (``finish``), sets ``pending_reg`` and
 as a changed budget does. The next run starts in the last cycle of the
 current one, with the budget then on ``chip_budget``, which is that of the
 latest report, and latches the caps in its own next cycle. A later report
-equal to the running budget, with every current cap equal to the latched
-one, clears the wait, and a report in the last cycle starts the next run
-directly. A run is busy
+before ``finish`` that equals the running budget, with every current cap
+equal to the latched one, clears the wait. In the ``finish`` cycle the start
+reads ``pending_reg`` as it stood before the report, so a waiting run starts
+with the budget of a report in that cycle, also one equal to the running
+budget. Without a run waiting, such a report starts the next run by the rule
+of an idle allocator. A run is busy
 for 186 cycles (large) or 88 (small) after its start, so only a report that
 comes sooner than that after the start of the run in progress can set the
 flag. Reports come 40 cycles after taken ticks, so it never sets at

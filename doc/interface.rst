@@ -2510,9 +2510,12 @@ current cap differs from the one that the run read, sets
 ``STATUS.ALLOC_OVERRUN``. It
 is taken by a run that starts in the last cycle of the current one, with the
 budget of the latest report, and reads the current caps in its own next
-cycle. A later report equal to the running budget, with every current cap
-equal to the one that the run read, cancels the waiting run. A report in the last cycle of a run starts the next
-run in that cycle and sets no flag. ``ALLOC_OVERRUN`` can therefore only be
+cycle. A later report before the run's last cycle that equals the running
+budget, with every current cap equal to the one that the run read, cancels
+the waiting run. A report in the last cycle of a run sets no flag. It starts
+the next run in that cycle, with its own budget, when it would start one
+with no run in progress, and also, with a run waiting, when it equals the
+running budget. ``ALLOC_OVERRUN`` can therefore only be
 set by a report that comes fewer than 186 (large) or 88 (small) cycles after
 the start of the run in progress. Taken ticks are at least 41 cycles apart,
 and ``TICK_CYCLES`` apart when that is more, so the flag is never set at

@@ -132,12 +132,12 @@ Weaknesses
 * A plane in its fault state counts as caught up, so its samples at the
   fault's ceiling are eligible and its loop winds the cap up to R15
   (design review CL-40). No test runs it.
-* A report that equals the running budget in the last cycle of an
-  allocator run, with a run waiting, is taken differently by the reference
-  model, which cancels the waiting run, and by the design, which starts it.
-  Budget allocation does not say which a report in the last cycle does, and
-  no test of the lists places one there. A directed trial at ``TICK_CYCLES``
-  44 in the small build showed the scoreboard's power cap check failing.
+* The reference model cancels a waiting allocator run at a report in the
+  last cycle of the run in progress that equals the running budget, where
+  Budget allocation starts the waiting run with that report's budget, as
+  the design does. No test of the lists places such a report there. A
+  directed trial at ``TICK_CYCLES`` 44 in the small build showed the
+  scoreboard's power cap check failing on it.
 * Mutation row M048 (``peak_event`` stuck at 0 in the resolver's gate
   compare) is waived: it shows only when a current peak lowers the duty
   alone during a brake ramp, and no test drives that yet.
